@@ -1,0 +1,366 @@
+Interface specification
+=======================
+
+Umtata-SCL has one clock, ``clk_i``, shared with the demodulator's stream, and one
+active-low asynchronous reset, ``rst_ni``. Because there is one clock domain,
+``rst_ni`` resets the whole block. While it is low every register and table returns
+to its reset value, every ready and valid output is low and no port accepts a
+transfer. The first transfer can be accepted in the first cycle in which ``rst_ni``
+is sampled high. Deassertion must be synchronous to ``clk_i``.
+
+Ports
+-----
+
+=========================== ===== ======= ===============================================
+Port                        Dir   Width   Description
+=========================== ===== ======= ===============================================
+clk_i                       in    1       Clock, 575 MHz
+rst_ni                      in    1       Asynchronous reset, active low
+slot_tick_i                 in    1       One-cycle pulse at each slot boundary
+irq_o                       out   1       Level interrupt
+s_axil_awvalid_i            in    1       AXI4-Lite write address valid
+s_axil_awready_o            out   1
+s_axil_awaddr_i             in    16      Byte address
+s_axil_awprot_i             in    3       Ignored
+s_axil_wvalid_i             in    1
+s_axil_wready_o             out   1
+s_axil_wdata_i              in    32
+s_axil_wstrb_i              in    4       Must be all ones, otherwise SLVERR
+s_axil_bvalid_o             out   1
+s_axil_bready_i             in    1
+s_axil_bresp_o              out   2       OKAY or SLVERR
+s_axil_arvalid_i            in    1
+s_axil_arready_o            out   1
+s_axil_araddr_i             in    16
+s_axil_arprot_i             in    3       Ignored
+s_axil_rvalid_o             out   1
+s_axil_rready_i             in    1
+s_axil_rdata_o              out   32
+s_axil_rresp_o              out   2       OKAY or SLVERR
+s_axis_tvalid_i             in    1       LLR stream
+s_axis_tready_o             out   1       High whenever enabled and out of reset
+s_axis_tdata_i              in    128     Sixteen signed 8-bit LLRs, lane i in bits 8i+7:8i
+s_axis_tuser_i              in    4       Bit 0 start-of-block, bits 3:1 cell index
+s_axis_tlast_i              in    1       Last beat of a block
+m_axi_awvalid_o             out   1       Record writer
+m_axi_awready_i             in    1
+m_axi_awid_o                out   1       Always 0
+m_axi_awaddr_o              out   40
+m_axi_awlen_o               out   8       2 x records - 1
+m_axi_awsize_o              out   3       Always 4 (16 bytes)
+m_axi_awburst_o             out   2       Always INCR
+m_axi_awcache_o             out   4       Always 0011
+m_axi_awprot_o              out   3       Always 000
+m_axi_wvalid_o              out   1
+m_axi_wready_i              in    1
+m_axi_wdata_o               out   128
+m_axi_wstrb_o               out   16      Always all ones
+m_axi_wlast_o               out   1
+m_axi_bvalid_i              in    1
+m_axi_bready_o              out   1
+m_axi_bid_i                 in    1       Ignored
+m_axi_bresp_i               in    2       OKAY or EXOKAY count as success
+=========================== ===== ======= ===============================================
+
+Slot timing
+-----------
+
+``slot_tick_i`` marks the slot boundaries. The hardware slot counter (register SLOT)
+numbers the slot whose LLRs are arriving. The LLRs of slot n arrive between tick n and
+tick n+1 and fill one bank. At tick n+1 the counter becomes n+1, the filled bank becomes
+the decode bank of slot n, and slot n is decoded with the tables committed for it. Its
+deadline is tick n+2, where decodes that have not reached the verdict are aborted and
+the slot is closed. Records carry the slot number n.
+
+A tick sees the register state of the cycle before it. A register write completed in
+the tick's cycle is judged against the counter value after the tick and takes effect at
+the next tick.
+
+Tables and commits
+------------------
+
+Firmware writes the search-space tables (descriptors, candidates, RNTI pool, RNTI sets)
+into a shadow copy and then writes COMMIT with the number of the slot they are for. The
+block holds three copies: the shadow, a pending copy and the active copy that the
+scheduler reads. With counter value S, a commit is accepted when it names:
+
+* slot S + 1 (the early case). At the next tick the shadow becomes the pending copy for
+  slot S + 1, and at the tick after that the pending copy becomes active for decoding
+  slot S + 1.
+* slot S, provided no tables are pending for slot S (the late case). At the next tick the
+  shadow becomes active for decoding slot S.
+
+Any other slot number, a commit for a slot that already has pending tables, and a commit
+while another one is armed are refused with SLVERR and set the LATE_COMMIT error. A
+refused commit leaves nothing armed, so the tables stay writable. While a commit is
+armed, writes to the table windows are refused with SLVERR and set TABLE_WR_ARMED. A
+slot with neither pending tables nor an armed late commit is decoded with no
+descriptors, and its SLOT_END record has the NO_TABLES flag. A slot whose commit was
+refused gets the LATE_COMMIT flag in its SLOT_END record.
+
+After a commit is applied the shadow copy holds stale contents, so firmware writes the
+complete tables for every slot.
+
+The CORESET registers have their own shadow and their own commit (CORESET_COMMIT, with
+the first slot number whose LLRs use the new settings). A CORESET commit is accepted when
+the named slot T is after the counter value S (T - S modulo 2^16 between 1 and 2^15 - 1).
+At the tick where the counter becomes T the complete shadow set is copied into the
+working set, which is used for the LLRs of slot T and later. While a CORESET commit is
+armed, CORESET register writes and a second CORESET commit are refused with SLVERR and
+set CORESET_WR_ARMED or CORESET_COMMIT. A refused CORESET commit sets CORESET_COMMIT and
+leaves nothing armed. The working set at reset has every cell unconfigured.
+
+Register map
+------------
+
+Every register is 32 bits wide. Unlisted bits read 0 and are ignored on write. An
+unmapped address returns SLVERR, and a read of it returns 0. A write with WSTRB other than
+all ones returns SLVERR and changes nothing. A read and a write of one register accepted
+in the same cycle return the old value to the read.
+
+=========== ================= ====== ======================================================
+Offset      Name              Access Fields
+=========== ================= ====== ======================================================
+0x000       ID                RO     0x554D5401
+0x004       BUILD             RO     [2:0] engines, [7:4] cells/2, [15:8] PEs per path,
+                                     [23:16] descriptors, [31:24] candidates/4
+0x008       CTRL              RW     [0] ENABLE, [1] DTX_EN
+0x00C       SLOT              RO     [15:0] slot counter
+0x010       COMMIT            RW     write [15:0] target slot; read [31] armed,
+                                     [15:0] target
+0x014       CORESET_COMMIT    RW     write [15:0] first slot; read [31] armed, [15:0] slot
+0x018       TABLE_STATUS      RO     [0] commit armed, [1] pending valid, [2] CORESET commit
+                                     armed, [3] active valid, [4] busy, [31:16] pending slot
+0x020       ERR_STATUS        W1C    one sticky bit per error, see Errors
+0x024       ERR_FIRST         RO     [3:0] first error code, [8] valid, [31:16] slot
+0x028       ABORT_COUNT       RW     ABORT records queued, saturating, any write clears
+0x02C       OVERRUN_COUNT     RW     slots not decoded, saturating, any write clears
+0x030       IRQ_STATUS        W1C    [0] SLOT_END written (sticky), [1] ring fill at or above
+                                     RING_IRQ_FILL (level), [2] any error (level)
+0x034       IRQ_ENABLE        RW     [2:0] enables of IRQ_STATUS
+0x040       SCREEN_THRESH     RW     [11:0] THRESH, reset 48
+0x044       SCREEN_QUALITY    RW     [7:0] MIN_MEAN (reset 8), [15:8] ZERO_MAX (reset 64),
+                                     [23:16] BAL_BAND (reset 128)
+0x050       RING_BASE_LO      RW     [31:5] base address bits 31:5
+0x054       RING_BASE_HI      RW     [7:0] base address bits 39:32
+0x058       RING_SIZE         RW     [4:0] log2 of the ring size in records, 1 to 16,
+                                     reset 4
+0x05C       RING_WR_IDX       RO     [16:0] write index
+0x060       RING_RD_IDX       RW     [16:0] read index
+0x064       RING_IRQ_FILL     RW     [16:0] fill threshold, 0 disables
+0x068       RING_ERR_IDX      RO     [16:0] first failing ring index, [31] valid
+0x06C       RING_ISSUE_IDX    RO     [16:0] issue index
+0x800+16c   CORESET_CFG0[c]   RW     [3:0] BASE16 (base CCE / 16), [16:8] NUM_CCE (0 means
+                                     unconfigured)
+0x804+16c   CORESET_CFG1[c]   RW     [1:0] DURATION (1 to 3 symbols), [4] INTERLEAVED,
+                                     [10:8] BUNDLE (L), [14:12] IL_SIZE (R), [24:16] SHIFT
+0x1000+16d  DESC0[d]          RW     [0] VALID, [1] TWO_SIZES, [6:4] CELL, [11:8] RNTI_SET
+0x1004+16d  DESC1[d]          RW     [7:0] SIZE0, [15:8] SIZE1 (payload bits A)
+0x1008+16d  DESC2[d]          RW     [30:0] CINIT (PDCCH scrambling c_init)
+0x100C+16d  DESC3[d]          RW     [7:0] CAND_FIRST, [16:8] CAND_COUNT
+0x2000+4i   CAND[i]           RW     [7:0] FIRST_CCE (within the cell), [10:8] AL
+                                     (0 to 4 for AL1 to AL16)
+0x3000+4r   RNTI[r]           RW     [15:0] VALUE, [16] VALID, r = 0 to 15
+0x3040+4s   RNTI_SET[s]       RW     [15:0] RNTI mask, s = 0 to 15
+=========== ================= ====== ======================================================
+
+Cells c run from 0 to NUM_CELLS - 1, descriptors d to NUM_DESC - 1 and candidates i to
+NUM_CAND - 1. Other offsets in the windows are unmapped. Table reads return the shadow
+copy. CORESET reads return the CORESET shadow. Every table and register resets to 0
+unless a reset value is given.
+
+The ring configuration (RING_BASE_LO, RING_BASE_HI, RING_SIZE) can be written only while
+ENABLE is 0 and TABLE_STATUS.busy is 0, otherwise SLVERR. Writing it sets the write,
+issue and read indices to 0. RING_RD_IDX is masked to log2 size + 1 bits.
+
+CTRL.ENABLE gates the stream port and the start of new slots. When it is 0,
+``s_axis_tready_o`` is low, an open stream block is dropped, and ticks advance the slot
+counter without starting a slot. A slot already being decoded is closed normally. The busy
+bit stays set until the scheduler and the writer are idle.
+
+Interrupt
+---------
+
+``irq_o`` is the OR of IRQ_STATUS AND IRQ_ENABLE. It is a level. Bit 0 is set when a
+SLOT_END record has been written (its write response returned) and is cleared by writing
+1. Bits 1 and 2 follow their conditions.
+
+Errors
+------
+
+ERR_STATUS has one sticky bit per code. ERR_FIRST captures the code and slot counter of
+the first error set while ERR_STATUS was 0 (the lowest code when several are set in one
+cycle). It is cleared when a write to ERR_STATUS leaves it 0.
+
+==== ==================== ============================================================
+Code Name                 Set by
+==== ==================== ============================================================
+0    TABLE_WR_ARMED       table write while a commit is armed
+1    LATE_COMMIT          commit refused
+2    CORESET_COMMIT       CORESET commit refused
+3    CORESET_WR_ARMED     CORESET register write while a CORESET commit is armed
+4    STREAM_RANGE         beat past the cell's CCE count, or block for an unconfigured cell
+5    STREAM_OPEN_AT_TICK  a block still open at a tick
+6    STREAM_FRAMING       beat with no open block and no start-of-block, or a start-of-block
+                          inside an open block
+7    DESC_INVALID         a pair failed validation (SKIP reasons 1, 2, 4, 5, 6, 8, 9)
+8    LIST_FULL            a pair found the decode list full
+9    ENUM_BUDGET          a slot had more than 2 x NUM_CAND (candidate, size) pairs
+10   AXI_WRITE            a record write response was SLVERR or DECERR
+11   OVERRUN              a slot was not decoded because the previous one was still closing
+==== ==================== ============================================================
+
+LLR stream
+----------
+
+A stream block carries one cell's CCEs from CCE 0 in order, 108 LLRs per CCE, packed
+back to back: LLR j of the block is lane j mod 16 of beat j / 16. The first beat has
+start-of-block set and the cell index in ``tuser[3:1]``, and the last beat has ``tlast``.
+A CCE becomes valid when its 108th LLR is written. Lanes after the last complete CCE of a
+block are ignored. An input of -128 is stored as -127. A block may carry fewer CCEs than
+the cell has, and CCEs that never arrive stay invalid. A later block for the same cell in
+the same slot overwrites from CCE 0.
+
+llr_in discards beats until the next start-of-block after a reset, after ENABLE is set,
+and after a framing error. The other stream errors are listed under Errors. A block for
+an unconfigured cell (NUM_CCE 0 or a cell index at or above NUM_CELLS) is discarded up to
+its ``tlast``. Beats past the cell's CCE count are discarded. A block still open at a tick
+keeps the CCEs completed before the tick, and the rest of it up to ``tlast`` is
+discarded. A beat accepted in the tick's cycle is the first beat of the new slot.
+
+The block's global CCE index of cell x's CCE c is 16 BASE16[x] + c. A bank holds 256
+CCEs. Overlapping cells are not checked. Firmware must keep them apart.
+
+LLR order
+---------
+
+Within a CCE the 108 LLRs are its six REGs in REG-index order, and within a REG the
+9 data REs in increasing subcarrier order (subcarriers 0, 2, 3, 4, 6, 7, 8, 10 and 11 of
+the RB, since 1, 5 and 9 carry DMRS), two LLRs per RE for the QPSK bit pair. LLRs are
+log(P(b = 0) / P(b = 1)) of the scrambled bits, so positive means 0.
+
+The REG order follows TS 38.211 clause 7.3.2.2 for a CORESET of D symbols and N_REG = 6
+NUM_CCE REGs, numbered time-first (REG r lies in symbol r mod D and RB floor(r / D)).
+With bundle size L, bundle b holds REGs bL to bL + L - 1, and CCE j holds bundles
+f(6j/L) to f(6j/L + 6/L - 1) in that order. Without interleaving L = 6 and f(x) = x. With
+interleaving, C = N_REG / (L R), x = c R + r for 0 <= r < R, and
+f(x) = (r C + c + SHIFT) mod (N_REG / L). L must be 2 or 6 for one symbol and D or 6
+otherwise, and L R must divide N_REG.
+
+A candidate (AL CCEs from its first CCE) carries E = 108 AL bits on the REs of its
+REGs in increasing order of subcarrier and then symbol (TS 38.211 clause 7.3.2.5): the
+candidate's REGs in symbol 0 by increasing RB, then those in symbol 1, then symbol 2,
+each REG's 18 LLRs in stream order. The scrambling sequence starts at the candidate's
+first bit.
+
+Scheduling
+----------
+
+At each slot start the scheduler walks the valid descriptors in index order, each
+descriptor's candidates CAND_FIRST to CAND_FIRST + CAND_COUNT - 1 (clipped at the table's
+end) in order, and each of its one or two sizes (SIZE0, then SIZE1), at one
+(candidate, size) pair per cycle. The decode's RNTI mask is RNTI_SET[RNTI_SET] AND the
+valid bits of the pool. A pair is checked in this order, and the first failure is its
+SKIP reason:
+
+=== ============== ====================================================================
+#   Reason         Fails when
+=== ============== ====================================================================
+9   AL_INVALID     AL code above 4
+1   CCE_RANGE      cell at or above NUM_CELLS, NUM_CCE is 0, or FIRST_CCE + AL > NUM_CCE
+2   ALIGN          FIRST_CCE is not a multiple of AL
+4   A_RANGE        A is 0 or above 140
+5   K_GT_E         K > E
+6   EMPTY_SET      the RNTI mask is empty
+3   CCE_MISSING    a CCE of the candidate is not valid in the decode bank
+8   CLASS_BUDGET   a ninth (size, c_init) class in one cell
+7   LIST_FULL      the slot already has NUM_DECODES decodes
+=== ============== ====================================================================
+
+Pairs past 2 x NUM_CAND in one slot are not enumerated. The slot's SLOT_END then has the
+ENUM_BUDGET flag. Decodes are dispatched once enumeration ends, from the highest
+aggregation level down, in enumeration order within a level, each to the lowest-numbered
+engine whose setup stage is free. Screen settings are sampled per decode at dispatch.
+
+Records
+-------
+
+Records are 256 bits, written as two 128-bit beats, bits 127:0 first, at ring address
+base + 32 (index mod size). Every record starts with the same header. Fields are
+unsigned unless stated, and reserved bits are 0.
+
+======= ========== ============================================================
+Bits    Field      Meaning
+======= ========== ============================================================
+2:0     TYPE       1 DCI, 2 DTX, 3 SKIP, 4 ABORT, 5 SLOT_END
+3       FLAG       DCI: more than one descriptor asked for this RNTI
+19:4    SEQ        running sequence number, +1 per record written, 0 after reset
+35:20   SLOT       slot number of the LLRs
+======= ========== ============================================================
+
+DCI, DTX, SKIP and ABORT records then describe the candidate in bits 62:36: DESC in
+40:36 (the lowest descriptor that asked for the RNTI, or for DTX, SKIP and ABORT the
+descriptor that created the decode), A in 48:41, FIRST_CCE (within the cell) in 56:49,
+AL code in 59:57 and CELL in 62:60.
+
+============ ========= =====================================================================
+Record       Bits      Field
+============ ========= =====================================================================
+DCI          66:63     RNTI index
+DCI          82:67     RNTI value
+DCI          98:83     reported metric, saturated to 16 bits
+DCI          106:99    reliability figure
+DCI          112:107   saturated fraction
+DCI          113       a CCE of the candidate is all-zero
+DCI          114       a CCE of the candidate is saturated
+DCI          255:116   payload, a_0 in bit 116, zero above a_(A-1)
+DTX          82:63     smallest reported metric
+DTX          100:83    abs_sum
+DTX          111:101   zero_count
+DTX          122:112   neg_count
+DTX          123       an RNTI of the mask matched the CRC
+DTX          127:124   failed screen tests: metric, mean, zeros, balance
+SKIP         63        size select (0 SIZE0, 1 SIZE1)
+SKIP         71:64     candidate index
+SKIP         75:72     reason
+ABORT        64:63     stage: 0 never dispatched, 1 setup, 2 decode
+ABORT        80:65     RNTI mask
+SLOT_END     49:40     decodes in the slot
+SLOT_END     59:50     DCI records
+SLOT_END     69:60     DTX records
+SLOT_END     79:70     SKIP records
+SLOT_END     89:80     ABORT records
+SLOT_END     99:90     (candidate, size) pairs enumerated
+SLOT_END     107:100   slots not decoded since the previous SLOT_END, saturating
+SLOT_END     115:108   flags: [0] NO_TABLES, [1] LATE_COMMIT, [3] ENUM_BUDGET, [4] DEADLINE
+============ ========= =====================================================================
+
+The decode algorithm, the metric, the screen and the figures are defined in the
+decoding algorithm chapter. A DCI record is written for every matching RNTI that passes
+the screen, in RNTI index order. A DTX record is written when a decode gives no DCI and
+DTX_EN was set at dispatch.
+
+Record order
+------------
+
+Every record of slot n is written before the SLOT_END of slot n, and the SLOT_END of
+slot n is written before any record of slot n + 1. Within a slot the engines' DCI and
+DTX records come first, then the SKIP records in enumeration order, then the ABORT
+records, then SLOT_END. The order among the engines' records within a slot is free.
+Slots that are not decoded (ENABLE low, or overrun) produce no records, and the next
+SLOT_END counts the overruns. The SLOT_END DEADLINE flag is set when the slot's
+deadline aborted at least one decode.
+
+Ring
+----
+
+The ring has 2^RING_SIZE records. The write, issue and read indices count modulo twice
+the ring size, so their top bit is a wrap bit. The ring holds (write - read) mod 2 size
+records. It is empty when the indices are equal and full when they differ by the ring
+size. A record is issued only while (issue - read) mod 2 size is less than the ring size,
+so a record in flight never counts as free space. The write index advances when a
+record's write response returns, in order. A response error still advances the index,
+sets AXI_WRITE and captures the first failing index, so firmware sees the gap through
+the sequence numbers. Firmware consumes records and writes the new read index. Bursts
+carry one to four whole records and never cross the ring end or a 4 KB boundary.
+Backpressure on the AXI4 port stalls the record sources and never drops a record.
