@@ -383,6 +383,28 @@ package umt_pkg;
 
   typedef logic [REC_W-1:0] rec_t;
 
+  // scheduler decode list entry and enumerated pair
+  typedef struct packed {
+    logic [CELL_W-1:0] cell_id;
+    logic [CCE_W-1:0] first_cce;
+    logic [CCE_W-1:0] global_cce;
+    al_e al;
+    logic [A_W-1:0] dci_size;
+    logic [CINIT_W-1:0] cinit;
+    logic [DESC_W-1:0] desc;
+    logic [NUM_RNTI-1:0] rnti_mask;
+    logic cce_zero_any;
+    logic cce_sat_any;
+  } dec_entry_t;
+
+  typedef struct packed {
+    dec_entry_t entry;
+    skip_e reason;
+    logic [CAND_W-1:0] cand_idx;
+    logic size_sel;
+  } sched_pair_t;
+
+
   function automatic logic [LOG_MAX_N:0] al_cces(al_e al);
     return (LOG_MAX_N + 1)'(1) << al;
   endfunction
