@@ -1,0 +1,174 @@
+BUILD ?= large
+SEED ?= 1
+TEST ?=
+UNIT ?=
+UNIT_PARAMS ?=
+BUILD_DIR ?= build
+JOBS ?= $(shell nproc)
+TEST_TIMEOUT ?= 1800
+
+ifeq ($(filter $(BUILD),large small),)
+$(error BUILD must be large or small, not '$(BUILD)')
+endif
+
+ROOT := $(abspath .)
+OUT := $(abspath $(BUILD_DIR))/$(BUILD)
+RTL_F := rtl/umt_$(BUILD).f
+TOP := umt_top
+WAIVERS := syn/lint_waivers.vlt
+BUILD_DEFINES := $(if $(filter small,$(BUILD)),UMT_BUILD_SMALL)
+
+MACRO_MODELS := $(wildcard rtl/lib/macros/fake*.sv)
+MACROS := $(basename $(notdir $(MACRO_MODELS)))
+SYNTH_FILES := $(addprefix $(ROOT)/,$(filter-out rtl/lib/macros/%,$(shell grep -E '^[^+-].*\.s?v$$' rtl/umt_large.f)))
+
+VENV := $(abspath $(BUILD_DIR))/venv
+ifneq ($(wildcard $(VENV)/bin/python),)
+export PATH := $(VENV)/bin:$(PATH)
+endif
+export TMPDIR := /tmp
+
+VERILATOR_SIM := verilator --binary --timing --assert -Wno-fatal -x-assign unique -x-initial unique \
+  -j $(JOBS) --build-jobs $(JOBS) -MAKEFLAGS OPT_FAST=-O1 --timescale 1ns/1ps -Irtl
+
+ORFS = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(ROOT)/syn/config_$(BUILD).mk \
+  FLOW_HOME=$(FLOW_HOME) WORK_HOME=$(ORFS_WORK) UMT_ROOT=$(ROOT) UMT_BUILD=$(BUILD) \
+  UMT_VERILOG_FILES="$(SYNTH_FILES)" UMT_DEFINES="$(addprefix -D ,$(BUILD_DEFINES))"
+
+.PHONY: all lint lint-lib elab test unit tb-build unit-build synth synth-unit pnr clean \
+  check-top check-flow
+
+all: lint elab test
+
+# lint
+check-top:
+	@grep -qx 'rtl/umt_top.sv' rtl/umt_large.f || \
+	  { echo "lint: umt_top is missing, rtl/umt_top.sv is not in rtl/umt_large.f"; exit 1; }
+
+# slang waivers: a width cast that one build needs is an identity in the other, so
+# useless-cast is off
+SLANG_WAIVERS := -Wno-useless-cast
+
+lint: check-top
+	verilator --lint-only -Wall -j $(JOBS) $(WAIVERS) -f $(RTL_F) --top-module $(TOP)
+	slang -q -Wextra -Werror $(SLANG_WAIVERS) -f $(RTL_F) --top $(TOP)
+	@echo "lint $(BUILD): clean"
+
+LIB_LINT := \
+  "umt_fifo rtl/lib/umt_fifo.sv" \
+  "umt_fifo rtl/lib/umt_fifo.sv DEPTH=1" \
+  "umt_fifo rtl/lib/umt_fifo.sv DEPTH=5 WIDTH=3" \
+  "umt_arb_rr rtl/lib/umt_arb_rr.sv" \
+  "umt_arb_rr rtl/lib/umt_arb_rr.sv N=1" \
+  "umt_arb_rr rtl/lib/umt_arb_rr.sv N=5" \
+  "umt_ram_1p rtl/lib/umt_ram_1p.sv" \
+  "umt_ram_1p rtl/lib/umt_ram_1p.sv WIDTH=144 DEPTH=1536" \
+  "umt_ram_1p rtl/lib/umt_ram_1p.sv WIDTH=200 DEPTH=64" \
+  "umt_ram_1p rtl/lib/umt_ram_1p.sv WIDTH=1 DEPTH=1" \
+  "umt_ram_1r1w rtl/lib/umt_ram_1r1w.sv" \
+  "umt_ram_1r1w rtl/lib/umt_ram_1r1w.sv WIDTH=10 DEPTH=512" \
+  "umt_ram_1r1w rtl/lib/umt_ram_1r1w.sv WIDTH=100 DEPTH=100"
+RAM_DEPS := rtl/lib/umt_ram_pkg.sv rtl/lib/umt_ram_macro_1p.sv rtl/lib/umt_ram_macro_2p.sv $(wildcard rtl/lib/macros/*.sv)
+
+lint-lib:
+	@set -e; for entry in $(LIB_LINT); do \
+	  set -- $$entry; top=$$1; file=$$2; shift 2; \
+	  deps=""; case $$top in umt_ram_*) deps="$(RAM_DEPS)";; esac; \
+	  echo "lint $$top $$*"; \
+	  verilator --lint-only -Wall $(WAIVERS) -Irtl $$deps $$file --top-module $$top \
+	    $$(for p in $$*; do echo -G$$p; done); \
+	  slang -q -Wextra -Werror -Irtl $$deps $$file --top $$top \
+	    $$(for p in $$*; do echo -G $$p; done); \
+	done
+	@echo "lint-lib: clean"
+
+# elaboration checks
+elab: check-top
+	@mkdir -p $(OUT)/elab
+	@echo "elab: checking for never assigned variables, which read_slang would tie to x"
+	slang -q -DSYNTHESIS -Wnone -Wunassigned-variable -Werror -f $(RTL_F) --top $(TOP)
+	UMT_TOP=$(TOP) UMT_FILELIST=$(RTL_F) UMT_DEFINES="" UMT_MACROS="$(MACROS)" \
+	  UMT_ELAB_STAT=$(OUT)/elab/stat.json \
+	  yosys -q -l $(OUT)/elab/yosys.log -c syn/elab.tcl
+	python3 syn/elab_summary.py $(OUT)/elab/stat.json $(TOP)
+
+# simulation
+TB_BIN := $(OUT)/tb/Vumt_tb
+
+tb-build:
+	@test -f dv/tb/umt_tb.f || { echo "test: dv/tb/umt_tb.f is missing"; exit 1; }
+	@mkdir -p $(OUT)/tb
+	$(VERILATOR_SIM) -f $(RTL_F) -f dv/tb/umt_tb.f --top-module umt_tb --Mdir $(OUT)/tb -o Vumt_tb
+
+unit-build:
+	@test -n "$(UNIT)" || { echo "unit: set UNIT"; exit 1; }
+	@test -f dv/unit/$(UNIT)/unit.f || { echo "unit: dv/unit/$(UNIT)/unit.f is missing"; exit 1; }
+	@mkdir -p $(OUT)/unit/$(UNIT)
+	$(VERILATOR_SIM) $(addprefix +define+,$(BUILD_DEFINES)) -f dv/unit/$(UNIT)/unit.f \
+	  --top-module umt_$(UNIT)_tb --Mdir $(OUT)/unit/$(UNIT) -o Vumt_$(UNIT)_tb
+
+ifeq ($(TEST),)
+test:
+	BUILD=$(BUILD) OUT=$(OUT) JOBS=$(JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT) MAKE="$(MAKE)" \
+	  BUILD_DIR=$(BUILD_DIR) dv/scripts/run_tests.sh
+else
+test:
+	BUILD=$(BUILD) OUT=$(OUT) JOBS=$(JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT) MAKE="$(MAKE)" \
+	  BUILD_DIR=$(BUILD_DIR) dv/scripts/run_tests.sh test $(TEST) $(SEED)
+endif
+
+unit:
+	@test -n "$(UNIT)" || { echo "unit: set UNIT"; exit 1; }
+	BUILD=$(BUILD) OUT=$(OUT) JOBS=$(JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT) MAKE="$(MAKE)" \
+	  BUILD_DIR=$(BUILD_DIR) dv/scripts/run_tests.sh unit $(UNIT) $(SEED)
+
+# synthesis and layout
+check-flow:
+	@test -n "$(FLOW_HOME)" -a -f "$(FLOW_HOME)/Makefile" || \
+	  { echo "synth: FLOW_HOME does not point at the OpenROAD flow"; exit 1; }
+
+define synth_run
+	rm -rf $(foreach d,logs objects reports results,$(ORFS_WORK)/$(d)/asap7/$(1)_$(BUILD))
+	@mkdir -p $(ORFS_WORK)
+	$(ORFS) DESIGN_NAME=$(1) UMT_TOP_PARAMS="$(2)" synth
+	@netlist=$$(ls $(ORFS_WORK)/results/asap7/$(1)_$(BUILD)/base/1_synth.v \
+	  $(ORFS_WORK)/results/asap7/$(1)_$(BUILD)/base/1_2_yosys.v 2>/dev/null | head -1); \
+	test -n "$$netlist" || { echo "synth: no netlist for $(1)"; exit 1; }; \
+	libs=$$($(ORFS) -s DESIGN_NAME=$(1) print-WC_LIB_FILES | sed 's/^WC_LIB_FILES: *//'); \
+	UMT_ROOT=$(ROOT) UMT_STA_TOP=$(1) UMT_STA_NETLIST=$$netlist UMT_STA_LIBS="$$libs" \
+	  sta -no_init -no_splash -exit syn/sta.tcl > $(ORFS_WORK)/sta_$(1).log 2>&1 || \
+	  { tail -20 $(ORFS_WORK)/sta_$(1).log; exit 1; }; \
+	grep -q '^UMT_TIMING' $(ORFS_WORK)/sta_$(1).log || \
+	  { echo "synth: no timing result for $(1)"; tail -20 $(ORFS_WORK)/sta_$(1).log; exit 1; }; \
+	report=$(ORFS_WORK)/reports/asap7/$(1)_$(BUILD)/base/synth_stat.txt; \
+	cells=$$(grep -m1 -E '^ +[0-9]+ +[0-9.Ee+-]+ +cells$$' $$report | awk '{print $$1}'); \
+	area=$$(grep -m1 'Chip area for module' $$report | awk '{print $$NF}'); \
+	test -n "$$cells" -a -n "$$area" || { echo "synth: no cell count in $$report"; exit 1; }; \
+	echo "synth $(1) $(BUILD): $$cells cells, area $$area um2"; \
+	grep '^UMT_TIMING' $(ORFS_WORK)/sta_$(1).log | sed 's/^UMT_TIMING/slow corner at 1740 ps:/'
+endef
+
+synth: ORFS_WORK := $(OUT)/orfs
+synth: check-flow check-top
+	$(call synth_run,$(TOP),)
+
+synth-unit: ORFS_WORK := $(OUT)/orfs_unit
+synth-unit: check-flow
+	@test -n "$(UNIT)" || { echo "synth-unit: set UNIT to a module name"; exit 1; }
+	$(call synth_run,$(UNIT),$(UNIT_PARAMS))
+
+pnr: ORFS_WORK := $(OUT)/orfs
+pnr: check-flow check-top
+	@mkdir -p $(ORFS_WORK)
+	$(ORFS) DESIGN_NAME=$(TOP) finish
+	$(ORFS) DESIGN_NAME=$(TOP) RUN_SCRIPT=$(ROOT)/syn/pnr_report.tcl RUN_LOG_NAME_STEM=umt_pnr run
+	@logs=$(ORFS_WORK)/logs/asap7/$(TOP)_$(BUILD)/base; reports=$(ORFS_WORK)/reports/asap7/$(TOP)_$(BUILD)/base; \
+	  drc=$$reports/5_route_drc.rpt; \
+	  test -f $$drc || { echo "pnr: router DRC report $$drc is missing"; exit 1; }; \
+	  grep -q '^UMT_PNR corner' $$logs/umt_pnr.log || { echo "pnr: no timing result"; exit 1; }; \
+	  echo "pnr $(BUILD):"; \
+	  echo "router drc violations: $$(grep -c '^violation type' $$drc)"; \
+	  grep '^UMT_PNR' $$logs/umt_pnr.log | sed 's/^UMT_PNR //'
+
+clean:
+	rm -rf $(BUILD_DIR)/large $(BUILD_DIR)/small

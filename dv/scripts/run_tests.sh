@@ -1,0 +1,150 @@
+#!/usr/bin/env bash
+set -u
+
+: "${BUILD:?}" "${OUT:?}" "${MAKE:=make}" "${TEST_TIMEOUT:=1800}"
+known_file=dv/tests/known_failures.txt
+log_dir=$OUT/logs
+mkdir -p "$log_dir"
+
+passed=0
+failed=0
+known=0
+failures=()
+
+is_known() {
+  [[ -f $known_file ]] && grep -qE "^$BUILD[[:space:]]+$1([[:space:]]|$)" "$known_file"
+}
+
+# a run passes only with exit code 0 and exactly one TEST line, which says PASSED
+judge() {
+  local name=$1 log=$2 rc=$3 lines
+  lines=$(grep -E '^TEST [^ ]+ (PASSED|FAILED)' "$log")
+  if [[ $rc -eq 124 ]]; then
+    echo "timed out after ${TEST_TIMEOUT} s"
+  elif [[ -z $lines ]]; then
+    echo "no TEST line (exit code $rc)"
+  elif [[ $(wc -l <<<"$lines") -ne 1 ]]; then
+    echo "more than one TEST line"
+  elif [[ $lines != *" PASSED" ]]; then
+    echo "${lines#TEST * FAILED: }"
+  elif [[ $rc -ne 0 ]]; then
+    echo "exit code $rc after PASSED"
+  fi
+}
+
+record() {
+  local key=$1 name=$2 reason=$3
+  if [[ -z $reason ]]; then
+    passed=$((passed + 1))
+    echo "PASS $name"
+  elif is_known "$key"; then
+    known=$((known + 1))
+    echo "KNOWN FAIL $name: $reason"
+  else
+    failed=$((failed + 1))
+    failures+=("$name")
+    echo "FAIL $name: $reason"
+  fi
+}
+
+run_binary() {
+  local name=$1 seed=$2 log=$3 binary=$4 rc
+  shift 4
+  timeout --kill-after=10 "$TEST_TIMEOUT" "$binary" +verilator+rand+reset+2 \
+    "+verilator+seed+$seed" "+UMT_SEED=$seed" +UMT_CASES=dv/tests/cases "$@" \
+    </dev/null >"$log" 2>&1
+  rc=$?
+  judge "$name" "$log" "$rc"
+}
+
+build_tb() {
+  $MAKE --no-print-directory tb-build BUILD="$BUILD" >"$log_dir/tb_build.log" 2>&1
+}
+
+build_unit() {
+  $MAKE --no-print-directory unit-build BUILD="$BUILD" UNIT="$1" >"$log_dir/unit_$1_build.log" 2>&1
+}
+
+run_test() {
+  local test=$1 seed=$2 log=$log_dir/$1_$2.log
+  run_binary "$test" "$seed" "$log" "$OUT/tb/Vumt_tb" "+UMT_TEST=$test"
+}
+
+run_unit() {
+  local unit=$1 seed=$2 log=$log_dir/unit_$1_$2.log
+  run_binary "$unit" "$seed" "$log" "$OUT/unit/$unit/Vumt_${unit}_tb"
+}
+
+finish() {
+  [[ $known -gt 0 ]] && echo "known failures: $known"
+  echo "$passed passed, $failed failed"
+  [[ $failed -eq 0 ]]
+  exit
+}
+
+case ${1:-suite} in
+  test)
+    if build_tb; then
+      record "$2" "$2 $3" "$(run_test "$2" "$3")"
+    else
+      record "$2" "$2 $3" "testbench build failed, see $log_dir/tb_build.log"
+    fi
+    finish
+    ;;
+  unit)
+    if build_unit "$2"; then
+      record "$2" "unit $2" "$(run_unit "$2" "$3")"
+    else
+      record "$2" "unit $2" "unit build failed, see $log_dir/unit_$2_build.log"
+    fi
+    finish
+    ;;
+esac
+
+# suite
+if [[ -f $known_file ]]; then
+  while read -r build test reason; do
+    [[ -z $build || $build == \#* || $build != "$BUILD" ]] && continue
+    if [[ -z $reason ]]; then
+      record "$known_file" "$known_file" "entry for $test has no reason"
+    elif ! grep -qw -- "$test" doc/known_issues.rst 2>/dev/null; then
+      record "$known_file" "$known_file" "$test is not listed in the known issues"
+    fi
+  done <"$known_file"
+fi
+
+suite=dv/tests/suite_$BUILD.txt
+if [[ ! -f $suite ]]; then
+  record "suite_$BUILD" "suite_$BUILD" "$suite is missing"
+else
+  tb_ok=1
+  build_tb || tb_ok=0
+  while read -r test seed extra; do
+    [[ -z $test || $test == \#* ]] && continue
+    if [[ -z $seed || -n $extra ]]; then
+      record "$test" "$test" "unparsed suite line '$test $seed $extra'"
+    elif [[ $tb_ok -eq 0 ]]; then
+      record "$test" "$test $seed" "testbench build failed, see $log_dir/tb_build.log"
+    else
+      record "$test" "$test $seed" "$(run_test "$test" "$seed")"
+    fi
+  done <"$suite"
+fi
+
+units=dv/unit/units.txt
+if [[ ! -f $units ]]; then
+  record "units" "units" "$units is missing"
+else
+  while read -r unit extra; do
+    [[ -z $unit || $unit == \#* ]] && continue
+    if [[ -n $extra ]]; then
+      record "$unit" "unit $unit" "unparsed unit line '$unit $extra'"
+    elif build_unit "$unit"; then
+      record "$unit" "unit $unit" "$(run_unit "$unit" 1)"
+    else
+      record "$unit" "unit $unit" "unit build failed, see $log_dir/unit_${unit}_build.log"
+    fi
+  done <"$units"
+fi
+
+finish

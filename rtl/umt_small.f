@@ -1,0 +1,2 @@
++define+UMT_BUILD_SMALL
+-f rtl/umt_large.f

@@ -1,0 +1,28 @@
+export PLATFORM = asap7
+export DESIGN_NAME ?= umt_top
+export DESIGN_NICKNAME ?= $(DESIGN_NAME)_$(UMT_BUILD)
+
+export VERILOG_FILES = $(UMT_VERILOG_FILES)
+export VERILOG_INCLUDE_DIRS = $(UMT_ROOT)/rtl
+export VERILOG_DEFINES = $(UMT_DEFINES)
+export VERILOG_TOP_PARAMS = $(UMT_TOP_PARAMS)
+export SDC_FILE = $(UMT_ROOT)/syn/constraint.sdc
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE :=
+
+# ram wrapper macros
+UMT_MACROS = fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 fakeram7_64x256 fakeram7_128x64 \
+  fakeram7_256x32 fakeram7_256x34 fakeram7_256x256 fakeram7_2048x39 fakeram_512x8 \
+  fakeram_256x64 fakeram_256x128 fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+UMT_PLATFORM_DIR = $(FLOW_HOME)/platforms/asap7
+export ADDITIONAL_LEFS = $(foreach m,$(UMT_MACROS),$(UMT_PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(UMT_MACROS),$(UMT_PLATFORM_DIR)/lib/NLDM/$(m).lib)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
