@@ -1,0 +1,136 @@
+Register unit
+=============
+
+umt_regs holds every software-visible register and the search-space tables. It is built
+from four modules.
+
+================ ======================================================================
+Module           Contents
+================ ======================================================================
+umt_regs         CTRL, SLOT, the commit logic and role pointers, the CORESET shadow and
+                 working set, screen settings, write checks and the read multiplexer
+umt_regs_axil    AXI4-Lite slave
+umt_regs_tables  the three copies of the descriptor, candidate, RNTI pool and RNTI set
+                 tables
+umt_regs_status  ERR_STATUS, ERR_FIRST, the counters, the interrupt and the ring
+                 registers
+================ ======================================================================
+
+Everything is in flops with the asynchronous reset ``rst_ni``, so every table and register
+returns to the value given in the interface specification while reset is asserted.
+
+AXI4-Lite slave
+---------------
+
+The write and read channels are independent and each has one transaction outstanding.
+Address and data are copied into flops while the master holds them valid, and the
+handshake completes in the following cycle from those copies. The slave waits for both
+AWVALID and WVALID and then asserts AWREADY and WREADY together, so AW and W may arrive in
+either order. No input port reaches the table decode or the read multiplexer in the cycle
+it is sampled.
+
+A write takes effect at the clock edge that ends its AW and W handshake cycle, and its
+response is valid from the next cycle. A read samples the register state in its AR
+handshake cycle, so a read and a write of one register handshaken in the same cycle return
+the old value to the read.
+
+=========================== ============================================================
+Event                       Cycle
+=========================== ============================================================
+AWVALID and WVALID high     n (both seen for the first time in this cycle)
+AWREADY, WREADY             n + 1, write applied at the end of this cycle
+BVALID                      n + 2
+ARVALID high                m
+ARREADY, state sampled      m + 1
+RVALID                      m + 2
+=========================== ============================================================
+
+While reset is asserted every ready and valid output is low. After reset a transfer
+presented in the first cycle is accepted one cycle later.
+
+Table copies
+------------
+
+Each table has three copies (shadow, pending and active). A copy of the descriptor table
+holds NUM_DESC entries of 73 bits and a copy of the candidate table NUM_CAND entries of
+11 bits, so the largest copy (2,816 bits, large build) stays under the flop limit of the
+RAM wrappers. The RNTI pool and the RNTI set masks have 272 and 256 bits per copy.
+
+A 2-bit role pointer names the copy that serves each role. A tick rotates the pointers
+instead of copying tables.
+
+===================================== ==========================================
+Case at the tick                      New shadow, pending and active copies
+===================================== ==========================================
+Early commit armed, tables pending    old active, old shadow, old pending
+Early commit armed, nothing pending   old pending, old shadow, old active
+Late commit armed                     old active, old pending, old shadow
+Nothing armed, tables pending         old shadow, old active, old pending
+Nothing armed, nothing pending        unchanged
+===================================== ==========================================
+
+Because pending tables always belong to the slot that is filling, pending tables are
+applied at every tick that finds them. A register write handshaken in the tick's cycle is
+checked against the state after the tick and lands in the copy that is the shadow after
+the tick.
+
+The active copy is read combinationally. ``desc_o`` and ``cand_o`` select the entry within
+each copy first and then the active copy, and read 0 for an index at or above the build's
+table size. ``rnti_set_o`` and ``rnti_pool_o`` present the whole active copy.
+
+Outputs to the other units
+--------------------------
+
+================ ======================================================================
+Output           Updated
+================ ======================================================================
+slot_o           at the tick edge
+act_valid_o      at the tick edge, set when pending tables or an armed late commit were
+                 applied for the slot that starts decoding
+act_slot_o       at the tick edge, the counter value before the tick
+coreset_o        at the tick edge where the counter becomes the CORESET commit slot
+late_valid_o     at the edge that ends a refused COMMIT write, with late_slot_o holding
+                 the refused target, until the next refusal or reset
+screen_o         at the edge that ends the write
+ring_reset_o     one-cycle pulse in the cycle after a ring configuration write, when the
+                 new base and size are already visible
+irq_o            registered, one cycle after the status bit that raises it
+================ ======================================================================
+
+Status details
+--------------
+
+ERR_STATUS, ABORT_COUNT, OVERRUN_COUNT and IRQ_STATUS apply the software write first and
+the hardware events of the same cycle after it. An error raised in the cycle of a write
+that clears ERR_STATUS stays set and is captured in ERR_FIRST. A pulse on ``abort_rec_i``
+or ``overrun_i`` in the cycle of a clearing write leaves the count at 1. ERR_FIRST records
+the SLOT counter value of the cycle in which the error was raised.
+
+RING_ERR_IDX captures ``wr_err_idx_i`` at the first ``wr_err_i`` pulse after reset, or
+after a write to ERR_STATUS that clears the AXI_WRITE bit.
+
+The ring fill for IRQ_STATUS bit 1 is (RING_WR_IDX - RING_RD_IDX) modulo twice the ring
+size, compared with RING_IRQ_FILL in a registered stage, so bit 1 follows the indices by
+one cycle and ``irq_o`` by two.
+
+Writes with a side condition
+----------------------------
+
+=============================== =======================================================
+Write                           Refused with SLVERR when
+=============================== =======================================================
+any                             WSTRB is not all ones, or the offset is unmapped
+DESC, CAND, RNTI, RNTI_SET      a commit is armed (sets TABLE_WR_ARMED)
+COMMIT                          another commit is armed, or the target is neither the
+                                counter plus one nor the counter with no tables
+                                pending (sets LATE_COMMIT)
+CORESET_CFG0, CORESET_CFG1      a CORESET commit is armed (sets CORESET_WR_ARMED)
+CORESET_COMMIT                  a CORESET commit is armed, or the target is not 1 to
+                                2^15 - 1 slots ahead (sets CORESET_COMMIT)
+ring configuration              ENABLE is 1 or busy is 1, or a RING_SIZE value is
+                                outside 1 to 16
+=============================== =======================================================
+
+A refused write changes nothing else, and an armed commit stays armed. A write to a
+read-only register is ignored and returns OKAY. COMMIT and CORESET_COMMIT read back the
+target of the last accepted commit.
