@@ -1,0 +1,8 @@
++incdir+rtl
++incdir+dv/model
+rtl/umt_pkg.sv
+rtl/umt_ratercv_scram.sv
+rtl/umt_ratercv_order.sv
+rtl/umt_ratercv_ybuf.sv
+rtl/umt_ratercv.sv
+dv/unit/ratercv/umt_ratercv_tb.sv
