@@ -1,0 +1,734 @@
+#!/usr/bin/env python3
+"""PDCCH slot vectors and the floating-point list-8 reference for Umtata-SCL."""
+
+import argparse
+import functools
+import hashlib
+import os
+import sys
+
+import numpy as np
+import py3gpp
+from py3gpp.helper import generate_5g_ranking, polar_precode_interleave
+
+LLRS_PER_CCE = 108
+BANK_CCES = 256
+LLR_SCALE = 8.0
+LIST_SIZE = 8
+DATA_SC = (0, 2, 3, 4, 6, 7, 8, 10, 11)
+SUBBLOCK_PERM = (0, 1, 2, 4, 3, 5, 6, 7, 8, 16, 9, 17, 10, 18, 11, 19,
+                 12, 20, 13, 21, 14, 22, 15, 23, 24, 25, 26, 28, 27, 29, 30, 31)
+BUILDS = {
+    "large": {"cells": 8, "desc": 32, "cand": 256},
+    "small": {"cells": 2, "desc": 8, "cand": 64},
+}
+CLASSES_PER_CELL = 8
+
+
+# code parameters, TS 38.212 clauses 5.3.1, 5.4.1 and 7.3
+
+def code_params(a_bits, al):
+    e = LLRS_PER_CCE * al
+    k = max(a_bits, 12) + 24
+    log_e = int(np.ceil(np.log2(e)))
+    if e <= 9 / 8 * 2 ** (log_e - 1) and k / e < 9 / 16:
+        n1 = log_e - 1
+    else:
+        n1 = log_e
+    n2 = int(np.ceil(np.log2(8 * k)))
+    n = 2 ** max(min(n1, n2, 9), 5)
+    if e >= n:
+        mode = "repetition"
+    elif k * 16 <= 7 * e:
+        mode = "puncturing"
+    else:
+        mode = "shortening"
+    return k, e, n, mode
+
+
+def subblock_pattern(n):
+    size = n // 32
+    return np.array([SUBBLOCK_PERM[i // size] * size + i % size for i in range(n)])
+
+
+def info_positions(k, e, n, mode):
+    pattern = subblock_pattern(n)
+    rm_frozen = set()
+    if mode == "puncturing":
+        rm_frozen.update(pattern[: n - e].tolist())
+        if e >= 3 * n / 4:
+            limit = int(np.ceil(3 * n / 4 - e / 2))
+        else:
+            limit = int(np.ceil(9 * n / 16 - e / 4))
+        rm_frozen.update(range(limit))
+    elif mode == "shortening":
+        rm_frozen.update(pattern[e:].tolist())
+    order, _ = generate_5g_ranking(0, n, sort=False)
+    usable = [int(i) for i in order if int(i) not in rm_frozen]
+    return np.sort(np.array(usable[len(usable) - k:]))
+
+
+def polar_transform(u):
+    x = u.copy()
+    step = 1
+    while step < len(x):
+        for start in range(0, len(x), 2 * step):
+            x[start:start + step] ^= x[start + step:start + 2 * step]
+        step *= 2
+    return x
+
+
+def dci_crc_block(payload, rnti):
+    padded = np.concatenate([payload, np.zeros(max(0, 12 - len(payload)), int)])
+    block = py3gpp.nrCRCEncode(np.concatenate([np.ones(24, int), padded]), "24C", mask=rnti)
+    return block[24:, 0].astype(int)
+
+
+def polar_codeword(c, k, e, n, mode):
+    u = np.zeros(n, int)
+    u[info_positions(k, e, n, mode)] = c[polar_precode_interleave(k)]
+    return polar_transform(u)
+
+
+def dci_encode(payload, rnti, al):
+    """Returns the E rate-matched bits of one DCI, before scrambling."""
+    k, e, n, mode = code_params(len(payload), al)
+    c = dci_crc_block(np.array(payload, int), rnti)
+    if mode == "repetition":
+        coded = py3gpp.nrPolarEncode(c, e, nmax=int(np.log2(n)), iil=True)
+        return py3gpp.nrRateMatchPolar(np.array(coded, int), k, e)
+    y = polar_codeword(c, k, e, n, mode)[subblock_pattern(n)]
+    if mode == "puncturing":
+        return y[n - e:]
+    return y[:e]
+
+
+@functools.lru_cache(maxsize=256)
+def gold_cached(c_init, length):
+    x1 = np.zeros(length + 1600 + 31, np.uint8)
+    x2 = np.zeros_like(x1)
+    x1[0] = 1
+    x2[:31] = [(c_init >> i) & 1 for i in range(31)]
+    for i in range(length + 1600):
+        x1[i + 31] = x1[i + 3] ^ x1[i]
+        x2[i + 31] = x2[i + 3] ^ x2[i + 2] ^ x2[i + 1] ^ x2[i]
+    return (x1[1600:1600 + length] ^ x2[1600:1600 + length]).astype(int)
+
+
+def gold(c_init, length):
+    return gold_cached(int(c_init), int(length)).copy()
+
+
+def pdcch_cinit(n_rnti, n_id):
+    return (n_rnti * 65536 + n_id) % (1 << 31)
+
+
+# floating-point list decoder
+
+def rate_recover(llr, k, e, n, mode):
+    y = np.zeros(n)
+    if mode == "repetition":
+        np.add.at(y, np.arange(e) % n, llr)
+    elif mode == "puncturing":
+        y[n - e:] = llr
+    else:
+        y[:e] = llr
+        y[e:] = 1e6
+    d = np.zeros(n)
+    d[subblock_pattern(n)] = y
+    return d
+
+
+def scl_decode(channel, info_pos, list_size=LIST_SIZE):
+    """Min-sum CA-SCL with LLR-based path metrics over a batch of frames (frame, bit)."""
+    frames, n_bits = channel.shape
+    stages = int(np.log2(n_bits))
+    frozen = np.ones(n_bits, bool)
+    frozen[info_pos] = False
+    alpha = [np.zeros((frames, list_size, 2 ** s)) for s in range(stages + 1)]
+    left = [np.zeros((frames, list_size, 2 ** s), np.int8) for s in range(stages + 1)]
+    alpha[stages][:] = channel[:, None, :]
+    decided = np.zeros((frames, list_size, n_bits), np.int8)
+    metric = np.full((frames, list_size), np.inf)
+    metric[:, 0] = 0.0
+    for i in range(n_bits):
+        if i == 0:
+            top = stages
+        else:
+            t = (i & -i).bit_length() - 1
+            half = 2 ** t
+            a = alpha[t + 1][:, :, :half]
+            b = alpha[t + 1][:, :, half:]
+            alpha[t] = b + (1 - 2 * left[t].astype(float)) * a
+            top = t
+        for s in range(top, 0, -1):
+            half = 2 ** (s - 1)
+            a = alpha[s][:, :, :half]
+            b = alpha[s][:, :, half:]
+            alpha[s - 1] = np.where((a < 0) == (b < 0), 1.0, -1.0) * np.minimum(abs(a), abs(b))
+        leaf = alpha[0][:, :, 0]
+        if frozen[i]:
+            metric = metric + np.where(leaf < 0, -leaf, 0.0)
+            bit = np.zeros((frames, list_size), np.int8)
+        else:
+            hard = (leaf < 0).astype(np.int8)
+            cost = np.concatenate([metric, metric + abs(leaf)], axis=1)
+            order = np.argsort(cost, axis=1, kind="stable")[:, :list_size]
+            parent = order % list_size
+            flip = (order >= list_size).astype(np.int8)
+            bit = np.take_along_axis(hard, parent, axis=1) ^ flip
+            metric = np.take_along_axis(cost, order, axis=1)
+            flat = (parent + np.arange(frames)[:, None] * list_size).reshape(-1)
+            for s in range(stages):
+                alpha[s] = alpha[s].reshape(frames * list_size, -1)[flat].reshape(alpha[s].shape)
+                left[s] = left[s].reshape(frames * list_size, -1)[flat].reshape(left[s].shape)
+            decided = decided.reshape(frames * list_size, -1)[flat].reshape(decided.shape)
+        decided[:, :, i] = bit
+        current = bit[:, :, None]
+        s = 0
+        index_bits = i
+        while index_bits & 1:
+            current = np.concatenate([left[s] ^ current, current], axis=2)
+            s += 1
+            index_bits >>= 1
+        left[s] = current
+    return decided[:, :, info_pos], metric
+
+
+def reference_decode(llrs, a_bits, al, rntis):
+    """Returns, per frame, {rnti: payload} for the best CRC-passing path of each RNTI."""
+    k, e, n, mode = code_params(a_bits, al)
+    info_pos = info_positions(k, e, n, mode)
+    channel = np.array([rate_recover(llr, k, e, n, mode) for llr in llrs])
+    bits, metric = scl_decode(channel, info_pos)
+    interleave = polar_precode_interleave(k)
+    results = []
+    for frame in range(len(llrs)):
+        found = {}
+        for path in np.argsort(metric[frame], kind="stable"):
+            if not np.isfinite(metric[frame, path]):
+                continue
+            c = np.zeros(k, int)
+            c[interleave] = bits[frame, path]
+            unmasked = dci_crc_block(c[: k - 24], 0)[k - 24:]
+            syndrome = int("".join(map(str, unmasked ^ c[k - 24:])), 2)
+            if syndrome >> 16 == 0 and syndrome in rntis and syndrome not in found:
+                found[syndrome] = c[:a_bits].copy()
+        results.append(found)
+    return results
+
+
+# coreset mapping, TS 38.211 clauses 7.3.2.2 and 7.3.2.5
+
+class Coreset:
+    def __init__(self, base16, num_cce, duration, interleaved, bundle, il_size, shift):
+        self.base16 = base16
+        self.num_cce = num_cce
+        self.duration = duration
+        self.interleaved = interleaved
+        self.bundle = bundle if interleaved else 6
+        self.il_size = il_size if interleaved else 2
+        self.shift = shift if interleaved else 0
+        num_regs = 6 * num_cce
+        self.num_bundles = num_regs // self.bundle
+        if interleaved:
+            columns = self.num_bundles // self.il_size
+            assert columns * self.il_size == self.num_bundles
+            self.f = [0] * self.num_bundles
+            for r in range(self.il_size):
+                for c in range(columns):
+                    self.f[c * self.il_size + r] = (r * columns + c + self.shift) % self.num_bundles
+        else:
+            self.f = list(range(self.num_bundles))
+
+    def cce_regs(self, cce):
+        """REG indices of one CCE in stream order."""
+        per_cce = 6 // self.bundle
+        regs = []
+        for x in range(per_cce * cce, per_cce * (cce + 1)):
+            bundle = self.f[x]
+            regs.extend(range(bundle * self.bundle, (bundle + 1) * self.bundle))
+        return regs
+
+    def candidate_res(self, first_cce, al):
+        """(REG index, data RE) pairs of a candidate in its mapping order."""
+        regs = []
+        for cce in range(first_cce, first_cce + al):
+            regs.extend(self.cce_regs(cce))
+        regs.sort(key=lambda reg: (reg % self.duration, reg // self.duration))
+        return [(reg, re) for reg in regs for re in range(len(DATA_SC))]
+
+    def line(self, cell):
+        return (f"coreset {cell} {self.base16} {self.num_cce} {self.duration} {int(self.interleaved)} "
+                f"{self.bundle} {self.il_size} {self.shift}")
+
+
+def random_coreset(rng, base16, max_cce):
+    for _ in range(100):
+        duration = int(rng.integers(1, 4))
+        interleaved = bool(rng.integers(0, 2))
+        if duration == 1:
+            bundle = int(rng.choice([2, 6]))
+        else:
+            bundle = int(rng.choice([duration, 6]))
+        il_size = int(rng.choice([2, 3, 6]))
+        num_cce = duration * int(rng.integers(max(1, 4 // duration), max_cce // duration + 1))
+        if num_cce > max_cce:
+            continue
+        if interleaved and (6 * num_cce // bundle) % il_size:
+            continue
+        return Coreset(base16, num_cce, duration, interleaved, bundle, il_size, int(rng.integers(0, 275)))
+    return Coreset(base16, max_cce, 1, False, 6, 2, 0)
+
+
+# one slot
+
+class Slot:
+    def __init__(self, name, build, seed, comment):
+        self.name = name
+        self.build = build
+        self.limits = BUILDS[build]
+        self.rng = np.random.default_rng(seed)
+        self.seed = seed
+        self.comment = comment
+        self.coresets = {}
+        self.desc = []
+        self.cand = []
+        self.pool = []
+        self.sets = [0] * 16
+        self.tx = []
+        self.cell_esn0 = {}
+        self.cces_sent = {}
+        self.zero_cces = {}
+        self.llr_scale = LLR_SCALE
+        self.reference = True
+
+    def add_cell(self, cell, coreset, esn0_db, cces_sent=None):
+        self.coresets[cell] = coreset
+        self.cell_esn0[cell] = esn0_db
+        self.cces_sent[cell] = coreset.num_cce if cces_sent is None else cces_sent
+
+    def next_base16(self):
+        top = 0
+        for cs in self.coresets.values():
+            top = max(top, cs.base16 * 16 + cs.num_cce)
+        return (top + 15) // 16
+
+    def add_desc(self, cell, rnti_set, sizes, cinit, cands):
+        first = len(self.cand)
+        self.cand.extend(cands)
+        self.desc.append((cell, rnti_set, list(sizes), cinit, first, len(cands)))
+        assert len(self.desc) <= self.limits["desc"] and len(self.cand) <= self.limits["cand"]
+        return len(self.desc) - 1
+
+    def used_cces(self, cell):
+        used = set()
+        for t in self.tx:
+            if t["cell"] == cell:
+                used.update(range(t["cce"], t["cce"] + t["al"]))
+        return used
+
+    def transmit(self, desc_index, cand_index, size, rnti, payload=None, power_db=0.0):
+        cell, _, _, cinit, _, _ = self.desc[desc_index]
+        cce, al = self.cand[cand_index]
+        assert not self.used_cces(cell) & set(range(cce, cce + al))
+        if payload is None:
+            payload = self.rng.integers(0, 2, size)
+        self.tx.append({"cell": cell, "cce": cce, "al": al, "size": size, "rnti": rnti,
+                        "cinit": cinit, "payload": np.array(payload, int), "power": power_db})
+
+    def render(self):
+        """Builds the float and quantized LLRs of every configured cell."""
+        self.float_llr = {}
+        self.quant = {}
+        for cell, cs in self.coresets.items():
+            n0 = 10 ** (-self.cell_esn0[cell] / 10)
+            num_res = 6 * cs.num_cce * len(DATA_SC)
+            noise = self.rng.normal(0, np.sqrt(n0 / 2), (num_res, 2))
+            symbols = np.zeros((num_res, 2))
+            for t in self.tx:
+                if t["cell"] != cell:
+                    continue
+                bits = dci_encode(t["payload"], t["rnti"], t["al"])
+                bits ^= gold(t["cinit"], len(bits))
+                amplitude = 10 ** (t["power"] / 20) / np.sqrt(2)
+                qpsk = np.array(py3gpp.nrSymbolModulate(bits, "qpsk"))
+                res = cs.candidate_res(t["cce"], t["al"])
+                index = np.array([reg * len(DATA_SC) + re for reg, re in res])
+                symbols[index, 0] = qpsk.real * np.sqrt(2) * amplitude
+                symbols[index, 1] = qpsk.imag * np.sqrt(2) * amplitude
+            llr = 2 * np.sqrt(2) * (symbols + noise) / n0
+            self.float_llr[cell] = llr
+            stream = []
+            for cce in range(self.cces_sent[cell]):
+                for reg in cs.cce_regs(cce):
+                    stream.append(llr[reg * len(DATA_SC):(reg + 1) * len(DATA_SC)].reshape(-1))
+            values = np.concatenate(stream) if stream else np.zeros(0)
+            quant = np.clip(np.round(values * self.llr_scale), -128, 127).astype(int)
+            for cce in self.zero_cces.get(cell, []):
+                if cce < self.cces_sent[cell]:
+                    quant[cce * LLRS_PER_CCE:(cce + 1) * LLRS_PER_CCE] = 0
+            self.quant[cell] = quant
+
+    def candidate_llr(self, t):
+        cs = self.coresets[t["cell"]]
+        res = cs.candidate_res(t["cce"], t["al"])
+        llr = self.float_llr[t["cell"]]
+        values = np.concatenate([llr[reg * len(DATA_SC) + re] for reg, re in res])
+        return values * (1 - 2 * gold(t["cinit"], len(values)))
+
+    def write(self, path, command, mode="w"):
+        if not hasattr(self, "quant"):
+            self.render()
+        rntis = {e["value"] for e in self.pool if e["valid"]}
+        lines = [f"# generated by {command}", f"# {self.comment}", f"case {self.name}",
+                 f"build {self.build}",
+                 f"seed {self.seed}", f"scale {self.llr_scale:g}"]
+        for cell in sorted(self.coresets):
+            lines.append(self.coresets[cell].line(cell))
+        for index, (cell, rnti_set, sizes, cinit, first, count) in enumerate(self.desc):
+            size1 = sizes[1] if len(sizes) > 1 else 0
+            lines.append(f"desc {index} {cell} {rnti_set} {len(sizes) - 1} {sizes[0]} {size1} "
+                         f"{cinit:08x} {first} {count}")
+        for index, (cce, al) in enumerate(self.cand):
+            lines.append(f"cand {index} {cce} {int(np.log2(al))}")
+        for index, entry in enumerate(self.pool):
+            lines.append(f"rnti {index} {int(entry['valid'])} {entry['value']:04x}")
+        for index, mask in enumerate(self.sets):
+            if mask:
+                lines.append(f"set {index} {mask:04x}")
+        for t in self.tx:
+            ok = 1
+            if self.reference:
+                found = reference_decode([self.candidate_llr(t)], t["size"], t["al"], rntis)[0]
+                ok = int(t["rnti"] in found and np.array_equal(found[t["rnti"]], t["payload"]))
+            payload = "".join(str(b) for b in t["payload"])
+            lines.append(f"tx {t['cell']} {t['cce']} {int(np.log2(t['al']))} {t['size']} "
+                         f"{t['rnti']:04x} {t['cinit']:08x} {ok} {payload}")
+        for cell in sorted(self.coresets):
+            quant = self.quant[cell]
+            lines.append(f"block {cell} {len(quant)} {self.cell_esn0[cell]:g}")
+            padded = np.concatenate([quant, np.zeros((-len(quant)) % 16, int)]) & 0xFF
+            for beat in padded.reshape(-1, 16):
+                lines.append("".join(f"{v:02x}" for v in beat[::-1]))
+        lines.append("end")
+        with open(path, mode) as handle:
+            handle.write("\n".join(lines) + "\n")
+
+    def make_pool(self, count=16):
+        values = self.rng.choice(np.arange(1, 0xFFF0), count, replace=False)
+        self.pool = [{"valid": True, "value": int(v)} for v in values]
+        return [e["value"] for e in self.pool]
+
+    def set_mask(self, index, members):
+        self.sets[index] = sum(1 << m for m in members)
+
+
+# case builders
+
+def aligned_cces(rng, num_cce, al, count, avoid=()):
+    starts = [c for c in range(0, num_cce - al + 1, al) if c not in avoid]
+    count = min(count, len(starts))
+    return sorted(int(c) for c in rng.choice(starts, count, replace=False))
+
+
+def blind_slot(build, seed):
+    slot = Slot(f"blind_slot_{build}_{seed}", build, seed,
+                "random search spaces over random coresets")
+    rng = slot.rng
+    limits = slot.limits
+    pool = slot.make_pool()
+    for s in range(16):
+        members = rng.choice(16, int(rng.integers(1, 17)), replace=False)
+        slot.set_mask(s, members)
+    slot.pool[int(rng.integers(0, 16))]["valid"] = False
+    num_cells = limits["cells"] if build == "small" else int(rng.integers(3, limits["cells"] + 1))
+    for cell in range(num_cells):
+        base16 = slot.next_base16()
+        room = min(BANK_CCES - 16 * base16, 48 if build == "large" else 96)
+        if room < 16:
+            break
+        slot.add_cell(cell, random_coreset(rng, base16, room), float(rng.uniform(1.0, 6.0)))
+    desc_budget = limits["desc"]
+    cells = sorted(slot.coresets)
+    for cell in cells:
+        cs = slot.coresets[cell]
+        n_id = int(rng.integers(0, 1008))
+        classes = set()
+        for _ in range(int(rng.integers(1, 5))):
+            if len(slot.desc) >= desc_budget:
+                break
+            uss = bool(rng.integers(0, 2))
+            cinit = pdcch_cinit(int(rng.choice(pool)), int(rng.integers(0, 65536))) if uss \
+                else pdcch_cinit(0, n_id)
+            sizes = sorted(set(int(a) for a in rng.choice(np.arange(1, 141), int(rng.integers(1, 3)))))
+            if len(classes | {(a, cinit) for a in sizes}) > CLASSES_PER_CELL:
+                continue
+            classes |= {(a, cinit) for a in sizes}
+            cands = []
+            for al in (1, 2, 4, 8, 16):
+                if al > cs.num_cce:
+                    continue
+                for cce in aligned_cces(rng, cs.num_cce, al, int(rng.integers(0, 3))):
+                    cands.append((cce, al))
+            room = limits["cand"] - len(slot.cand)
+            if not cands or room <= 0:
+                continue
+            slot.add_desc(cell, int(rng.integers(0, 16)), sizes, cinit, cands[:room])
+    # shared candidate under a second rnti set
+    if slot.desc and len(slot.desc) < desc_budget:
+        cell, rnti_set, sizes, cinit, first, count = slot.desc[0]
+        slot.add_desc(cell, (rnti_set + 1) % 16, sizes, cinit, [slot.cand[first]])
+    order = rng.permutation(len(slot.desc))
+    for d in order:
+        cell, rnti_set, sizes, cinit, first, count = slot.desc[d]
+        members = [i for i in range(16) if slot.sets[rnti_set] >> i & 1 and slot.pool[i]["valid"]]
+        if not members:
+            continue
+        for c in range(first, first + count):
+            cce, al = slot.cand[c]
+            if rng.random() < 0.45 or slot.used_cces(cell) & set(range(cce, cce + al)):
+                continue
+            size = int(rng.choice(sizes))
+            if code_params(size, al)[0] > LLRS_PER_CCE * al:
+                continue
+            slot.transmit(d, c, size, pool[int(rng.choice(members))])
+    cell = cells[-1]
+    slot.zero_cces[cell] = [slot.coresets[cell].num_cce - 1]
+    return slot
+
+
+def single_slot(name, build, seed, pairs, esn0_db=8.0, coreset=None, comment=""):
+    """Each (al, size) gets its own candidate and a transmitted dci, two per descriptor."""
+    slot = Slot(name, build, seed, comment)
+    rng = slot.rng
+    pool = slot.make_pool()
+    slot.set_mask(0, range(16))
+    by_cell = [pairs[i:i + CLASSES_PER_CELL] for i in range(0, len(pairs), CLASSES_PER_CELL)]
+    assert len(by_cell) <= slot.limits["cells"], name
+    for cell, items in enumerate(by_cell):
+        cces = 0
+        for al, _ in items:
+            cces = (cces + al - 1) // al * al + al
+        if coreset is None:
+            cs = Coreset(slot.next_base16(), max(cces, 6), 1, False, 6, 2, 0)
+        else:
+            cs = coreset(slot.next_base16(), cces)
+        slot.add_cell(cell, cs, esn0_db)
+        cinit = pdcch_cinit(0, int(rng.integers(0, 1008)))
+        cce = 0
+        for first in range(0, len(items), 2):
+            group = items[first:first + 2]
+            cands = []
+            for al, _ in group:
+                cce = (cce + al - 1) // al * al
+                cands.append((cce, al))
+                cce += al
+            d = slot.add_desc(cell, 0, [size for _, size in group], cinit, cands)
+            for index, (_, size) in enumerate(group):
+                slot.transmit(d, slot.desc[d][4] + index, size, int(rng.choice(pool)))
+    return slot
+
+
+def shaped_coreset(duration, interleaved, bundle, il_size, shift):
+    def build(base16, cces):
+        num = max(cces, 6)
+        while num % duration or (interleaved and (6 * num // bundle) % il_size):
+            num += 1
+        return Coreset(base16, num, duration, interleaved, bundle, il_size, shift)
+    return build
+
+
+def css_uss(build, seed, transmit_uss):
+    kind = "uss" if transmit_uss else "css"
+    slot = Slot(f"css_uss_{kind}_{build}", build, seed,
+                "css and uss descriptors on the same cces and size")
+    rng = slot.rng
+    pool = slot.make_pool()
+    slot.set_mask(0, range(16))
+    slot.add_cell(0, Coreset(0, 16, 2, True, 2, 2, 17), 6.0)
+    css = pdcch_cinit(0, 501)
+    uss = pdcch_cinit(pool[3], 0x2A5)
+    cands = [(0, 4), (8, 8)]
+    d_css = slot.add_desc(0, 0, [41], css, cands)
+    d_uss = slot.add_desc(0, 0, [41], uss, cands)
+    for index in range(2):
+        slot.transmit(d_uss if transmit_uss else d_css, index, 41, pool[3 + index])
+    return slot
+
+
+def make_cases(out_dir, command):
+    cases = []
+    for build in ("large", "small"):
+        for seed in (11, 12, 13):
+            cases.append(blind_slot(build, seed + (0 if build == "large" else 100)))
+        for al in (4, 8, 16):
+            cases.append(single_slot(f"decode_time_{build}_al{al}", build, 200 + al, [(al, 140)],
+                                     esn0_db=4.0, comment="largest dci at n = 512"))
+        pairs = [(1, a) for a in range(14, 26)]
+        cases.append(single_slot(f"punct_al1_{build}", build, 301, pairs, esn0_db=8.0,
+                                 comment="al1 across the puncturing range into shortening"))
+        pairs = [(2, a) for a in range(38, 72)]
+        chunk = CLASSES_PER_CELL * BUILDS[build]["cells"] if build == "large" else 16
+        for part in range(0, len(pairs), chunk):
+            cases.append(single_slot(f"punct_al2_{build}_{part // chunk}", build, 302 + part,
+                                     pairs[part:part + chunk], esn0_db=6.0,
+                                     comment="al2 across the puncturing range into shortening"))
+        cases.append(single_slot(f"punct_al4_{build}", build, 303,
+                                 [(4, 139), (4, 140), (4, 100), (4, 60)], esn0_db=4.0,
+                                 comment="al4 puncturing with the low-index freeze"))
+        cases.append(single_slot(f"repetition_al16_{build}", build, 304,
+                                 [(16, 1), (16, 5), (16, 11), (16, 12), (16, 13)], esn0_db=-4.0,
+                                 comment="heavy repetition of small dcis"))
+        shapes = [(2, False, 6, 2, 0), (3, False, 6, 2, 0), (1, True, 2, 2, 5), (1, True, 6, 3, 7),
+                  (2, True, 2, 6, 100), (3, True, 3, 2, 274), (3, True, 6, 2, 31), (2, True, 6, 3, 1)]
+        for index, shape in enumerate(shapes):
+            cases.append(single_slot(f"coreset_shape{index}_{build}", build, 400 + index,
+                                     [(16, 30), (8, 57), (4, 39), (2, 20), (1, 12)], esn0_db=6.0,
+                                     coreset=shaped_coreset(*shape),
+                                     comment="coreset of {} symbols, interleaved {}, L {}, R {}, "
+                                     "shift {}".format(*shape)))
+        cases.append(css_uss(build, 501, True))
+        cases.append(css_uss(build, 502, False))
+        clipped = single_slot(f"clipped_{build}", build, 600,
+                              [(1, 20), (2, 60), (4, 140), (8, 3), (16, 140)], esn0_db=25.0,
+                              comment="clipped high-snr codewords")
+        cases.append(clipped)
+    os.makedirs(out_dir, exist_ok=True)
+    for slot in cases:
+        slot.write(os.path.join(out_dir, slot.name + ".case"), command)
+        print(f"{slot.name}: {len(slot.desc)} descriptors, {len(slot.cand)} candidates, "
+              f"{len(slot.tx)} dcis")
+
+
+# bler frames and reference summaries
+
+BLER_POINTS = {
+    (2, 40): (-1.5, -1.0, -0.5, 0.0, 0.5, 1.0, 1.5),
+    (4, 60): (-4.0, -3.5, -3.0, -2.5, -2.0, -1.5, -1.0),
+    (8, 100): (-5.5, -5.0, -4.5, -4.0, -3.5, -3.0, -2.5),
+}
+
+
+def bler_point(frames_dir, out_dir, esn0_db, frames, command, frames_only=False, seed=7000):
+    """Writes the frames of one Es/N0 point as slots and the reference summary.
+
+    With frames_only the reference decode is skipped and the frames are checked against
+    the committed summary instead, so a changed generator cannot pass unnoticed."""
+    lines = [f"# generated by {command}", f"esn0 {esn0_db:g}", f"frames {frames}",
+             f"scale {LLR_SCALE:g}"]
+    for al, size in [pair for pair, points in BLER_POINTS.items() if esn0_db in points]:
+        point_seed = seed + int(round(esn0_db * 10)) * 16 + al
+        rng = np.random.default_rng(point_seed)
+        per_slot = BANK_CCES // al
+        errors = 0
+        digest = hashlib.sha256()
+        for start in range(0, frames, per_slot):
+            slot = Slot(f"bler_al{al}_{start // per_slot}", "large", point_seed, "bler frames")
+            slot.rng = rng
+            slot.reference = False
+            pool = slot.make_pool(1)
+            slot.set_mask(0, [0])
+            count = min(per_slot, frames - start)
+            slot.add_cell(0, Coreset(0, count * al, 1, False, 6, 2, 0), esn0_db)
+            cands = [(f * al, al) for f in range(count)]
+            slot.add_desc(0, 0, [size], pdcch_cinit(0, 1), cands)
+            for f in range(count):
+                slot.transmit(0, f, size, pool[0])
+            slot.render()
+            if not frames_only:
+                llrs = [slot.candidate_llr(t) for t in slot.tx]
+                for t, found in zip(slot.tx, reference_decode(llrs, size, al, {pool[0]})):
+                    if pool[0] not in found or not np.array_equal(found[pool[0]], t["payload"]):
+                        errors += 1
+            digest.update(slot.quant[0].astype(np.int8).tobytes())
+            if frames_dir:
+                os.makedirs(frames_dir, exist_ok=True)
+                path = os.path.join(frames_dir, f"bler_esn0_{esn0_db:g}_al{al}.case")
+                slot.write(path, command, "w" if start == 0 else "a")
+        lines.append(f"point {al} {size} {frames} {errors} {errors / frames:.5f} {point_seed} "
+                     f"{digest.hexdigest()[:16]}")
+        if not frames_only:
+            print(f"esn0 {esn0_db:g} al {al} size {size}: {errors}/{frames} reference errors")
+    summary = os.path.join(out_dir, f"bler_esn0_{esn0_db:g}.ref")
+    if not frames_only:
+        with open(summary, "w") as handle:
+            handle.write("\n".join(lines) + "\n")
+        return True
+    with open(summary) as handle:
+        kept = [line.split() for line in handle if line.startswith("point ")]
+    made = [line.split() for line in lines if line.startswith("point ")]
+    same = [k[1:4] + k[6:] for k in kept] == [m[1:4] + m[6:] for m in made]
+    print(f"esn0 {esn0_db:g}: frames {'match' if same else 'DIFFER FROM'} {summary}")
+    return same
+
+
+def self_test():
+    rng = np.random.default_rng(1)
+    ok = True
+    assert np.array_equal(gold(0x1234567, 300), np.array(py3gpp.nrPRBS(0x1234567, 300), int))
+    for al in (1, 2, 4, 8, 16):
+        for size in (1, 11, 12, 20, 23, 24, 39, 70, 71, 84, 100, 140):
+            k, e, n, mode = code_params(size, al)
+            if k > e:
+                continue
+            payload = rng.integers(0, 2, size)
+            bits = dci_encode(payload, 0xBEEF, al)
+            if mode == "repetition":
+                c = dci_crc_block(payload, 0xBEEF)
+                coded = py3gpp.nrPolarEncode(c, e, nmax=int(np.log2(n)), iil=True)
+                if not np.array_equal(coded, polar_codeword(c, k, e, n, mode)):
+                    print(f"self test failed: encoder differs from nrPolarEncode at al {al} size {size}")
+                    ok = False
+            found = reference_decode([8.0 * (1 - 2 * bits)], size, al, {0xBEEF, 0x1234})[0]
+            if 0xBEEF not in found or not np.array_equal(found[0xBEEF], payload) or 0x1234 in found:
+                print(f"self test failed: al {al} size {size} {mode}")
+                ok = False
+    print("self test " + ("passed" if ok else "failed"))
+    return ok
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    sub = parser.add_subparsers(dest="command", required=True)
+    cases = sub.add_parser("cases", help="directed and blind slot cases")
+    cases.add_argument("--out", default="dv/tests/cases")
+    bler = sub.add_parser("bler", help="bler frames and floating-point reference summaries")
+    bler.add_argument("--out", default="dv/tests/cases")
+    bler.add_argument("--frames-dir", default="")
+    bler.add_argument("--frames", type=int, default=2000)
+    bler.add_argument("--frames-only", action="store_true",
+                      help="write frames and check them against the committed summaries")
+    bler.add_argument("--esn0", type=float, nargs="+",
+                      default=sorted({p for points in BLER_POINTS.values() for p in points}))
+    sub.add_parser("selftest", help="encoder against the reference decoder, noiseless")
+    args = parser.parse_args()
+    kept = []
+    skip = False
+    for arg in sys.argv[1:]:
+        if skip:
+            skip = False
+        elif arg in ("--out", "--frames-dir"):
+            skip = True
+        else:
+            kept.append(arg)
+    command = " ".join(["dv/scripts/gen_vectors.py"] + kept)
+    if args.command == "selftest":
+        return 0 if self_test() else 1
+    if not self_test():
+        return 1
+    if args.command == "cases":
+        make_cases(args.out, command)
+    else:
+        if args.frames_only and not args.frames_dir:
+            print("--frames-only needs --frames-dir")
+            return 1
+        ok = True
+        for esn0 in args.esn0:
+            ok &= bler_point(args.frames_dir, args.out, esn0, args.frames, command, args.frames_only)
+        return 0 if ok else 1
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
