@@ -72,9 +72,9 @@ the decode bank of slot n, and slot n is decoded with the tables committed for i
 deadline is tick n+2, where decodes that have not reached the verdict are aborted and
 the slot is closed. Records carry the slot number n.
 
-A tick sees the register state of the cycle before it. A register write completed in
-the tick's cycle is judged against the counter value after the tick and takes effect at
-the next tick.
+A tick sees the register state of the cycle before it. A register write takes effect in
+the cycle of its AW and W handshakes. A write whose handshakes fall in the tick's cycle
+is judged against the counter value after the tick and takes effect at the next tick.
 
 Tables and commits
 ------------------
@@ -92,11 +92,13 @@ scheduler reads. With counter value S, a commit is accepted when it names:
 
 Any other slot number, a commit for a slot that already has pending tables, and a commit
 while another one is armed are refused with SLVERR and set the LATE_COMMIT error. A
-refused commit leaves nothing armed, so the tables stay writable. While a commit is
+refused commit arms nothing, and a commit already armed stays armed. After a refused
+late commit the tables therefore stay writable. While a commit is
 armed, writes to the table windows are refused with SLVERR and set TABLE_WR_ARMED. A
 slot with neither pending tables nor an armed late commit is decoded with no
-descriptors, and its SLOT_END record has the NO_TABLES flag. A slot whose commit was
-refused gets the LATE_COMMIT flag in its SLOT_END record.
+descriptors, and its SLOT_END record has the NO_TABLES flag. The SLOT_END record of the
+slot named by the most recent refused commit gets the LATE_COMMIT flag when it is written
+after the refusal.
 
 After a commit is applied the shadow copy holds stale contents, so firmware writes the
 complete tables for every slot.
@@ -107,16 +109,21 @@ the named slot T is after the counter value S (T - S modulo 2^16 between 1 and 2
 At the tick where the counter becomes T the complete shadow set is copied into the
 working set, which is used for the LLRs of slot T and later. While a CORESET commit is
 armed, CORESET register writes and a second CORESET commit are refused with SLVERR and
-set CORESET_WR_ARMED or CORESET_COMMIT. A refused CORESET commit sets CORESET_COMMIT and
-leaves nothing armed. The working set at reset has every cell unconfigured.
+set CORESET_WR_ARMED or CORESET_COMMIT. A refused CORESET commit sets CORESET_COMMIT,
+arms nothing and leaves an armed CORESET commit armed. The working set at reset has every cell unconfigured.
 
 Register map
 ------------
 
 Every register is 32 bits wide. Unlisted bits read 0 and are ignored on write. An
 unmapped address returns SLVERR, and a read of it returns 0. A write with WSTRB other than
-all ones returns SLVERR and changes nothing. A read and a write of one register accepted
-in the same cycle return the old value to the read.
+all ones returns SLVERR and changes nothing. A write to a read-only register is ignored
+and returns OKAY. A read and a write of one register accepted in the same cycle return
+the old value to the read. When a W1C write or a counter clear meets a hardware event
+on the same bit in the same cycle, the event wins: the bit stays set, or the count
+becomes 1. The AXI4-Lite slave accepts one read and one write at a time, and takes a
+request the cycle after its valid signals are seen, so the first access after reset is
+accepted in the second cycle.
 
 =========== ================= ====== ======================================================
 Offset      Name              Access Fields
@@ -170,8 +177,11 @@ copy. CORESET reads return the CORESET shadow. Every table and register resets t
 unless a reset value is given.
 
 The ring configuration (RING_BASE_LO, RING_BASE_HI, RING_SIZE) can be written only while
-ENABLE is 0 and TABLE_STATUS.busy is 0, otherwise SLVERR. Writing it sets the write,
-issue and read indices to 0. RING_RD_IDX is masked to log2 size + 1 bits.
+ENABLE is 0 and TABLE_STATUS.busy is 0, otherwise SLVERR. A RING_SIZE value outside 1 to
+16 returns SLVERR and changes nothing. Writing the ring configuration sets the write,
+issue and read indices to 0. RING_RD_IDX is masked to log2 size + 1 bits. COMMIT and
+CORESET_COMMIT read back the last accepted target, and TABLE_STATUS keeps the last
+pending slot number. RING_ERR_IDX is cleared when ERR_STATUS.AXI_WRITE is cleared.
 
 CTRL.ENABLE gates the stream port and the start of new slots. When it is 0,
 ``s_axis_tready_o`` is low, an open stream block is dropped, and ticks advance the slot
@@ -188,9 +198,10 @@ SLOT_END record has been written (its write response returned) and is cleared by
 Errors
 ------
 
-ERR_STATUS has one sticky bit per code. ERR_FIRST captures the code and slot counter of
-the first error set while ERR_STATUS was 0 (the lowest code when several are set in one
-cycle). It is cleared when a write to ERR_STATUS leaves it 0.
+ERR_STATUS has one sticky bit per code. ERR_FIRST captures the code, and the slot counter
+of the cycle in which the error was raised, for the first error set while ERR_STATUS was
+0 (the lowest code when several are set in one cycle). It is cleared when a write to
+ERR_STATUS leaves it 0.
 
 ==== ==================== ============================================================
 Code Name                 Set by
@@ -222,7 +233,11 @@ the cell has, and CCEs that never arrive stay invalid. A later block for the sam
 the same slot overwrites from CCE 0.
 
 llr_in discards beats until the next start-of-block after a reset, after ENABLE is set,
-and after a framing error. The other stream errors are listed under Errors. A block for
+and after a framing error, without a further error. A start-of-block inside an open
+block ends that block, sets STREAM_FRAMING and starts a new block with that beat. A CCE
+whose first LLR is rewritten is invalid until it is complete again. A global CCE at or
+above 256 sets STREAM_RANGE. STREAM_OPEN_AT_TICK is also set for a block that is already
+being discarded. The other stream errors are listed under Errors. A block for
 an unconfigured cell (NUM_CCE 0 or a cell index at or above NUM_CELLS) is discarded up to
 its ``tlast``. Beats past the cell's CCE count are discarded. A block still open at a tick
 keeps the CCEs completed before the tick, and the rest of it up to ``tlast`` is

@@ -29,8 +29,9 @@ screen_o            out       screen_cfg_t (thresholds and DTX enable), sampled 
 slot_o              out       hardware slot counter, the slot whose LLRs are filling
 coreset_o           out       coreset_t per cell for the filling slot, changes at a tick
 act_valid_o         out       tables were applied for the slot being decoded
-act_late_o          out       a commit for the slot being decoded was discarded as late
 act_slot_o          out       number of the slot being decoded
+late_valid_o        out       a commit has been refused since reset
+late_slot_o         out       slot named by the most recent refused commit
 desc_idx_i, desc_o  in, out   combinational read of the active descriptor table
 cand_idx_i, cand_o  in, out   combinational read of the active candidate table
 rnti_set_o          out       active RNTI set masks, all 16
@@ -38,12 +39,13 @@ rnti_pool_o         out       active RNTI pool, all 16 rnti_entry_t
 ring_*_o            out       ring base, size log2, read index, and a pulse when the ring
                               configuration is written
 err_set_i           in        one bit per err_e, a pulse sets the sticky bit
-abort_count_i       in        number of ABORT records queued this cycle
+abort_rec_i         in        pulse per ABORT record queued
 overrun_i           in        pulse per slot not decoded
 slot_end_i          in        pulse when a SLOT_END record is written to memory
 ring_wr_idx_i       in        ring write index (advances on write responses)
 ring_issue_idx_i    in        ring issue index
-ring_err_*_i        in        first failing ring index and its valid bit
+wr_err_i            in        pulse per failed record write
+wr_err_idx_i        in        ring index of that record
 =================== ========= ============================================================
 
 LLR input to the scheduler and engines

@@ -197,7 +197,7 @@ module umt_out
       dtx_count_q <= '0;
     end else if (merge_valid) begin
       seq_q <= seq_q + 1'b1;
-      unique case (merge_type)
+      case (merge_type)
         REC_DCI: dci_count_q <= dci_count_q + 1'b1;
         REC_DTX: dtx_count_q <= dtx_count_q + 1'b1;
         REC_SLOT_END: begin

@@ -377,7 +377,6 @@ package umt_pkg;
   // slot-end flag bits
   localparam int unsigned SE_NO_TABLES = 0;
   localparam int unsigned SE_LATE_COMMIT = 1;
-  localparam int unsigned SE_DISABLED = 2;
   localparam int unsigned SE_ENUM_BUDGET = 3;
   localparam int unsigned SE_DEADLINE = 4;
 
@@ -406,7 +405,7 @@ package umt_pkg;
 
 
   function automatic logic [LOG_MAX_N:0] al_cces(al_e al);
-    return (LOG_MAX_N + 1)'(1) << al;
+    return (LOG_MAX_N + 1)'(1'b1) << al;
   endfunction
 
   function automatic logic [E_W-1:0] al_e_bits(al_e al);

@@ -488,7 +488,7 @@ module umt_sched
       job_q <= '0;
       job_idx_q <= '0;
     end else begin
-      unique case (disp_state_q)
+      case (disp_state_q)
         DISP_IDLE: begin
           for (int b = 0; b < NUM_CTX; b++) begin
             if ((ctx_state_q[b] == CTX_RUN) && (ctx_dispatched_q[b] == '0) &&
@@ -628,7 +628,7 @@ module umt_sched
     end_rec.flags[SE_ENUM_BUDGET] = ctx_budget_q[emit_buf_q];
     end_rec.flags[SE_DEADLINE] = ctx_deadline_q[emit_buf_q] && (emit_aborts_q != '0);
 
-    unique case (emit_state_q)
+    case (emit_state_q)
       EMIT_SKIP_PUSH: rec_push_data = rec_t'(skip_rec);
       EMIT_ABORT_PUSH: rec_push_data = rec_t'(abort_rec);
       default: rec_push_data = rec_t'(end_rec);
@@ -649,7 +649,7 @@ module umt_sched
       abort_todo_q <= '0;
       abort_idx_q <= '0;
     end else begin
-      unique case (emit_state_q)
+      case (emit_state_q)
         EMIT_IDLE: begin
           if ((ctx_state_q[oldest_q] == CTX_CLOSE) && ctx_finished[oldest_q]) begin
             emit_buf_q <= oldest_q;

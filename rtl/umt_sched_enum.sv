@@ -110,7 +110,7 @@ module umt_sched_enum
     pairs_d = pairs_q;
     budget_d = budget_q;
 
-    unique case (state_q)
+    case (state_q)
       WALK_IDLE: begin
         if (start_i) begin
           state_d = WALK_LOAD;

@@ -115,6 +115,10 @@ module umt_top
   slot_t cur_slot;
   logic cur_slot_valid;
 
+  // the slot counter is read by firmware only
+  logic unused_slot;
+  assign unused_slot = ^slot_count;
+
   assign err_set = llr_err | sched_err | (NUM_ERR'(wr_err) << ERR_AXI_WRITE);
 
   umt_regs u_regs (
