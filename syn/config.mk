@@ -10,6 +10,8 @@ export SDC_FILE = $(UMT_ROOT)/syn/constraint.sdc
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
+# the list decoder arrays unroll past slang's default limit of 4,000 iterations
+export SYNTH_SLANG_ARGS = --unroll-limit 1000000
 export ADDER_MAP_FILE :=
 
 # ram wrapper macros

@@ -11,7 +11,9 @@ foreach macro $::env(UMT_MACROS) {
   lappend blackboxes --blackboxed-module $macro
 }
 
-read_slang -D SYNTHESIS {*}$defines {*}$blackboxes -I rtl -f $::env(UMT_FILELIST) --top $top
+# the list decoder arrays unroll past the default limit of 4,000 iterations
+read_slang -D SYNTHESIS {*}$defines {*}$blackboxes -I rtl -f $::env(UMT_FILELIST) --top $top \
+  --unroll-limit 1000000
 hierarchy -check -top $top
 yosys proc
 flatten
