@@ -363,7 +363,10 @@ slot n is written before any record of slot n + 1. Within a slot the engines' DC
 DTX records come first, then the SKIP records in enumeration order, then the ABORT
 records, then SLOT_END. The order among the engines' records within a slot is free.
 Slots that are not decoded (ENABLE low, or overrun) produce no records, and the next
-SLOT_END counts the overruns. The SLOT_END DEADLINE flag is set when the slot's
+SLOT_END counts the overruns. An overrun counted in the cycle in which a SLOT_END record
+is queued goes into the following SLOT_END. A slot is overrun when a tick arrives while
+a slot whose deadline has already passed is still closing. A slot that closed early and
+is still writing its records at its own deadline does not cause an overrun. The SLOT_END DEADLINE flag is set when the slot's
 deadline aborted at least one decode.
 
 Ring

@@ -45,6 +45,7 @@ module umt_sched
 
   localparam int unsigned NUM_CTX = 2;
   localparam int unsigned NUM_AL = 5;
+  localparam int unsigned NUM_CLASSES = 8;
   localparam int unsigned DEC_CNT_W = $clog2(NUM_DECODES + 1);
   localparam int unsigned DEC_IDX_W = $clog2(NUM_DECODES);
   localparam int unsigned SKIP_DEPTH = 4 * NUM_CAND;
@@ -106,6 +107,8 @@ module umt_sched
   logic [NUM_CTX-1:0] ctx_finished;
   logic [NUM_CTX-1:0] ctx_closing;
   logic [NUM_CTX-1:0] ctx_running;
+  logic [NUM_CTX-1:0] ctx_stale;
+  logic [NUM_CTX-1:0] ctx_named;
 
   // per-level dispatch lists
   logic [NUM_CTX-1:0][NUM_AL-1:0][DEC_IDX_W-1:0] head_q;
@@ -128,9 +131,15 @@ module umt_sched
   logic pair_take;
   logic pair_is_decode;
   logic pair_list_full;
+  logic class_hit;
+  logic class_ok;
+  logic class_new;
+  logic [NUM_CLASSES-1:0] class_free;
+  logic [NUM_CELLS-1:0][NUM_CLASSES-1:0] class_valid_q;
+  logic [NUM_CELLS-1:0][NUM_CLASSES-1:0][A_W-1:0] class_size_q;
+  logic [NUM_CELLS-1:0][NUM_CLASSES-1:0][CINIT_W-1:0] class_cinit_q;
   logic [7:0] overrun_q;
   logic overrun_now;
-  logic running_any;
   logic closing_any;
   logic start_buf;
 
@@ -198,13 +207,14 @@ module umt_sched
       ctx_live[b] = (ctx_state_q[b] != CTX_FREE);
       ctx_finished[b] = &(~sent_q[b] | done_q[b] | aborted_q[b]);
       ctx_closing[b] = (ctx_state_q[b] == CTX_CLOSE) || (ctx_state_q[b] == CTX_EMIT);
+      ctx_stale[b] = ctx_closing[b] && ctx_deadline_q[b];
+      ctx_named[b] = ctx_live[b] && (ctx_state_q[b] != CTX_START);
       ctx_running[b] = (ctx_state_q[b] == CTX_START) || (ctx_state_q[b] == CTX_ENUM) ||
                        (ctx_state_q[b] == CTX_RUN);
     end
   end
 
-  assign running_any = |ctx_running;
-  assign closing_any = |ctx_closing;
+  assign closing_any = |ctx_stale;
 
   // a new slot takes the context that is not running
   assign start_buf = ctx_running[0] ? 1'b1 : (ctx_running[1] ? 1'b0 : !oldest_q);
@@ -241,7 +251,44 @@ module umt_sched
   assign pair_stall = (skip_count_q == SKIP_CNT_W'(SKIP_DEPTH));
   assign pair_take = pair_valid && !pair_stall && !enum_kill;
   assign pair_list_full = (ctx_decodes_q[enum_buf_q] == DEC_CNT_W'(NUM_DECODES));
-  assign pair_is_decode = (pair.reason == SKIP_NONE) && !pair_list_full;
+  assign pair_is_decode = (pair.reason == SKIP_NONE) && class_ok && !pair_list_full;
+
+  // (size, c_init) classes per cell, numbered in order of first use
+  always_comb begin
+    logic [CELL_IDX_W-1:0] pair_cell;
+    pair_cell = pair.entry.cell_id[CELL_IDX_W-1:0];
+    class_hit = 1'b0;
+    class_free = '0;
+    for (int c = NUM_CLASSES - 1; c >= 0; c--) begin
+      if (class_valid_q[pair_cell][c] && (class_size_q[pair_cell][c] == pair.entry.dci_size) &&
+          (class_cinit_q[pair_cell][c] == pair.entry.cinit)) begin
+        class_hit = 1'b1;
+      end
+      if (!class_valid_q[pair_cell][c]) begin
+        class_free = NUM_CLASSES'(1) << c;
+      end
+    end
+    class_ok = class_hit || (class_free != '0);
+    class_new = (pair.reason == SKIP_NONE) && !class_hit && (class_free != '0);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      class_valid_q <= '0;
+      class_size_q <= '0;
+      class_cinit_q <= '0;
+    end else if (start_pending_q) begin
+      class_valid_q <= '0;
+    end else if (pair_take && class_new) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        if (class_free[c]) begin
+          class_valid_q[pair.entry.cell_id[CELL_IDX_W-1:0]][c] <= 1'b1;
+          class_size_q[pair.entry.cell_id[CELL_IDX_W-1:0]][c] <= pair.entry.dci_size;
+          class_cinit_q[pair.entry.cell_id[CELL_IDX_W-1:0]][c] <= pair.entry.cinit;
+        end
+      end
+    end
+  end
 
   assign dec_wentry = pair.entry;
   assign dec_waddr = DEC_IDX_W'(ctx_decodes_q[enum_buf_q]);
@@ -251,7 +298,13 @@ module umt_sched
                                    pair.entry.dci_size, pair.entry.desc);
     skip_wentry.cand_idx = pair.cand_idx;
     skip_wentry.size_sel = pair.size_sel;
-    skip_wentry.reason = (pair.reason == SKIP_NONE) ? SKIP_LIST_FULL : pair.reason;
+    if (pair.reason != SKIP_NONE) begin
+      skip_wentry.reason = pair.reason;
+    end else if (!class_ok) begin
+      skip_wentry.reason = SKIP_CLASS_BUDGET;
+    end else begin
+      skip_wentry.reason = SKIP_LIST_FULL;
+    end
   end
 
   assign skip_we = pair_take && !pair_is_decode;
@@ -338,6 +391,8 @@ module umt_sched
         for (int b = 0; b < NUM_CTX; b++) begin
           if (ctx_running[b]) begin
             ctx_state_q[b] <= CTX_CLOSE;
+          end
+          if (ctx_running[b] || ctx_closing[b]) begin
             ctx_deadline_q[b] <= 1'b1;
           end
         end
@@ -358,7 +413,7 @@ module umt_sched
           list_used_q[start_buf] <= '0;
           start_pending_q <= 1'b1;
           start_buf_q <= start_buf;
-          if (!running_any) begin
+          if (ctx_live == '0) begin
             oldest_q <= start_buf;
           end
         end
@@ -477,7 +532,11 @@ module umt_sched
                       !slot_tick_i;
   assign job_valid_o = disp_ready ? engine_pick : '0;
   assign job_fire = disp_ready && (engine_pick != '0);
-  assign job_o = job_q;
+  // screen settings are sampled at the handshake
+  always_comb begin
+    job_o = job_q;
+    job_o.screen = screen_i;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -527,7 +586,7 @@ module umt_sched
             job_q.rnti_value[r] <= rnti_pool_i[r].value;
           end
           job_q.coreset <= dec_coreset_i[entry.cell_id[CELL_IDX_W-1:0]];
-          job_q.screen <= screen_i;
+          job_q.screen <= '0;
           job_q.cce_zero_any <= entry.cce_zero_any;
           job_q.cce_sat_any <= entry.cce_sat_any;
           job_idx_q <= disp_idx_q;
@@ -714,15 +773,15 @@ module umt_sched
 
   // the oldest slot without a queued slot end
   always_comb begin
-    cur_slot_valid_o = ctx_live[oldest_q] || ctx_live[!oldest_q];
-    cur_slot_o = ctx_live[oldest_q] ? ctx_slot_q[oldest_q] : ctx_slot_q[!oldest_q];
+    cur_slot_valid_o = ctx_named[oldest_q] || ctx_named[!oldest_q];
+    cur_slot_o = ctx_named[oldest_q] ? ctx_slot_q[oldest_q] : ctx_slot_q[!oldest_q];
   end
 
   // errors
   always_comb begin
     err_set_o = '0;
     if (pair_take) begin
-      if (!pair_is_decode && (pair.reason == SKIP_NONE || pair.reason == SKIP_LIST_FULL)) begin
+      if (!pair_is_decode && (pair.reason == SKIP_NONE) && class_ok) begin
         err_set_o[ERR_LIST_FULL] = 1'b1;
       end else if (!pair_is_decode && (pair.reason != SKIP_CCE_MISSING)) begin
         err_set_o[ERR_DESC_INVALID] = 1'b1;

@@ -1,0 +1,531 @@
+// xorshift generator, fast enough for per-cycle use
+class umt_sched_rng;
+  longint unsigned state;
+
+  function new(longint unsigned seed);
+    state = seed ^ 64'h9E37_79B9_7F4A_7C15;
+    if (state == 0) state = 64'h1234_5678_9ABC_DEF1;
+    repeat (4) void'(next());
+  endfunction
+
+  function longint unsigned next();
+    state ^= state << 13;
+    state ^= state >> 7;
+    state ^= state << 17;
+    return state;
+  endfunction
+
+  function int unsigned below(int unsigned limit);
+    if (limit == 0) return 0;
+    return int'(next() % longint'(limit));
+  endfunction
+
+  function int unsigned between(int unsigned low, int unsigned high);
+    return low + below(high - low + 1);
+  endfunction
+
+  function bit chance(int unsigned percent);
+    return below(100) < percent;
+  endfunction
+endclass
+
+// one slot's view of the active tables and the decode bank
+class umt_sched_tables;
+  bit act_valid;
+  desc_t desc[NUM_DESC];
+  cand_t cand[NUM_CAND];
+  logic [NUM_RNTI_SETS-1:0][NUM_RNTI-1:0] rnti_set;
+  rnti_entry_t [NUM_RNTI-1:0] rnti_pool;
+  coreset_t [NUM_CELLS-1:0] coreset;
+  logic [BANK_CCES-1:0] cce_valid;
+  logic [BANK_CCES-1:0] cce_zero;
+  logic [BANK_CCES-1:0] cce_sat;
+  string shape;
+
+  function logic [A_W-1:0] pick_size(umt_sched_rng rng, bit clean);
+    int unsigned roll = rng.below(100);
+    if (clean) return A_W'(rng.between(1, 84));
+    if (roll < 6) return '0;
+    if (roll < 16) return A_W'(rng.between(MAX_A + 1, 255));
+    if (roll < 30) return A_W'(rng.between(85, MAX_A));
+    return A_W'(rng.between(1, 84));
+  endfunction
+
+  function cand_t pick_cand(umt_sched_rng rng, bit clean, int unsigned span);
+    cand_t c;
+    int unsigned al_code;
+    int unsigned size;
+
+    al_code = rng.below(5);
+    if (!clean && rng.chance(6)) al_code = rng.between(5, 7);
+    c.al = al_e'(al_code);
+    size = 1 << (al_code > 4 ? 0 : al_code);
+    if (!clean && rng.chance(12)) c.first_cce = CCE_W'(rng.below(256));
+    else if (!clean && rng.chance(8)) c.first_cce = CCE_W'(rng.below(span) | 1);
+    else c.first_cce = CCE_W'((rng.below(span) / size) * size);
+    return c;
+  endfunction
+
+  // shapes: normal, dense (list full), budget, class, empty, none, light
+  function void fill(umt_sched_rng rng);
+    int unsigned roll = rng.below(100);
+    int unsigned span;
+    int unsigned base;
+    int unsigned limit;
+    int unsigned miss_rate;
+    int unsigned class_cell;
+    bit clean;
+
+    if (roll < 44) shape = "normal";
+    else if (roll < 56) shape = "dense";
+    else if (roll < 66) shape = "budget";
+    else if (roll < 76) shape = "class";
+    else if (roll < 83) shape = "empty";
+    else if (roll < 87) shape = "none";
+    else shape = "light";
+    clean = shape == "dense";
+    act_valid = shape != "empty";
+
+    // cells and bank
+    for (int cell_index = 0; cell_index < NUM_CELLS; cell_index++) begin
+      coreset[cell_index] = coreset_t'(rng.next());
+      base = rng.below(12);
+      if (clean) base = rng.below(8);
+      limit = 256 - 16 * base;
+      coreset[cell_index].base16 = 4'(base);
+      coreset[cell_index].num_cce = CCE_CNT_W'(rng.between(limit > 64 ? 16 : 1, limit > 64 ? 64 : limit));
+      if (!clean && rng.chance(8)) coreset[cell_index].num_cce = '0;
+      if (!clean && rng.chance(10)) coreset[cell_index].num_cce = CCE_CNT_W'(limit);
+    end
+    miss_rate = clean ? 0 : (rng.chance(70) ? 2 : 25);
+    for (int cce = 0; cce < BANK_CCES; cce++) begin
+      cce_valid[cce] = rng.below(100) >= miss_rate;
+      cce_zero[cce] = rng.chance(4);
+      cce_sat[cce] = rng.chance(4);
+    end
+
+    // rnti pool and sets
+    for (int r = 0; r < NUM_RNTI; r++) begin
+      rnti_pool[r].value = rnti_t'(rng.next());
+      rnti_pool[r].valid = clean || rng.chance(80);
+    end
+    for (int s = 0; s < NUM_RNTI_SETS; s++) begin
+      rnti_set[s] = NUM_RNTI'(rng.next());
+      if (!clean && rng.chance(12)) rnti_set[s] = '0;
+      if (clean && rnti_set[s] == 0) rnti_set[s] = 1;
+    end
+
+    // candidates
+    span = 64;
+    for (int i = 0; i < NUM_CAND; i++) cand[i] = pick_cand(rng, clean, span);
+    if (clean) begin
+      for (int i = 0; i < NUM_CAND; i++) cand[i].first_cce = CCE_W'(
+          (rng.below(16) >> cand[i].al) << cand[i].al);
+    end
+
+    // descriptors
+    class_cell = rng.below(NUM_CELLS);
+    for (int d = 0; d < NUM_DESC; d++) begin
+      desc[d] = desc_t'({rng.next(), rng.next()});
+      desc[d].valid = rng.chance(70);
+      desc[d].cell_id = CELL_W'(rng.chance(90) ? rng.below(NUM_CELLS) : rng.below(8));
+      desc[d].rnti_set = RNTI_SET_W'(rng.below(NUM_RNTI_SETS));
+      desc[d].dci_size0 = pick_size(rng, clean);
+      desc[d].dci_size1 = pick_size(rng, clean);
+      desc[d].cinit = CINIT_W'(rng.below(4));
+      desc[d].cand_first = CAND_W'(rng.below(NUM_CAND));
+      if (rng.chance(5)) desc[d].cand_first = CAND_W'(rng.below(256));
+      desc[d].cand_count = CAND_CNT_W'(rng.below(9));
+      if (rng.chance(5)) desc[d].cand_count = CAND_CNT_W'(rng.below(512));
+
+      case (shape)
+        "dense": begin
+          desc[d].valid = 1'b1;
+          desc[d].two_sizes = 1'b1;
+          desc[d].cell_id = CELL_W'(rng.below(NUM_CELLS));
+          desc[d].cand_first = CAND_W'(rng.below(NUM_CAND - 8));
+          desc[d].cand_count = CAND_CNT_W'(6);
+          desc[d].dci_size0 = A_W'(20 * rng.between(1, 3));
+          desc[d].dci_size1 = A_W'(20 * rng.between(1, 3));
+          desc[d].cinit = CINIT_W'(rng.below(2));
+        end
+        "budget": begin
+          if (d < 3) begin
+            desc[d].valid = 1'b1;
+            desc[d].two_sizes = 1'b1;
+            desc[d].cand_first = '0;
+            desc[d].cand_count = CAND_CNT_W'(NUM_CAND - rng.below(4));
+          end
+        end
+        "class": begin
+          desc[d].valid = rng.chance(90);
+          desc[d].cell_id = CELL_W'(class_cell);
+          desc[d].cinit = CINIT_W'(rng.below(6));
+          desc[d].dci_size0 = A_W'(rng.between(1, 6));
+          desc[d].dci_size1 = A_W'(rng.between(7, 12));
+          desc[d].cand_count = CAND_CNT_W'(rng.between(1, 4));
+        end
+        "none": desc[d].valid = 1'b0;
+        "light": begin
+          desc[d].valid = rng.chance(25);
+          desc[d].cand_count = CAND_CNT_W'(rng.below(3));
+        end
+        default: ;
+      endcase
+    end
+    if (shape == "class") begin
+      coreset[class_cell].num_cce = CCE_CNT_W'(256 - 16 * int'(coreset[class_cell].base16));
+      for (int r = 0; r < NUM_RNTI; r++) rnti_pool[r].valid = 1'b1;
+      for (int s = 0; s < NUM_RNTI_SETS; s++) if (rnti_set[s] == 0) rnti_set[s] = 1;
+    end
+  endfunction
+endclass
+
+typedef enum int {
+  DEC_QUEUED,
+  DEC_DISPATCHED,
+  DEC_DONE,
+  DEC_ABORT_SETUP,
+  DEC_ABORT_DECODE
+} umt_sched_dec_state_e;
+
+// expectation for one started slot, computed from the specification
+class umt_sched_slot;
+  slot_t slot;
+  int unsigned start_cycle;
+  umt_sched_tables tables;
+  bit late;
+
+  int unsigned pairs;
+  bit budget;
+  rec_t skips[$];
+  dec_entry_t decodes[$];
+  umt_sched_dec_state_e state[$];
+  int engine[$];
+  int order[$];
+  int next_dispatch;
+  int dispatched;
+  int outstanding;
+  int done_count;
+  int parity;
+  int unsigned last_report_cycle;
+
+  bit deadline;
+  int unsigned deadline_cycle;
+  int unsigned overrun;
+
+  bit expect_desc_invalid;
+  bit expect_list_full;
+  bit seen_desc_invalid;
+  bit seen_list_full;
+  bit seen_budget;
+
+  bit built;
+  rec_t records[$];
+  int consumed;
+  bit slot_end_shown;
+  int unsigned slot_end_shown_cycle;
+
+  bit class_budget;
+
+  function new(slot_t number, int unsigned cycle, umt_sched_tables t, bit budget_check);
+    slot = number;
+    start_cycle = cycle;
+    tables = t;
+    class_budget = budget_check;
+    parity = -1;
+    enumerate();
+  endfunction
+
+  function void add_skip(int d, int i, int size_sel, logic [A_W-1:0] size, skip_e reason);
+    rec_skip_t r = '0;
+    r.hdr.rec_type = REC_SKIP;
+    r.hdr.slot = slot;
+    r.cand.cell_id = tables.desc[d].cell_id;
+    r.cand.al = tables.cand[i].al;
+    r.cand.first_cce = tables.cand[i].first_cce;
+    r.cand.dci_size = size;
+    r.cand.desc = DESC_W'(d);
+    r.size_sel = size_sel[0];
+    r.cand_idx = CAND_W'(i);
+    r.reason = reason;
+    skips.push_back(rec_t'(r));
+    if (reason == SKIP_LIST_FULL) expect_list_full = 1'b1;
+    else if (reason != SKIP_CCE_MISSING) expect_desc_invalid = 1'b1;
+  endfunction
+
+  function void enumerate();
+    int unsigned class_count[8];
+    logic [A_W+CINIT_W-1:0] class_key[8][8];
+    desc_t dd;
+    cand_t cc;
+    coreset_t cs;
+    logic [A_W-1:0] size;
+    logic [NUM_RNTI-1:0] mask;
+    logic [NUM_RNTI-1:0] pool_valid;
+    int unsigned last;
+    int unsigned al_size;
+    int unsigned first_global;
+    int unsigned k;
+    bit found;
+    skip_e reason;
+    dec_entry_t entry;
+
+    for (int cell_index = 0; cell_index < 8; cell_index++) class_count[cell_index] = 0;
+    for (int r = 0; r < NUM_RNTI; r++) pool_valid[r] = tables.rnti_pool[r].valid;
+    pairs = 0;
+    budget = 0;
+    if (!tables.act_valid) return;
+
+    for (int d = 0; d < NUM_DESC && !budget; d++) begin
+      dd = tables.desc[d];
+      if (!dd.valid) continue;
+      last = int'(dd.cand_first) + int'(dd.cand_count);
+      if (last > NUM_CAND) last = NUM_CAND;
+      for (int i = int'(dd.cand_first); i < int'(last) && !budget; i++) begin
+        for (int s = 0; s < (dd.two_sizes ? 2 : 1); s++) begin
+          if (pairs == 2 * NUM_CAND) begin
+            budget = 1;
+            break;
+          end
+          pairs++;
+          cc = tables.cand[i];
+          size = s == 0 ? dd.dci_size0 : dd.dci_size1;
+          mask = tables.rnti_set[dd.rnti_set] & pool_valid;
+          reason = SKIP_NONE;
+          al_size = 1 << (int'(cc.al) > 4 ? 0 : int'(cc.al));
+          cs = int'(dd.cell_id) < NUM_CELLS ? tables.coreset[dd.cell_id] : '0;
+          first_global = 16 * int'(cs.base16) + int'(cc.first_cce);
+          k = (size > 12 ? int'(size) : 12) + CRC_W;
+
+          if (int'(cc.al) > 4) reason = SKIP_AL_INVALID;
+          else if (int'(dd.cell_id) >= NUM_CELLS || cs.num_cce == 0
+                   || int'(cc.first_cce) + al_size > int'(cs.num_cce))
+            reason = SKIP_CCE_RANGE;
+          else if (int'(cc.first_cce) % al_size != 0) reason = SKIP_ALIGN;
+          else if (size == 0 || size > MAX_A) reason = SKIP_A_RANGE;
+          else if (k > LLRS_PER_CCE * al_size) reason = SKIP_K_GT_E;
+          else if (mask == 0) reason = SKIP_EMPTY_SET;
+          else begin
+            for (int c = 0; c < al_size; c++)
+              if (!tables.cce_valid[(first_global+c)%BANK_CCES]) reason = SKIP_CCE_MISSING;
+          end
+
+          if (reason == SKIP_NONE && class_budget) begin
+            found = 0;
+            for (int n = 0; n < class_count[dd.cell_id]; n++)
+              if (class_key[dd.cell_id][n] == {size, dd.cinit}) found = 1;
+            if (!found) begin
+              if (class_count[dd.cell_id] == 8) reason = SKIP_CLASS_BUDGET;
+              else begin
+                class_key[dd.cell_id][class_count[dd.cell_id]] = {size, dd.cinit};
+                class_count[dd.cell_id]++;
+              end
+            end
+          end
+          if (reason == SKIP_NONE && decodes.size() == NUM_DECODES) reason = SKIP_LIST_FULL;
+
+          if (reason != SKIP_NONE) begin
+            add_skip(d, i, s, size, reason);
+            continue;
+          end
+
+          entry = '0;
+          entry.cell_id = dd.cell_id;
+          entry.first_cce = cc.first_cce;
+          entry.global_cce = CCE_W'(first_global);
+          entry.al = cc.al;
+          entry.dci_size = size;
+          entry.cinit = dd.cinit;
+          entry.desc = DESC_W'(d);
+          entry.rnti_mask = mask;
+          for (int c = 0; c < al_size; c++) begin
+            if (tables.cce_zero[first_global+c]) entry.cce_zero_any = 1'b1;
+            if (tables.cce_sat[first_global+c]) entry.cce_sat_any = 1'b1;
+          end
+          decodes.push_back(entry);
+          state.push_back(DEC_QUEUED);
+          engine.push_back(-1);
+        end
+      end
+    end
+
+    // dispatch order, highest aggregation level first
+    for (int level = 4; level >= 0; level--)
+      for (int n = 0; n < decodes.size(); n++)
+        if (int'(decodes[n].al) == level) order.push_back(n);
+  endfunction
+
+  function bit all_done();
+    return done_count == decodes.size();
+  endfunction
+
+  // closing records may be queued from the cycle after this condition first holds
+  function bit closable(int unsigned cycle);
+    if (cycle <= start_cycle + pairs + 1) return 0;
+    if (outstanding != 0) return 0;
+    if (!deadline && !all_done()) return 0;
+    if (last_report_cycle >= cycle && (dispatched != 0)) return 0;
+    return 1;
+  endfunction
+
+  function void build();
+    rec_abort_t r;
+    records = skips;
+    if (!deadline) return;
+    for (int n = 0; n < decodes.size(); n++) begin
+      if (state[n] == DEC_DONE) continue;
+      r = '0;
+      r.hdr.rec_type = REC_ABORT;
+      r.hdr.slot = slot;
+      r.cand.cell_id = decodes[n].cell_id;
+      r.cand.al = decodes[n].al;
+      r.cand.first_cce = decodes[n].first_cce;
+      r.cand.dci_size = decodes[n].dci_size;
+      r.cand.desc = decodes[n].desc;
+      r.stage = state[n] == DEC_ABORT_SETUP ? ABORT_SETUP :
+                state[n] == DEC_ABORT_DECODE ? ABORT_DECODE : ABORT_QUEUED;
+      r.rnti_mask = decodes[n].rnti_mask;
+      records.push_back(rec_t'(r));
+    end
+  endfunction
+
+  function rec_t slot_end();
+    rec_slot_end_t r = '0;
+    int unsigned aborts = records.size() - skips.size();
+    r.hdr.rec_type = REC_SLOT_END;
+    r.hdr.slot = slot;
+    r.decodes = 10'(decodes.size());
+    r.skips = 10'(skips.size());
+    r.aborts = 10'(aborts);
+    r.pairs = 10'(pairs);
+    r.overrun = overrun > 255 ? 8'd255 : 8'(overrun);
+    r.flags[SE_NO_TABLES] = !tables.act_valid;
+    r.flags[SE_LATE_COMMIT] = late;
+    r.flags[SE_ENUM_BUDGET] = budget;
+    r.flags[SE_DEADLINE] = aborts != 0;
+    return rec_t'(r);
+  endfunction
+endclass
+
+// behavioural engine: setup, decode and verdict stages with random latency
+class umt_sched_engine;
+  int id;
+  umt_sched_rng rng;
+  bit busy[3];
+  job_t job[3];
+  umt_sched_slot ctx[3];
+  int unsigned left[3];
+  int unsigned stall;
+  bit ready;
+  logic [2:0] rep_valid;
+  report_t rep[3];
+  umt_sched_slot rep_ctx[3];
+  int rep_dec[3];
+  int dec[3];
+  int unsigned speed;
+  int unsigned idle_rate;
+
+  function new(int index, umt_sched_rng generator);
+    id = index;
+    rng = generator;
+    clear();
+  endfunction
+
+  function void clear();
+    for (int s = 0; s < 3; s++) begin
+      busy[s] = 0;
+      ctx[s] = null;
+      rep_ctx[s] = null;
+    end
+    rep_valid = '0;
+    ready = 0;
+    stall = 0;
+    speed = 1;
+    idle_rate = 10;
+  endfunction
+
+  function int unsigned latency(int stage);
+    if (speed == 0) return rng.between(1, 4);
+    case (stage)
+      0: return rng.chance(20) ? rng.between(1, 3) : rng.between(8, 120);
+      1: return rng.chance(20) ? rng.between(1, 3) : rng.between(20, 260);
+      default: begin
+        if (speed == 2 && rng.chance(4)) return rng.between(800, 4000);
+        return rng.chance(30) ? rng.between(1, 2) : rng.between(3, 40);
+      end
+    endcase
+  endfunction
+
+  function bit idle();
+    return !busy[0] && !busy[1] && !busy[2];
+  endfunction
+
+  function void report(int lane, int stage, bit aborted, abort_stage_e where);
+    rep_valid[lane] = 1'b1;
+    rep[lane].aborted = aborted;
+    rep[lane].stage = where;
+    rep[lane].slot_parity = job[stage].slot_parity;
+    rep[lane].dec_idx = job[stage].dec_idx;
+    rep_ctx[lane] = ctx[stage];
+    rep_dec[lane] = dec[stage];
+    busy[stage] = 0;
+    ctx[stage] = null;
+  endfunction
+
+  // advance by one cycle, given what happened in the cycle just observed
+  function void step(bit accepted, job_t offered, umt_sched_slot owner, int index, bit abort);
+    rep_valid = '0;
+    for (int lane = 0; lane < 3; lane++) begin
+      rep[lane] = report_t'(rng.next());
+      rep_ctx[lane] = null;
+    end
+
+    if (accepted) begin
+      busy[0] = 1;
+      job[0] = offered;
+      ctx[0] = owner;
+      dec[0] = index;
+      left[0] = latency(0);
+    end
+
+    if (busy[2]) begin
+      if (left[2] > 0) left[2]--;
+      if (left[2] == 0) report(0, 2, 1'b0, ABORT_QUEUED);
+    end
+
+    if (abort) begin
+      if (busy[0]) report(1, 0, 1'b1, ABORT_SETUP);
+      if (busy[1]) report(2, 1, 1'b1, ABORT_DECODE);
+      stall = rng.below(5);
+    end else begin
+      if (busy[1]) begin
+        if (left[1] > 0) left[1]--;
+        if (left[1] == 0 && !busy[2]) begin
+          busy[2] = 1;
+          job[2] = job[1];
+          ctx[2] = ctx[1];
+          dec[2] = dec[1];
+          left[2] = latency(2);
+          busy[1] = 0;
+          ctx[1] = null;
+        end
+      end
+      if (busy[0] && !accepted) begin
+        if (left[0] > 0) left[0]--;
+        if (left[0] == 0 && !busy[1]) begin
+          busy[1] = 1;
+          job[1] = job[0];
+          ctx[1] = ctx[0];
+          dec[1] = dec[0];
+          left[1] = latency(1);
+          busy[0] = 0;
+          ctx[0] = null;
+        end
+      end
+    end
+
+    if (stall > 0) stall--;
+    ready = !busy[0] && stall == 0 && !rng.chance(idle_rate);
+  endfunction
+endclass
