@@ -1,0 +1,171 @@
+SCL core
+========
+
+``umt_scl_core`` decodes one polar code of N = 128, 256 or 512 with a list of eight
+paths. All paths work in lockstep on the same node of the pruned tree, so one
+controller serves them all. The core matches the algorithm chapter bit for bit and
+gives the same result in both builds. Only the number of processing elements per path
+(``NUM_PE``, 64 in the large build and 32 in the small one) and therefore the cycle
+count differ.
+
+Structure
+---------
+
+================ ======================================================================
+Module           Contents
+================ ======================================================================
+umt_scl_ctrl     Depth-first walk of the node class tree, one f or g step per cycle
+umt_scl_pe       Channel bank, stage memories, path pointers, read crossbar, f and g
+umt_nodes        Penalty sums for rate-0 and repetition nodes, rate-1 and SPC proposals
+umt_pm_sort      Selection of eight survivors with normalization
+umt_psum         Partial sums and information bits per path, copied at each selection
+umt_scl_core     Proposal register, survivor decode, metrics and offset
+================ ======================================================================
+
+The controller holds the heap index of the node being produced, its stage (log2 of its
+size) and a chunk counter. A step reads the parent's LLRs through the crossbar, applies
+f (left child) or g (right child) on up to ``NUM_PE`` positions per path, and writes
+the child's stage memory at the end of the same cycle, so the next step can read it
+in the following cycle. The class of the child decides what follows its last chunk:
+
+* split: an f step on the child;
+* rate-0: the partial sums are updated in the same cycle and the walk ascends at once,
+  while the penalty sum runs in the background;
+* repetition, rate-1, SPC and information leaf: the walk waits for the selection.
+
+After a node completes, the walk climbs past every right-child ancestor (the trailing
+ones of the heap index) and issues a g step for the right sibling of the first left
+ancestor. The decode ends when the completed node's index is all ones.
+
+The registered output of every step feeds the node units. Rate-0 and repetition nodes
+send each chunk to the penalty sums. Rate-1 and SPC nodes (at most 32 positions, one
+chunk) send their LLRs to the pattern unit. An information leaf forms its two
+proposals directly from the single LLR. Proposals wait in one register until every
+rate-0 penalty issued before them has been added to the metrics. The selection is then
+issued with the current metrics and active bits.
+
+When the survivors return, one cycle selects each survivor's beta (the stored proposal
+of its parent and rank) and its information bits (u = beta G, without the frozen first
+bit of an SPC node). The next cycle applies the selection everywhere at once:
+
+* the path pointers of the stage memories are copied from the parents;
+* each survivor takes its parent's partial sums and information bits, writes the
+  node's beta and combines it into the partial sums of every ancestor up to the first
+  left ancestor, and appends the information bits at the common bit position;
+* metrics, active bits and the offset are loaded (offset saturating at 2^20 - 1).
+
+The next g step reads the new partial sums in the following cycle.
+
+Lazy copy
+---------
+
+Each path owns one physical stage memory per stage and a pointer per stage that names
+the physical memory holding its LLRs. A selection copies only pointers. A step that
+writes stage s writes physical memory l for path l and resets every path's stage-s
+pointer to itself. This is safe because all paths write stage s in the same step and
+a step reads only stage s + 1. Assertions check that an active path only reads a stage
+written in the current decode and that every pointer names its own path right after
+a write of its stage.
+
+Schedule
+--------
+
+The table gives the cycles from the cycle of the step that produces a node to the
+cycle of the next step, measured in the large build. ``SUM_LATENCY`` (4),
+``PAT_LATENCY`` (6) and ``LATENCY`` of the sorter (14) are the latencies of
+``umt_nodes`` and ``umt_pm_sort``.
+
+=============== ======================================================================
+Class           Cycles to the next step
+=============== ======================================================================
+split           ceil(2^(s-1) / NUM_PE) for the f step, the same again for the g step
+rate-0          1 (last chunk of the producing step), sum hidden
+repetition      22 for one chunk: output register, sums, proposal register, sorter,
+                survivor decode, update
+rate-1, SPC     24: output register, patterns, proposal register, sorter, survivor
+                decode, update
+info leaf       18: output register, proposal register, sorter, survivor decode,
+                update
+=============== ======================================================================
+
+Multi-chunk repetition nodes add one cycle per extra chunk. Only one selection is in
+flight at any time.
+
+Memories
+--------
+
+All storage is in flops. Every array stays below the 4,096-bit limit of inferred
+arrays because each stage of each path is a separate packed vector.
+
+==================== ============================================= ===================
+Storage              Size                                          Notes
+==================== ============================================= ===================
+Channel bank         512 x 8 bits                                  shared by all paths
+Stage memories       8 paths x 510 LLRs x 10 bits (stages 1 to 8)  largest 2,560 bits
+Stage pointers       8 stages x 8 paths x 3 bits                   reset to identity
+Partial sums         8 paths x 511 bits (stages 0 to 8)            copied at selection
+Information bits     8 paths x 164 bits                            cleared at start
+Proposal betas       8 x 8 x 32 bits                               one node at a time
+==================== ============================================= ===================
+
+Channel writes
+--------------
+
+The channel port takes one sub-block of N/32 positions per cycle, in any order, while
+the core is idle. Lanes beyond N/32 - 1 are ignored. The lane of a position depends on
+N, so ``n_log2_i`` must already be valid during the channel writes, not only in the
+start cycle.
+
+Abort
+-----
+
+``abort_i`` returns the core to idle in the same cycle without ``done_o``. Requests
+already inside the node units or the sorter are counted, and their results are
+dropped in order when they appear, so a new decode can start at once.
+
+Measured decode time
+--------------------
+
+The unit testbench measures the cycles from the first channel write to ``done_o``
+for N = 512 and K = 164 with the frozen sets of the reference model. The verdict adds
+about 55 cycles. The targets are the specification's, from the first recovered LLR to
+the verdict.
+
+===== ====== ========= ============ ========= ==========================================
+Build AL     To done   With verdict Target    Command
+===== ====== ========= ============ ========= ==========================================
+large 4      876       931          1,400     ``make unit UNIT=scl_core BUILD=large``
+large 8, 16  897       952          1,400     ``make unit UNIT=scl_core BUILD=large``
+small 4      898       953          1,700     ``make unit UNIT=scl_core BUILD=small``
+small 8, 16  919       974          1,700     ``make unit UNIT=scl_core BUILD=small``
+===== ====== ========= ============ ========= ==========================================
+
+The counts include the 32 channel writes and the start cycle. The schedule does not
+depend on the LLR values.
+
+Node visits
+-----------
+
+Node visits of the reference model for N = 512 and K = 164 (A = 140):
+
+====== ====== ====== ========== ====== ===== ========== ==========
+AL     split  rate-0 repetition rate-1 SPC   info leaf  selections
+====== ====== ====== ========== ====== ===== ========== ==========
+4      47     15     11         11     11    0          33
+8      47     14     12         10     12    0          34
+16     47     14     12         10     12    0          34
+====== ====== ====== ========== ====== ===== ========== ==========
+
+The 47 split nodes give 94 f and g steps.
+
+Verification
+------------
+
+The unit testbench (``umt_scl_core_tb``) compares survivors, metrics, offset and
+information bits of every decode bit for bit with the reference model. It covers the
+real frozen sets of A = 1, 12, 39, 57, 99 and 140 at every aggregation level, masks
+with the information bits at the end or at every second, third or fourth position
+(information leaves and every node size), random masks at N = 128, 256 and 512, and
+LLRs that are uniform, small with many ties, all zero, saturated at +-127, and clean
+or noisy codewords. Sub-blocks are written in random order with random data in the
+unused lanes. Aborts at random points are each followed by a full decode.

@@ -1,0 +1,12 @@
++incdir+rtl
++incdir+dv/model
+rtl/umt_pkg.sv
+rtl/umt_nodes_sum.sv
+rtl/umt_nodes_pattern.sv
+rtl/umt_nodes.sv
+rtl/umt_pm_sort.sv
+rtl/umt_scl_pe.sv
+rtl/umt_psum.sv
+rtl/umt_scl_ctrl.sv
+rtl/umt_scl_core.sv
+dv/unit/scl_core/umt_scl_core_tb.sv

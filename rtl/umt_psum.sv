@@ -1,0 +1,168 @@
+module umt_psum
+  import umt_pkg::*;
+#(
+    localparam int unsigned LOG_PE    = $clog2(NUM_PE),
+    localparam int unsigned CHUNK_W   = (LOG_MAX_N - 1 > LOG_PE + 1) ? LOG_MAX_N - 1 - LOG_PE : 1,
+    localparam int unsigned STAGE_W   = 4,
+    localparam int unsigned LEN_W     = $clog2(NODE_MAX_R1 + 1),
+    localparam int unsigned NUM_STAGE = LOG_MAX_N
+) (
+    input  logic                                  clk_i,
+    input  logic                                  rst_ni,
+    input  logic                                  start_i,
+    input  logic [  STAGE_W-1:0]                  rd_stage_i,
+    input  logic [  CHUNK_W-1:0]                  rd_chunk_i,
+    output logic [LIST_SIZE-1:0][     NUM_PE-1:0] rd_beta_o,
+    input  logic                                  upd_valid_i,
+    input  logic                                  upd_copy_i,
+    input  logic [LIST_SIZE-1:0][     PATH_W-1:0] upd_parent_i,
+    input  logic [  STAGE_W-1:0]                  upd_stage_i,
+    input  logic [  STAGE_W-1:0]                  upd_target_i,
+    input  logic                                  upd_store_i,
+    input  logic                                  upd_broadcast_i,
+    input  logic [LIST_SIZE-1:0][NODE_MAX_R1-1:0] upd_beta_i,
+    input  logic [LIST_SIZE-1:0][NODE_MAX_R1-1:0] upd_info_i,
+    input  logic [    LEN_W-1:0]                  upd_info_len_i,
+    output logic [LIST_SIZE-1:0][      MAX_K-1:0] info_o,
+    output logic [      K_W-1:0]                  info_count_o
+);
+  `include "umt_assert.svh"
+
+  localparam int unsigned LOG_NODE_MAX = $clog2(NODE_MAX_R1);
+  localparam int unsigned SHIFT_W = MAX_K + NODE_MAX_R1;
+
+  // left-child partial sums of stage s hold 2^s bits, packed from bit 0
+  localparam int unsigned PSUM_W = (32'd1 << NUM_STAGE) - 1;
+
+  function automatic int unsigned stage_base(int unsigned stage);
+    return (32'd1 << stage) - 1;
+  endfunction
+
+  logic [LIST_SIZE-1:0][PSUM_W-1:0] left_q;
+  logic [LIST_SIZE-1:0][PSUM_W-1:0] left_d;
+  logic [LIST_SIZE-1:0][MAX_K-1:0] info_q;
+  logic [LIST_SIZE-1:0][MAX_K-1:0] info_d;
+  logic [K_W-1:0] info_count_q;
+
+  // read port for g
+  always_comb begin
+    rd_beta_o = '0;
+    for (int unsigned stage = 0; stage < NUM_STAGE; stage++) begin
+      if (rd_stage_i == STAGE_W'(stage)) begin
+        for (int unsigned chunk = 0; chunk < (32'd1 << CHUNK_W); chunk++) begin
+          if (rd_chunk_i == CHUNK_W'(chunk)) begin
+            for (int unsigned path = 0; path < LIST_SIZE; path++) begin
+              for (int unsigned lane = 0; lane < NUM_PE; lane++) begin
+                if (chunk * NUM_PE + lane < (32'd1 << stage)) begin
+                  rd_beta_o[path][lane] = left_q[path][stage_base(stage)+chunk*NUM_PE+lane];
+                end
+              end
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // parent copy and combine up to the first left ancestor
+  logic [LIST_SIZE-1:0][PSUM_W-1:0] source;
+  logic [LIST_SIZE-1:0][PSUM_W-1:0] chain;
+  logic [LIST_SIZE-1:0][MAX_K-1:0] info_source;
+  logic [MAX_K-1:0] info_mask;
+
+  always_comb begin
+    for (int unsigned path = 0; path < LIST_SIZE; path++) begin
+      if (upd_copy_i) begin
+        source[path] = left_q[upd_parent_i[path]];
+        info_source[path] = info_q[upd_parent_i[path]];
+      end else begin
+        source[path] = left_q[path];
+        info_source[path] = info_q[path];
+      end
+    end
+  end
+
+  always_comb begin
+    chain = '0;
+    for (int unsigned path = 0; path < LIST_SIZE; path++) begin
+      for (int unsigned stage = 0; stage < NUM_STAGE; stage++) begin
+        if (upd_stage_i == STAGE_W'(stage)) begin
+          for (int unsigned bit_idx = 0; bit_idx < (32'd1 << stage); bit_idx++) begin
+            if (upd_broadcast_i || stage > LOG_NODE_MAX) begin
+              chain[path][stage_base(stage)+bit_idx] = upd_beta_i[path][0];
+            end else begin
+              chain[path][stage_base(stage)+bit_idx] = upd_beta_i[path][bit_idx%NODE_MAX_R1];
+            end
+          end
+        end else if (stage > 0) begin
+          for (int unsigned bit_idx = 0; bit_idx < (32'd1 << (stage - 1)); bit_idx++) begin
+            chain[path][stage_base(stage)+bit_idx] = source[path][stage_base(stage-1)+bit_idx] ^
+                chain[path][stage_base(stage-1)+bit_idx];
+            chain[path][stage_base(stage)+(32'd1<<(stage-1))+bit_idx] =
+                chain[path][stage_base(stage-1)+bit_idx];
+          end
+        end
+      end
+    end
+  end
+
+  assign info_mask = MAX_K'(((SHIFT_W'(1'b1) << upd_info_len_i) - SHIFT_W'(1'b1)) << info_count_q);
+
+  logic [LIST_SIZE-1:0][MAX_K-1:0] info_shifted;
+
+  always_comb begin
+    for (int unsigned path = 0; path < LIST_SIZE; path++) begin
+      info_shifted[path] = MAX_K'(SHIFT_W'(upd_info_i[path]) << info_count_q);
+    end
+  end
+
+  always_comb begin
+    left_d = left_q;
+    info_d = info_q;
+    if (upd_valid_i) begin
+      for (int unsigned path = 0; path < LIST_SIZE; path++) begin
+        left_d[path] = source[path];
+        for (int unsigned stage = 0; stage < NUM_STAGE; stage++) begin
+          if (upd_store_i && upd_target_i == STAGE_W'(stage)) begin
+            for (int unsigned bit_idx = 0; bit_idx < (32'd1 << stage); bit_idx++) begin
+              left_d[path][stage_base(stage)+bit_idx] = chain[path][stage_base(stage)+bit_idx];
+            end
+          end
+        end
+
+        info_d[path] = (info_source[path] & ~info_mask) | (info_shifted[path] & info_mask);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    left_q <= left_d;
+  end
+
+  // info bits are control-visible at done, so they clear at start
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      info_q <= '0;
+      info_count_q <= '0;
+    end else if (start_i) begin
+      info_q <= '0;
+      info_count_q <= '0;
+    end else begin
+      info_q <= info_d;
+      if (upd_valid_i) begin
+        info_count_q <= info_count_q + K_W'(upd_info_len_i);
+      end
+    end
+  end
+
+  assign info_o = info_q;
+  assign info_count_o = info_count_q;
+
+  `UMT_ASSERT(target_above_stage, upd_valid_i && upd_store_i |-> upd_target_i >= upd_stage_i)
+  `UMT_ASSERT(target_in_tree, upd_valid_i && upd_store_i |-> upd_target_i < STAGE_W'(NUM_STAGE))
+  `UMT_ASSERT(info_in_range, upd_valid_i |-> 32'(info_count_q) + 32'(upd_info_len_i) <= MAX_K)
+  `UMT_ASSERT(narrow_beta_fits,
+              upd_valid_i && !upd_broadcast_i |-> upd_stage_i <= STAGE_W'(LOG_NODE_MAX))
+  `UMT_ASSERT(no_update_at_start, !(start_i && upd_valid_i))
+
+endmodule
