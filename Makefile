@@ -36,7 +36,7 @@ ORFS = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(ROOT)/syn/co
   UMT_VERILOG_FILES="$(SYNTH_FILES)" UMT_DEFINES="$(addprefix -D ,$(BUILD_DEFINES))"
 
 .PHONY: all lint lint-lib elab test unit tb-build unit-build synth synth-unit pnr clean \
-  check-top check-flow
+  check-top check-flow formal
 
 all: lint elab test
 
@@ -169,6 +169,48 @@ pnr: check-flow check-top
 	  echo "pnr $(BUILD):"; \
 	  echo "router drc violations: $$(grep -c '^violation type' $$drc)"; \
 	  grep '^UMT_PNR' $$logs/umt_pnr.log | sed 's/^UMT_PNR //'
+
+# formal, small build
+FORMAL_OUT := $(abspath $(BUILD_DIR))/formal
+FORMAL_TASKS ?= umt_pm_sort:order umt_pm_sort:merge_first umt_pm_sort:merge_second \
+  umt_pm_sort:merge_last umt_pm_sort:prove umt_pm_sort:bmc umt_pm_sort:pairs umt_pm_sort:cover \
+  umt_sched:safety umt_sched:progress umt_sched:merge umt_sched:cover
+FORMAL_SIM_PM_SORT := +define+UMT_FV_STAGES rtl/umt_pkg.sv rtl/umt_pm_sort.sv formal/umt_pm_sort_fv.sv \
+  formal/umt_pm_sort_fv_tb.sv
+FORMAL_SIM_SCHED := -f rtl/umt_small.f formal/umt_sched_fv.sv formal/umt_sched_fv_tb.sv
+
+# a failing run leaves a mark so that every run still takes place
+define formal_sim
+	@mkdir -p $(FORMAL_OUT)/sim_$(1)
+	@$(VERILATOR_SIM) +define+UMT_BUILD_SMALL $(3) --top-module $(2) --Mdir $(FORMAL_OUT)/sim_$(1) \
+	  -o Vsim > $(FORMAL_OUT)/sim_$(1)_build.log 2>&1 || \
+	  { echo "formal sim $(1): build failed"; touch $(FORMAL_OUT)/failed; }
+	@test ! -x $(FORMAL_OUT)/sim_$(1)/Vsim || { \
+	  if $(FORMAL_OUT)/sim_$(1)/Vsim > $(FORMAL_OUT)/sim_$(1).log 2>&1; then \
+	    echo "formal sim $(1): PASS"; \
+	  else \
+	    echo "formal sim $(1): FAIL"; grep -m3 '%Error' $(FORMAL_OUT)/sim_$(1).log; \
+	    touch $(FORMAL_OUT)/failed; \
+	  fi; }
+endef
+
+formal:
+	@mkdir -p $(FORMAL_OUT)
+	@rm -f $(FORMAL_OUT)/failed $(FORMAL_OUT)/sim_*/Vsim
+	$(call formal_sim,pm_sort,umt_pm_sort_fv_tb,$(FORMAL_SIM_PM_SORT))
+	$(call formal_sim,sched,umt_sched_fv_tb,$(FORMAL_SIM_SCHED))
+	$(call formal_sim,sched_merge,umt_sched_fv_tb,+define+UMT_FV_MERGE $(FORMAL_SIM_SCHED))
+	@for entry in $(FORMAL_TASKS); do \
+	  unit=$${entry%%:*}; task=$${entry#*:}; log=$(FORMAL_OUT)/$${unit}_$$task.log; \
+	  (cd formal && sby -f -d $(FORMAL_OUT)/$${unit}_$$task $$unit.sby $$task) > $$log 2>&1; \
+	  result=$$(sed -n 's/.*DONE (\([A-Z]*\).*/\1/p' $$log | tail -1); \
+	  seconds=$$(sed -n 's/.*Elapsed clock time.*(\([0-9]*\)).*/\1/p' $$log | tail -1); \
+	  echo "formal $$unit $$task: $${result:-ERROR} in $${seconds:-?} s"; \
+	  grep -E 'failed assertion|unreached cover' $$log | sed 's/^.*summary: */  /'; \
+	  test "$$result" = PASS || touch $(FORMAL_OUT)/failed; \
+	done
+	@test ! -e $(FORMAL_OUT)/failed || { echo "formal: failed"; exit 1; }
+	@echo "formal: every task passed"
 
 clean:
 	rm -rf $(BUILD_DIR)/large $(BUILD_DIR)/small

@@ -292,6 +292,13 @@ SKIP reason:
 7   LIST_FULL      the slot already has NUM_DECODES decodes
 === ============== ====================================================================
 
+In this release every pair that passes is decoded on its own, even when another
+descriptor asks for the same cell, first CCE, AL, size and c_init. The merging of such
+pairs into one decode (the architecture's section Scheduler) is not built yet and is
+listed in the known issues. Until it is, the DESC field of a DCI record is the
+descriptor of the decode and FLAG is 0, and a candidate shared by two descriptors gives
+one record for each.
+
 Pairs past 2 x NUM_CAND in one slot are not enumerated. The slot's SLOT_END then has the
 ENUM_BUDGET flag. Decodes are dispatched once enumeration ends, from the highest
 aggregation level down, in enumeration order within a level, each to the lowest-numbered

@@ -102,7 +102,8 @@ module umt_sched
   logic [NUM_CTX-1:0][NUM_DECODES-1:0] done_q;
   logic [NUM_CTX-1:0][NUM_DECODES-1:0] aborted_q;
   logic [NUM_CTX-1:0][NUM_DECODES-1:0] in_decode_q;
-  logic oldest_q;
+  logic newest_q;
+  logic oldest;
   logic [NUM_CTX-1:0] ctx_live;
   logic [NUM_CTX-1:0] ctx_finished;
   logic [NUM_CTX-1:0] ctx_closing;
@@ -217,7 +218,9 @@ module umt_sched
   assign closing_any = |ctx_stale;
 
   // a new slot takes the context that is not running
-  assign start_buf = ctx_running[0] ? 1'b1 : (ctx_running[1] ? 1'b0 : !oldest_q);
+  // with both contexts live the older one is the one not started last
+  assign oldest = (ctx_live[0] && ctx_live[1]) ? !newest_q : ctx_live[1];
+  assign start_buf = ctx_running[0] ? 1'b1 : (ctx_running[1] ? 1'b0 : !oldest);
   assign overrun_now = slot_tick_i && enable_i && closing_any;
   assign abort_o = slot_tick_i;
 
@@ -378,7 +381,7 @@ module umt_sched
       tail_q <= '0;
       list_used_q <= '0;
       next_q <= '0;
-      oldest_q <= 1'b0;
+      newest_q <= 1'b0;
       start_pending_q <= 1'b0;
       start_buf_q <= 1'b0;
       enum_buf_q <= 1'b0;
@@ -413,9 +416,7 @@ module umt_sched
           list_used_q[start_buf] <= '0;
           start_pending_q <= 1'b1;
           start_buf_q <= start_buf;
-          if (ctx_live == '0) begin
-            oldest_q <= start_buf;
-          end
+          newest_q <= start_buf;
         end
       end
 
@@ -465,15 +466,12 @@ module umt_sched
       end
 
       // the oldest closing slot emits once its engines are quiet
-      if ((ctx_state_q[oldest_q] == CTX_CLOSE) && ctx_finished[oldest_q] &&
+      if ((ctx_state_q[oldest] == CTX_CLOSE) && ctx_finished[oldest] &&
           (emit_state_q == EMIT_IDLE)) begin
-        ctx_state_q[oldest_q] <= CTX_EMIT;
+        ctx_state_q[oldest] <= CTX_EMIT;
       end
       if (emit_end_push) begin
         ctx_state_q[emit_buf_q] <= CTX_FREE;
-        if (ctx_live[!emit_buf_q]) begin
-          oldest_q <= !emit_buf_q;
-        end
       end
 
       // dispatched jobs
@@ -710,12 +708,12 @@ module umt_sched
     end else begin
       case (emit_state_q)
         EMIT_IDLE: begin
-          if ((ctx_state_q[oldest_q] == CTX_CLOSE) && ctx_finished[oldest_q]) begin
-            emit_buf_q <= oldest_q;
-            emit_left_q <= ctx_skips_q[oldest_q];
+          if ((ctx_state_q[oldest] == CTX_CLOSE) && ctx_finished[oldest]) begin
+            emit_buf_q <= oldest;
+            emit_left_q <= ctx_skips_q[oldest];
             emit_aborts_q <= '0;
-            abort_todo_q <= listed_q[oldest_q] & ~done_q[oldest_q];
-            emit_state_q <= (ctx_skips_q[oldest_q] != '0) ? EMIT_SKIP_READ : EMIT_ABORT_FIND;
+            abort_todo_q <= listed_q[oldest] & ~done_q[oldest];
+            emit_state_q <= (ctx_skips_q[oldest] != '0) ? EMIT_SKIP_READ : EMIT_ABORT_FIND;
           end
         end
         EMIT_SKIP_READ: begin
@@ -773,8 +771,8 @@ module umt_sched
 
   // the oldest slot without a queued slot end
   always_comb begin
-    cur_slot_valid_o = ctx_named[oldest_q] || ctx_named[!oldest_q];
-    cur_slot_o = ctx_named[oldest_q] ? ctx_slot_q[oldest_q] : ctx_slot_q[!oldest_q];
+    cur_slot_valid_o = ctx_named[oldest] || ctx_named[!oldest];
+    cur_slot_o = ctx_named[oldest] ? ctx_slot_q[oldest] : ctx_slot_q[!oldest];
   end
 
   // errors

@@ -1,0 +1,236 @@
+Formal verification
+===================
+
+The path-metric sorter (``umt_pm_sort``) and the scheduler (``umt_sched`` with
+``umt_sched_enum``) are checked with SymbiYosys in the small build. Each unit is placed
+in a property wrapper in ``formal/`` that constrains its inputs with assumptions,
+models its neighbours where it has any, and states every property twice: once as a
+clocked assertion of one expression, which is the form Yosys accepts through
+``read_slang``, and once as a concurrent assertion for simulation. The units are read
+unchanged. Their own assertion macros are compiled out for Yosys (``UMT_NO_ASSERT``)
+because those use implications that ``read_slang`` does not take. They stay on in
+simulation.
+
+``make formal`` runs both wrappers in Verilator with random stimulus, then every
+SymbiYosys task listed below, and fails when a simulation fails or a task ends in
+anything but PASS (a counterexample, a time-out or an error). Work files go to
+``build/formal``.
+
+Sorter
+------
+
+The wrapper keeps a copy of every request beside the pipeline and compares the
+survivors with it ``LATENCY`` (14) cycles later. Requests follow the unit's input
+rules, which are assumed: the valid entries of an active path are contiguous from
+entry 0 and sorted by (penalty, rank) without a repeat, and their ranks are unique.
+Reset can be asserted in any cycle after the first.
+
+=============== ========================================================================
+Property        Statement, checked whenever ``out_valid_o`` is high
+=============== ========================================================================
+latency         ``out_valid_o`` is ``in_valid_i`` delayed by 14 cycles
+count           the number of active survivors is min(8, number of proposals)
+contiguous      active survivors occupy slots 0 upwards
+ascending       survivor keys (metric + m0, parent, rank) rise strictly with the slot
+distinct        no (parent, rank) pair appears twice among active survivors
+member          every active survivor is a proposal of an active parent, with the
+                saturated sum of parent metric and penalty as its metric
+smallest        a proposal that is not a survivor ranks after a full list of survivors
+normalized      ``min_metric_o`` is the smallest proposal metric (0 without proposals)
+                and survivor 0 has metric 0
+inactive        an inactive slot has parent, rank and metric 0
+=============== ========================================================================
+
+Together, count, ascending, member and smallest state that the survivors are exactly
+the eight smallest keys in ascending order, and that fewer than eight proposals leave
+the remaining slots inactive.
+
+To keep the proofs small, the wrapper narrows every parent metric and penalty before
+it reaches the unit: the bits above ``FREE_BITS`` copy bit ``FREE_BITS``, so a metric is
+either below 2^FREE_BITS or within 2^FREE_BITS of 65535, and sums both stay exact and
+saturate. ``MAX_ENTRIES`` clears the valid bits of later entries, which gives the
+two-proposal shape of single bits and repetition nodes. The list size stays 8 because
+both builds use it. In simulation the wrapper passes the request unchanged.
+
+Scheduler
+---------
+
+The wrapper drives the scheduler as the rest of the block would, with these models:
+
+* Slot numbers count ticks, so every started slot has its own number. Ticks are at
+  least ``TICK_MIN`` cycles apart.
+* Each engine has a setup, a decode and a verdict stage. It accepts a job only into a
+  free setup stage and moves a job on only into a free stage, at times chosen by the
+  solver. The verdict stage reports done. At ``abort_o`` the setup and decode jobs are
+  dropped and reported aborted one cycle later, as the engine does, and the verdict
+  job runs on. With ``ENGINE_BOUND`` set, a stage passes its job on at the latest after
+  that many cycles once the next stage is free.
+* ``rec_ready_i`` is free. With ``READY_BOUND`` set, it is never low for more than that
+  many cycles in a row.
+* The table, RNTI, CORESET and CCE flag inputs are free in every cycle, which covers
+  every table that could be active. Descriptors from ``DESC_LIMIT`` on are invalid, and
+  a descriptor has at most ``CAND_LIMIT`` candidates.
+
+====================== ==================================================================
+Property               Statement
+====================== ==================================================================
+no_dispatch_at_tick    no job is offered in a tick's cycle
+one_offer              at most one engine is offered a job in a cycle
+dispatch_in_range      a dispatched decode index is below NUM_DECODES
+dispatch_once          a decode of a slot is dispatched at most once
+reported_before_end    when ``cur_slot_o`` moves past a slot (its SLOT_END is queued),
+                       every job of that slot has been reported done or aborted
+end_after_reports      the same, checked when the SLOT_END record leaves the FIFO
+record_type            the scheduler emits only SKIP, ABORT and SLOT_END records
+record_slot            every record between two SLOT_END records belongs to the slot of
+                       the second, so a SLOT_END precedes every record of later slots
+end_order              SLOT_END slot numbers increase
+end_counts             a SLOT_END counts exactly the SKIP and ABORT records before it,
+                       and its decode count equals the verdicts reported for the slot
+                       plus its ABORT records, so no decode is lost or counted twice
+end_in_time            once ``END_BOUND`` cycles have passed after a tick without another
+                       tick, no slot older than the one started at that tick is waiting
+                       for its SLOT_END
+merged_once            no two jobs of one slot share cell, first CCE, AL, DCI size and
+                       scrambling init
+====================== ==================================================================
+
+The RAM models are cut in the safety, progress and cover tasks (their read data is free
+in every cycle), because no property reads the decode or skip list contents and every
+control decision of the scheduler is taken from flops. The merge task keeps them
+because the job fields come from the decode list, and it checks merged_once alone.
+
+Tasks
+-----
+
+The sorter is checked end to end and, because the end-to-end problem is large, also
+stage by stage. The stage tasks (``UMT_FV_STAGES``) read the unit's pipeline registers
+``order_key_q`` and ``net_q`` and check that the reorder stage leaves every path's
+proposals sorted with absent entries last, and that each of the three merge layers
+outputs the eight smallest of its two input lists in ascending order, given inputs as
+the layer before leaves them (lists ascending, keys distinct). Every stage is a
+pipeline with no enable and no feedback, and the BMC starts from unconstrained register
+contents, so a stage BMC that reaches the first check covers every input of that
+stage. The composition of the stages into the survivor properties is not checked by
+the tool.
+
+============ ===== ================================ ============ =====
+Sorter task  Mode  Configuration                    Engine       Depth
+============ ===== ================================ ============ =====
+order        BMC   reorder stage, full width        smtbmc yices 4
+merge_first  BMC   first merge layer, full width    smtbmc yices 6
+merge_second BMC   second merge layer, full width   smtbmc yices 6
+merge_last   BMC   last merge and normalization     smtbmc yices 6
+prove        prove FREE_BITS 2, k-induction         smtbmc yices 16
+bmc          BMC   FREE_BITS 4                      abc bmc3     18
+pairs        BMC   FREE_BITS 4, MAX_ENTRIES 2       abc bmc3     18
+cover        cover FREE_BITS 8                      smtbmc yices 20
+============ ===== ================================ ============ =====
+
+============== ===== ============================== ============ =====
+Scheduler task Mode  Configuration                  Engine       Depth
+============== ===== ============================== ============ =====
+safety         BMC   TICK_MIN 4, DESC_LIMIT 2,      smtbmc yices 32
+                     CAND_LIMIT 2
+progress       BMC   as safety, ENGINE_BOUND 4,     smtbmc yices 100
+                     READY_BOUND 2, END_BOUND 64
+merge          BMC   as safety, RAM models kept     smtbmc yices 36
+cover          cover as safety                      smtbmc yices 36
+============== ===== ============================== ============ =====
+
+A sorter task stops after 600 s and a scheduler task after 1,200 s. The end-to-end
+sorter output is first valid at step 16, so an end-to-end BMC checks the survivors of
+the requests offered in steps 2 and 3. A scheduler slot with decodes first dispatches
+at about step 25, because enumeration visits all eight descriptor indices.
+
+END_BOUND 64 allows two slots to close after one tick (a slot still closing at a tick
+is not replaced), each with a verdict of up to 5 cycles and up to 8 SKIP or ABORT
+records at 3 cycles each under the stated ready bound.
+
+The sorter testbench offers 20,000 random requests at up to one per cycle, with metrics
+near 0 and near saturation, short and empty lists, and a reset in mid-traffic followed
+by a request in the first cycle after it. It runs the stage checks as well, once the
+pipeline has been refilled after the start. The scheduler testbench runs 400,000 cycles
+with full-size random tables redrawn at every tick, few distinct sizes and scrambling
+inits so that candidates repeat, ticks 40 to 6,000 cycles apart, engine stages that
+hold a job for up to 64 cycles, record stalls of up to 8 cycles, and a reset in
+mid-traffic followed by a tick. It checks end_in_time with a bound of 2,400 cycles,
+which covers the verdict in flight at the deadline and up to 128 SKIP and ABORT
+records at 11 cycles each. The merge check is built separately (``UMT_FV_MERGE``), so
+a failure of it does not hide the others.
+
+Results
+-------
+
+The figures below were measured on the present RTL, one task at a time, with the
+command ``make formal FORMAL_TASKS=unit:task`` or the equivalent ``sby`` call in
+``formal/``. The simulations were run by ``make formal``. Tasks that are not listed
+have not been run to an end in their present form.
+
+============================= ========= ======= =========================================
+Run                           Result    Time    Note
+============================= ========= ======= =========================================
+sorter order                  PASS      36 s    every request, full width
+sorter merge_first            TIMEOUT   600 s   undecided at step 5
+sorter cover                  PASS      75 s    all three covers reached at step 16
+scheduler safety              FAIL      684 s   end_order at step 20, case 1 below
+scheduler merge               FAIL      393 s   merged_once at step 29, case 3 below
+simulation, sorter            PASS      1 s     20,000 requests, stage checks on
+simulation, scheduler         FAIL      5 s     end_in_time at cycle 315,057, case 2 below
+simulation, scheduler merge   FAIL      1 s     merged_once at cycle 9,180, case 3 below
+============================= ========= ======= =========================================
+
+Earlier runs of the end-to-end sorter properties (k-induction at depth 16 with
+FREE_BITS 4, BMC at depth 18 with FREE_BITS 4 on yices and bitwuzla, and BMC of the
+two-proposal shape on abc bmc3) all stopped at the first step with valid survivors
+after 5 to 20 minutes without a result. They are undecided. An earlier safety BMC with
+the RAM models kept found no failure in steps 0 to 19 and was stopped in step 20.
+
+Two deliberate faults in a copy of the sorter were found. Exchanging the outputs of
+the last compare-exchange (survivors 0 and 1 swapped) fails ascending and normalized
+at step 16 of the end-to-end BMC in about a minute. Feeding the first merge level
+B[i] instead of B[7 - i] fails merge_first at step 5 in 39 s. The properties are
+therefore not vacuous.
+
+Counterexamples
+---------------
+
+1. Scheduler, SLOT_END out of order. Slot 1 has no tables and closes early, and its
+   SLOT_END is queued in the cycle of the next tick, which starts slot 2 in the other
+   context. ``oldest_q`` keeps pointing at the context just freed. Slot 2 reaches its
+   deadline at the following tick, which starts slot 3 in the freed context, and slot
+   3 has no tables and closes early. Expected: SLOT_END of slot 2, then SLOT_END of
+   slot 3. Seen: SLOT_END of slot 3 is queued first and leaves the FIFO at step 19,
+   then SLOT_END of slot 2 at step 20.
+2. Scheduler, hang. The same start (an early-closed slot whose SLOT_END is queued in a
+   tick's cycle) is followed by a next slot that closes early as well. Its context is
+   in CLOSE while ``oldest_q`` points at the free context, so it never emits. At the
+   next tick it is marked as past its deadline, and from then on every tick is an
+   overrun. Expected: SLOT_END of every slot within 2,400 cycles of its deadline.
+   Seen: no record is queued again (slot 148 of the simulation, from cycle 306,139 to
+   the end at 400,000).
+3. Scheduler, no merging. A descriptor gives two pairs with the same cell (1), first
+   CCE (0), AL16, DCI size (32) and scrambling init (0), for example two candidate
+   entries that are equal. Expected: one decode carrying both pairs' RNTIs. Seen: two
+   decodes, dispatched at steps 25 and 28.
+
+What the proofs leave out
+-------------------------
+
+* No sorter property is proved for all cycles, and the end-to-end survivor properties
+  are undecided. The reorder stage is covered for every request at full width. The
+  merge layers are undecided at full width, so the survivor properties stand on the
+  simulation and on the unit test of ``umt_pm_sort``.
+* The narrowed metrics of the end-to-end tasks leave out most values between
+  2^FREE_BITS and 65535 - 2^FREE_BITS, and carries across the middle bits.
+* The scheduler BMC covers a few slots of at most 8 pairs. Full tables, a full decode
+  list, the enumeration budget, the ninth class and long slots are left to simulation.
+* Ticks in the proofs can be as close as 4 cycles, far closer than the 71,875-cycle
+  slot. This widens the proof, since every larger spacing is included, but a failure
+  found with close ticks must be checked for a realistic spacing (the cases above
+  need none).
+* The engine model reports every job exactly once, so the proofs do not cover an
+  engine that loses or repeats a report.
+* Record contents other than type, slot and counts are not checked, and the RTL's
+  own assertions are not part of the proofs.
+* The progress task and the scheduler cover task have not been run to an end.

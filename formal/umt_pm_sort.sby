@@ -1,0 +1,63 @@
+[tasks]
+order
+merge_first
+merge_second
+merge_last
+prove
+bmc
+pairs
+cover
+
+[options]
+order: mode bmc
+order: depth 4
+merge_first: mode bmc
+merge_first: depth 6
+merge_second: mode bmc
+merge_second: depth 6
+merge_last: mode bmc
+merge_last: depth 6
+prove: mode prove
+prove: depth 16
+bmc: mode bmc
+bmc: depth 18
+pairs: mode bmc
+pairs: depth 18
+cover: mode cover
+cover: depth 20
+timeout 600
+
+[engines]
+order: smtbmc yices
+merge_first: smtbmc yices
+merge_second: smtbmc yices
+merge_last: smtbmc yices
+prove: smtbmc yices
+bmc: abc bmc3
+pairs: abc bmc3
+cover: smtbmc yices
+
+[script]
+order: read_slang -D FORMAL -D UMT_BUILD_SMALL -D UMT_NO_ASSERT -D UMT_FV_STAGES umt_pkg.sv umt_pm_sort.sv umt_pm_sort_fv.sv --top umt_pm_sort_fv
+merge_first: read_slang -D FORMAL -D UMT_BUILD_SMALL -D UMT_NO_ASSERT -D UMT_FV_STAGES umt_pkg.sv umt_pm_sort.sv umt_pm_sort_fv.sv --top umt_pm_sort_fv
+merge_second: read_slang -D FORMAL -D UMT_BUILD_SMALL -D UMT_NO_ASSERT -D UMT_FV_STAGES umt_pkg.sv umt_pm_sort.sv umt_pm_sort_fv.sv --top umt_pm_sort_fv
+merge_last: read_slang -D FORMAL -D UMT_BUILD_SMALL -D UMT_NO_ASSERT -D UMT_FV_STAGES umt_pkg.sv umt_pm_sort.sv umt_pm_sort_fv.sv --top umt_pm_sort_fv
+prove: read_slang -D FORMAL -D UMT_BUILD_SMALL -D UMT_NO_ASSERT -G FREE_BITS=2 umt_pkg.sv umt_pm_sort.sv umt_pm_sort_fv.sv --top umt_pm_sort_fv
+bmc: read_slang -D FORMAL -D UMT_BUILD_SMALL -D UMT_NO_ASSERT -G FREE_BITS=4 umt_pkg.sv umt_pm_sort.sv umt_pm_sort_fv.sv --top umt_pm_sort_fv
+pairs: read_slang -D FORMAL -D UMT_BUILD_SMALL -D UMT_NO_ASSERT -G FREE_BITS=4 -G MAX_ENTRIES=2 umt_pkg.sv umt_pm_sort.sv umt_pm_sort_fv.sv --top umt_pm_sort_fv
+cover: read_slang -D FORMAL -D UMT_BUILD_SMALL -D UMT_NO_ASSERT -G FREE_BITS=8 umt_pkg.sv umt_pm_sort.sv umt_pm_sort_fv.sv --top umt_pm_sort_fv
+prep -top umt_pm_sort_fv
+order: chformal -assert -remove umt_pm_sort_fv/*_a umt_pm_sort_fv/order_stage_a %d
+order: chformal -assume -remove umt_pm_sort_fv/merge_first_in_a umt_pm_sort_fv/merge_second_in_a umt_pm_sort_fv/merge_last_in_a
+merge_first: chformal -assert -remove umt_pm_sort_fv/*_a umt_pm_sort_fv/merge_first_a %d
+merge_first: chformal -assume -remove umt_pm_sort_fv/merge_second_in_a umt_pm_sort_fv/merge_last_in_a
+merge_second: chformal -assert -remove umt_pm_sort_fv/*_a umt_pm_sort_fv/merge_second_a %d
+merge_second: chformal -assume -remove umt_pm_sort_fv/merge_first_in_a umt_pm_sort_fv/merge_last_in_a
+merge_last: chformal -assert -remove umt_pm_sort_fv/*_a umt_pm_sort_fv/merge_last_a %d
+merge_last: chformal -assume -remove umt_pm_sort_fv/merge_first_in_a umt_pm_sort_fv/merge_second_in_a
+
+[files]
+../rtl/umt_pkg.sv
+../rtl/umt_assert.svh
+../rtl/umt_pm_sort.sv
+umt_pm_sort_fv.sv

@@ -1,0 +1,57 @@
+[tasks]
+safety
+progress
+merge
+cover
+
+[options]
+safety: mode bmc
+safety: depth 32
+progress: mode bmc
+progress: depth 100
+merge: mode bmc
+merge: depth 36
+cover: mode cover
+cover: depth 36
+timeout 1200
+
+[engines]
+smtbmc yices
+
+[script]
+safety: read_slang -D FORMAL -D UMT_BUILD_SMALL -D UMT_NO_ASSERT -G TICK_MIN=4 -G DESC_LIMIT=2 -G CAND_LIMIT=2 -G TRACK_DEPTH=8 -F files.f --top umt_sched_fv
+cover: read_slang -D FORMAL -D UMT_BUILD_SMALL -D UMT_NO_ASSERT -G TICK_MIN=4 -G DESC_LIMIT=2 -G CAND_LIMIT=2 -G TRACK_DEPTH=8 -F files.f --top umt_sched_fv
+progress: read_slang -D FORMAL -D UMT_BUILD_SMALL -D UMT_NO_ASSERT -G TICK_MIN=4 -G DESC_LIMIT=2 -G CAND_LIMIT=2 -G TRACK_DEPTH=8 -G ENGINE_BOUND=4 -G READY_BOUND=2 -G END_BOUND=64 -F files.f --top umt_sched_fv
+merge: read_slang -D FORMAL -D UMT_BUILD_SMALL -D UMT_NO_ASSERT -D UMT_FV_MERGE -G TICK_MIN=4 -G DESC_LIMIT=2 -G CAND_LIMIT=2 -G TRACK_DEPTH=8 -F files.f --top umt_sched_fv
+prep -top umt_sched_fv
+~merge: cutpoint umt_sched_fv/*u_model.storage
+merge: chformal -assert -remove umt_sched_fv/*_a umt_sched_fv/merged_once_a %d
+
+[file files.f]
+umt_pkg.sv
+umt_ram_pkg.sv
+umt_fifo.sv
+umt_ram_1r1w.sv
+umt_ram_macro_2p.sv
+umt_fakeregfile_model.sv
+fakeregfile_32x46.sv
+fakeregfile_64x64.sv
+fakeregfile_128x64.sv
+umt_sched_enum.sv
+umt_sched.sv
+umt_sched_fv.sv
+
+[files]
+../rtl/umt_pkg.sv
+../rtl/umt_assert.svh
+../rtl/lib/umt_ram_pkg.sv
+../rtl/lib/umt_fifo.sv
+../rtl/lib/umt_ram_1r1w.sv
+../rtl/lib/umt_ram_macro_2p.sv
+../rtl/lib/macros/umt_fakeregfile_model.sv
+../rtl/lib/macros/fakeregfile_32x46.sv
+../rtl/lib/macros/fakeregfile_64x64.sv
+../rtl/lib/macros/fakeregfile_128x64.sv
+../rtl/umt_sched_enum.sv
+../rtl/umt_sched.sv
+umt_sched_fv.sv

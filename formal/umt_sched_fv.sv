@@ -1,0 +1,485 @@
+module umt_sched_fv
+  import umt_pkg::*;
+#(
+  parameter int unsigned TICK_MIN = 8,
+  parameter int unsigned DESC_LIMIT = NUM_DESC,
+  parameter int unsigned CAND_LIMIT = NUM_CAND,
+  // zero leaves the engines and the record output free to stall for ever
+  parameter int unsigned ENGINE_BOUND = 0,
+  parameter int unsigned READY_BOUND = 0,
+  // zero leaves the slot-end bound unchecked
+  parameter int unsigned END_BOUND = 0,
+  parameter int unsigned TRACK_DEPTH = NUM_DECODES
+) (
+  input logic clk_i,
+  input logic rst_ni,
+  input logic slot_tick_i,
+  input logic enable_i,
+  input logic act_valid_i,
+  input logic late_valid_i,
+  input slot_t late_slot_i,
+  input desc_t desc_i,
+  input cand_t cand_i,
+  input logic [NUM_RNTI_SETS-1:0][NUM_RNTI-1:0] rnti_set_i,
+  input rnti_entry_t [NUM_RNTI-1:0] rnti_pool_i,
+  input screen_cfg_t screen_i,
+  input coreset_t [NUM_CELLS-1:0] dec_coreset_i,
+  input logic [BANK_CCES-1:0] cce_valid_i,
+  input logic [BANK_CCES-1:0] cce_zero_i,
+  input logic [BANK_CCES-1:0] cce_sat_i,
+  input logic [NUM_ENGINES-1:0] engine_free_i,
+  input logic [NUM_ENGINES-1:0] setup_go_i,
+  input logic [NUM_ENGINES-1:0] decode_go_i,
+  input logic [NUM_ENGINES-1:0] verdict_go_i,
+  input logic rec_ready_i
+);
+
+  localparam int unsigned FIELD_W = 10;
+  localparam int unsigned WAIT_W = 16;
+  localparam int unsigned TRACK_W = $clog2(TRACK_DEPTH + 1);
+  localparam int unsigned DEC_IDX_W = $clog2(NUM_DECODES);
+
+  typedef struct packed {
+    logic valid;
+    slot_t slot;
+    logic parity;
+    logic [DEC_W-1:0] idx;
+  } held_t;
+
+  typedef struct packed {
+    logic [CELL_W-1:0] cell_id;
+    logic [CCE_W-1:0] first_cce;
+    al_e al;
+    logic [A_W-1:0] dci_size;
+    logic [CINIT_W-1:0] cinit;
+  } cand_key_t;
+
+  // unit under proof
+  logic [DESC_W-1:0] desc_idx;
+  logic [CAND_W-1:0] cand_idx;
+  logic [NUM_ENGINES-1:0] job_valid;
+  job_t job;
+  logic [NUM_ENGINES-1:0] job_ready;
+  logic abort;
+  logic [NUM_ENGINES-1:0][2:0] report_valid;
+  report_t [NUM_ENGINES-1:0][2:0] report;
+  logic rec_valid;
+  logic rec_ready;
+  rec_t rec;
+  slot_t cur_slot;
+  logic cur_slot_valid;
+  logic [NUM_ERR-1:0] err_set;
+  logic abort_rec;
+  logic overrun;
+  logic busy;
+  slot_t slot_count_q;
+
+  umt_sched u_dut (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .slot_tick_i     (slot_tick_i),
+    .enable_i        (enable_i),
+    .act_valid_i     (act_valid_i),
+    .act_slot_i      (slot_count_q),
+    .late_valid_i    (late_valid_i),
+    .late_slot_i     (late_slot_i),
+    .desc_idx_o      (desc_idx),
+    .desc_i          (desc_i),
+    .cand_idx_o      (cand_idx),
+    .cand_i          (cand_i),
+    .rnti_set_i      (rnti_set_i),
+    .rnti_pool_i     (rnti_pool_i),
+    .screen_i        (screen_i),
+    .dec_coreset_i   (dec_coreset_i),
+    .cce_valid_i     (cce_valid_i),
+    .cce_zero_i      (cce_zero_i),
+    .cce_sat_i       (cce_sat_i),
+    .job_valid_o     (job_valid),
+    .job_o           (job),
+    .job_ready_i     (job_ready),
+    .abort_o         (abort),
+    .report_valid_i  (report_valid),
+    .report_i        (report),
+    .rec_valid_o     (rec_valid),
+    .rec_ready_i     (rec_ready),
+    .rec_o           (rec),
+    .cur_slot_o      (cur_slot),
+    .cur_slot_valid_o(cur_slot_valid),
+    .err_set_o       (err_set),
+    .abort_rec_o     (abort_rec),
+    .overrun_o       (overrun),
+    .busy_o          (busy)
+  );
+
+`ifdef FORMAL
+  logic started_q = 1'b0;
+
+  always_ff @(posedge clk_i) begin
+    started_q <= 1'b1;
+  end
+
+  always_comb begin
+    if (!started_q) begin
+      assume (!rst_ni);
+    end
+  end
+`endif
+
+  // slot numbers and tick spacing
+  logic [WAIT_W-1:0] since_tick_q;
+  logic tick_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_count_q <= '0;
+      since_tick_q <= '0;
+      tick_seen_q <= 1'b0;
+    end else begin
+      if (slot_tick_i) begin
+        slot_count_q <= slot_count_q + 1'b1;
+        since_tick_q <= '0;
+        tick_seen_q <= 1'b1;
+      end else if (since_tick_q != '1) begin
+        since_tick_q <= since_tick_q + 1'b1;
+      end
+    end
+  end
+
+  tick_spacing_a : assume property (@(posedge clk_i)
+      !rst_ni || !slot_tick_i || !tick_seen_q || since_tick_q >= WAIT_W'(TICK_MIN - 1));
+  desc_limit_a : assume property (@(posedge clk_i)
+      32'(desc_idx) < DESC_LIMIT || !desc_i.valid);
+  cand_limit_a : assume property (@(posedge clk_i) 32'(desc_i.cand_count) <= CAND_LIMIT);
+
+  // record output, ready within READY_BOUND cycles when that is set
+  logic [WAIT_W-1:0] ready_wait_q;
+
+  assign rec_ready = rec_ready_i || (READY_BOUND != 0 && ready_wait_q >= WAIT_W'(READY_BOUND));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_wait_q <= '0;
+    end else begin
+      ready_wait_q <= rec_ready ? '0 : ready_wait_q + 1'b1;
+    end
+  end
+
+  // engines: setup, decode and verdict stages, aborts reported one cycle after abort_o
+  held_t [NUM_ENGINES-1:0] setup_q, decode_q, verdict_q;
+  held_t [NUM_ENGINES-1:0] setup_abort_q, decode_abort_q;
+  logic [NUM_ENGINES-1:0][WAIT_W-1:0] setup_age_q, decode_age_q, verdict_age_q;
+  logic [NUM_ENGINES-1:0] accept, setup_move, decode_move, verdict_done;
+
+  function automatic logic forced(logic [WAIT_W-1:0] age);
+    return ENGINE_BOUND != 0 && age >= WAIT_W'(ENGINE_BOUND);
+  endfunction
+
+  always_comb begin
+    for (int e = 0; e < NUM_ENGINES; e++) begin
+      job_ready[e] = engine_free_i[e] && !setup_q[e].valid;
+      accept[e] = job_valid[e] && job_ready[e];
+      setup_move[e] = setup_q[e].valid && !decode_q[e].valid && !abort &&
+                      (setup_go_i[e] || forced(setup_age_q[e]));
+      decode_move[e] = decode_q[e].valid && !verdict_q[e].valid && !abort &&
+                       (decode_go_i[e] || forced(decode_age_q[e]));
+      verdict_done[e] = verdict_q[e].valid && (verdict_go_i[e] || forced(verdict_age_q[e]));
+
+      report_valid[e][0] = verdict_done[e];
+      report[e][0] = '{aborted: 1'b0, stage: ABORT_QUEUED, slot_parity: verdict_q[e].parity,
+                       dec_idx: verdict_q[e].idx};
+      report_valid[e][1] = setup_abort_q[e].valid;
+      report[e][1] = '{aborted: 1'b1, stage: ABORT_SETUP, slot_parity: setup_abort_q[e].parity,
+                       dec_idx: setup_abort_q[e].idx};
+      report_valid[e][2] = decode_abort_q[e].valid;
+      report[e][2] = '{aborted: 1'b1, stage: ABORT_DECODE, slot_parity: decode_abort_q[e].parity,
+                       dec_idx: decode_abort_q[e].idx};
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      setup_q <= '0;
+      decode_q <= '0;
+      verdict_q <= '0;
+      setup_abort_q <= '0;
+      decode_abort_q <= '0;
+      setup_age_q <= '0;
+      decode_age_q <= '0;
+      verdict_age_q <= '0;
+    end else begin
+      for (int e = 0; e < NUM_ENGINES; e++) begin
+        setup_abort_q[e] <= '0;
+        decode_abort_q[e] <= '0;
+
+        if (verdict_done[e]) begin
+          verdict_q[e].valid <= 1'b0;
+        end
+        if (decode_move[e]) begin
+          verdict_q[e] <= decode_q[e];
+          decode_q[e].valid <= 1'b0;
+        end
+        if (setup_move[e]) begin
+          decode_q[e] <= setup_q[e];
+          setup_q[e].valid <= 1'b0;
+        end
+        if (accept[e]) begin
+          setup_q[e] <= '{valid: 1'b1, slot: job.slot, parity: job.slot_parity, idx: job.dec_idx};
+        end
+
+        if (abort) begin
+          setup_abort_q[e] <= accept[e] ?
+              '{valid: 1'b1, slot: job.slot, parity: job.slot_parity, idx: job.dec_idx} :
+              setup_q[e];
+          decode_abort_q[e] <= decode_q[e];
+          setup_q[e].valid <= 1'b0;
+          decode_q[e].valid <= 1'b0;
+        end
+
+        setup_age_q[e] <= (setup_q[e].valid && !setup_move[e] && !abort) ? setup_age_q[e] + 1'b1 : '0;
+        decode_age_q[e] <= (decode_q[e].valid && !decode_move[e] && !abort) ?
+                           decode_age_q[e] + 1'b1 : '0;
+        verdict_age_q[e] <= (verdict_q[e].valid && !verdict_done[e]) ? verdict_age_q[e] + 1'b1 : '0;
+      end
+    end
+  end
+
+  // jobs dispatched, per slot context
+  logic job_fire;
+  logic [1:0][NUM_DECODES-1:0] sent_q;
+  logic [1:0] sent_valid_q;
+  slot_t [1:0] sent_slot_q;
+  logic sent_fresh;
+  logic sent_twice;
+  logic idx_in_range;
+
+  assign job_fire = |(job_valid & job_ready);
+  assign idx_in_range = 32'(job.dec_idx) < NUM_DECODES;
+  assign sent_fresh = !sent_valid_q[job.slot_parity] || sent_slot_q[job.slot_parity] != job.slot;
+  assign sent_twice = !sent_fresh && sent_q[job.slot_parity][DEC_IDX_W'(job.dec_idx)];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sent_q <= '0;
+      sent_valid_q <= '0;
+      sent_slot_q <= '0;
+    end else if (job_fire) begin
+      if (sent_fresh) begin
+        sent_q[job.slot_parity] <= '0;
+      end
+      sent_q[job.slot_parity][DEC_IDX_W'(job.dec_idx)] <= 1'b1;
+      sent_valid_q[job.slot_parity] <= 1'b1;
+      sent_slot_q[job.slot_parity] <= job.slot;
+    end
+  end
+
+  // candidates dispatched in the current slot
+  cand_key_t job_key;
+  cand_key_t [TRACK_DEPTH-1:0] key_q;
+  logic [TRACK_W-1:0] key_count_q;
+  slot_t key_slot_q;
+  logic key_repeat;
+
+  assign job_key = '{cell_id: job.cell_id, first_cce: job.first_cce, al: job.al,
+                     dci_size: job.dci_size, cinit: job.cinit};
+
+  always_comb begin
+    key_repeat = 1'b0;
+    for (int i = 0; i < TRACK_DEPTH; i++) begin
+      if (TRACK_W'(i) < key_count_q && key_q[i] == job_key && key_slot_q == job.slot) begin
+        key_repeat = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      key_q <= '0;
+      key_count_q <= '0;
+      key_slot_q <= '0;
+    end else if (job_fire) begin
+      if (key_slot_q != job.slot) begin
+        key_q[0] <= job_key;
+        key_count_q <= TRACK_W'(1);
+        key_slot_q <= job.slot;
+      end else if (key_count_q != TRACK_W'(TRACK_DEPTH)) begin
+        key_q[key_count_q] <= job_key;
+        key_count_q <= key_count_q + 1'b1;
+      end
+    end
+  end
+
+  // slot end queued: cur_slot_o leaves a slot
+  logic cur_valid_q;
+  slot_t cur_slot_q;
+  logic slot_left;
+  logic left_outstanding;
+
+  assign slot_left = cur_valid_q && (!cur_slot_valid || cur_slot != cur_slot_q);
+
+  always_comb begin
+    left_outstanding = 1'b0;
+    for (int e = 0; e < NUM_ENGINES; e++) begin
+      if ((setup_q[e].valid && setup_q[e].slot == cur_slot_q) ||
+          (decode_q[e].valid && decode_q[e].slot == cur_slot_q) ||
+          (verdict_q[e].valid && verdict_q[e].slot == cur_slot_q) ||
+          (setup_abort_q[e].valid && setup_abort_q[e].slot == cur_slot_q) ||
+          (decode_abort_q[e].valid && decode_abort_q[e].slot == cur_slot_q)) begin
+        left_outstanding = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cur_valid_q <= 1'b0;
+      cur_slot_q <= '0;
+    end else begin
+      cur_valid_q <= cur_slot_valid;
+      cur_slot_q <= cur_slot;
+    end
+  end
+
+  // record stream of the scheduler
+  rec_slot_end_t rec_end;
+  logic rec_pop;
+  logic rec_is_end;
+  logic open_valid_q;
+  slot_t open_slot_q;
+  logic end_seen_q;
+  slot_t end_slot_q;
+  logic [FIELD_W-1:0] skips_seen_q;
+  logic [FIELD_W-1:0] aborts_seen_q;
+  logic [3:0][FIELD_W-1:0] dones_q;
+  logic rec_type_ok;
+  logic rec_slot_ok;
+  logic end_order_ok;
+  logic end_counts_ok;
+  logic end_outstanding;
+  slot_t end_step;
+
+  assign rec_end = rec_slot_end_t'(rec);
+  assign rec_pop = rec_valid && rec_ready;
+  assign rec_is_end = (rec_end.hdr.rec_type == REC_SLOT_END);
+  assign rec_type_ok = rec_is_end || rec_end.hdr.rec_type == REC_SKIP ||
+                       rec_end.hdr.rec_type == REC_ABORT;
+  assign rec_slot_ok = !open_valid_q || rec_end.hdr.slot == open_slot_q;
+  assign end_step = rec_end.hdr.slot - end_slot_q;
+  assign end_order_ok = !end_seen_q || (end_step != '0 && !end_step[SLOT_W-1]);
+  assign end_counts_ok = rec_end.skips == skips_seen_q && rec_end.aborts == aborts_seen_q &&
+                         rec_end.decodes == dones_q[rec_end.hdr.slot[1:0]] + aborts_seen_q;
+
+  always_comb begin
+    end_outstanding = 1'b0;
+    for (int e = 0; e < NUM_ENGINES; e++) begin
+      if ((setup_q[e].valid && setup_q[e].slot == rec_end.hdr.slot) ||
+          (decode_q[e].valid && decode_q[e].slot == rec_end.hdr.slot) ||
+          (verdict_q[e].valid && verdict_q[e].slot == rec_end.hdr.slot) ||
+          (setup_abort_q[e].valid && setup_abort_q[e].slot == rec_end.hdr.slot) ||
+          (decode_abort_q[e].valid && decode_abort_q[e].slot == rec_end.hdr.slot)) begin
+        end_outstanding = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_valid_q <= 1'b0;
+      open_slot_q <= '0;
+      end_seen_q <= 1'b0;
+      end_slot_q <= '0;
+      skips_seen_q <= '0;
+      aborts_seen_q <= '0;
+      dones_q <= '0;
+    end else begin
+      for (int e = 0; e < NUM_ENGINES; e++) begin
+        if (verdict_done[e]) begin
+          dones_q[verdict_q[e].slot[1:0]] <= dones_q[verdict_q[e].slot[1:0]] + 1'b1;
+        end
+      end
+      if (rec_pop) begin
+        if (rec_is_end) begin
+          open_valid_q <= 1'b0;
+          end_seen_q <= 1'b1;
+          end_slot_q <= rec_end.hdr.slot;
+          skips_seen_q <= '0;
+          aborts_seen_q <= '0;
+          dones_q[rec_end.hdr.slot[1:0]] <= '0;
+        end else begin
+          open_valid_q <= 1'b1;
+          open_slot_q <= rec_end.hdr.slot;
+          if (rec_end.hdr.rec_type == REC_SKIP) begin
+            skips_seen_q <= skips_seen_q + 1'b1;
+          end
+          if (rec_end.hdr.rec_type == REC_ABORT) begin
+            aborts_seen_q <= aborts_seen_q + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // properties, one expression each
+  no_dispatch_at_tick_a : assert property (@(posedge clk_i)
+      !rst_ni || !slot_tick_i || job_valid == '0);
+  one_offer_a : assert property (@(posedge clk_i)
+      !rst_ni || (job_valid & (job_valid - 1'b1)) == '0);
+  dispatch_in_range_a : assert property (@(posedge clk_i) !rst_ni || !job_fire || idx_in_range);
+  dispatch_once_a : assert property (@(posedge clk_i) !rst_ni || !job_fire || !sent_twice);
+  reported_before_end_a : assert property (@(posedge clk_i)
+      !rst_ni || !slot_left || !left_outstanding);
+  end_after_reports_a : assert property (@(posedge clk_i)
+      !rst_ni || !rec_pop || !rec_is_end || !end_outstanding);
+  record_type_a : assert property (@(posedge clk_i) !rst_ni || !rec_pop || rec_type_ok);
+  record_slot_a : assert property (@(posedge clk_i) !rst_ni || !rec_pop || rec_slot_ok);
+  end_order_a : assert property (@(posedge clk_i)
+      !rst_ni || !rec_pop || !rec_is_end || end_order_ok);
+  end_counts_a : assert property (@(posedge clk_i)
+      !rst_ni || !rec_pop || !rec_is_end || end_counts_ok);
+  if (END_BOUND != 0) begin : g_progress
+    end_in_time_a : assert property (@(posedge clk_i)
+        !rst_ni || !tick_seen_q || since_tick_q < WAIT_W'(END_BOUND) || !cur_slot_valid ||
+        cur_slot == slot_count_q);
+  end
+
+`ifdef UMT_FV_MERGE
+  merged_once_a : assert property (@(posedge clk_i) !rst_ni || !job_fire || !key_repeat);
+`endif
+
+  // reachability
+  end_with_abort_r : cover property (@(posedge clk_i)
+      rst_ni && rec_pop && rec_is_end && rec_end.aborts != '0 && dones_q[rec_end.hdr.slot[1:0]] != '0);
+  end_with_skip_r : cover property (@(posedge clk_i)
+      rst_ni && rec_pop && rec_is_end && rec_end.skips != '0);
+  two_slots_r : cover property (@(posedge clk_i)
+      rst_ni && rec_pop && rec_is_end && end_seen_q && rec_end.decodes != '0);
+
+`ifndef FORMAL
+  // the same properties as concurrent assertions
+  no_dispatch_at_tick_c : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      slot_tick_i |-> job_valid == '0);
+  one_offer_c : assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(job_valid));
+  dispatch_in_range_c : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      job_fire |-> idx_in_range);
+  dispatch_once_c : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      job_fire |-> !sent_twice);
+  reported_before_end_c : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cur_slot_valid ##1 (!cur_slot_valid || cur_slot != $past(cur_slot)) |-> !left_outstanding);
+  end_after_reports_c : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rec_pop && rec_is_end |-> !end_outstanding);
+  record_type_c : assert property (@(posedge clk_i) disable iff (!rst_ni) rec_pop |-> rec_type_ok);
+  record_slot_c : assert property (@(posedge clk_i) disable iff (!rst_ni) rec_pop |-> rec_slot_ok);
+  end_order_c : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rec_pop && rec_is_end |-> end_order_ok);
+  end_counts_c : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rec_pop && rec_is_end |-> end_counts_ok);
+  if (END_BOUND != 0) begin : g_progress_c
+    end_in_time_c : assert property (@(posedge clk_i) disable iff (!rst_ni)
+        slot_tick_i ##1 (!slot_tick_i) [*END_BOUND] |-> !cur_slot_valid || cur_slot == slot_count_q);
+  end
+`ifdef UMT_FV_MERGE
+  merged_once_c : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      job_fire |-> !key_repeat);
+`endif
+`endif
+
+endmodule
