@@ -212,8 +212,9 @@ Code Name                 Set by
 3    CORESET_WR_ARMED     CORESET register write while a CORESET commit is armed
 4    STREAM_RANGE         beat past the cell's CCE count, or block for an unconfigured cell
 5    STREAM_OPEN_AT_TICK  a block still open at a tick
-6    STREAM_FRAMING       beat with no open block and no start-of-block, or a start-of-block
-                          inside an open block
+6    STREAM_FRAMING       beat with no open block and no start-of-block (except while beats
+                          are discarded after a reset, ENABLE or a framing error), or a
+                          start-of-block inside an open block
 7    DESC_INVALID         a pair failed validation (SKIP reasons 1, 2, 4, 5, 6, 8, 9)
 8    LIST_FULL            a pair found the decode list full
 9    ENUM_BUDGET          a slot had more than 2 x NUM_CAND (candidate, size) pairs
@@ -353,7 +354,7 @@ SLOT_END     69:60     DTX records
 SLOT_END     79:70     SKIP records
 SLOT_END     89:80     ABORT records
 SLOT_END     99:90     (candidate, size) pairs enumerated
-SLOT_END     107:100   slots not decoded since the previous SLOT_END, saturating
+SLOT_END     107:100   slots not decoded since the previous SLOT_END was written, saturating
 SLOT_END     115:108   flags: [0] NO_TABLES, [1] LATE_COMMIT, [3] ENUM_BUDGET, [4] DEADLINE
 ============ ========= =====================================================================
 
@@ -370,8 +371,9 @@ slot n is written before any record of slot n + 1. Within a slot the engines' DC
 DTX records come first, then the SKIP records in enumeration order, then the ABORT
 records, then SLOT_END. The order among the engines' records within a slot is free.
 Slots that are not decoded (ENABLE low, or overrun) produce no records, and the next
-SLOT_END counts the overruns. An overrun counted in the cycle in which a SLOT_END record
-is queued goes into the following SLOT_END. A slot is overrun when a tick arrives while
+SLOT_END counts the overruns. The overrun field counts the slots not decoded since the previous
+SLOT_END was queued, which need not lie between the two slot numbers. An overrun counted
+in the cycle in which a SLOT_END record is queued goes into the following SLOT_END. A slot is overrun when a tick arrives while
 a slot whose deadline has already passed is still closing. A slot that closed early and
 is still writing its records at its own deadline does not cause an overrun. The SLOT_END DEADLINE flag is set when the slot's
 deadline aborted at least one decode.
@@ -386,6 +388,8 @@ size. A record is issued only while (issue - read) mod 2 size is less than the r
 so a record in flight never counts as free space. The write index advances when a
 record's write response returns, in order. A response error still advances the index,
 sets AXI_WRITE and captures the first failing index, so firmware sees the gap through
-the sequence numbers. Firmware consumes records and writes the new read index. Bursts
+the sequence numbers. Firmware consumes records and writes the new read index. A read index that is ahead of
+the write index or more than one ring size behind the issue index is a firmware error.
+The writer then issues nothing until the read index is valid again. Bursts
 carry one to four whole records and never cross the ring end or a 4 KB boundary.
 Backpressure on the AXI4 port stalls the record sources and never drops a record.

@@ -411,7 +411,7 @@ module umt_out
   `UMT_ASSERT(w_stable, m_axi_wvalid_o && !m_axi_wready_i |=> m_axi_wvalid_o && $stable(m_axi_wdata_o) && $stable(m_axi_wlast_o))
   `UMT_ASSERT(burst_in_page, m_axi_awvalid_o |-> (m_axi_awaddr_o[11:0] + {m_axi_awlen_o, 4'h0}) < 13'h1000)
   `UMT_ASSERT(burst_nonzero, aw_fire |-> burst_records != '0 && burst_records <= BURST_W'(MAX_BURST_RECS))
-  `UMT_ASSERT(issue_within_ring, used <= ring_size)
+  `UMT_ASSERT(issue_within_free_space, aw_fire |-> ring_idx_t'(burst_records) <= free_space)
   `UMT_ASSERT(pending_bound, w_pending_q <= rec_count)
   `UMT_ASSERT(response_expected, m_axi_bvalid_i |-> b_valid)
   `UMT_ASSERT(one_source, !(take_engine && take_sched))
