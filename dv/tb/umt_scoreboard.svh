@@ -1,0 +1,348 @@
+`ifndef UMT_SCOREBOARD_SVH
+`define UMT_SCOREBOARD_SVH
+
+// records against the model, slot by slot, and dci payloads against the transmitter
+class umt_scoreboard;
+  umt_model model;
+
+  int unsigned errors;
+  string first_error;
+  bit verbose;
+
+  // expected overruns reported by the next slot end
+  int unsigned expected_overrun;
+
+  // results
+  int unsigned slots_checked;
+  int unsigned dci_matched;
+  int unsigned dtx_matched;
+  int unsigned skips_matched;
+  int unsigned aborts_seen;
+  int unsigned tx_total;
+  int unsigned tx_found;
+  int unsigned tx_reference_ok;
+  int unsigned tx_reference_missed;
+
+  local umt_model_slot expected[int unsigned];
+  local umt_slot_txn transmitted[int unsigned];
+  local umt_pkg::rec_t actual[int unsigned][$];
+
+  function new();
+    model = new();
+  endfunction
+
+  local function void fail(string text);
+    errors++;
+    if (first_error == "") first_error = text;
+    $display("error: scoreboard: %s", text);
+  endfunction
+
+  static function umt_pkg::rec_t without_seq(umt_pkg::rec_t rec);
+    umt_pkg::rec_hdr_t hdr = rec[$bits(umt_pkg::rec_hdr_t)-1:0];
+    hdr.seq = '0;
+    rec[$bits(umt_pkg::rec_hdr_t)-1:0] = hdr;
+    return rec;
+  endfunction
+
+  static function string describe(umt_pkg::rec_t rec);
+    umt_pkg::rec_hdr_t hdr = rec[$bits(umt_pkg::rec_hdr_t)-1:0];
+    umt_pkg::rec_dci_t dci = umt_pkg::rec_dci_t'(rec);
+    umt_pkg::rec_dtx_t dtx = umt_pkg::rec_dtx_t'(rec);
+    umt_pkg::rec_skip_t skip = umt_pkg::rec_skip_t'(rec);
+    umt_pkg::rec_abort_t abort_rec = umt_pkg::rec_abort_t'(rec);
+    string cand = $sformatf(
+        "cell %0d cce %0d al %0d size %0d desc %0d",
+        dci.cand.cell_id,
+        dci.cand.first_cce,
+        1 << int'(dci.cand.al),
+        dci.cand.dci_size,
+        dci.cand.desc
+    );
+    case (hdr.rec_type)
+      umt_pkg::REC_DCI:
+      return $sformatf(
+          "DCI slot %0d seq %0d %s flag %0b rnti %0d=%04h metric %0d rel %0d sat %0d z %0b s %0b payload %h",
+          hdr.slot,
+          hdr.seq,
+          cand,
+          hdr.flag,
+          dci.rnti_idx,
+          dci.rnti,
+          dci.metric,
+          dci.reliability,
+          dci.sat_frac,
+          dci.cce_zero_any,
+          dci.cce_sat_any,
+          dci.payload
+      );
+      umt_pkg::REC_DTX:
+      return $sformatf(
+          "DTX slot %0d seq %0d %s metric %0d abs %0d zero %0d neg %0d crc %0b fail %b",
+          hdr.slot,
+          hdr.seq,
+          cand,
+          dtx.metric,
+          dtx.abs_sum,
+          dtx.zero_count,
+          dtx.neg_count,
+          dtx.crc_match,
+          dtx.fail
+      );
+      umt_pkg::REC_SKIP:
+      return $sformatf(
+          "SKIP slot %0d seq %0d %s cand %0d size %0d reason %0d",
+          hdr.slot,
+          hdr.seq,
+          cand,
+          skip.cand_idx,
+          skip.size_sel,
+          skip.reason
+      );
+      umt_pkg::REC_ABORT:
+      return $sformatf(
+          "ABORT slot %0d seq %0d %s stage %0d mask %04h",
+          hdr.slot,
+          hdr.seq,
+          cand,
+          abort_rec.stage,
+          abort_rec.rnti_mask
+      );
+      umt_pkg::REC_SLOT_END: begin
+        umt_pkg::rec_slot_end_t slot_end = umt_pkg::rec_slot_end_t'(rec);
+        return $sformatf(
+            "SLOT_END slot %0d seq %0d decodes %0d dci %0d dtx %0d skip %0d abort %0d pairs %0d overrun %0d flags %b",
+            hdr.slot, hdr.seq, slot_end.decodes, slot_end.dcis, slot_end.dtxs, slot_end.skips,
+            slot_end.aborts, slot_end.pairs, slot_end.overrun, slot_end.flags);
+      end
+      default:
+      return $sformatf("type %0d slot %0d seq %0d raw %h", hdr.rec_type, hdr.slot, hdr.seq, rec);
+    endcase
+  endfunction
+
+  function void add_slot(umt_slot_txn txn);
+    if (expected.exists(txn.slot)) fail($sformatf("slot %0d issued twice", txn.slot));
+    expected[txn.slot] = model.predict(txn);
+    transmitted[txn.slot] = txn;
+    if (verbose)
+      $display(
+          "scoreboard: slot %0d %s expects %0d decodes, %0d skips",
+          txn.slot,
+          txn.name,
+          expected[txn.slot].decodes.size(),
+          expected[txn.slot].skips.size()
+      );
+  endfunction
+
+  function int unsigned pending();
+    return expected.num();
+  endfunction
+
+  // slots issued before a reset never close
+  function void drop_pending();
+    expected.delete();
+    transmitted.delete();
+    actual.delete();
+  endfunction
+
+  function void add_record(umt_pkg::rec_t rec);
+    umt_pkg::rec_hdr_t hdr = rec[$bits(umt_pkg::rec_hdr_t)-1:0];
+    int unsigned slot = hdr.slot;
+    if (!expected.exists(slot)) begin
+      fail($sformatf("record for a slot that was not issued: %s", describe(rec)));
+      return;
+    end
+    actual[slot].push_back(rec);
+    if (hdr.rec_type == umt_pkg::REC_SLOT_END) close_slot(slot);
+  endfunction
+
+  local function void close_slot(int unsigned slot);
+    umt_model_slot outcome = expected[slot];
+    umt_slot_txn txn = transmitted[slot];
+    umt_pkg::rec_t records[$] = actual[slot];
+    umt_pkg::rec_t slot_end = records[records.size()-1];
+    umt_pkg::rec_t skips[$];
+    umt_pkg::rec_t aborts[$];
+    umt_pkg::rec_t verdicts[$];
+    int unsigned aborted[$];
+    bit verdict_seen[int unsigned];
+
+    for (int i = 0; i + 1 < records.size(); i++) begin
+      umt_pkg::rec_hdr_t hdr = records[i][$bits(umt_pkg::rec_hdr_t)-1:0];
+      case (hdr.rec_type)
+        umt_pkg::REC_SKIP: skips.push_back(records[i]);
+        umt_pkg::REC_ABORT: aborts.push_back(records[i]);
+        default: verdicts.push_back(records[i]);
+      endcase
+    end
+
+    // skip records in enumeration order
+    if (skips.size() != outcome.skips.size())
+      fail($sformatf(
+           "slot %0d: %0d SKIP records, model %0d", slot, skips.size(), outcome.skips.size()));
+    foreach (skips[i]) begin
+      if (i >= outcome.skips.size()) break;
+      if (without_seq(skips[i]) != outcome.skips[i])
+        fail($sformatf(
+             "slot %0d skip %0d:\n  seen  %s\n  model %s",
+             slot,
+             i,
+             describe(
+                 skips[i]
+             ),
+             describe(
+                 outcome.skips[i]
+             )
+             ));
+      else skips_matched++;
+    end
+
+    // verdict records, order among decodes free
+    foreach (verdicts[i]) begin
+      umt_pkg::rec_t plain = without_seq(verdicts[i]);
+      bit found = 1'b0;
+      foreach (outcome.decodes[k]) begin
+        foreach (outcome.decodes[k].records[j]) begin
+          if (outcome.decodes[k].records[j] != plain) continue;
+          found = 1'b1;
+          verdict_seen[k] = 1'b1;
+          if (plain[2:0] == umt_pkg::REC_DCI) dci_matched++;
+          else dtx_matched++;
+          break;
+        end
+        if (found) break;
+      end
+      if (!found)
+        fail($sformatf(
+             "slot %0d: record not in the model:\n  seen  %s%s",
+             slot,
+             describe(
+                 verdicts[i]
+             ),
+             nearest(
+                 outcome, plain
+             )
+             ));
+    end
+
+    // each decode gives its verdict records or exactly one abort
+    foreach (aborts[i]) begin
+      umt_pkg::rec_abort_t abort_rec = umt_pkg::rec_abort_t'(aborts[i]);
+      bit found = 1'b0;
+      aborts_seen++;
+      foreach (outcome.decodes[k]) begin
+        if (without_seq(aborts[i]) != outcome.decodes[k].abort_record(slot, abort_rec.stage)) continue;
+        if (outcome.decodes[k].index inside {aborted})
+          fail($sformatf("slot %0d: decode aborted twice: %s", slot, describe(aborts[i])));
+        if (verdict_seen.exists(k))
+          fail($sformatf(
+               "slot %0d: decode gave verdict records and an abort: %s", slot, describe(aborts[i])
+               ));
+        if (abort_rec.stage == umt_pkg::ABORT_QUEUED || abort_rec.stage == umt_pkg::ABORT_SETUP ||
+            abort_rec.stage == umt_pkg::ABORT_DECODE)
+          aborted.push_back(outcome.decodes[k].index);
+        else fail($sformatf("slot %0d: abort_rec stage %0d", slot, abort_rec.stage));
+        found = 1'b1;
+        break;
+      end
+      if (!found)
+        fail($sformatf("slot %0d: abort_rec of no decode in the model: %s", slot, describe(aborts[i])));
+    end
+    foreach (outcome.decodes[k]) begin
+      int unsigned seen = 0;
+      if (outcome.decodes[k].index inside {aborted}) continue;
+      foreach (verdicts[i]) begin
+        umt_pkg::rec_t plain = without_seq(verdicts[i]);
+        foreach (outcome.decodes[k].records[j]) if (outcome.decodes[k].records[j] == plain) seen++;
+      end
+      if (seen != outcome.decodes[k].records.size()) begin
+        fail($sformatf(
+             "slot %0d: %s gave %0d of its %0d records",
+             slot,
+             outcome.decodes[k].convert2string(),
+             seen,
+             outcome.decodes[k].records.size()
+             ));
+        foreach (outcome.decodes[k].records[j])
+        $display("  model %s", describe(outcome.decodes[k].records[j]));
+      end
+    end
+
+    // slot end with the counts of what was aborted
+    begin
+      umt_pkg::rec_t model_end = outcome.slot_end_record(aborted, expected_overrun);
+      if (without_seq(slot_end) != model_end)
+        fail($sformatf("slot %0d end:\n  seen  %s\n  model %s", slot, describe(slot_end),
+                       describe(model_end)));
+      expected_overrun = 0;
+    end
+
+    check_payloads(txn, verdicts);
+    slots_checked++;
+    expected.delete(slot);
+    transmitted.delete(slot);
+    actual.delete(slot);
+  endfunction
+
+  // the closest model record of the same candidate, for the failure message
+  local function string nearest(umt_model_slot outcome, umt_pkg::rec_t plain);
+    umt_pkg::rec_dci_t seen = umt_pkg::rec_dci_t'(plain);
+    string text = "";
+    foreach (outcome.decodes[k]) begin
+      foreach (outcome.decodes[k].records[j]) begin
+        umt_pkg::rec_dci_t model_rec = umt_pkg::rec_dci_t'(outcome.decodes[k].records[j]);
+        if (model_rec.cand.cell_id != seen.cand.cell_id || model_rec.cand.first_cce != seen.cand.first_cce ||
+            model_rec.cand.al != seen.cand.al || model_rec.cand.dci_size != seen.cand.dci_size)
+          continue;
+        text = {text, "\n  model ", describe(outcome.decodes[k].records[j])};
+      end
+    end
+    if (text == "") text = "\n  model has no record of this candidate";
+    return text;
+  endfunction
+
+  // every dci record that names a transmitted dci carries its payload
+  local function void check_payloads(umt_slot_txn txn, umt_pkg::rec_t verdicts[$]);
+    foreach (txn.tx[t]) begin
+      umt_dci_tx tx = txn.tx[t];
+      bit found = 1'b0;
+      tx_total++;
+      if (tx.ref_ok) tx_reference_ok++;
+      foreach (verdicts[i]) begin
+        umt_pkg::rec_dci_t dci = umt_pkg::rec_dci_t'(verdicts[i]);
+        logic [umt_pkg::MAX_A-1:0] payload = '0;
+        if (dci.hdr.rec_type != umt_pkg::REC_DCI) continue;
+        if (dci.cand.cell_id != tx.cell_id || dci.cand.first_cce != tx.first_cce ||
+            dci.cand.al != tx.al || dci.cand.dci_size != tx.dci_size || dci.rnti != tx.rnti)
+          continue;
+        foreach (tx.payload[b]) payload[b] = tx.payload[b];
+        if (dci.payload != payload)
+          fail($sformatf(
+               "slot %0d: payload of %s\n  seen %h\n  sent %h",
+               txn.slot,
+               tx.convert2string(),
+               dci.payload,
+               payload
+               ));
+        found = 1'b1;
+      end
+      if (found) tx_found++;
+      else if (tx.ref_ok) tx_reference_missed++;
+    end
+  endfunction
+
+  function string summary();
+    return $sformatf(
+        "%0d slots, %0d DCI, %0d DTX, %0d SKIP, %0d ABORT; %0d of %0d sent DCIs found, %0d that the float reference decoded were missed",
+        slots_checked,
+        dci_matched,
+        dtx_matched,
+        skips_matched,
+        aborts_seen,
+        tx_found,
+        tx_total,
+        tx_reference_missed
+    );
+  endfunction
+endclass
+
+`endif

@@ -1,0 +1,4 @@
+-Idv/tb
+-Idv/model
+dv/tb/umt_if.sv
+dv/tb/umt_tb.sv

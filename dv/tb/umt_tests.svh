@@ -1,0 +1,301 @@
+`ifndef UMT_TESTS_SVH
+`define UMT_TESTS_SVH
+
+class umt_tests;
+  umt_env env;
+  string name;
+  string cases_dir;
+  int seed;
+  string build;
+
+  bit failed;
+  string reason;
+  string result_note;
+
+  // the specification's decode-time targets, N = 512 and A = 140
+  localparam int unsigned DECODE_TIME_LARGE = 1400;
+  localparam int unsigned DECODE_TIME_SMALL = 1700;
+
+  localparam longint unsigned DRAIN_CYCLES = 4 * 71875;
+
+  function new(umt_env environment, string test_name);
+    env  = environment;
+    name = test_name;
+    if (!$value$plusargs("UMT_SEED=%d", seed)) seed = 1;
+    if (!$value$plusargs("UMT_CASES=%s", cases_dir)) cases_dir = "dv/tests/cases";
+    build = umt_case_reader::compiled_build();
+  endfunction
+
+  // the verdict is one line, so line breaks of a message become spaces
+  function void fail(string text);
+    string line = "";
+    bit space = 1'b0;
+    foreach (text[i]) begin
+      if (text[i] == "\n" || text[i] == " ") begin
+        space = 1'b1;
+        continue;
+      end
+      if (space && line != "") line = {line, " "};
+      space = 1'b0;
+      line = {line, string'(text[i])};
+    end
+    if (!failed) reason = line;
+    failed = 1'b1;
+  endfunction
+
+  task automatic run();
+    case (name)
+      "blind_slot": blind_slot();
+      "decode_time": decode_time();
+      "punct_sizes": case_test('{"punct_al1", "punct_al2", "punct_al4"});
+      "repetition_al16": case_test('{"repetition_al16"});
+      "coreset_shapes": case_test('{"coreset_shape"});
+      "css_uss": case_test('{"css_uss_css", "css_uss_uss"});
+      "clipped": case_test('{"clipped"});
+      "reset_alone": reset_alone();
+      "reset_mid_traffic": reset_mid_traffic();
+      default: other_test();
+    endcase
+  endtask
+
+  // directed register, ring and reset tests, then the accuracy tests
+  task automatic other_test();
+    umt_dir_tests directed = new(env);
+    umt_acc_tests accuracy = new(env);
+    bit known;
+    bit test_failed;
+    string test_reason;
+    directed.run(name, known, test_failed, test_reason);
+    if (!known) accuracy.run(name, known, test_failed, test_reason);
+    if (!known) fail($sformatf("unknown test '%s'", name));
+    else if (test_failed) fail(test_reason);
+  endtask
+
+  // cases
+
+  // every case of every file named after a prefix and this build, with an optional
+  // numeric or aggregation-level suffix
+  function void load_cases(string prefixes[$], ref umt_slot_txn slots[$]);
+    string suffixes[$];
+    suffixes.push_back("");
+    for (int al = 1; al <= 16; al *= 2) suffixes.push_back($sformatf("_al%0d", al));
+    for (int index = 0; index < 1000; index++) suffixes.push_back($sformatf("_%0d", index));
+    foreach (prefixes[p]) begin
+      int found = 0;
+      foreach (suffixes[x]) begin
+        string path;
+        umt_case_reader reader = new();
+        if (prefixes[p] == "coreset_shape") begin
+          if (x >= 16) break;
+          path = $sformatf("%s/%s%0d_%s.case", cases_dir, prefixes[p], x, build);
+        end else begin
+          path = $sformatf("%s/%s_%s%s.case", cases_dir, prefixes[p], build, suffixes[x]);
+        end
+        if (!reader.open(path)) continue;
+        forever begin
+          umt_slot_txn txn = new();
+          if (!reader.next(txn)) break;
+          slots.push_back(txn);
+          found++;
+        end
+        if (reader.error != "") fail(reader.error);
+        reader.close();
+      end
+      if (found == 0) fail($sformatf("no %s case for the %s build in %s", prefixes[p], build, cases_dir));
+    end
+  endfunction
+
+  // bring-up
+
+  task automatic randomize_traffic(bit backpressure);
+    env.mem.aw_ready_percent = backpressure ? $urandom_range(100, 20) : 100;
+    env.mem.w_ready_percent = backpressure ? $urandom_range(100, 20) : 100;
+    env.mem.max_resp_delay = backpressure ? $urandom_range(24, 0) : 2;
+    env.fw_min_delay = backpressure ? 50 : 10;
+    env.fw_max_delay = backpressure ? $urandom_range(3000, 100) : 100;
+    env.fw_max_batch = backpressure ? $urandom_range(16, 1) : 64;
+  endtask
+
+  task automatic bring_up();
+    env.reset($urandom_range(20, 2));
+    env.seq.configure();
+    env.ring_configured();
+  endtask
+
+  // the slot in which ENABLE was set is closed by the first tick and has no tables
+  function void expect_enable_slot();
+    umt_slot_txn idle = new();
+    idle.name = "enable";
+    idle.slot = env.seq.hw_slot;
+    idle.screen = env.seq.screen;
+    env.scoreboard.add_slot(idle);
+  endfunction
+
+  task automatic run_slots(umt_slot_txn slots[$]);
+    expect_enable_slot();
+    env.seq.run(slots);
+    env.drain(DRAIN_CYCLES);
+  endtask
+
+  task automatic case_test(string prefixes[$]);
+    umt_slot_txn slots[$];
+    load_cases(prefixes, slots);
+    if (failed) return;
+    randomize_traffic(1'b1);
+    env.seq.screen.dtx_enable = 1'b1;
+    bring_up();
+    run_slots(slots);
+  endtask
+
+  // tests
+
+  task automatic blind_slot();
+    umt_slot_txn cases[$];
+    umt_slot_txn slots[$];
+    umt_slot_builder builder = new();
+    load_cases('{"blind_slot"}, cases);
+    if (failed) return;
+    builder.seed = seed;
+    foreach (cases[i]) slots.push_back(cases[i]);
+    slots.push_back(builder.build_mixed(cases[$urandom_range(cases.size()-1, 0)]));
+    slots.push_back(builder.build_noise());
+    slots.push_back(builder.build_mixed(cases[$urandom_range(cases.size()-1, 0)]));
+    randomize_traffic(1'b1);
+    env.seq.screen.dtx_enable = 1'($urandom);
+    env.seq.ring_log2 = $urandom_range(6, 2);
+    bring_up();
+    run_slots(slots);
+  endtask
+
+  task automatic decode_time();
+    umt_slot_txn slots[$];
+    int unsigned target = (build == "large") ? DECODE_TIME_LARGE : DECODE_TIME_SMALL;
+    int unsigned worst = 0;
+    load_cases('{"decode_time"}, slots);
+    if (failed) return;
+    foreach (slots[i]) begin
+      foreach (slots[i].desc[d]) begin
+        if (!slots[i].desc[d].valid) continue;
+        if (slots[i].desc[d].dci_size0 != umt_pkg::MAX_A ||
+            (slots[i].desc[d].two_sizes && slots[i].desc[d].dci_size1 != umt_pkg::MAX_A))
+          fail($sformatf(
+               "decode_time case %s has a size other than %0d", slots[i].name, umt_pkg::MAX_A));
+      end
+    end
+    randomize_traffic(1'b0);
+    bring_up();
+    env.decode_times.clear();
+    run_slots(slots);
+    if (env.decode_times.cycles.size() == 0) begin
+      fail("the decode-time probe reported no decode");
+      return;
+    end
+    foreach (env.decode_times.cycles[i]) begin
+      $display("decode time: engine %0d, %0d cycles (target %0d)", env.decode_times.engine[i],
+               env.decode_times.cycles[i], target);
+      if (env.decode_times.cycles[i] > worst) worst = env.decode_times.cycles[i];
+    end
+    if (env.decode_times.cycles.size() < slots.size())
+      fail($sformatf(
+           "%0d decode times for %0d decodes", env.decode_times.cycles.size(), slots.size()));
+    if (worst > target) fail($sformatf("decode time %0d cycles, target %0d", worst, target));
+    result_note = $sformatf("worst decode time %0d cycles of %0d", worst, target);
+  endtask
+
+  // first-cycle accesses after a reset ends
+  task automatic first_access();
+    logic [31:0] value;
+    logic [1:0] resp;
+    int unsigned saved_delay = env.axil.max_valid_delay;
+    env.axil.max_valid_delay = 0;
+    fork
+      begin
+        env.axil.read(umt_pkg::REG_ID, value, resp);
+        if (resp !== umt_pkg::AXI_RESP_OKAY || value !== umt_pkg::ID_VALUE)
+          fail($sformatf("ID read in the first cycle after reset gave %h, resp %0d", value, resp));
+      end
+      begin
+        env.axil.write(umt_pkg::REG_SCREEN_THRESH, 32'd77, resp);
+        if (resp !== umt_pkg::AXI_RESP_OKAY)
+          fail($sformatf("write in the first cycle after reset answered %0d", resp));
+      end
+    join
+    if (env.axis.vif.tready !== 1'b0) fail("stream port ready after reset with ENABLE low");
+    env.axil.max_valid_delay = saved_delay;
+    env.axil.read(umt_pkg::REG_SCREEN_THRESH, value, resp);
+    if (value[umt_pkg::THRESH_W-1:0] != 77)
+      fail($sformatf("SCREEN_THRESH read back %0d after a first-cycle write", value));
+    env.axil.read(umt_pkg::REG_SLOT, value, resp);
+    if (value != 0) fail($sformatf("SLOT is %0d after reset", value));
+    env.axil.read(umt_pkg::REG_RING_WR_IDX, value, resp);
+    if (value != 0) fail($sformatf("RING_WR_IDX is %0d after reset", value));
+    env.axil.read(umt_pkg::REG_ERR_STATUS, value, resp);
+    if (value != 0) fail($sformatf("ERR_STATUS is %h after reset", value));
+  endtask
+
+  task automatic reset_alone();
+    umt_slot_txn slots[$];
+    load_cases('{"css_uss_css"}, slots);
+    if (failed) return;
+    randomize_traffic(1'b0);
+    env.seq.screen.dtx_enable = 1'b1;
+    bring_up();
+    run_slots(slots);
+    env.reset($urandom_range(40, 1));
+    first_access();
+    env.seq.configure();
+    env.ring_configured();
+    run_slots(slots);
+  endtask
+
+  task automatic reset_mid_traffic();
+    umt_slot_txn first[$];
+    umt_slot_txn again[$];
+    process runner;
+    load_cases('{"css_uss_uss", "css_uss_css"}, first);
+    if (failed) return;
+    randomize_traffic(1'b1);
+    env.seq.screen.dtx_enable = 1'b1;
+    bring_up();
+    expect_enable_slot();
+    fork
+      begin
+        runner = process::self();
+        env.seq.run(first);
+      end
+    join_none
+    wait (runner != null);
+
+    // reset while the second slot streams and the first decodes and writes
+    wait (env.seq.hw_slot == 2);
+    repeat ($urandom_range(20000, 10)) @(posedge env.sif.clk);
+    runner.kill();
+    env.reset($urandom_range(40, 1));
+    env.axil.init();
+    env.axis.init();
+    env.seq.sif.slot_tick <= 1'b0;
+    first_access();
+
+    load_cases('{"css_uss_css"}, again);
+    env.seq.configure();
+    env.ring_configured();
+    run_slots(again);
+  endtask
+
+  // verdict, one line
+  function void report(int unsigned reset_violations);
+    umt_slot_txn left_over;
+    while (env.seq.issued.try_get(left_over)) env.scoreboard.add_slot(left_over);
+    if (!failed && env.scoreboard.pending() != 0)
+      fail($sformatf("%0d issued slots never closed", env.scoreboard.pending()));
+    if (!failed && env.errors() != 0) fail(env.first_error());
+    if (!failed && reset_violations != 0) fail("a ready or valid output was high in reset");
+    $display("result: %s", env.scoreboard.summary());
+    if (result_note != "") $display("result: %s", result_note);
+    if (failed) $display("TEST %s FAILED: %s", name, reason);
+    else $display("TEST %s PASSED", name);
+    $fflush();
+  endfunction
+endclass
+
+`endif
