@@ -107,6 +107,20 @@ unit-build:
 	$(VERILATOR_SIM) $(addprefix +define+,$(BUILD_DEFINES)) -f dv/unit/$(UNIT)/unit.f \
 	  --top-module umt_$(UNIT)_tb --Mdir $(OUT)/unit/$(UNIT) -o Vumt_$(UNIT)_tb
 
+# the accuracy tests run for hours and read frames rebuilt from the committed summaries
+BLER_FRAMES := $(OUT)/bler_frames
+ifeq ($(TEST),bler_awgn)
+TEST_TIMEOUT := 64800
+test: $(BLER_FRAMES)/.done
+endif
+ifeq ($(TEST),noise_only)
+TEST_TIMEOUT := 14400
+endif
+
+$(BLER_FRAMES)/.done: dv/scripts/gen_vectors.py $(wildcard dv/tests/cases/bler_esn0_*.ref)
+	python3 dv/scripts/gen_vectors.py bler --frames-only --frames-dir $(BLER_FRAMES)
+	touch $@
+
 ifeq ($(TEST),)
 test:
 	BUILD=$(BUILD) OUT=$(OUT) JOBS=$(JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT) MAKE="$(MAKE)" \

@@ -25,8 +25,8 @@ Plan review
      - CORESET registers per cell copied with the bank, REG-word banks, REG gather in
        mapping order, Gold descrambling from the descriptor's c_init, c_init in the merge
        key.
-     - ratercv unit test over all CORESET shapes; top-level coreset_shapes and
-       css_uss_scrambling
+     - ratercv unit test over every CORESET shape; top-level coreset_shapes and
+       css_uss
    * - 2
      - Puncturing at AL4 with A = 140 left index 127 as an information bit, because the
        pre-freeze of TS 38.212 clause 5.4.1.1 was missing. AL2 A = 39 to 70 and AL1
@@ -34,7 +34,7 @@ Plan review
      - high
      - umt_codecfg freezes the indices below ceil(3N/4 - E/2) or ceil(9N/16 - E/4).
      - codecfg unit test against py3gpp frozen sets for every A and AL; top-level
-       prefreeze_ranges and ke_boundary
+       punct_sizes and blind_slot
    * - 3
      - A commit written in the tick's cycle stayed armed and applied slot n's tables to
        slot n+1's LLRs.
@@ -49,7 +49,8 @@ Plan review
      - Fixed closing order per slot. SLOT_END only after every decode reported done or
        aborted. The record path admits a slot's engine records only while that slot is
        the oldest open one.
-     - top-level deadline_backpressure, ordering checker on every test
+     - sched unit test (deadline mid-decode, two closing slots, record backpressure);
+       formal end_order (bounded); ordering checker on every top-level test
    * - 5
      - The ring-full test used the write index, so a record in flight could overwrite an
        unread one.
@@ -62,14 +63,14 @@ Plan review
      - high
      - Saturation is reported, not rejected. A sign-balance test rejects all +127 and all
        -127 input, and saturated noise fails the metric test.
-     - top-level clipped_codewords and noise_saturated
+     - top-level clipped; noise_only (outside the suite)
    * - 7
      - Decode time was measured on an isolated decode only. In a full slot the next job's
        channel bank was written a decode early and the time reached about 1,635 cycles.
      - high
      - The y buffer holds recovered LLRs, which are written into the channel bank only
        when the decode stage frees.
-     - top-level decode_time and slot_throughput measure every decode
+     - top-level decode_time measures every decode; slot_throughput (planned)
    * - 8
      - Two compare levels per cycle on 16-bit metric keys do not fit 1.74 ns, and one level
        per cycle made a split cost about 12 cycles, about 1,815 cycles in all.
@@ -77,7 +78,7 @@ Plan review
      - Rate-1 and SPC nodes are decided in one selection from per-path 8 best children of
        13 flip patterns, then bitonic merges at one level per cycle.
      - make synth-unit UNIT=umt_pm_sort and UNIT=umt_nodes; decode_time; bler_awgn
-       (planned)
+       (outside the suite)
    * - 9
      - The split count was about 124, not 70, and the per-node ordering was not budgeted.
      - medium
@@ -95,23 +96,24 @@ Plan review
        overwritten.
      - medium
      - umt_crc builds its tables at verdict entry.
-     - top-level back_to_back under output backpressure (planned)
+     - top-level blind_slot (decodes of different K back to back under output
+       backpressure)
    * - 12
      - A merged decode reported only the descriptor that created it.
      - medium
      - Per RNTI, the lowest descriptor that asked for it, with a flag for more than one.
-     - top-level shared_candidate (planned, merging not built)
+     - planned, merging not built
    * - 13
      - A reset or disable in mid-block left llr_in unable to find the next block.
      - medium
      - Start-of-block bit in tuser. Beats are discarded until the next start-of-block.
-     - top-level stream_framing and reset_mid_traffic
+     - top-level stream_framing, reset_mid_traffic and reset_mid_traffic_regs
    * - 14
      - Overrun slots under a full ring each needed a SLOT_END record, so records grew
        without bound.
      - medium
      - Overrun slots are counted in the next SLOT_END.
-     - top-level overrun (planned)
+     - top-level overrun
    * - 15
      - After a write error firmware could read a stale record from the previous lap.
      - medium

@@ -346,6 +346,7 @@ module umt_codecfg
 
   assign settle_en = (state_q == ST_CLASS);
 
+  // the tree is only evaluated while it settles, to keep simulation fast
   for (genvar depth = 0; depth < LOG_MAX_N; depth++) begin : g_attr_depth
     localparam logic [LOG_W-1:0] Depth = LOG_W'(unsigned'(depth));
     for (genvar pos = 0; pos < (1 << depth); pos++) begin : g_attr_node
@@ -354,9 +355,10 @@ module umt_codecfg
 
       if (depth == LOG_MAX_N - 1) begin : g_leaf_children
         always_comb begin
-          if (n_log2_q == Depth) begin
+          next = '0;
+          if (settle_en && n_log2_q == Depth) begin
             next = leaf_attr(frozen_q[pos]);
-          end else begin
+          end else if (settle_en) begin
             next.rate0 = frozen_q[2*pos] && frozen_q[2*pos+1];
             next.rep   = frozen_q[2*pos] && !frozen_q[2*pos+1];
             next.rate1 = !frozen_q[2*pos] && !frozen_q[2*pos+1];
@@ -365,9 +367,10 @@ module umt_codecfg
         end
       end else begin : g_node_children
         always_comb begin
-          if (n_log2_q == Depth) begin
+          next = '0;
+          if (settle_en && n_log2_q == Depth) begin
             next = leaf_attr(frozen_q[pos]);
-          end else begin
+          end else if (settle_en) begin
             next.rate0 = attr_q[2*Node].rate0 && attr_q[2*Node+1].rate0;
             next.rep   = attr_q[2*Node].rate0 && attr_q[2*Node+1].rep;
             next.rate1 = attr_q[2*Node].rate1 && attr_q[2*Node+1].rate1;

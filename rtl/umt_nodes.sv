@@ -60,6 +60,7 @@ module umt_nodes
         .clk_i(clk_i),
         .rst_ni(rst_ni),
         .valid_i(pat_valid_i),
+        .stage_valid_i(pat_valid_q[PAT_LATENCY-2:0]),
         .spc_i(pat_spc_i),
         .size_log2_i(pat_size_log2_i),
         .llr_i(pat_llr_i[path]),

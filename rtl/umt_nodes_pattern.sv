@@ -4,6 +4,7 @@ module umt_nodes_pattern
     input  logic                                        clk_i,
     input  logic                                        rst_ni,
     input  logic                                        valid_i,
+    input  logic     [            4:0]                  stage_valid_i,
     input  logic                                        spc_i,
     input  logic     [            2:0]                  size_log2_i,
     input  int_llr_t [NODE_MAX_R1-1:0]                  llr_i,
@@ -110,23 +111,30 @@ module umt_nodes_pattern
   assign size = ORDER_W'(1'b1) << size_log2_i;
 
   always_comb begin
-    for (int unsigned position = 0; position < NODE_MAX_R1; position++) begin
-      in_node[position] = ORDER_W'(position) < size;
-      hard_d[position]  = in_node[position] && llr_i[position][INT_LLR_W-1];
-      mag_d[position]   = $unsigned(llr_i[position][MAG_W-1:0]);
-      if (llr_i[position][INT_LLR_W-1]) begin
-        mag_d[position] = (llr_i[position][MAG_W-1:0] == '0) ? '1 : mag_t'(-llr_i[position]);
-      end
-    end
+    in_node = '0;
+    hard_d = '0;
+    mag_d = '0;
     mode_d = MODE_RATE1;
-    if (spc_i) mode_d = (^hard_d) ? MODE_ODD : MODE_EVEN;
+    if (valid_i) begin
+      for (int unsigned position = 0; position < NODE_MAX_R1; position++) begin
+        in_node[position] = ORDER_W'(position) < size;
+        hard_d[position]  = in_node[position] && llr_i[position][INT_LLR_W-1];
+        mag_d[position]   = $unsigned(llr_i[position][MAG_W-1:0]);
+        if (llr_i[position][INT_LLR_W-1]) begin
+          mag_d[position] = (llr_i[position][MAG_W-1:0] == '0) ? '1 : mag_t'(-llr_i[position]);
+        end
+      end
+      if (spc_i) mode_d = (^hard_d) ? MODE_ODD : MODE_EVEN;
+    end
   end
 
   always_ff @(posedge clk_i) begin
-    mag_q <= mag_d;
-    hard_q1 <= hard_d;
-    mode_q1 <= mode_d;
-    size_log2_q1 <= size_log2_i;
+    if (valid_i) begin
+      mag_q <= mag_d;
+      hard_q1 <= hard_d;
+      mode_q1 <= mode_d;
+      size_log2_q1 <= size_log2_i;
+    end
   end
 
   // reliability order, ties by position
@@ -144,33 +152,41 @@ module umt_nodes_pattern
   logic [2:0] size_log2_q2;
 
   always_comb begin
-    for (int unsigned position = 0; position < NODE_MAX_R1; position++) begin
-      in_node_q1[position] = ORDER_W'(position) < size_q1;
-    end
-
-    // one compare per pair, the earlier position wins a tie
+    in_node_q1 = '0;
     below = '0;
-    for (int unsigned position = 1; position < NODE_MAX_R1; position++) begin
-      for (int unsigned other = 0; other < position; other++) begin
-        below[position][other] = mag_q[other] <= mag_q[position];
-        below[other][position] = !below[position][other];
+    order_count = '0;
+    order_low_d = '0;
+    order_d = '0;
+    if (stage_valid_i[0]) begin
+      for (int unsigned position = 0; position < NODE_MAX_R1; position++) begin
+        in_node_q1[position] = ORDER_W'(position) < size_q1;
       end
-    end
 
-    for (int unsigned position = 0; position < NODE_MAX_R1; position++) begin
-      order_count[position] = count_ones(below[position] & in_node_q1);
-      order_low_d[position] = in_node_q1[position] && (order_count[position] < ORDER_LIMIT);
-      order_d[position] = order_count[position][FLIP_W-1:0];
+      // one compare per pair, the earlier position wins a tie
+      for (int unsigned position = 1; position < NODE_MAX_R1; position++) begin
+        for (int unsigned other = 0; other < position; other++) begin
+          below[position][other] = mag_q[other] <= mag_q[position];
+          below[other][position] = !below[position][other];
+        end
+      end
+
+      for (int unsigned position = 0; position < NODE_MAX_R1; position++) begin
+        order_count[position] = count_ones(below[position] & in_node_q1);
+        order_low_d[position] = in_node_q1[position] && (order_count[position] < ORDER_LIMIT);
+        order_d[position] = order_count[position][FLIP_W-1:0];
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    order_low_q <= order_low_d;
-    order_q <= order_d;
-    mag_q2 <= mag_q;
-    hard_q2 <= hard_q1;
-    mode_q2 <= mode_q1;
-    size_log2_q2 <= size_log2_q1;
+    if (stage_valid_i[0]) begin
+      order_low_q <= order_low_d;
+      order_q <= order_d;
+      mag_q2 <= mag_q;
+      hard_q2 <= hard_q1;
+      mode_q2 <= mode_q1;
+      size_log2_q2 <= size_log2_q1;
+    end
   end
 
   // k-th least reliable magnitude and position
@@ -181,24 +197,28 @@ module umt_nodes_pattern
   logic [2:0] size_log2_q3;
 
   always_comb begin
-    for (int unsigned rank = 0; rank < FLIP_POSITIONS; rank++) begin
-      least_mag_d[rank] = '0;
-      least_pos_d[rank] = '0;
-      for (int unsigned position = 0; position < NODE_MAX_R1; position++) begin
-        if (order_low_q[position] && order_q[position] == FLIP_W'(rank)) begin
-          least_mag_d[rank] |= mag_q2[position];
-          least_pos_d[rank] |= POS_W'(position);
+    least_mag_d = '0;
+    least_pos_d = '0;
+    if (stage_valid_i[1]) begin
+      for (int unsigned rank = 0; rank < FLIP_POSITIONS; rank++) begin
+        for (int unsigned position = 0; position < NODE_MAX_R1; position++) begin
+          if (order_low_q[position] && order_q[position] == FLIP_W'(rank)) begin
+            least_mag_d[rank] |= mag_q2[position];
+            least_pos_d[rank] |= POS_W'(position);
+          end
         end
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    least_mag_q <= least_mag_d;
-    least_pos_q3 <= least_pos_d;
-    hard_q3 <= hard_q2;
-    mode_q3 <= mode_q2;
-    size_log2_q3 <= size_log2_q2;
+    if (stage_valid_i[1]) begin
+      least_mag_q <= least_mag_d;
+      least_pos_q3 <= least_pos_d;
+      hard_q3 <= hard_q2;
+      mode_q3 <= mode_q2;
+      size_log2_q3 <= size_log2_q2;
+    end
   end
 
   // pattern penalties
@@ -210,35 +230,42 @@ module umt_nodes_pattern
   assign size_q3 = ORDER_W'(1'b1) << size_log2_q3;
 
   always_comb begin
-    for (int unsigned pattern = 0; pattern < UNION_PATTERNS; pattern++) begin
-      union_penalty[pattern] = '0;
-      for (int unsigned rank = 0; rank < FLIP_POSITIONS; rank++) begin
-        if (UNION_MASK[pattern][rank]) begin
-          union_penalty[pattern] += pen_t'(least_mag_q[rank]);
+    union_penalty = '0;
+    pattern_penalty_d = '0;
+    pattern_fits_d = '0;
+    if (stage_valid_i[2]) begin
+      for (int unsigned pattern = 0; pattern < UNION_PATTERNS; pattern++) begin
+        union_penalty[pattern] = '0;
+        for (int unsigned rank = 0; rank < FLIP_POSITIONS; rank++) begin
+          if (UNION_MASK[pattern][rank]) begin
+            union_penalty[pattern] += pen_t'(least_mag_q[rank]);
+          end
         end
       end
-    end
 
-    for (int unsigned pattern = 0; pattern < PATTERNS; pattern++) begin
-      if (mode_q3 == MODE_EVEN) begin
-        pattern_penalty_d[pattern] = union_penalty[EVEN_LIST[pattern]];
-        pattern_fits_d[pattern] = reach(UNION_MASK[EVEN_LIST[pattern]]) <= size_q3;
-      end else if (mode_q3 == MODE_ODD) begin
-        pattern_penalty_d[pattern] = union_penalty[ODD_LIST[pattern]];
-        pattern_fits_d[pattern] = reach(UNION_MASK[ODD_LIST[pattern]]) <= size_q3;
-      end else begin
-        pattern_penalty_d[pattern] = union_penalty[RATE1_LIST[pattern]];
-        pattern_fits_d[pattern] = reach(UNION_MASK[RATE1_LIST[pattern]]) <= size_q3;
+      for (int unsigned pattern = 0; pattern < PATTERNS; pattern++) begin
+        if (mode_q3 == MODE_EVEN) begin
+          pattern_penalty_d[pattern] = union_penalty[EVEN_LIST[pattern]];
+          pattern_fits_d[pattern] = reach(UNION_MASK[EVEN_LIST[pattern]]) <= size_q3;
+        end else if (mode_q3 == MODE_ODD) begin
+          pattern_penalty_d[pattern] = union_penalty[ODD_LIST[pattern]];
+          pattern_fits_d[pattern] = reach(UNION_MASK[ODD_LIST[pattern]]) <= size_q3;
+        end else begin
+          pattern_penalty_d[pattern] = union_penalty[RATE1_LIST[pattern]];
+          pattern_fits_d[pattern] = reach(UNION_MASK[RATE1_LIST[pattern]]) <= size_q3;
+        end
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    pattern_penalty_q <= pattern_penalty_d;
-    pattern_fits_q <= pattern_fits_d;
-    least_pos_q4 <= least_pos_q3;
-    hard_q4 <= hard_q3;
-    mode_q4 <= mode_q3;
+    if (stage_valid_i[2]) begin
+      pattern_penalty_q <= pattern_penalty_d;
+      pattern_fits_q <= pattern_fits_d;
+      least_pos_q4 <= least_pos_q3;
+      hard_q4 <= hard_q3;
+      mode_q4 <= mode_q3;
+    end
   end
 
   // pattern order by (penalty, list place)
@@ -249,30 +276,38 @@ module umt_nodes_pattern
   pen_t [PATTERNS-1:0] pattern_penalty_q5;
 
   always_comb begin
-    // one compare per pair, the earlier list place wins a tie
     cheaper = '0;
-    for (int unsigned pattern = 1; pattern < PATTERNS; pattern++) begin
-      for (int unsigned other = 0; other < pattern; other++) begin
-        cheaper[pattern][other] = pattern_penalty_q[other] <= pattern_penalty_q[pattern];
-        cheaper[other][pattern] = !cheaper[pattern][other];
+    pattern_count = '0;
+    pattern_kept_d = '0;
+    pattern_rank_d = '0;
+    if (stage_valid_i[3]) begin
+      // one compare per pair, the earlier list place wins a tie
+      for (int unsigned pattern = 1; pattern < PATTERNS; pattern++) begin
+        for (int unsigned other = 0; other < pattern; other++) begin
+          cheaper[pattern][other] = pattern_penalty_q[other] <= pattern_penalty_q[pattern];
+          cheaper[other][pattern] = !cheaper[pattern][other];
+        end
       end
-    end
 
-    for (int unsigned pattern = 0; pattern < PATTERNS; pattern++) begin
-      pattern_count[pattern] =
-          PATTERN_ORDER_W'(count_ones(NODE_MAX_R1'(cheaper[pattern] & pattern_fits_q)));
-      pattern_kept_d[pattern] = pattern_fits_q[pattern] && (pattern_count[pattern] < PATTERN_LIMIT);
-      pattern_rank_d[pattern] = pattern_count[pattern][FLIP_W-1:0];
+      for (int unsigned pattern = 0; pattern < PATTERNS; pattern++) begin
+        pattern_count[pattern] =
+            PATTERN_ORDER_W'(count_ones(NODE_MAX_R1'(cheaper[pattern] & pattern_fits_q)));
+        pattern_kept_d[pattern] =
+            pattern_fits_q[pattern] && (pattern_count[pattern] < PATTERN_LIMIT);
+        pattern_rank_d[pattern] = pattern_count[pattern][FLIP_W-1:0];
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    pattern_kept_q <= pattern_kept_d;
-    pattern_rank_q <= pattern_rank_d;
-    pattern_penalty_q5 <= pattern_penalty_q;
-    least_pos_q5 <= least_pos_q4;
-    hard_q5 <= hard_q4;
-    mode_q5 <= mode_q4;
+    if (stage_valid_i[3]) begin
+      pattern_kept_q <= pattern_kept_d;
+      pattern_rank_q <= pattern_rank_d;
+      pattern_penalty_q5 <= pattern_penalty_q;
+      least_pos_q5 <= least_pos_q4;
+      hard_q5 <= hard_q4;
+      mode_q5 <= mode_q4;
+    end
   end
 
   // proposals and their codewords
@@ -284,48 +319,56 @@ module umt_nodes_pattern
   logic [LIST_SIZE-1:0][NODE_MAX_R1-1:0] beta_d;
 
   always_comb begin
-    for (int unsigned pattern = 0; pattern < PATTERNS; pattern++) begin
-      if (mode_q5 == MODE_EVEN) begin
-        pattern_flip[pattern] = UNION_MASK[EVEN_LIST[pattern]];
-      end else if (mode_q5 == MODE_ODD) begin
-        pattern_flip[pattern] = UNION_MASK[ODD_LIST[pattern]];
-      end else begin
-        pattern_flip[pattern] = UNION_MASK[RATE1_LIST[pattern]];
-      end
-    end
-
-    for (int unsigned rank = 0; rank < FLIP_POSITIONS; rank++) begin
-      for (int unsigned position = 0; position < NODE_MAX_R1; position++) begin
-        least_onehot[rank][position] = least_pos_q5[rank] == POS_W'(position);
-      end
-    end
-
-    for (int unsigned proposal = 0; proposal < LIST_SIZE; proposal++) begin
-      prop_valid_d[proposal] = 1'b0;
-      penalty_d[proposal] = '0;
-      prop_flip[proposal] = '0;
+    pattern_flip = '0;
+    least_onehot = '0;
+    prop_valid_d = '0;
+    penalty_d = '0;
+    prop_flip = '0;
+    beta_d = '0;
+    if (stage_valid_i[4]) begin
       for (int unsigned pattern = 0; pattern < PATTERNS; pattern++) begin
-        if (pattern_kept_q[pattern] && pattern_rank_q[pattern] == FLIP_W'(proposal)) begin
-          prop_valid_d[proposal] = 1'b1;
-          penalty_d[proposal] |= pm_t'(pattern_penalty_q5[pattern]);
-          prop_flip[proposal] |= pattern_flip[pattern];
+        if (mode_q5 == MODE_EVEN) begin
+          pattern_flip[pattern] = UNION_MASK[EVEN_LIST[pattern]];
+        end else if (mode_q5 == MODE_ODD) begin
+          pattern_flip[pattern] = UNION_MASK[ODD_LIST[pattern]];
+        end else begin
+          pattern_flip[pattern] = UNION_MASK[RATE1_LIST[pattern]];
         end
       end
 
-      beta_d[proposal] = hard_q5;
       for (int unsigned rank = 0; rank < FLIP_POSITIONS; rank++) begin
-        if (prop_flip[proposal][rank]) begin
-          beta_d[proposal] ^= least_onehot[rank];
-        end
+        least_onehot[rank] = NODE_MAX_R1'(1) << least_pos_q5[rank];
       end
-      if (!prop_valid_d[proposal]) beta_d[proposal] = '0;
+
+      for (int unsigned proposal = 0; proposal < LIST_SIZE; proposal++) begin
+        prop_valid_d[proposal] = 1'b0;
+        penalty_d[proposal] = '0;
+        prop_flip[proposal] = '0;
+        for (int unsigned pattern = 0; pattern < PATTERNS; pattern++) begin
+          if (pattern_kept_q[pattern] && pattern_rank_q[pattern] == FLIP_W'(proposal)) begin
+            prop_valid_d[proposal] = 1'b1;
+            penalty_d[proposal] |= pm_t'(pattern_penalty_q5[pattern]);
+            prop_flip[proposal] |= pattern_flip[pattern];
+          end
+        end
+
+        beta_d[proposal] = hard_q5;
+        for (int unsigned rank = 0; rank < FLIP_POSITIONS; rank++) begin
+          if (prop_flip[proposal][rank]) begin
+            beta_d[proposal] ^= least_onehot[rank];
+          end
+        end
+        if (!prop_valid_d[proposal]) beta_d[proposal] = '0;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    prop_valid_o <= prop_valid_d;
-    penalty_o <= penalty_d;
-    beta_o <= beta_d;
+    if (stage_valid_i[4]) begin
+      prop_valid_o <= prop_valid_d;
+      penalty_o <= penalty_d;
+      beta_o <= beta_d;
+    end
   end
 
   // input range
@@ -333,9 +376,11 @@ module umt_nodes_pattern
 
   always_comb begin
     llr_overflow = 1'b0;
-    for (int unsigned position = 0; position < NODE_MAX_R1; position++) begin
-      if (in_node[position] && llr_i[position] == int_llr_t'(-(INT_LLR_MAX + 1))) begin
-        llr_overflow = 1'b1;
+    if (valid_i) begin
+      for (int unsigned position = 0; position < NODE_MAX_R1; position++) begin
+        if (in_node[position] && llr_i[position] == int_llr_t'(-(INT_LLR_MAX + 1))) begin
+          llr_overflow = 1'b1;
+        end
       end
     end
   end

@@ -52,25 +52,30 @@ module umt_nodes_sum
   mag_t [LIST_SIZE-1:0][NUM_PE-1:0] lane_zero, lane_one;
   tree_t [LIST_SIZE-1:0][WIDTH_1-1:0] zero_1_d, zero_1_q, one_1_d, one_1_q;
 
+  // every level is idle without a chunk, to keep simulation fast
   always_comb begin
-    for (int unsigned path = 0; path < LIST_SIZE; path++) begin
-      for (int unsigned lane = 0; lane < NUM_PE; lane++) begin
-        lane_zero[path][lane] = '0;
-        lane_one[path][lane]  = '0;
-        if (lane_i[lane]) begin
-          if (llr_i[path][lane][INT_LLR_W-1]) begin
-            lane_zero[path][lane] = (llr_i[path][lane][MAG_W-1:0] == '0) ? '1
-                                  : mag_t'(-llr_i[path][lane]);
-          end else begin
-            lane_one[path][lane] = $unsigned(llr_i[path][lane][MAG_W-1:0]);
+    lane_zero = '0;
+    lane_one = '0;
+    zero_1_d = '0;
+    one_1_d = '0;
+    if (valid_i) begin
+      for (int unsigned path = 0; path < LIST_SIZE; path++) begin
+        for (int unsigned lane = 0; lane < NUM_PE; lane++) begin
+          if (lane_i[lane]) begin
+            if (llr_i[path][lane][INT_LLR_W-1]) begin
+              lane_zero[path][lane] = (llr_i[path][lane][MAG_W-1:0] == '0) ? '1
+                                    : mag_t'(-llr_i[path][lane]);
+            end else begin
+              lane_one[path][lane] = $unsigned(llr_i[path][lane][MAG_W-1:0]);
+            end
           end
         end
-      end
-      for (int unsigned index = 0; index < WIDTH_1; index++) begin
-        zero_1_d[path][index] = tree_t'(lane_zero[path][2*index])
-                              + tree_t'(lane_zero[path][2*index+1]);
-        one_1_d[path][index] = tree_t'(lane_one[path][2*index])
-                             + tree_t'(lane_one[path][2*index+1]);
+        for (int unsigned index = 0; index < WIDTH_1; index++) begin
+          zero_1_d[path][index] = tree_t'(lane_zero[path][2*index])
+                                + tree_t'(lane_zero[path][2*index+1]);
+          one_1_d[path][index] = tree_t'(lane_one[path][2*index])
+                               + tree_t'(lane_one[path][2*index+1]);
+        end
       end
     end
   end
@@ -79,12 +84,16 @@ module umt_nodes_sum
   tree_t [LIST_SIZE-1:0][WIDTH_2-1:0] zero_2_d, zero_2_q, one_2_d, one_2_q;
 
   always_comb begin
-    for (int unsigned path = 0; path < LIST_SIZE; path++) begin
-      for (int unsigned index = 0; index < WIDTH_2; index++) begin
-        zero_2_d[path][index] = (zero_1_q[path][4*index] + zero_1_q[path][4*index+1])
-                              + (zero_1_q[path][4*index+2] + zero_1_q[path][4*index+3]);
-        one_2_d[path][index] = (one_1_q[path][4*index] + one_1_q[path][4*index+1])
-                             + (one_1_q[path][4*index+2] + one_1_q[path][4*index+3]);
+    zero_2_d = '0;
+    one_2_d = '0;
+    if (valid_q[0]) begin
+      for (int unsigned path = 0; path < LIST_SIZE; path++) begin
+        for (int unsigned index = 0; index < WIDTH_2; index++) begin
+          zero_2_d[path][index] = (zero_1_q[path][4*index] + zero_1_q[path][4*index+1])
+                                + (zero_1_q[path][4*index+2] + zero_1_q[path][4*index+3]);
+          one_2_d[path][index] = (one_1_q[path][4*index] + one_1_q[path][4*index+1])
+                               + (one_1_q[path][4*index+2] + one_1_q[path][4*index+3]);
+        end
       end
     end
   end
@@ -93,23 +102,33 @@ module umt_nodes_sum
   tree_t [LIST_SIZE-1:0][WIDTH_3-1:0] zero_3_d, zero_3_q, one_3_d, one_3_q;
 
   always_comb begin
-    for (int unsigned path = 0; path < LIST_SIZE; path++) begin
-      for (int unsigned index = 0; index < WIDTH_3; index++) begin
-        zero_3_d[path][index] = (zero_2_q[path][4*index] + zero_2_q[path][4*index+1])
-                              + (zero_2_q[path][4*index+2] + zero_2_q[path][4*index+3]);
-        one_3_d[path][index] = (one_2_q[path][4*index] + one_2_q[path][4*index+1])
-                             + (one_2_q[path][4*index+2] + one_2_q[path][4*index+3]);
+    zero_3_d = '0;
+    one_3_d = '0;
+    if (valid_q[1]) begin
+      for (int unsigned path = 0; path < LIST_SIZE; path++) begin
+        for (int unsigned index = 0; index < WIDTH_3; index++) begin
+          zero_3_d[path][index] = (zero_2_q[path][4*index] + zero_2_q[path][4*index+1])
+                                + (zero_2_q[path][4*index+2] + zero_2_q[path][4*index+3]);
+          one_3_d[path][index] = (one_2_q[path][4*index] + one_2_q[path][4*index+1])
+                               + (one_2_q[path][4*index+2] + one_2_q[path][4*index+3]);
+        end
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    zero_1_q <= zero_1_d;
-    one_1_q  <= one_1_d;
-    zero_2_q <= zero_2_d;
-    one_2_q  <= one_2_d;
-    zero_3_q <= zero_3_d;
-    one_3_q  <= one_3_d;
+    if (valid_i) begin
+      zero_1_q <= zero_1_d;
+      one_1_q  <= one_1_d;
+    end
+    if (valid_q[0]) begin
+      zero_2_q <= zero_2_d;
+      one_2_q  <= one_2_d;
+    end
+    if (valid_q[1]) begin
+      zero_3_q <= zero_3_d;
+      one_3_q  <= one_3_d;
+    end
   end
 
   // last level and saturating accumulation over chunks
@@ -121,21 +140,29 @@ module umt_nodes_sum
   tree_t [LIST_SIZE-1:0] zero_chunk, one_chunk;
 
   always_comb begin
-    for (int unsigned path = 0; path < LIST_SIZE; path++) begin
-      zero_chunk[path] = '0;
-      one_chunk[path]  = '0;
-      for (int unsigned index = 0; index < WIDTH_3; index++) begin
-        zero_chunk[path] += zero_3_q[path][index];
-        one_chunk[path] += one_3_q[path][index];
+    zero_chunk = '0;
+    one_chunk = '0;
+    zero_total = '0;
+    one_total = '0;
+    zero_acc_d = '0;
+    one_acc_d = '0;
+    if (valid_q[LATENCY-2]) begin
+      for (int unsigned path = 0; path < LIST_SIZE; path++) begin
+        zero_chunk[path] = '0;
+        one_chunk[path]  = '0;
+        for (int unsigned index = 0; index < WIDTH_3; index++) begin
+          zero_chunk[path] += zero_3_q[path][index];
+          one_chunk[path] += one_3_q[path][index];
+        end
+        zero_total[path] = (PM_W + 1)'(zero_chunk[path]);
+        one_total[path]  = (PM_W + 1)'(one_chunk[path]);
+        if (!first_q[LATENCY-2]) begin
+          zero_total[path] += (PM_W + 1)'(zero_acc_q[path]);
+          one_total[path] += (PM_W + 1)'(one_acc_q[path]);
+        end
+        zero_acc_d[path] = zero_total[path][PM_W] ? PM_MAX : zero_total[path][PM_W-1:0];
+        one_acc_d[path]  = one_total[path][PM_W] ? PM_MAX : one_total[path][PM_W-1:0];
       end
-      zero_total[path] = (PM_W + 1)'(zero_chunk[path]);
-      one_total[path]  = (PM_W + 1)'(one_chunk[path]);
-      if (!first_q[LATENCY-2]) begin
-        zero_total[path] += (PM_W + 1)'(zero_acc_q[path]);
-        one_total[path] += (PM_W + 1)'(one_acc_q[path]);
-      end
-      zero_acc_d[path] = zero_total[path][PM_W] ? PM_MAX : zero_total[path][PM_W-1:0];
-      one_acc_d[path]  = one_total[path][PM_W] ? PM_MAX : one_total[path][PM_W-1:0];
     end
   end
 

@@ -62,30 +62,37 @@ module umt_pm_sort
   logic [LIST_SIZE-1:0][LIST_SIZE-1:0][PM_W:0] sum_total;
 
   always_comb begin
-    for (int unsigned path = 0; path < LIST_SIZE; path++) begin
-      for (int unsigned entry = 0; entry < LIST_SIZE; entry++) begin
-        sum_total[path][entry] = {1'b0, parent_metric_i[path]}
-                               + {1'b0, prop_penalty_i[path][entry]};
-        sum_key_d[path][entry].absent = 1'b1;
-        sum_key_d[path][entry].metric = PM_MAX;
-        sum_key_d[path][entry].parent = PATH_W'(path);
-        sum_key_d[path][entry].rank = RANK_W'(entry);
-        if (in_valid_i && parent_active_i[path] && prop_valid_i[path][entry]) begin
-          sum_key_d[path][entry].absent = 1'b0;
-          sum_key_d[path][entry].rank   = prop_rank_i[path][entry];
-          if (!sum_total[path][entry][PM_W]) begin
-            sum_key_d[path][entry].metric = sum_total[path][entry][PM_W-1:0];
+    sum_total = '0;
+    sum_key_d = '0;
+    sum_top_d = '0;
+    if (in_valid_i) begin
+      for (int unsigned path = 0; path < LIST_SIZE; path++) begin
+        for (int unsigned entry = 0; entry < LIST_SIZE; entry++) begin
+          sum_total[path][entry] = {1'b0, parent_metric_i[path]}
+                                 + {1'b0, prop_penalty_i[path][entry]};
+          sum_key_d[path][entry].absent = 1'b1;
+          sum_key_d[path][entry].metric = PM_MAX;
+          sum_key_d[path][entry].parent = PATH_W'(path);
+          sum_key_d[path][entry].rank = RANK_W'(entry);
+          if (parent_active_i[path] && prop_valid_i[path][entry]) begin
+            sum_key_d[path][entry].absent = 1'b0;
+            sum_key_d[path][entry].rank   = prop_rank_i[path][entry];
+            if (!sum_total[path][entry][PM_W]) begin
+              sum_key_d[path][entry].metric = sum_total[path][entry][PM_W-1:0];
+            end
           end
+          sum_top_d[path][entry] = !sum_key_d[path][entry].absent
+                                   && (sum_key_d[path][entry].metric == PM_MAX);
         end
-        sum_top_d[path][entry] = !sum_key_d[path][entry].absent
-                                 && (sum_key_d[path][entry].metric == PM_MAX);
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    sum_key_q <= sum_key_d;
-    sum_top_q <= sum_top_d;
+    if (in_valid_i) begin
+      sum_key_q <= sum_key_d;
+      sum_top_q <= sum_top_d;
+    end
   end
 
   // rank order within the saturated tail
@@ -98,35 +105,40 @@ module umt_pm_sort
   position_t [LIST_SIZE-1:0][LIST_SIZE-1:0] order_position;
 
   always_comb begin
-    for (int unsigned path = 0; path < LIST_SIZE; path++) begin
-      for (int unsigned entry = 0; entry < LIST_SIZE; entry++) begin
-        for (int unsigned other = 0; other < LIST_SIZE; other++) begin
-          if (other < entry) begin
-            order_before[entry][other] = !(sum_top_q[path][other] && sum_top_q[path][entry]
-                && (sum_key_q[path][other].rank > sum_key_q[path][entry].rank));
-          end else begin
-            order_before[entry][other] = sum_top_q[path][other] && sum_top_q[path][entry]
-                && (sum_key_q[path][other].rank < sum_key_q[path][entry].rank);
-          end
-          if (sum_key_q[path][other].absent) begin
-            order_before[entry][other] = 1'b0;
-          end
-        end
-
-        order_position[path][entry] = position_t'(entry);
-        if (!sum_key_q[path][entry].absent) begin
-          order_position[path][entry] = '0;
-          for (int unsigned other = 0; other < LIST_SIZE; other++) begin
-            order_position[path][entry] += position_t'(order_before[entry][other]);
-          end
-        end
-      end
-
-      for (int unsigned place = 0; place < LIST_SIZE; place++) begin
-        order_key_d[path][place] = '0;
+    order_key_d = '0;
+    order_before = '0;
+    order_position = '0;
+    if (valid_q[0]) begin
+      for (int unsigned path = 0; path < LIST_SIZE; path++) begin
         for (int unsigned entry = 0; entry < LIST_SIZE; entry++) begin
-          if (order_position[path][entry] == position_t'(place)) begin
-            order_key_d[path][place] |= sum_key_q[path][entry];
+          for (int unsigned other = 0; other < LIST_SIZE; other++) begin
+            if (other < entry) begin
+              order_before[entry][other] = !(sum_top_q[path][other] && sum_top_q[path][entry]
+                  && (sum_key_q[path][other].rank > sum_key_q[path][entry].rank));
+            end else begin
+              order_before[entry][other] = sum_top_q[path][other] && sum_top_q[path][entry]
+                  && (sum_key_q[path][other].rank < sum_key_q[path][entry].rank);
+            end
+            if (sum_key_q[path][other].absent) begin
+              order_before[entry][other] = 1'b0;
+            end
+          end
+
+          order_position[path][entry] = position_t'(entry);
+          if (!sum_key_q[path][entry].absent) begin
+            order_position[path][entry] = '0;
+            for (int unsigned other = 0; other < LIST_SIZE; other++) begin
+              order_position[path][entry] += position_t'(order_before[entry][other]);
+            end
+          end
+        end
+
+        for (int unsigned place = 0; place < LIST_SIZE; place++) begin
+          order_key_d[path][place] = '0;
+          for (int unsigned entry = 0; entry < LIST_SIZE; entry++) begin
+            if (order_position[path][entry] == position_t'(place)) begin
+              order_key_d[path][place] |= sum_key_q[path][entry];
+            end
           end
         end
       end
@@ -136,7 +148,9 @@ module umt_pm_sort
   key_grid_t order_key_q;
 
   always_ff @(posedge clk_i) begin
-    order_key_q <= order_key_d;
+    if (valid_q[0]) begin
+      order_key_q <= order_key_d;
+    end
   end
 
   // bitonic 2L-to-L merges, one compare-exchange level per register
@@ -160,23 +174,27 @@ module umt_pm_sort
 
     always_comb begin
       net_d[level] = '0;
-      for (int unsigned list = 0; list < ListsOut; list++) begin
-        for (int unsigned entry = 0; entry < LIST_SIZE; entry++) begin
-          if (Step == 0) begin
-            net_d[level][list][entry] =
-                key_min(level_in[2*list][entry], level_in[2*list+1][LIST_SIZE-1-entry]);
-          end else if ((entry & Distance) == 0) begin
-            net_d[level][list][entry] =
-                key_min(level_in[list][entry], level_in[list][entry+Distance]);
-            net_d[level][list][entry+Distance] =
-                key_max(level_in[list][entry], level_in[list][entry+Distance]);
+      if (valid_q[level+1]) begin
+        for (int unsigned list = 0; list < ListsOut; list++) begin
+          for (int unsigned entry = 0; entry < LIST_SIZE; entry++) begin
+            if (Step == 0) begin
+              net_d[level][list][entry] =
+                  key_min(level_in[2*list][entry], level_in[2*list+1][LIST_SIZE-1-entry]);
+            end else if ((entry & Distance) == 0) begin
+              net_d[level][list][entry] =
+                  key_min(level_in[list][entry], level_in[list][entry+Distance]);
+              net_d[level][list][entry+Distance] =
+                  key_max(level_in[list][entry], level_in[list][entry+Distance]);
+            end
           end
         end
       end
     end
 
     always_ff @(posedge clk_i) begin
-      net_q[level] <= net_d[level];
+      if (valid_q[level+1]) begin
+        net_q[level] <= net_d[level];
+      end
     end
   end
 
@@ -214,29 +232,35 @@ module umt_pm_sort
   assign min_metric_d = min_metric_q[NORM_DELAY-1];
 
   always_comb begin
-    for (int unsigned entry = 0; entry < LIST_SIZE; entry++) begin
-      last_norm[entry] = last_in[entry];
-      last_norm[entry].metric = last_in[entry].metric - min_metric_d;
-      if (last_in[entry].absent) begin
-        last_norm[entry] = '0;
-        last_norm[entry].absent = 1'b1;
+    last_norm = '0;
+    surv_key_d = '0;
+    if (valid_q[NET_LEVELS]) begin
+      for (int unsigned entry = 0; entry < LIST_SIZE; entry++) begin
+        last_norm[entry] = last_in[entry];
+        last_norm[entry].metric = last_in[entry].metric - min_metric_d;
+        if (last_in[entry].absent) begin
+          last_norm[entry] = '0;
+          last_norm[entry].absent = 1'b1;
+        end
       end
-    end
 
-    for (int unsigned entry = 0; entry < LIST_SIZE; entry += 2) begin
-      if (last_in[entry+1] < last_in[entry]) begin
-        surv_key_d[entry]   = last_norm[entry+1];
-        surv_key_d[entry+1] = last_norm[entry];
-      end else begin
-        surv_key_d[entry]   = last_norm[entry];
-        surv_key_d[entry+1] = last_norm[entry+1];
+      for (int unsigned entry = 0; entry < LIST_SIZE; entry += 2) begin
+        if (last_in[entry+1] < last_in[entry]) begin
+          surv_key_d[entry]   = last_norm[entry+1];
+          surv_key_d[entry+1] = last_norm[entry];
+        end else begin
+          surv_key_d[entry]   = last_norm[entry];
+          surv_key_d[entry+1] = last_norm[entry+1];
+        end
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    surv_key_q <= surv_key_d;
-    min_metric_out_q <= min_metric_d;
+    if (valid_q[NET_LEVELS]) begin
+      surv_key_q <= surv_key_d;
+      min_metric_out_q <= min_metric_d;
+    end
   end
 
   assign out_valid_o  = valid_q[LATENCY-1];
@@ -255,22 +279,25 @@ module umt_pm_sort
   logic [LIST_SIZE-1:0] request_contiguous, request_sorted, request_ranks_unique;
 
   always_comb begin
-    for (int unsigned path = 0; path < LIST_SIZE; path++) begin
-      request_contiguous[path] = 1'b1;
-      request_sorted[path] = 1'b1;
-      request_ranks_unique[path] = 1'b1;
-      for (int unsigned entry = 1; entry < LIST_SIZE; entry++) begin
-        if (prop_valid_i[path][entry] && !prop_valid_i[path][entry-1]) begin
-          request_contiguous[path] = 1'b0;
-        end
-        if (prop_valid_i[path][entry] && {prop_penalty_i[path][entry-1], prop_rank_i[path][entry-1]}
-            >= {prop_penalty_i[path][entry], prop_rank_i[path][entry]}) begin
-          request_sorted[path] = 1'b0;
-        end
-        for (int unsigned other = 0; other < entry; other++) begin
+    request_contiguous = '1;
+    request_sorted = '1;
+    request_ranks_unique = '1;
+    if (in_valid_i) begin
+      for (int unsigned path = 0; path < LIST_SIZE; path++) begin
+        for (int unsigned entry = 1; entry < LIST_SIZE; entry++) begin
+          if (prop_valid_i[path][entry] && !prop_valid_i[path][entry-1]) begin
+            request_contiguous[path] = 1'b0;
+          end
           if (prop_valid_i[path][entry]
-              && prop_rank_i[path][other] == prop_rank_i[path][entry]) begin
-            request_ranks_unique[path] = 1'b0;
+              && {prop_penalty_i[path][entry-1], prop_rank_i[path][entry-1]}
+              >= {prop_penalty_i[path][entry], prop_rank_i[path][entry]}) begin
+            request_sorted[path] = 1'b0;
+          end
+          for (int unsigned other = 0; other < entry; other++) begin
+            if (prop_valid_i[path][entry]
+                && prop_rank_i[path][other] == prop_rank_i[path][entry]) begin
+              request_ranks_unique[path] = 1'b0;
+            end
           end
         end
       end
@@ -289,20 +316,22 @@ module umt_pm_sort
   logic [LIST_SIZE-1:0] surv_contiguous, surv_sorted, surv_unique;
 
   always_comb begin
-    for (int unsigned slot = 0; slot < LIST_SIZE; slot++) begin
-      surv_contiguous[slot] = 1'b1;
-      surv_sorted[slot] = 1'b1;
-      surv_unique[slot] = 1'b1;
-      if (slot > 0 && surv_active_o[slot]) begin
-        surv_contiguous[slot] = surv_active_o[slot-1];
-        surv_sorted[slot] = {surv_metric_o[slot-1], surv_parent_o[slot-1], surv_rank_o[slot-1]}
-                          < {surv_metric_o[slot], surv_parent_o[slot], surv_rank_o[slot]};
-      end
-      for (int unsigned other = 0; other < slot; other++) begin
-        if (surv_active_o[slot] && surv_active_o[other]
-            && surv_parent_o[other] == surv_parent_o[slot]
-            && surv_rank_o[other] == surv_rank_o[slot]) begin
-          surv_unique[slot] = 1'b0;
+    surv_contiguous = '1;
+    surv_sorted = '1;
+    surv_unique = '1;
+    if (out_valid_o) begin
+      for (int unsigned slot = 0; slot < LIST_SIZE; slot++) begin
+        if (slot > 0 && surv_active_o[slot]) begin
+          surv_contiguous[slot] = surv_active_o[slot-1];
+          surv_sorted[slot] = {surv_metric_o[slot-1], surv_parent_o[slot-1], surv_rank_o[slot-1]}
+                            < {surv_metric_o[slot], surv_parent_o[slot], surv_rank_o[slot]};
+        end
+        for (int unsigned other = 0; other < slot; other++) begin
+          if (surv_active_o[slot] && surv_active_o[other]
+              && surv_parent_o[other] == surv_parent_o[slot]
+              && surv_rank_o[other] == surv_rank_o[slot]) begin
+            surv_unique[slot] = 1'b0;
+          end
         end
       end
     end
@@ -342,9 +371,13 @@ module umt_pm_sort
   `UMT_ASSERT(fixed_latency, out_valid_o == shadow_valid_q[LATENCY-1])
 
   always_ff @(posedge clk_i) begin
-    shadow_q[0] <= {parent_active_i, parent_metric_i, prop_valid_i, prop_penalty_i, prop_rank_i};
+    if (in_valid_i) begin
+      shadow_q[0] <= {parent_active_i, parent_metric_i, prop_valid_i, prop_penalty_i, prop_rank_i};
+    end
     for (int unsigned stage = 1; stage < LATENCY; stage++) begin
-      shadow_q[stage] <= shadow_q[stage-1];
+      if (shadow_valid_q[stage-1]) begin
+        shadow_q[stage] <= shadow_q[stage-1];
+      end
     end
   end
 
@@ -364,46 +397,48 @@ module umt_pm_sort
     proposals = 0;
     survivors = 0;
     last_key = '0;
-    for (int unsigned slot = 0; slot < LIST_SIZE; slot++) begin
-      if (surv_active_o[slot]) begin
-        survivors++;
-        last_key = {surv_metric_o[slot] + min_metric_o, surv_parent_o[slot], surv_rank_o[slot]};
+    if (out_valid_o) begin
+      for (int unsigned slot = 0; slot < LIST_SIZE; slot++) begin
+        if (surv_active_o[slot]) begin
+          survivors++;
+          last_key = {surv_metric_o[slot] + min_metric_o, surv_parent_o[slot], surv_rank_o[slot]};
+        end
       end
-    end
 
-    for (int unsigned path = 0; path < LIST_SIZE; path++) begin
-      for (int unsigned entry = 0; entry < LIST_SIZE; entry++) begin
-        if (shadow.parent_active[path] && shadow.prop_valid[path][entry]) begin
-          proposals++;
-          total = {1'b0, shadow.parent_metric[path]} + {1'b0, shadow.prop_penalty[path][entry]};
-          if (total[PM_W]) total = {1'b0, PM_MAX};
-          key   = {total[PM_W-1:0], PATH_W'(path), shadow.prop_rank[path][entry]};
-          taken = 1'b0;
-          for (int unsigned slot = 0; slot < LIST_SIZE; slot++) begin
-            if (surv_active_o[slot] && surv_parent_o[slot] == PATH_W'(path)
-                && surv_rank_o[slot] == shadow.prop_rank[path][entry]) begin
-              taken = 1'b1;
-              if (surv_metric_o[slot] + min_metric_o != total[PM_W-1:0]) smallest_ok = 1'b0;
+      for (int unsigned path = 0; path < LIST_SIZE; path++) begin
+        for (int unsigned entry = 0; entry < LIST_SIZE; entry++) begin
+          if (shadow.parent_active[path] && shadow.prop_valid[path][entry]) begin
+            proposals++;
+            total = {1'b0, shadow.parent_metric[path]} + {1'b0, shadow.prop_penalty[path][entry]};
+            if (total[PM_W]) total = {1'b0, PM_MAX};
+            key   = {total[PM_W-1:0], PATH_W'(path), shadow.prop_rank[path][entry]};
+            taken = 1'b0;
+            for (int unsigned slot = 0; slot < LIST_SIZE; slot++) begin
+              if (surv_active_o[slot] && surv_parent_o[slot] == PATH_W'(path)
+                  && surv_rank_o[slot] == shadow.prop_rank[path][entry]) begin
+                taken = 1'b1;
+                if (surv_metric_o[slot] + min_metric_o != total[PM_W-1:0]) smallest_ok = 1'b0;
+              end
             end
+            if (!taken && survivors == LIST_SIZE && key < last_key) smallest_ok = 1'b0;
+            if (key[PM_W+PATH_W+RANK_W-1-:PM_W] < min_metric_o) smallest_ok = 1'b0;
           end
-          if (!taken && survivors == LIST_SIZE && key < last_key) smallest_ok = 1'b0;
-          if (key[PM_W+PATH_W+RANK_W-1-:PM_W] < min_metric_o) smallest_ok = 1'b0;
         end
       end
-    end
 
-    if (survivors != ((proposals < LIST_SIZE) ? proposals : LIST_SIZE)) smallest_ok = 1'b0;
+      if (survivors != ((proposals < LIST_SIZE) ? proposals : LIST_SIZE)) smallest_ok = 1'b0;
 
-    for (int unsigned slot = 0; slot < LIST_SIZE; slot++) begin
-      found = 1'b0;
-      for (int unsigned entry = 0; entry < LIST_SIZE; entry++) begin
-        if (shadow.parent_active[surv_parent_o[slot]]
-            && shadow.prop_valid[surv_parent_o[slot]][entry]
-            && shadow.prop_rank[surv_parent_o[slot]][entry] == surv_rank_o[slot]) begin
-          found = 1'b1;
+      for (int unsigned slot = 0; slot < LIST_SIZE; slot++) begin
+        found = 1'b0;
+        for (int unsigned entry = 0; entry < LIST_SIZE; entry++) begin
+          if (shadow.parent_active[surv_parent_o[slot]]
+              && shadow.prop_valid[surv_parent_o[slot]][entry]
+              && shadow.prop_rank[surv_parent_o[slot]][entry] == surv_rank_o[slot]) begin
+            found = 1'b1;
+          end
         end
+        if (surv_active_o[slot] && !found) smallest_ok = 1'b0;
       end
-      if (surv_active_o[slot] && !found) smallest_ok = 1'b0;
     end
   end
 

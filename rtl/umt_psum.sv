@@ -71,35 +71,42 @@ module umt_psum
   logic [MAX_K-1:0] info_mask;
 
   always_comb begin
-    for (int unsigned path = 0; path < LIST_SIZE; path++) begin
-      if (upd_copy_i) begin
-        source[path] = left_q[upd_parent_i[path]];
-        info_source[path] = info_q[upd_parent_i[path]];
-      end else begin
-        source[path] = left_q[path];
-        info_source[path] = info_q[path];
+    source = '0;
+    info_source = '0;
+    if (upd_valid_i) begin
+      for (int unsigned path = 0; path < LIST_SIZE; path++) begin
+        if (upd_copy_i) begin
+          source[path] = left_q[upd_parent_i[path]];
+          info_source[path] = info_q[upd_parent_i[path]];
+        end else begin
+          source[path] = left_q[path];
+          info_source[path] = info_q[path];
+        end
       end
     end
   end
 
+  // the chain feeds only a store, so it is left at zero otherwise to keep simulation fast
   always_comb begin
     chain = '0;
-    for (int unsigned path = 0; path < LIST_SIZE; path++) begin
-      for (int unsigned stage = 0; stage < NUM_STAGE; stage++) begin
-        if (upd_stage_i == STAGE_W'(stage)) begin
-          for (int unsigned bit_idx = 0; bit_idx < (32'd1 << stage); bit_idx++) begin
-            if (upd_broadcast_i || stage > LOG_NODE_MAX) begin
-              chain[path][stage_base(stage)+bit_idx] = upd_beta_i[path][0];
-            end else begin
-              chain[path][stage_base(stage)+bit_idx] = upd_beta_i[path][bit_idx%NODE_MAX_R1];
+    if (upd_valid_i && upd_store_i) begin
+      for (int unsigned path = 0; path < LIST_SIZE; path++) begin
+        for (int unsigned stage = 0; stage < NUM_STAGE; stage++) begin
+          if (upd_stage_i == STAGE_W'(stage)) begin
+            for (int unsigned bit_idx = 0; bit_idx < (32'd1 << stage); bit_idx++) begin
+              if (upd_broadcast_i || stage > LOG_NODE_MAX) begin
+                chain[path][stage_base(stage)+bit_idx] = upd_beta_i[path][0];
+              end else begin
+                chain[path][stage_base(stage)+bit_idx] = upd_beta_i[path][bit_idx%NODE_MAX_R1];
+              end
             end
-          end
-        end else if (stage > 0) begin
-          for (int unsigned bit_idx = 0; bit_idx < (32'd1 << (stage - 1)); bit_idx++) begin
-            chain[path][stage_base(stage)+bit_idx] = source[path][stage_base(stage-1)+bit_idx] ^
-                chain[path][stage_base(stage-1)+bit_idx];
-            chain[path][stage_base(stage)+(32'd1<<(stage-1))+bit_idx] =
-                chain[path][stage_base(stage-1)+bit_idx];
+          end else if (stage > 0) begin
+            for (int unsigned bit_idx = 0; bit_idx < (32'd1 << (stage - 1)); bit_idx++) begin
+              chain[path][stage_base(stage)+bit_idx] = source[path][stage_base(stage-1)+bit_idx] ^
+                  chain[path][stage_base(stage-1)+bit_idx];
+              chain[path][stage_base(stage)+(32'd1<<(stage-1))+bit_idx] =
+                  chain[path][stage_base(stage-1)+bit_idx];
+            end
           end
         end
       end

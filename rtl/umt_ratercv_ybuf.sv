@@ -91,7 +91,8 @@ module umt_ratercv_ybuf
   end
 
   // storage and read-modify-write
-  ysum_t y_q[BANKS][ROWS];
+  // packed, so synthesis keeps it in flops instead of inferring a memory
+  ysum_t [BANKS-1:0][ROWS-1:0] y_q;
   ysum_t bank_read[BANKS];
   logic [ROW_W-1:0] read_row[BANKS];
   logic [ROW_W-1:0] block_row;

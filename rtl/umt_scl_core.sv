@@ -415,24 +415,30 @@ module umt_scl_core
   assign size_mask = NODE_MAX_R1'((33'(1'b1) << node_size) - 33'(1'b1));
 
   always_comb begin
+    logic [NODE_MAX_R1-1:0] chosen;
+    logic [NODE_MAX_R1-1:0] u_bits;
+
     sv_len_d = LEN_W'(1'b1);
     if (step_class == NC_RATE1) begin
       sv_len_d = node_size;
     end else if (step_class == NC_SPC) begin
       sv_len_d = node_size - LEN_W'(1'b1);
     end
-    for (int unsigned path = 0; path < LIST_SIZE; path++) begin
-      logic [NODE_MAX_R1-1:0] chosen;
-      logic [NODE_MAX_R1-1:0] u_bits;
-
-      chosen = beta_store_q[surv_parent[path]][surv_rank[path]] & size_mask;
-      u_bits = polar_transform(chosen);
-      if (fast_node) begin
-        sv_beta_d[path] = chosen;
-        sv_info_d[path] = (step_class == NC_SPC) ? (u_bits >> 1) : u_bits;
-      end else begin
-        sv_beta_d[path] = NODE_MAX_R1'(surv_rank[path][0]);
-        sv_info_d[path] = NODE_MAX_R1'(surv_rank[path][0]);
+    sv_beta_d = '0;
+    sv_info_d = '0;
+    chosen = '0;
+    u_bits = '0;
+    if (sv_load) begin
+      for (int unsigned path = 0; path < LIST_SIZE; path++) begin
+        chosen = beta_store_q[surv_parent[path]][surv_rank[path]] & size_mask;
+        u_bits = polar_transform(chosen);
+        if (fast_node) begin
+          sv_beta_d[path] = chosen;
+          sv_info_d[path] = (step_class == NC_SPC) ? (u_bits >> 1) : u_bits;
+        end else begin
+          sv_beta_d[path] = NODE_MAX_R1'(surv_rank[path][0]);
+          sv_info_d[path] = NODE_MAX_R1'(surv_rank[path][0]);
+        end
       end
     end
   end

@@ -59,18 +59,20 @@ module umt_scl_pe
   always_comb begin
     ch_a = '0;
     ch_b = '0;
-    for (int unsigned chunk = 0; chunk < (32'd1 << CHUNK_W); chunk++) begin
-      if (step_chunk_i == CHUNK_W'(chunk)) begin
-        for (int unsigned lane = 0; lane < NUM_PE; lane++) begin
-          if (chunk * NUM_PE + lane < MAX_N / 2) begin
-            ch_a[lane] = INT_LLR_W'(ch_q[chunk*NUM_PE+lane]);
+    if (step_valid_i && step_root_i) begin
+      for (int unsigned chunk = 0; chunk < (32'd1 << CHUNK_W); chunk++) begin
+        if (step_chunk_i == CHUNK_W'(chunk)) begin
+          for (int unsigned lane = 0; lane < NUM_PE; lane++) begin
+            if (chunk * NUM_PE + lane < MAX_N / 2) begin
+              ch_a[lane] = INT_LLR_W'(ch_q[chunk*NUM_PE+lane]);
+            end
           end
-        end
-        for (int unsigned n_log2 = LOG_MAX_N - 2; n_log2 <= LOG_MAX_N; n_log2++) begin
-          if (n_log2_i == STAGE_W'(n_log2)) begin
-            for (int unsigned lane = 0; lane < NUM_PE; lane++) begin
-              if (chunk * NUM_PE + lane < (32'd1 << (n_log2 - 1))) begin
-                ch_b[lane] = INT_LLR_W'(ch_q[(32'd1<<(n_log2-1))+chunk*NUM_PE+lane]);
+          for (int unsigned n_log2 = LOG_MAX_N - 2; n_log2 <= LOG_MAX_N; n_log2++) begin
+            if (n_log2_i == STAGE_W'(n_log2)) begin
+              for (int unsigned lane = 0; lane < NUM_PE; lane++) begin
+                if (chunk * NUM_PE + lane < (32'd1 << (n_log2 - 1))) begin
+                  ch_b[lane] = INT_LLR_W'(ch_q[(32'd1<<(n_log2-1))+chunk*NUM_PE+lane]);
+                end
               end
             end
           end
@@ -112,12 +114,14 @@ module umt_scl_pe
       always_comb begin
         stage_a[stage][phys] = '0;
         stage_b[stage][phys] = '0;
-        for (int unsigned chunk = 0; chunk < READ_CHUNKS; chunk++) begin
-          if (step_chunk_i == CHUNK_W'(chunk)) begin
-            for (int unsigned lane = 0; lane < NUM_PE; lane++) begin
-              if (lane < HALF) begin
-                stage_a[stage][phys][lane] = mem_q[chunk*NUM_PE+lane];
-                stage_b[stage][phys][lane] = mem_q[HALF+chunk*NUM_PE+lane];
+        if (step_valid_i) begin
+          for (int unsigned chunk = 0; chunk < READ_CHUNKS; chunk++) begin
+            if (step_chunk_i == CHUNK_W'(chunk)) begin
+              for (int unsigned lane = 0; lane < NUM_PE; lane++) begin
+                if (lane < HALF) begin
+                  stage_a[stage][phys][lane] = mem_q[chunk*NUM_PE+lane];
+                  stage_b[stage][phys][lane] = mem_q[HALF+chunk*NUM_PE+lane];
+                end
               end
             end
           end
@@ -173,59 +177,74 @@ module umt_scl_pe
     phys_a   = '0;
     phys_b   = '0;
     read_ptr = ptr_q[0];
-    for (int unsigned stage = 1; stage < NUM_STAGE; stage++) begin
-      if (read_stage == STAGE_W'(unsigned'(stage))) begin
-        for (int unsigned phys = 0; phys < LIST_SIZE; phys++) begin
-          phys_a[phys] = stage_a[stage][phys];
-          phys_b[phys] = stage_b[stage][phys];
+    if (step_valid_i) begin
+      for (int unsigned stage = 1; stage < NUM_STAGE; stage++) begin
+        if (read_stage == STAGE_W'(unsigned'(stage))) begin
+          for (int unsigned phys = 0; phys < LIST_SIZE; phys++) begin
+            phys_a[phys] = stage_a[stage][phys];
+            phys_b[phys] = stage_b[stage][phys];
+          end
+          read_ptr = ptr_q[stage];
         end
-        read_ptr = ptr_q[stage];
       end
     end
   end
 
   always_comb begin
-    for (int unsigned path = 0; path < LIST_SIZE; path++) begin
-      if (step_root_i) begin
-        in_a[path] = ch_a;
-        in_b[path] = ch_b;
-      end else begin
-        in_a[path] = phys_a[read_ptr[path]];
-        in_b[path] = phys_b[read_ptr[path]];
+    in_a = '0;
+    in_b = '0;
+    if (step_valid_i) begin
+      for (int unsigned path = 0; path < LIST_SIZE; path++) begin
+        if (step_root_i) begin
+          in_a[path] = ch_a;
+          in_b[path] = ch_b;
+        end else begin
+          in_a[path] = phys_a[read_ptr[path]];
+          in_b[path] = phys_b[read_ptr[path]];
+        end
       end
     end
   end
 
   // f and g
   always_comb begin
-    for (int unsigned path = 0; path < LIST_SIZE; path++) begin
-      for (int unsigned lane = 0; lane < NUM_PE; lane++) begin
-        logic [ABS_W-1:0] mag_a;
-        logic [ABS_W-1:0] mag_b;
-        logic [ABS_W-1:0] mag_min;
-        logic signed [SUM_W-1:0] sum;
+    logic [ABS_W-1:0] mag_a;
+    logic [ABS_W-1:0] mag_b;
+    logic [ABS_W-1:0] mag_min;
+    logic signed [SUM_W-1:0] sum;
 
-        mag_a   = ABS_W'($unsigned((in_a[path][lane] < 0) ? -in_a[path][lane] : in_a[path][lane]));
-        mag_b   = ABS_W'($unsigned((in_b[path][lane] < 0) ? -in_b[path][lane] : in_b[path][lane]));
-        mag_min = (mag_b < mag_a) ? mag_b : mag_a;
-        if (step_beta_i[path][lane]) begin
-          sum = SUM_W'(in_b[path][lane]) - SUM_W'(in_a[path][lane]);
-        end else begin
-          sum = SUM_W'(in_b[path][lane]) + SUM_W'(in_a[path][lane]);
-        end
-
-        if (step_g_i) begin
-          if (sum > SUM_W'(SAT_HI)) begin
-            pe_out[path][lane] = INT_LLR_W'(SAT_HI);
-          end else if (sum < SUM_W'(SAT_LO)) begin
-            pe_out[path][lane] = INT_LLR_W'(SAT_LO);
+    pe_out = '0;
+    mag_a = '0;
+    mag_b = '0;
+    mag_min = '0;
+    sum = '0;
+    if (step_valid_i) begin
+      for (int unsigned path = 0; path < LIST_SIZE; path++) begin
+        for (int unsigned lane = 0; lane < NUM_PE; lane++) begin
+          mag_a = ABS_W'($unsigned(
+              (in_a[path][lane] < 0) ? -in_a[path][lane] : in_a[path][lane]));
+          mag_b = ABS_W'($unsigned(
+              (in_b[path][lane] < 0) ? -in_b[path][lane] : in_b[path][lane]));
+          mag_min = (mag_b < mag_a) ? mag_b : mag_a;
+          if (step_beta_i[path][lane]) begin
+            sum = SUM_W'(in_b[path][lane]) - SUM_W'(in_a[path][lane]);
           end else begin
-            pe_out[path][lane] = INT_LLR_W'(sum);
+            sum = SUM_W'(in_b[path][lane]) + SUM_W'(in_a[path][lane]);
           end
-        end else if (in_a[path][lane][INT_LLR_W-1] ^ in_b[path][lane][INT_LLR_W-1]) begin
-          pe_out[path][lane] = -$signed({1'b0, mag_min});
-        end else begin
-          pe_out[path][lane] = $signed({1'b0, mag_min});
+
+          if (step_g_i) begin
+            if (sum > SUM_W'(SAT_HI)) begin
+              pe_out[path][lane] = INT_LLR_W'(SAT_HI);
+            end else if (sum < SUM_W'(SAT_LO)) begin
+              pe_out[path][lane] = INT_LLR_W'(SAT_LO);
+            end else begin
+              pe_out[path][lane] = INT_LLR_W'(sum);
+            end
+          end else if (in_a[path][lane][INT_LLR_W-1] ^ in_b[path][lane][INT_LLR_W-1]) begin
+            pe_out[path][lane] = -$signed({1'b0, mag_min});
+          end else begin
+            pe_out[path][lane] = $signed({1'b0, mag_min});
+          end
         end
       end
     end

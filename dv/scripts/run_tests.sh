@@ -67,7 +67,11 @@ build_unit() {
 
 run_test() {
   local test=$1 seed=$2 log=$log_dir/$1_$2.log
-  run_binary "$test" "$seed" "$log" "$OUT/tb/Vumt_tb" "+UMT_TEST=$test"
+  local extra=()
+  case $test in
+    noise_only | bler_awgn) extra=(+UMT_MAX_CYCLES=80000000 "+UMT_FRAMES=$OUT/bler_frames") ;;
+  esac
+  run_binary "$test" "$seed" "$log" "$OUT/tb/Vumt_tb" "+UMT_TEST=$test" "${extra[@]}"
 }
 
 run_unit() {
@@ -114,37 +118,71 @@ if [[ -f $known_file ]]; then
 fi
 
 suite=dv/tests/suite_$BUILD.txt
+units=dv/unit/units.txt
+slots=$(( JOBS > 3 ? JOBS / 3 : 1 ))
+result_dir=$log_dir/results
+rm -rf "$result_dir"
+mkdir -p "$result_dir"
+items=()
+
+# every run goes to the background, at most $slots at a time, and leaves its verdict in a file
+launch() {
+  local index=$1
+  shift
+  while [[ $(jobs -rp | wc -l) -ge $slots ]]; do
+    wait -n
+  done
+  ("$@" >"$result_dir/$index") &
+}
+
+tb_ok=1
+if [[ -f $suite ]]; then
+  build_tb || tb_ok=0
+fi
+
 if [[ ! -f $suite ]]; then
   record "suite_$BUILD" "suite_$BUILD" "$suite is missing"
 else
-  tb_ok=1
-  build_tb || tb_ok=0
   while read -r test seed extra; do
     [[ -z $test || $test == \#* ]] && continue
+    index=${#items[@]}
+    items+=("$test|$test $seed")
     if [[ -z $seed || -n $extra ]]; then
-      record "$test" "$test" "unparsed suite line '$test $seed $extra'"
+      echo "unparsed suite line '$test $seed $extra'" >"$result_dir/$index"
     elif [[ $tb_ok -eq 0 ]]; then
-      record "$test" "$test $seed" "testbench build failed, see $log_dir/tb_build.log"
+      echo "testbench build failed, see $log_dir/tb_build.log" >"$result_dir/$index"
     else
-      record "$test" "$test $seed" "$(run_test "$test" "$seed")"
+      launch "$index" run_test "$test" "$seed"
     fi
   done <"$suite"
 fi
 
-units=dv/unit/units.txt
+run_unit_item() {
+  if build_unit "$1"; then
+    run_unit "$1" 1
+  else
+    echo "unit build failed, see $log_dir/unit_$1_build.log"
+  fi
+}
+
 if [[ ! -f $units ]]; then
   record "units" "units" "$units is missing"
 else
   while read -r unit extra; do
     [[ -z $unit || $unit == \#* ]] && continue
+    index=${#items[@]}
+    items+=("$unit|unit $unit")
     if [[ -n $extra ]]; then
-      record "$unit" "unit $unit" "unparsed unit line '$unit $extra'"
-    elif build_unit "$unit"; then
-      record "$unit" "unit $unit" "$(run_unit "$unit" 1)"
+      echo "unparsed unit line '$unit $extra'" >"$result_dir/$index"
     else
-      record "$unit" "unit $unit" "unit build failed, see $log_dir/unit_${unit}_build.log"
+      launch "$index" run_unit_item "$unit"
     fi
   done <"$units"
 fi
+
+wait
+for index in "${!items[@]}"; do
+  record "${items[$index]%%|*}" "${items[$index]#*|}" "$(cat "$result_dir/$index")"
+done
 
 finish

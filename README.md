@@ -1,0 +1,71 @@
+# Umtata-SCL
+
+Umtata-SCL is a 5G NR PDCCH blind decoder for a carrier-aggregation handset modem. It takes
+the demodulator's CCE-ordered LLRs, enumerates each slot's search-space candidates, decodes
+every (CCE set, DCI size) pair with a CRC-aided list-8 polar SCL decoder with fast nodes,
+checks the CRC against up to 16 RNTIs in one pass, screens false alarms, and writes DCI
+records into a memory ring over AXI4. It targets ASAP7 at 575 MHz.
+
+```
+              AXI4-Lite                                   slot_tick_i
+                  |                                            |
+             +----v-----+  tables, CORESETs, status    +-------v------+
+             | umt_regs |----------------------------->|  umt_sched   |--- SKIP, ABORT,
+             +----------+                              +--+--------^--+    SLOT_END
+  AXI4-Stream     | CORESETs         CCE flags            | jobs   | reports    |
+  LLRs      +-----v------+  ------------------------->    v        |            |
+  --------->| umt_llr_in |  REG reads  +------------------------------------+   |
+            | two banks  |<----------->| umt_engine x NUM_ENGINES           |   |
+            +------------+             | ratercv > codecfg > SCL core >     |   |
+                                       | crc > screen > record FIFO         |   |
+                                       +-----------------+------------------+   |
+                                                         | DCI, DTX             |
+                                                    +----v----+<----------------+
+                                                    | umt_out |---> AXI4 ring writer
+                                                    +---------+
+```
+
+## Builds
+
+| Parameter | large | small |
+|---|---|---|
+| Engines | 4 | 1 |
+| Cells | 8 | 2 |
+| PEs per path | 64 | 32 |
+| Descriptors, candidates, decodes per slot | 32, 256, 256 | 8, 64, 64 |
+| List size | 8 | 8 |
+
+## Using it
+
+```
+make lint BUILD=large
+make elab BUILD=large
+make test BUILD=small SEED=11 TEST=blind_slot
+make test BUILD=large                      # the CI suite of the build
+make unit UNIT=pm_sort BUILD=large
+make synth-unit UNIT=umt_pm_sort
+```
+
+`.ci/run` installs what the checks need and runs lint, elab and the suite for both builds,
+then `make test BUILD=small SEED=11 TEST=blind_slot`.
+
+The specification is in `doc/`: the interface (ports, registers, tables, records, timing),
+the decoding algorithm, the microarchitecture and a chapter per unit. Software sees the block
+through `sw/umt_regs.h`.
+
+## Test vectors
+
+`dv/scripts/gen_vectors.py` writes the vector files in `dv/tests/cases/` with py3gpp and
+NumPy. py3gpp 0.6.0 has no list decoder, its rate matching covers repetition only and its
+encoder ignores the rate-matching frozen positions, so the script implements the puncturing
+and shortening encoder and the floating-point list-8 reference decoder itself, checked
+against py3gpp's encoder and Gold sequence where they apply.
+
+## Measured results
+
+| Figure | Result | Target | Measured by |
+|---|---|---|---|
+
+## Known issues
+
+See `doc/known_issues.rst`.
