@@ -123,7 +123,8 @@ The engine measures every decode from its first channel write to its verdict rep
 ``decode_cycles_q`` (16 bits, saturating) holds the number of cycles from the cycle of
 the first channel write to the cycle in which the verdict report is raised, and
 ``decode_cycles_valid_q`` pulses one cycle after that report. Both are internal signals of
-umt_engine that the testbench reads through the hierarchy. An assertion checks that every
+umt_engine that the testbench reads through the hierarchy, at
+``umt_top.g_engine[e].u_engine`` for engine e. An assertion checks that every
 measured time is longer than the 32-cycle transfer.
 
 Verification

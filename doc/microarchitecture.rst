@@ -108,7 +108,8 @@ The engine drives the core with a start pulse and the code configuration of the 
 (N as log2, K, the frozen mask and the node class tree from umt_codecfg) and writes the
 channel LLRs through the core's channel write port, one sub-block of N/32 LLRs per
 cycle (``ch_we_i``, ``ch_idx_i`` first code position, ``ch_llr_i`` 16 lanes, lanes
-0 to N/32 - 1 used). The core raises ``done_o`` with the survivors' active bits, metrics,
+0 to N/32 - 1 used). ``n_log2_i`` must already be valid during these writes, because
+the lane of a code position depends on N. The core raises ``done_o`` with the survivors' active bits, metrics,
 offset and information bits (K bits per path in decision order) held until the next
 start.
 

@@ -155,7 +155,10 @@ Timing and area
 Each unit was synthesized alone in the large build with the project's flow settings
 and timed at 1.74 ns at the slow corner with the project's timing script. Inputs
 carry 600 ps of external delay, as in the project constraints. The figures are
-before placement.
+before placement. They were measured before the pipeline registers gained load enables
+(each stage now holds its value while idle, which speeds up simulation) and have not
+been measured again since. The umt_nodes figure came from the same flow configuration
+and timing script run by hand, because its synthesis takes about 50 minutes.
 
 ======================================== =========== ======== ============ ===========
 Command                                  Area (um2)  Cells    Worst slack  Worst reg

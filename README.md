@@ -44,6 +44,9 @@ make test BUILD=small SEED=11 TEST=blind_slot
 make test BUILD=large                      # the CI suite of the build
 make unit UNIT=pm_sort BUILD=large
 make synth-unit UNIT=umt_pm_sort
+make formal                                # sorter and scheduler proofs, small build
+make test BUILD=large TEST=noise_only      # hours; outside the suite
+make test BUILD=large TEST=bler_awgn       # hours; outside the suite
 ```
 
 `.ci/run` installs what the checks need and runs lint, elab and the suite for both builds,
@@ -65,7 +68,18 @@ against py3gpp's encoder and Gold sequence where they apply.
 
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
+| Decode time, N = 512, A = 140, AL4 to AL16, large | 937 cycles worst | 1,400 | `make test BUILD=large TEST=decode_time` |
+| Decode time, same, small | 959 cycles worst | 1,700 | `make test BUILD=small TEST=decode_time` |
+| SCL core alone, N = 512, K = 164, first LLR to done | 876 to 897 (large), 898 to 919 (small) | | `make unit UNIT=scl_core` |
+| Path-metric sorter, slow corner, 1.74 ns, before placement | +384 ps worst slack | met | `make synth-unit UNIT=umt_pm_sort` |
+| Elaboration, large | 732,111 cells, 60,703 flops, 24 RAM macros, no latch, loop, undriven or multiply driven net | clean | `make elab BUILD=large` |
 
-## Known issues
+Not measured yet: slot throughput, BLER and false alarms through the block at full length,
+timing of the whole block, and layout. The known-issues list gives the status of each.
 
-See `doc/known_issues.rst`.
+## Status
+
+Every unit described in the specification is built except the merging of identical
+(candidate, size) pairs in the scheduler, so a candidate shared by two search spaces is
+decoded once per descriptor. `doc/known_issues.rst` lists this and every other open
+item. `doc/design_review.rst` maps each design-review finding to the test that covers it.
