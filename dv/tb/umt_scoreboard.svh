@@ -196,63 +196,46 @@ class umt_scoreboard;
       else skips_matched++;
     end
 
-    // verdict records, order among decodes free
-    foreach (verdicts[i]) begin
-      umt_pkg::rec_t plain = without_seq(verdicts[i]);
-      bit found = 1'b0;
-      foreach (outcome.decodes[k]) begin
-        foreach (outcome.decodes[k].records[j]) begin
-          if (outcome.decodes[k].records[j] != plain) continue;
-          found = 1'b1;
-          verdict_seen[k] = 1'b1;
-          if (plain[2:0] == umt_pkg::REC_DCI) dci_matched++;
-          else dtx_matched++;
-          break;
-        end
-        if (found) break;
-      end
-      if (!found)
-        fail($sformatf(
-             "slot %0d: record not in the model:\n  seen  %s%s",
-             slot,
-             describe(
-                 verdicts[i]
-             ),
-             nearest(
-                 outcome, plain
-             )
-             ));
-    end
-
-    // each decode gives its verdict records or exactly one abort
+    // each decode gives its verdict records or exactly one abort; identical decodes (the
+    // same candidate listed twice) are matched as a multiset
     foreach (aborts[i]) begin
       umt_pkg::rec_abort_t abort_rec = umt_pkg::rec_abort_t'(aborts[i]);
       bit found = 1'b0;
+      bit twice = 1'b0;
       aborts_seen++;
+      if (!(abort_rec.stage inside {umt_pkg::ABORT_QUEUED, umt_pkg::ABORT_SETUP,
+                                    umt_pkg::ABORT_DECODE}))
+        fail($sformatf("slot %0d: abort_rec stage %0d", slot, abort_rec.stage));
       foreach (outcome.decodes[k]) begin
         if (without_seq(aborts[i]) != outcome.decodes[k].abort_record(slot, abort_rec.stage)) continue;
-        if (outcome.decodes[k].index inside {aborted})
-          fail($sformatf("slot %0d: decode aborted twice: %s", slot, describe(aborts[i])));
-        if (verdict_seen.exists(k))
-          fail($sformatf(
-               "slot %0d: decode gave verdict records and an abort: %s", slot, describe(aborts[i])
-               ));
-        if (abort_rec.stage == umt_pkg::ABORT_QUEUED || abort_rec.stage == umt_pkg::ABORT_SETUP ||
-            abort_rec.stage == umt_pkg::ABORT_DECODE)
-          aborted.push_back(outcome.decodes[k].index);
-        else fail($sformatf("slot %0d: abort_rec stage %0d", slot, abort_rec.stage));
+        if (outcome.decodes[k].index inside {aborted}) begin
+          twice = 1'b1;
+          continue;
+        end
+        aborted.push_back(outcome.decodes[k].index);
         found = 1'b1;
         break;
       end
-      if (!found)
+      if (!found && twice)
+        fail($sformatf("slot %0d: decode aborted twice: %s", slot, describe(aborts[i])));
+      else if (!found)
         fail($sformatf("slot %0d: abort_rec of no decode in the model: %s", slot, describe(aborts[i])));
     end
+
+    // verdict records, order among decodes free
     foreach (outcome.decodes[k]) begin
       int unsigned seen = 0;
       if (outcome.decodes[k].index inside {aborted}) continue;
-      foreach (verdicts[i]) begin
-        umt_pkg::rec_t plain = without_seq(verdicts[i]);
-        foreach (outcome.decodes[k].records[j]) if (outcome.decodes[k].records[j] == plain) seen++;
+      foreach (outcome.decodes[k].records[j]) begin
+        foreach (verdicts[i]) begin
+          if (verdict_seen.exists(i)) continue;
+          if (without_seq(verdicts[i]) != outcome.decodes[k].records[j]) continue;
+          verdict_seen[i] = 1'b1;
+          seen++;
+          if (verdicts[i][2:0] == umt_pkg::REC_DCI) dci_matched++;
+          else dtx_matched++;
+          break;
+        end
       end
       if (seen != outcome.decodes[k].records.size()) begin
         fail($sformatf(
@@ -265,6 +248,19 @@ class umt_scoreboard;
         foreach (outcome.decodes[k].records[j])
         $display("  model %s", describe(outcome.decodes[k].records[j]));
       end
+    end
+    foreach (verdicts[i]) begin
+      if (verdict_seen.exists(i)) continue;
+      fail($sformatf(
+           "slot %0d: record not in the model, or from an aborted decode:\n  seen  %s%s",
+           slot,
+           describe(
+               verdicts[i]
+           ),
+           nearest(
+               outcome, without_seq(verdicts[i])
+           )
+           ));
     end
 
     // slot end with the counts of what was aborted

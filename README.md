@@ -72,7 +72,8 @@ against py3gpp's encoder and Gold sequence where they apply.
 | Decode time, same, small | 959 cycles worst | 1,700 | `make test BUILD=small TEST=decode_time` |
 | SCL core alone, N = 512, K = 164, first LLR to done | 876 to 897 (large), 898 to 919 (small) | | `make unit UNIT=scl_core` |
 | Path-metric sorter, slow corner, 1.74 ns, before placement | +384 ps worst slack | met | `make synth-unit UNIT=umt_pm_sort` |
-| Elaboration, large | 732,111 cells, 60,703 flops, 24 RAM macros, no latch, loop, undriven or multiply driven net | clean | `make elab BUILD=large` |
+| Elaboration, large | 775,923 cells, 70,691 flops, 24 RAM macros, no latch, loop, undriven or multiply driven net | clean | `make elab BUILD=large` |
+| Elaboration, small | 185,625 cells, 17,410 flops, 14 RAM macros, no latch, loop, undriven or multiply driven net | clean | `make elab BUILD=small` |
 
 Not measured yet: slot throughput, BLER and false alarms through the block at full length,
 timing of the whole block, and layout. The known-issues list gives the status of each.
