@@ -74,6 +74,21 @@ Formal
    * - Scheduler progress
      - Checked only in simulation of the formal wrapper (400,000 cycles), not proved.
 
+Failing tests
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Reason
+   * - reset_mid_traffic, large build, seed 9
+     - The test prints PASSED, then the simulator (Verilator 5.052) ends with a
+       segmentation fault while it tears the simulation down, so the run counts as failed.
+       The cause lies in the simulator's shutdown of the testbench's background processes
+       and has not been isolated.
+
 Weaknesses
 ----------
 
