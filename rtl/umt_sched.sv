@@ -97,7 +97,7 @@ module umt_sched
   logic [NUM_CTX-1:0][DEC_CNT_W-1:0] ctx_dispatched_q;
   logic [NUM_CTX-1:0][FIELD_W-1:0] ctx_skips_q;
   logic [NUM_CTX-1:0][FIELD_W-1:0] ctx_pairs_q;
-  logic [NUM_CTX-1:0][NUM_DECODES-1:0] listed_q;
+  logic [NUM_CTX-1:0][NUM_DECODES-1:0] listed;
   logic [NUM_CTX-1:0][NUM_DECODES-1:0] sent_q;
   logic [NUM_CTX-1:0][NUM_DECODES-1:0] done_q;
   logic [NUM_CTX-1:0][NUM_DECODES-1:0] aborted_q;
@@ -203,8 +203,12 @@ module umt_sched
     return cand;
   endfunction
 
+  // decodes are appended in index order, so the listed ones are those below the count
   always_comb begin
     for (int b = 0; b < NUM_CTX; b++) begin
+      for (int i = 0; i < NUM_DECODES; i++) begin
+        listed[b][i] = (DEC_CNT_W'(i) < ctx_decodes_q[b]);
+      end
       ctx_live[b] = (ctx_state_q[b] != CTX_FREE);
       ctx_finished[b] = &(~sent_q[b] | done_q[b] | aborted_q[b]);
       ctx_closing[b] = (ctx_state_q[b] == CTX_CLOSE) || (ctx_state_q[b] == CTX_EMIT);
@@ -372,7 +376,6 @@ module umt_sched
       ctx_dispatched_q <= '0;
       ctx_skips_q <= '0;
       ctx_pairs_q <= '0;
-      listed_q <= '0;
       sent_q <= '0;
       done_q <= '0;
       aborted_q <= '0;
@@ -408,7 +411,6 @@ module umt_sched
           ctx_dispatched_q[start_buf] <= '0;
           ctx_skips_q[start_buf] <= '0;
           ctx_pairs_q[start_buf] <= '0;
-          listed_q[start_buf] <= '0;
           sent_q[start_buf] <= '0;
           done_q[start_buf] <= '0;
           aborted_q[start_buf] <= '0;
@@ -437,7 +439,6 @@ module umt_sched
         ctx_pairs_q[enum_buf_q] <= ctx_pairs_q[enum_buf_q] + 1'b1;
         if (pair_is_decode) begin
           ctx_decodes_q[enum_buf_q] <= ctx_decodes_q[enum_buf_q] + 1'b1;
-          listed_q[enum_buf_q][dec_waddr] <= 1'b1;
           tail_q[enum_buf_q][pair.entry.al] <= dec_waddr;
           if (list_used_q[enum_buf_q][pair.entry.al]) begin
             next_q[enum_buf_q][tail_q[enum_buf_q][pair.entry.al]] <= dec_waddr;
@@ -712,7 +713,7 @@ module umt_sched
             emit_buf_q <= oldest;
             emit_left_q <= ctx_skips_q[oldest];
             emit_aborts_q <= '0;
-            abort_todo_q <= listed_q[oldest] & ~done_q[oldest];
+            abort_todo_q <= listed[oldest] & ~done_q[oldest];
             emit_state_q <= (ctx_skips_q[oldest] != '0) ? EMIT_SKIP_READ : EMIT_ABORT_FIND;
           end
         end
@@ -799,7 +800,7 @@ module umt_sched
   `UMT_ASSERT(one_job_offer, $onehot0(job_valid_o))
   `UMT_ASSERT(no_dispatch_at_tick, slot_tick_i |-> job_valid_o == '0)
   `UMT_ASSERT(dispatch_once, job_fire |-> !sent_q[disp_buf_q][job_idx_q])
-  `UMT_ASSERT(dispatch_listed, job_fire |-> listed_q[disp_buf_q][job_idx_q])
+  `UMT_ASSERT(dispatch_listed, job_fire |-> listed[disp_buf_q][job_idx_q])
   `UMT_ASSERT(slot_end_after_reports, emit_end_push |-> ctx_finished[emit_buf_q])
   `UMT_ASSERT(skip_store_bound, skip_count_q <= SKIP_CNT_W'(SKIP_DEPTH))
   `UMT_ASSERT(skip_store_never_full, skip_count_q != SKIP_CNT_W'(SKIP_DEPTH))

@@ -9,7 +9,6 @@ mkdir -p "$log_dir"
 passed=0
 failed=0
 known=0
-failures=()
 
 is_known() {
   [[ -f $known_file ]] && grep -qE "^$BUILD[[:space:]]+$1([[:space:]]|$)" "$known_file"
@@ -42,7 +41,6 @@ record() {
     echo "KNOWN FAIL $name: $reason"
   else
     failed=$((failed + 1))
-    failures+=("$name")
     echo "FAIL $name: $reason"
   fi
 }
