@@ -293,12 +293,28 @@ SKIP reason:
 7   LIST_FULL      the slot already has NUM_DECODES decodes
 === ============== ====================================================================
 
-In this release every pair that passes is decoded on its own, even when another
-descriptor asks for the same cell, first CCE, AL, size and c_init. The merging of such
-pairs into one decode (the architecture's section Scheduler) is not built yet and is
-listed in the known issues. Until it is, the DESC field of a DCI record is the
-descriptor of the decode and FLAG is 0, and a candidate shared by two descriptors gives
-one record for each.
+A pair that passes every check is merged with an earlier pair of the same slot that has
+the same cell, FIRST_CCE, AL, A and CINIT, so that each such unique pair is decoded once.
+Pairs that differ in any of these five fields are never merged, and the two sizes of one
+descriptor are two pairs. A pair that is merged is not checked against LIST_FULL, because
+it adds no decode. The merged decode's RNTI mask is the OR of the RNTI masks of its
+pairs. For each RNTI of that mask the owner is the lowest-numbered descriptor whose pair
+brought the RNTI into the mask, and its multiple flag is set when a pair of a different
+descriptor also carried that RNTI. The decode's descriptor (DESC of its DTX and ABORT
+records) is the descriptor of its first pair, and its descriptor mask has one bit for
+each descriptor that contributed a pair. A merged pair writes no record of its own.
+
+Every (descriptor, candidate, size) pair enumerated is accounted for by exactly one of:
+
+* a SKIP record naming it (descriptor, candidate index and size select);
+* the ABORT record of its decode, with the descriptor's bit set in DESC_MASK;
+* the DTX record of its decode, with the descriptor's bit set in DESC_MASK;
+* the DCI records of its decode, which carry its cell, FIRST_CCE, AL and A, and for each
+  RNTI the owning descriptor (whose CINIT identifies the decode among decodes that differ
+  in CINIT alone);
+* no record, for a decode that gave no DCI while DTX_EN was 0.
+
+The SLOT_END counts satisfy PAIRS = DECODES + SKIPS + MERGED.
 
 Pairs past 2 x NUM_CAND in one slot are not enumerated. The slot's SLOT_END then has the
 ENUM_BUDGET flag. Decodes are dispatched once enumeration ends, from the highest
@@ -316,7 +332,7 @@ unsigned unless stated, and reserved bits are 0.
 Bits    Field      Meaning
 ======= ========== ============================================================
 2:0     TYPE       1 DCI, 2 DTX, 3 SKIP, 4 ABORT, 5 SLOT_END
-3       FLAG       DCI: more than one descriptor asked for this RNTI
+3       FLAG       DCI: a pair of a descriptor other than DESC also carried this RNTI
 19:4    SEQ        running sequence number, +1 per record written, 0 after reset
 35:20   SLOT       slot number of the LLRs
 ======= ========== ============================================================
@@ -343,19 +359,22 @@ DTX          111:101   zero_count
 DTX          122:112   neg_count
 DTX          123       an RNTI of the mask matched the CRC
 DTX          127:124   failed screen tests: metric, mean, zeros, balance
+DTX          159:128   DESC_MASK, bit d set when descriptor d contributed a pair
 SKIP         63        size select (0 SIZE0, 1 SIZE1)
 SKIP         71:64     candidate index
 SKIP         75:72     reason
 ABORT        64:63     stage: 0 never dispatched, 1 setup, 2 decode
-ABORT        80:65     RNTI mask
-SLOT_END     49:40     decodes in the slot
-SLOT_END     59:50     DCI records
-SLOT_END     69:60     DTX records
-SLOT_END     79:70     SKIP records
-SLOT_END     89:80     ABORT records
-SLOT_END     99:90     (candidate, size) pairs enumerated
+ABORT        80:65     RNTI mask (merged)
+ABORT        112:81    DESC_MASK, bit d set when descriptor d contributed a pair
+SLOT_END     49:40     DECODES, decodes in the slot
+SLOT_END     59:50     DCIS, DCI records
+SLOT_END     69:60     DTXS, DTX records
+SLOT_END     79:70     SKIPS, SKIP records
+SLOT_END     89:80     ABORTS, ABORT records
+SLOT_END     99:90     PAIRS, (candidate, size) pairs enumerated
 SLOT_END     107:100   slots not decoded since the previous SLOT_END was written, saturating
 SLOT_END     115:108   flags: [0] NO_TABLES, [1] LATE_COMMIT, [3] ENUM_BUDGET, [4] DEADLINE
+SLOT_END     125:116   MERGED, pairs merged into an earlier decode of the slot
 ============ ========= =====================================================================
 
 The decode algorithm, the metric, the screen and the figures are defined in the

@@ -143,6 +143,7 @@ module umt_engine_verdict
       .first_cce_i(job_q.first_cce),
       .dci_size_i(job_q.dci_size),
       .desc_i(job_q.desc),
+      .desc_mask_i(job_q.desc_mask),
       .rnti_owner_i(job_q.rnti_owner),
       .rnti_multi_i(job_q.rnti_multi),
       .rnti_value_i(job_q.rnti_value),

@@ -25,6 +25,7 @@ package umt_pkg;
   // field widths fixed across builds so the register map and records match
   localparam int unsigned CELL_W = 3;
   localparam int unsigned DESC_W = 5;
+  localparam int unsigned DESC_MASK_W = 1 << DESC_W;
   localparam int unsigned CAND_W = 8;
   localparam int unsigned CAND_CNT_W = 9;
   localparam int unsigned DEC_W = 8;
@@ -283,6 +284,7 @@ package umt_pkg;
     logic [A_W-1:0] dci_size;
     logic [CINIT_W-1:0] cinit;
     logic [DESC_W-1:0] desc;
+    logic [DESC_MASK_W-1:0] desc_mask;
     logic [NUM_RNTI-1:0] rnti_mask;
     logic [NUM_RNTI-1:0][DESC_W-1:0] rnti_owner;
     logic [NUM_RNTI-1:0] rnti_multi;
@@ -332,7 +334,8 @@ package umt_pkg;
   } rec_dci_t;
 
   typedef struct packed {
-    logic [127:0] reserved;
+    logic [95:0] reserved;
+    logic [DESC_MASK_W-1:0] desc_mask;
     logic [3:0] fail;
     logic crc_match;
     logic [LLR_CNT_W-1:0] neg_count;
@@ -353,7 +356,8 @@ package umt_pkg;
   } rec_skip_t;
 
   typedef struct packed {
-    logic [174:0] reserved;
+    logic [142:0] reserved;
+    logic [DESC_MASK_W-1:0] desc_mask;
     logic [NUM_RNTI-1:0] rnti_mask;
     abort_stage_e stage;
     rec_cand_t cand;
@@ -361,7 +365,8 @@ package umt_pkg;
   } rec_abort_t;
 
   typedef struct packed {
-    logic [139:0] reserved;
+    logic [129:0] reserved;
+    logic [9:0] merged;
     logic [7:0] flags;
     logic [7:0] overrun;
     logic [9:0] pairs;

@@ -578,6 +578,7 @@ module umt_sched
           job_q.dci_size <= entry.dci_size;
           job_q.cinit <= entry.cinit;
           job_q.desc <= entry.desc;
+          job_q.desc_mask <= DESC_MASK_W'(1) << entry.desc;
           job_q.rnti_mask <= entry.rnti_mask;
           job_q.rnti_owner <= {NUM_RNTI{entry.desc}};
           job_q.rnti_multi <= '0;
@@ -665,6 +666,7 @@ module umt_sched
     abort_rec.cand = entry_cand(emit_entry.cell_id, emit_entry.al, emit_entry.first_cce,
                                 emit_entry.dci_size, emit_entry.desc);
     abort_rec.rnti_mask = emit_entry.rnti_mask;
+    abort_rec.desc_mask = DESC_MASK_W'(1) << emit_entry.desc;
     if (!aborted_q[emit_buf_q][abort_idx_q]) begin
       abort_rec.stage = ABORT_QUEUED;
     end else if (in_decode_q[emit_buf_q][abort_idx_q]) begin

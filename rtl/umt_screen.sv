@@ -21,6 +21,7 @@ module umt_screen
     input  logic        [    CCE_W-1:0]             first_cce_i,
     input  logic        [      A_W-1:0]             dci_size_i,
     input  logic        [   DESC_W-1:0]             desc_i,
+    input  logic        [DESC_MASK_W-1:0]           desc_mask_i,
     input  logic        [ NUM_RNTI-1:0][DESC_W-1:0] rnti_owner_i,
     input  logic        [ NUM_RNTI-1:0]             rnti_multi_i,
     input  rnti_t       [ NUM_RNTI-1:0]             rnti_value_i,
@@ -264,6 +265,7 @@ module umt_screen
     dtx.cand.first_cce = first_cce_i;
     dtx.cand.dci_size = dci_size_i;
     dtx.cand.desc = desc_i;
+    dtx.desc_mask = desc_mask_i;
     dtx.metric = min_metric_q;
     dtx.abs_sum = abs_sum_q;
     dtx.zero_count = zero_count_q;

@@ -12,6 +12,7 @@ class umt_model_decode;
   int unsigned dci_size;
   logic [umt_pkg::CINIT_W-1:0] cinit;
   int unsigned desc;
+  logic [umt_pkg::DESC_MASK_W-1:0] desc_mask;
   logic [umt_pkg::NUM_RNTI-1:0] rnti_mask;
   int unsigned owner[umt_pkg::NUM_RNTI];
   bit multi[umt_pkg::NUM_RNTI];
@@ -52,6 +53,7 @@ class umt_model_decode;
     rec.cand = cand_field(desc);
     rec.stage = stage;
     rec.rnti_mask = rnti_mask;
+    rec.desc_mask = desc_mask;
     return umt_pkg::rec_t'(rec);
   endfunction
 
@@ -255,6 +257,7 @@ class umt_model;
             dec.cinit = desc.cinit;
             dec.desc = d;
             dec.rnti_mask = '0;
+            dec.desc_mask = '0;
             foreach (dec.owner[r]) begin
               dec.owner[r] = 0;
               dec.multi[r] = 1'b0;
@@ -262,6 +265,7 @@ class umt_model;
             outcome.decodes.push_back(dec);
             found = dec.index;
           end
+          outcome.decodes[found].desc_mask[d] = 1'b1;
           for (int r = 0; r < umt_pkg::NUM_RNTI; r++) begin
             umt_model_decode dec = outcome.decodes[found];
             if (!mask[r]) continue;
@@ -348,6 +352,7 @@ class umt_model;
       rec.neg_count = umt_pkg::LLR_CNT_W'(dec.quality.neg_count);
       rec.crc_match = dec.decision.match != 0;
       rec.fail = verdict.fail;
+      rec.desc_mask = dec.desc_mask;
       dec.records.push_back(umt_pkg::rec_t'(rec));
       dec.num_dtx = 1;
     end
