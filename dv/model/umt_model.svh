@@ -70,7 +70,16 @@ class umt_model_slot;
   umt_model_decode decodes[$];
   umt_pkg::rec_t skips[$];
   int unsigned pairs;
+  int unsigned merged;
   logic [7:0] flags;
+
+  // decode indices in dispatch order, highest aggregation level first
+  function void dispatch_order(ref int unsigned order[$]);
+    order.delete();
+    for (int level = 4; level >= 0; level--)
+      foreach (decodes[k])
+        if (int'(decodes[k].al) == level) order.push_back(decodes[k].index);
+  endfunction
 
   // slot-end record for a given outcome of the deadline
   function umt_pkg::rec_t slot_end_record(int unsigned aborted[$], int unsigned overrun);
@@ -91,6 +100,7 @@ class umt_model_slot;
     rec.skips = 10'(skips.size());
     rec.aborts = 10'(aborted.size());
     rec.pairs = 10'(pairs);
+    rec.merged = 10'(merged);
     rec.overrun = (overrun > 255) ? 8'd255 : 8'(overrun);
     rec.flags = flags;
     rec.flags[umt_pkg::SE_DEADLINE] = aborted.size() != 0;
@@ -100,9 +110,6 @@ endclass
 
 class umt_model;
   umt_scl_model scl;
-
-  // merging of identical pairs is not built in this release (interface, section Scheduling)
-  localparam bit MERGE_PAIRS = 1'b0;
 
   // decode bank built from the slot's stream
   byte bank[];
@@ -181,6 +188,7 @@ class umt_model;
     outcome.flags[umt_pkg::SE_NO_TABLES] = !txn.tables_applied;
     outcome.flags[umt_pkg::SE_LATE_COMMIT] = txn.late_commit;
     outcome.pairs = 0;
+    outcome.merged = 0;
     if (!txn.tables_applied) return outcome;
 
     for (int unsigned d = 0; d < umt_pkg::NUM_DESC && !stop; d++) begin
@@ -232,8 +240,15 @@ class umt_model;
                   else classes[desc.cell_id].push_back(class_key);
                 end
               end
-              if (reason == umt_pkg::SKIP_NONE && outcome.decodes.size() == umt_pkg::NUM_DECODES)
-                reason = umt_pkg::SKIP_LIST_FULL;
+
+              // a pair that hits an existing decode adds none, so only a miss finds the list full
+              if (reason == umt_pkg::SKIP_NONE) begin
+                foreach (outcome.decodes[k])
+                  if (outcome.decodes[k].same_pair(desc.cell_id, cand.first_cce, cand.al, size, desc.cinit))
+                    found = k;
+                if (found < 0 && outcome.decodes.size() == umt_pkg::NUM_DECODES)
+                  reason = umt_pkg::SKIP_LIST_FULL;
+              end
             end
           end
 
@@ -242,12 +257,9 @@ class umt_model;
             continue;
           end
 
-          // merge or append; this release decodes every pair on its own
-          if (MERGE_PAIRS)
-            foreach (outcome.decodes[k])
-              if (outcome.decodes[k].same_pair(desc.cell_id, cand.first_cce, cand.al, size, desc.cinit))
-                found = k;
-          if (found < 0) begin
+          // merge or append
+          if (found >= 0) outcome.merged++;
+          else begin
             umt_model_decode dec = new();
             dec.index = outcome.decodes.size();
             dec.cell_id = desc.cell_id;

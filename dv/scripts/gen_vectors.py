@@ -601,6 +601,129 @@ def make_cases(out_dir, command):
               f"{len(slot.tx)} dcis")
 
 
+# merging of identical pairs
+
+def shared_desc(slot, cell, rnti_set, sizes, cinit, first, count):
+    """A descriptor over candidate table entries that another descriptor already lists."""
+    assert first + count <= len(slot.cand)
+    slot.desc.append((cell, rnti_set, list(sizes), cinit, first, count))
+    assert len(slot.desc) <= slot.limits["desc"]
+    return len(slot.desc) - 1
+
+
+def merge_shared(build, seed):
+    """Shared candidates whose descriptors carry overlapping, disjoint and empty RNTI sets."""
+    slots = []
+
+    slot = Slot(f"merge_shared_{build}_overlap", build, seed, "overlapping rnti sets on shared candidates")
+    pool = slot.make_pool()
+    slot.set_mask(1, [0, 1, 2, 3])
+    slot.set_mask(2, [2, 3, 4, 5])
+    slot.set_mask(3, [6, 7])
+    slot.add_cell(0, Coreset(0, 48, 2, True, 2, 2, 11), 7.0)
+    cinit = pdcch_cinit(0, 321)
+    d0 = slot.add_desc(0, 1, [41], cinit, [(0, 4), (8, 8), (16, 4), (24, 2)])
+    d1 = shared_desc(slot, 0, 2, [41, 57], cinit, 0, 4)
+    d2 = slot.add_desc(0, 3, [41], cinit, [(0, 4), (32, 8)])
+    slot.transmit(d2, 4, 41, pool[7])
+    slot.transmit(d0, 1, 41, pool[2])
+    slot.transmit(d1, 2, 57, pool[4])
+    slot.transmit(d1, 3, 41, pool[5])
+    slot.transmit(d2, 5, 41, pool[6])
+    slots.append(slot)
+
+    slot = Slot(f"merge_shared_{build}_disjoint", build, seed + 1, "disjoint rnti sets on shared candidates")
+    pool = slot.make_pool()
+    slot.set_mask(4, [8, 9])
+    slot.set_mask(5, [10, 11])
+    slot.add_cell(0, Coreset(0, 24, 1, False, 6, 2, 0), 7.0)
+    cinit = pdcch_cinit(pool[10], 0x155)
+    d0 = slot.add_desc(0, 4, [30], cinit, [(0, 8), (8, 4), (12, 2)])
+    d1 = shared_desc(slot, 0, 5, [30], cinit, 0, 3)
+    d2 = slot.add_desc(0, 4, [30], cinit, [(0, 8)])
+    slot.transmit(d2, 3, 30, pool[9])
+    slot.transmit(d1, 1, 30, pool[10])
+    slot.transmit(d0, 2, 30, pool[8])
+    slots.append(slot)
+
+    slot = Slot(f"merge_shared_{build}_creator", build, seed + 2,
+                "the creating descriptor holds no rnti of the dci, empty and invalid entries")
+    pool = slot.make_pool()
+    slot.pool[3]["valid"] = False
+    slot.pool[12]["valid"] = False
+    slot.set_mask(6, [12])
+    slot.set_mask(7, [1])
+    slot.set_mask(8, [1, 2])
+    slot.set_mask(9, [2])
+    slot.set_mask(10, [3, 4])
+    slot.add_cell(0, Coreset(0, 24, 3, False, 6, 2, 0), 7.0)
+    slot.add_cell(1, Coreset(2, 16, 1, True, 6, 2, 40), 7.0)
+    cinit = pdcch_cinit(0, 77)
+    d0 = slot.add_desc(0, 6, [20], cinit, [(0, 16), (16, 4)])
+    d1 = shared_desc(slot, 0, 7, [20], cinit, 0, 2)
+    d2 = shared_desc(slot, 0, 8, [20], cinit, 0, 2)
+    d3 = shared_desc(slot, 0, 9, [20], cinit, 0, 1)
+    d4 = shared_desc(slot, 0, 10, [20], cinit, 1, 1)
+    d5 = slot.add_desc(1, 7, [20], cinit, [(0, 16)])
+    slot.transmit(d3, 0, 20, pool[2])
+    slot.transmit(d1, 1, 20, pool[1])
+    slot.transmit(d5, 2, 20, pool[1])
+    assert d0 == 0 and d2 == 2 and d4 == 4
+    slots.append(slot)
+    return slots
+
+
+def merge_cinit(build, seed):
+    slot = Slot(f"merge_cinit_{build}", build, seed, "same candidates and size under two scrambling inits")
+    pool = slot.make_pool()
+    slot.set_mask(0, [0, 1, 2])
+    slot.set_mask(1, [3, 4])
+    slot.set_mask(2, [5])
+    slot.add_cell(0, Coreset(0, 24, 2, True, 6, 2, 3), 7.0)
+    css = pdcch_cinit(0, 500)
+    uss = pdcch_cinit(pool[3], 0x2F1)
+    d0 = slot.add_desc(0, 0, [41], css, [(0, 4), (8, 8)])
+    d1 = shared_desc(slot, 0, 1, [41], uss, 0, 2)
+    d2 = slot.add_desc(0, 2, [41], css, [(0, 4), (16, 4)])
+    slot.transmit(d1, 0, 41, pool[3])
+    slot.transmit(d0, 1, 41, pool[1])
+    slot.transmit(d2, 3, 41, pool[5])
+    return [slot]
+
+
+def merge_sizes(build, seed):
+    slot = Slot(f"merge_sizes_{build}", build, seed, "sizes shared by part of the descriptors")
+    pool = slot.make_pool()
+    slot.set_mask(0, [0, 1])
+    slot.set_mask(1, [2, 3])
+    slot.set_mask(2, [4])
+    slot.set_mask(3, [5])
+    slot.add_cell(0, Coreset(0, 40, 1, False, 6, 2, 0), 7.0)
+    cinit = pdcch_cinit(0, 900)
+    d0 = slot.add_desc(0, 0, [39, 57], cinit, [(0, 4), (8, 4), (16, 8)])
+    d1 = shared_desc(slot, 0, 1, [57, 70], cinit, 0, 3)
+    d2 = slot.add_desc(0, 2, [30, 30], cinit, [(24, 2)])
+    d3 = slot.add_desc(0, 3, [45], cinit, [(32, 4), (32, 4)])
+    slot.transmit(d1, 0, 57, pool[2])
+    slot.transmit(d1, 1, 70, pool[3])
+    slot.transmit(d0, 2, 39, pool[0])
+    slot.transmit(d2, 3, 30, pool[4])
+    slot.transmit(d3, 4, 45, pool[5])
+    return [slot]
+
+
+def make_merge_cases(out_dir, command):
+    os.makedirs(out_dir, exist_ok=True)
+    for build in ("large", "small"):
+        for prefix, maker, seed in (("merge_shared", merge_shared, 700), ("merge_cinit", merge_cinit, 710),
+                                    ("merge_sizes", merge_sizes, 720)):
+            path = os.path.join(out_dir, f"{prefix}_{build}.case")
+            for index, slot in enumerate(maker(build, seed)):
+                slot.write(path, command, "w" if index == 0 else "a")
+                print(f"{slot.name}: {len(slot.desc)} descriptors, {len(slot.cand)} candidates, "
+                      f"{len(slot.tx)} dcis")
+
+
 # bler frames and reference summaries
 
 BLER_POINTS = {
@@ -701,6 +824,8 @@ def main():
                       help="write frames and check them against the committed summaries")
     bler.add_argument("--esn0", type=float, nargs="+",
                       default=sorted({p for points in BLER_POINTS.values() for p in points}))
+    merge = sub.add_parser("merge", help="slots whose search spaces share candidates")
+    merge.add_argument("--out", default="dv/tests/cases")
     sub.add_parser("selftest", help="encoder against the reference decoder, noiseless")
     args = parser.parse_args()
     kept = []
@@ -719,6 +844,8 @@ def main():
         return 1
     if args.command == "cases":
         make_cases(args.out, command)
+    elif args.command == "merge":
+        make_merge_cases(args.out, command)
     else:
         if args.frames_only and not args.frames_dir:
             print("--frames-only needs --frames-dir")

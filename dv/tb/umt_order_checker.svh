@@ -1,8 +1,8 @@
 `ifndef UMT_ORDER_CHECKER_SVH
 `define UMT_ORDER_CHECKER_SVH
 
-// record order as written: sequence numbers, slot order, order within a slot and the
-// slot-end counts
+// record order as written: sequence numbers, slot order, order within a slot, the
+// slot-end counts and the pair accounting
 class umt_order_checker;
   int unsigned errors;
   string first_error;
@@ -117,6 +117,16 @@ class umt_order_checker;
              counts[umt_pkg::REC_DTX],
              counts[umt_pkg::REC_SKIP],
              counts[umt_pkg::REC_ABORT]
+             ));
+      if (int'(slot_end.pairs) != int'(slot_end.decodes) + int'(slot_end.skips) + int'(slot_end.merged))
+        fail($sformatf(
+             "slot %0d end PAIRS %0d, but DECODES %0d + SKIPS %0d + MERGED %0d = %0d",
+             slot,
+             slot_end.pairs,
+             slot_end.decodes,
+             slot_end.skips,
+             slot_end.merged,
+             int'(slot_end.decodes) + int'(slot_end.skips) + int'(slot_end.merged)
              ));
       if (slot_end.flags[umt_pkg::SE_DEADLINE] != (counts[umt_pkg::REC_ABORT] != 0))
         fail($sformatf(

@@ -1,6 +1,28 @@
 `ifndef UMT_SCOREBOARD_SVH
 `define UMT_SCOREBOARD_SVH
 
+// scheduler-to-engine job handshakes as the monitor saw them, cleared at every reset
+typedef struct {
+  longint unsigned cycle;
+  int unsigned engine;
+  umt_pkg::job_t job;
+} umt_job_entry_t;
+
+class umt_job_log;
+  static umt_job_entry_t entries[$];
+  static longint unsigned cycle;
+
+  static function void take(int unsigned slot, ref umt_job_entry_t jobs[$]);
+    umt_job_entry_t kept[$];
+    jobs.delete();
+    foreach (entries[i]) begin
+      if (entries[i].job.slot == umt_pkg::SLOT_W'(slot)) jobs.push_back(entries[i]);
+      else kept.push_back(entries[i]);
+    end
+    entries = kept;
+  endfunction
+endclass
+
 // records against the model, slot by slot, and dci payloads against the transmitter
 class umt_scoreboard;
   umt_model model;
@@ -22,6 +44,12 @@ class umt_scoreboard;
   int unsigned tx_found;
   int unsigned tx_reference_ok;
   int unsigned tx_reference_missed;
+  int unsigned jobs_matched;
+  int unsigned pairs_merged;
+
+  // records of every closed slot, kept for tests that check them on their own
+  bit keep_records;
+  umt_pkg::rec_t kept[int unsigned][$];
 
   local umt_model_slot expected[int unsigned];
   local umt_slot_txn transmitted[int unsigned];
@@ -77,7 +105,7 @@ class umt_scoreboard;
       );
       umt_pkg::REC_DTX:
       return $sformatf(
-          "DTX slot %0d seq %0d %s metric %0d abs %0d zero %0d neg %0d crc %0b fail %b",
+          "DTX slot %0d seq %0d %s metric %0d abs %0d zero %0d neg %0d crc %0b fail %b desc_mask %08h",
           hdr.slot,
           hdr.seq,
           cand,
@@ -86,7 +114,8 @@ class umt_scoreboard;
           dtx.zero_count,
           dtx.neg_count,
           dtx.crc_match,
-          dtx.fail
+          dtx.fail,
+          dtx.desc_mask
       );
       umt_pkg::REC_SKIP:
       return $sformatf(
@@ -100,19 +129,20 @@ class umt_scoreboard;
       );
       umt_pkg::REC_ABORT:
       return $sformatf(
-          "ABORT slot %0d seq %0d %s stage %0d mask %04h",
+          "ABORT slot %0d seq %0d %s stage %0d mask %04h desc_mask %08h",
           hdr.slot,
           hdr.seq,
           cand,
           abort_rec.stage,
-          abort_rec.rnti_mask
+          abort_rec.rnti_mask,
+          abort_rec.desc_mask
       );
       umt_pkg::REC_SLOT_END: begin
         umt_pkg::rec_slot_end_t slot_end = umt_pkg::rec_slot_end_t'(rec);
         return $sformatf(
-            "SLOT_END slot %0d seq %0d decodes %0d dci %0d dtx %0d skip %0d abort %0d pairs %0d overrun %0d flags %b",
+            "SLOT_END slot %0d seq %0d decodes %0d dci %0d dtx %0d skip %0d abort %0d pairs %0d merged %0d overrun %0d flags %b",
             hdr.slot, hdr.seq, slot_end.decodes, slot_end.dcis, slot_end.dtxs, slot_end.skips,
-            slot_end.aborts, slot_end.pairs, slot_end.overrun, slot_end.flags);
+            slot_end.aborts, slot_end.pairs, slot_end.merged, slot_end.overrun, slot_end.flags);
       end
       default:
       return $sformatf("type %0d slot %0d seq %0d raw %h", hdr.rec_type, hdr.slot, hdr.seq, rec);
@@ -142,6 +172,7 @@ class umt_scoreboard;
     expected.delete();
     transmitted.delete();
     actual.delete();
+    umt_job_log::entries.delete();
   endfunction
 
   function void add_record(umt_pkg::rec_t rec);
@@ -164,6 +195,7 @@ class umt_scoreboard;
     umt_pkg::rec_t aborts[$];
     umt_pkg::rec_t verdicts[$];
     int unsigned aborted[$];
+    umt_pkg::abort_stage_e abort_stage[int unsigned];
     bit verdict_seen[int unsigned];
 
     for (int i = 0; i + 1 < records.size(); i++) begin
@@ -213,6 +245,7 @@ class umt_scoreboard;
           continue;
         end
         aborted.push_back(outcome.decodes[k].index);
+        abort_stage[outcome.decodes[k].index] = abort_rec.stage;
         found = 1'b1;
         break;
       end
@@ -272,11 +305,125 @@ class umt_scoreboard;
       expected_overrun = 0;
     end
 
+    check_jobs(outcome, txn, abort_stage);
+    check_reports(outcome, txn, verdicts);
     check_payloads(txn, verdicts);
+    pairs_merged += outcome.merged;
+    if (keep_records) kept[slot] = records;
     slots_checked++;
     expected.delete(slot);
     transmitted.delete(slot);
     actual.delete(slot);
+  endfunction
+
+  // every decode of the model dispatched once in the specification's order, unless it was
+  // aborted before dispatch, and every job carrying the merged mask, owners and flags
+  local function void check_jobs(umt_model_slot outcome, umt_slot_txn txn,
+                                 umt_pkg::abort_stage_e abort_stage[int unsigned]);
+    umt_job_entry_t jobs[$];
+    int unsigned order[$];
+    int unsigned job_count[int unsigned];
+    int unsigned position = 0;
+
+    umt_job_log::take(outcome.slot, jobs);
+    outcome.dispatch_order(order);
+    foreach (outcome.decodes[k]) job_count[outcome.decodes[k].index] = 0;
+
+    foreach (jobs[i]) begin
+      umt_pkg::job_t job = jobs[i].job;
+      umt_model_decode dec = null;
+      foreach (outcome.decodes[k])
+        if (outcome.decodes[k].same_pair(int'(job.cell_id), int'(job.first_cce), job.al, int'(job.dci_size),
+                                         job.cinit))
+          dec = outcome.decodes[k];
+      if (dec == null) begin
+        fail($sformatf("slot %0d: job of no decode in the model: %s", outcome.slot, describe_job(job)));
+        continue;
+      end
+      job_count[dec.index]++;
+      if (job_count[dec.index] == 2)
+        fail($sformatf("slot %0d: %s dispatched more than once", outcome.slot, dec.convert2string()));
+      if (i > 0 && jobs[i].cycle == jobs[i-1].cycle)
+        fail($sformatf("slot %0d: two jobs accepted in cycle %0d", outcome.slot, jobs[i].cycle));
+      if (position < order.size() && order[position] != dec.index)
+        fail($sformatf(
+             "slot %0d: dispatch %0d is %s, the model dispatches %s",
+             outcome.slot,
+             position,
+             dec.convert2string(),
+             outcome.decodes[order[position]].convert2string()
+             ));
+      position++;
+      check_job(outcome.slot, txn, dec, job);
+      jobs_matched++;
+    end
+
+    foreach (outcome.decodes[k]) begin
+      umt_model_decode dec = outcome.decodes[k];
+      bit queued = abort_stage.exists(dec.index) && abort_stage[dec.index] == umt_pkg::ABORT_QUEUED;
+      if (job_count[dec.index] == 0 && !queued)
+        fail($sformatf("slot %0d: %s has records but was never dispatched", outcome.slot,
+                       dec.convert2string()));
+      if (job_count[dec.index] != 0 && queued)
+        fail($sformatf("slot %0d: %s was dispatched but aborted as never dispatched", outcome.slot,
+                       dec.convert2string()));
+    end
+  endfunction
+
+  local function void check_job(int unsigned slot, umt_slot_txn txn, umt_model_decode dec,
+                                umt_pkg::job_t job);
+    string diff = "";
+    int unsigned global = umt_model::global_cce(txn.coreset[dec.cell_id], dec.first_cce);
+    if (job.desc != umt_pkg::DESC_W'(dec.desc)) diff = {diff, " desc"};
+    if (job.desc_mask != dec.desc_mask) diff = {diff, " desc_mask"};
+    if (job.rnti_mask != dec.rnti_mask) diff = {diff, " rnti_mask"};
+    if (job.global_cce != umt_pkg::CCE_W'(global)) diff = {diff, " global_cce"};
+    for (int r = 0; r < umt_pkg::NUM_RNTI; r++) begin
+      if (!dec.rnti_mask[r]) continue;
+      if (job.rnti_owner[r] != umt_pkg::DESC_W'(dec.owner[r]))
+        diff = {diff, $sformatf(" owner[%0d]=%0d/%0d", r, job.rnti_owner[r], dec.owner[r])};
+      if (job.rnti_multi[r] != dec.multi[r])
+        diff = {diff, $sformatf(" multi[%0d]=%0b/%0b", r, job.rnti_multi[r], dec.multi[r])};
+      if (job.rnti_value[r] != txn.pool[r].value) diff = {diff, $sformatf(" rnti_value[%0d]", r)};
+    end
+    if (diff != "")
+      fail($sformatf("slot %0d: job of %s differs in%s\n  job   %s\n  model desc %0d desc_mask %08h",
+                     slot, dec.convert2string(), diff, describe_job(job), dec.desc, dec.desc_mask));
+  endfunction
+
+  static function string describe_job(umt_pkg::job_t job);
+    string owners = "";
+    for (int r = umt_pkg::NUM_RNTI - 1; r >= 0; r--)
+      owners = {owners, $sformatf("%0s%0d", (r == umt_pkg::NUM_RNTI - 1) ? "" : ",", job.rnti_owner[r])};
+    return $sformatf(
+        "slot %0d dec %0d cell %0d cce %0d al %0d size %0d cinit %08h desc %0d desc_mask %08h mask %04h multi %04h owners %s",
+        job.slot, job.dec_idx, job.cell_id, job.first_cce, 1 << int'(job.al), job.dci_size,
+        job.cinit, job.desc, job.desc_mask, job.rnti_mask, job.rnti_multi, owners);
+  endfunction
+
+  // at most one dci record per decode and rnti, and only for an rnti of the decode's mask
+  local function void check_reports(umt_model_slot outcome, umt_slot_txn txn,
+                                    umt_pkg::rec_t verdicts[$]);
+    bit seen[string];
+    foreach (verdicts[i]) begin
+      umt_pkg::rec_dci_t dci = umt_pkg::rec_dci_t'(verdicts[i]);
+      string key;
+      umt_model_decode dec = null;
+      if (dci.hdr.rec_type != umt_pkg::REC_DCI || int'(dci.cand.desc) >= umt_pkg::NUM_DESC) continue;
+      foreach (outcome.decodes[k])
+        if (outcome.decodes[k].same_pair(int'(dci.cand.cell_id), int'(dci.cand.first_cce), dci.cand.al,
+                                         int'(dci.cand.dci_size), txn.desc[int'(dci.cand.desc)].cinit))
+          dec = outcome.decodes[k];
+      if (dec == null) continue;
+      if (!dec.rnti_mask[dci.rnti_idx])
+        fail($sformatf("slot %0d: DCI for an RNTI outside the merged mask: %s", outcome.slot,
+                       describe(verdicts[i])));
+      key = $sformatf("%0d/%0d", dec.index, dci.rnti_idx);
+      if (seen.exists(key))
+        fail($sformatf("slot %0d: RNTI %0d reported twice for %s", outcome.slot, dci.rnti_idx,
+                       dec.convert2string()));
+      seen[key] = 1'b1;
+    end
   endfunction
 
   // the closest model record of the same candidate, for the failure message
@@ -328,17 +475,40 @@ class umt_scoreboard;
 
   function string summary();
     return $sformatf(
-        "%0d slots, %0d DCI, %0d DTX, %0d SKIP, %0d ABORT; %0d of %0d sent DCIs found, %0d that the float reference decoded were missed",
+        "%0d slots, %0d DCI, %0d DTX, %0d SKIP, %0d ABORT, %0d jobs, %0d merged pairs; %0d of %0d sent DCIs found, %0d that the float reference decoded were missed",
         slots_checked,
         dci_matched,
         dtx_matched,
         skips_matched,
         aborts_seen,
+        jobs_matched,
+        pairs_merged,
         tx_found,
         tx_total,
         tx_reference_missed
     );
   endfunction
 endclass
+
+// passive monitor of the job handshake between the scheduler and the engines
+`ifndef UMT_SCHED_JOB_PATH
+`define UMT_SCHED_JOB_PATH umt_tb.dut
+`endif
+
+module umt_job_monitor (
+    input logic clk,
+    input logic rst_n
+);
+  always @(posedge clk) begin
+    umt_job_log::cycle++;
+    if (!rst_n) umt_job_log::entries.delete();
+    else begin
+      for (int e = 0; e < umt_pkg::NUM_ENGINES; e++) begin
+        if (`UMT_SCHED_JOB_PATH.job_valid[e] && `UMT_SCHED_JOB_PATH.job_ready[e])
+          umt_job_log::entries.push_back('{umt_job_log::cycle, e, `UMT_SCHED_JOB_PATH.job});
+      end
+    end
+  end
+endmodule
 
 `endif

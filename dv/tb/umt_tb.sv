@@ -10,6 +10,7 @@
 `include "umt_env.svh"
 `include "umt_dir_tests.svh"
 `include "umt_acc_tests.svh"
+`include "umt_merge_tests.svh"
 `include "umt_tests.svh"
 
 // engine instance of the decode-time probe
@@ -236,6 +237,11 @@ module umt_tb;
       end
     end
   end
+
+  umt_job_monitor job_monitor (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
 
   // test
   umt_env env;

@@ -67,6 +67,7 @@ class umt_tests;
     string test_reason;
     directed.run(name, known, test_failed, test_reason);
     if (!known) accuracy.run(name, known, test_failed, test_reason);
+    if (!known) umt_merge_tests::dispatch(this, known, test_failed, test_reason);
     if (!known) fail($sformatf("unknown test '%s'", name));
     else if (test_failed) fail(test_reason);
   endtask
