@@ -455,6 +455,7 @@ def blind_slot(build, seed):
         cs = slot.coresets[cell]
         n_id = int(rng.integers(0, 1008))
         classes = set()
+        css_desc = None
         for _ in range(int(rng.integers(1, 5))):
             if len(slot.desc) >= desc_budget:
                 break
@@ -462,19 +463,28 @@ def blind_slot(build, seed):
             cinit = pdcch_cinit(int(rng.choice(pool)), int(rng.integers(0, 65536))) if uss \
                 else pdcch_cinit(0, n_id)
             sizes = sorted(set(int(a) for a in rng.choice(np.arange(1, 141), int(rng.integers(1, 3)))))
+            cands = []
+            # a uss without its own scrambling id shares the css c_init, its fallback size
+            # and part of its candidates, as the search-space hashing often gives
+            if uss and css_desc is not None and rng.random() < 0.6:
+                _, _, css_sizes, cinit, first, count = slot.desc[css_desc]
+                sizes = sorted({css_sizes[0], int(rng.integers(1, 141))})
+                cands = [slot.cand[c] for c in range(first, first + count) if rng.random() < 0.6]
             if len(classes | {(a, cinit) for a in sizes}) > CLASSES_PER_CELL:
                 continue
             classes |= {(a, cinit) for a in sizes}
-            cands = []
             for al in (1, 2, 4, 8, 16):
                 if al > cs.num_cce:
                     continue
                 for cce in aligned_cces(rng, cs.num_cce, al, int(rng.integers(0, 3))):
-                    cands.append((cce, al))
+                    if (cce, al) not in cands:
+                        cands.append((cce, al))
             room = limits["cand"] - len(slot.cand)
             if not cands or room <= 0:
                 continue
-            slot.add_desc(cell, int(rng.integers(0, 16)), sizes, cinit, cands[:room])
+            index = slot.add_desc(cell, int(rng.integers(0, 16)), sizes, cinit, cands[:room])
+            if not uss and css_desc is None:
+                css_desc = index
     # shared candidate under a second rnti set
     if slot.desc and len(slot.desc) < desc_budget:
         cell, rnti_set, sizes, cinit, first, count = slot.desc[0]

@@ -71,6 +71,11 @@ class umt_sched_env;
   int unsigned count_list_full;
   int unsigned count_budget;
   int unsigned count_two_live;
+  int unsigned count_merged;
+  int unsigned count_merged_full;
+  int unsigned count_merge_slots;
+  int unsigned count_multi;
+  int unsigned count_owner_other;
 
   function new(virtual umt_sched_if bus, longint unsigned seed, int unsigned slots);
     vif = bus;
@@ -149,24 +154,25 @@ class umt_sched_env;
                        head, skip.cand.desc, skip.cand_idx, skip.size_sel, skip.reason.name(),
                        skip.cand.cell_id, skip.cand.al, skip.cand.first_cce, skip.cand.dci_size);
       REC_ABORT:
-      return $sformatf("%s desc %0d cell %0d al %0d cce %0d A %0d stage %0d mask %h", head,
-                       abort_rec.cand.desc, abort_rec.cand.cell_id, abort_rec.cand.al,
+      return $sformatf("%s desc %0d cell %0d al %0d cce %0d A %0d stage %0d mask %h desc_mask %h",
+                       head, abort_rec.cand.desc, abort_rec.cand.cell_id, abort_rec.cand.al,
                        abort_rec.cand.first_cce, abort_rec.cand.dci_size, abort_rec.stage,
-                       abort_rec.rnti_mask);
+                       abort_rec.rnti_mask, abort_rec.desc_mask);
       REC_SLOT_END:
-      return $sformatf("%s decodes %0d dcis %0d dtxs %0d skips %0d aborts %0d pairs %0d overrun %0d flags %b",
+      return $sformatf("%s decodes %0d dcis %0d dtxs %0d skips %0d aborts %0d pairs %0d merged %0d overrun %0d flags %b",
                        head, slot_end.decodes, slot_end.dcis, slot_end.dtxs, slot_end.skips,
-                       slot_end.aborts, slot_end.pairs, slot_end.overrun, slot_end.flags);
+                       slot_end.aborts, slot_end.pairs, slot_end.merged, slot_end.overrun,
+                       slot_end.flags);
       default: return $sformatf("%s raw %h", head, r);
     endcase
   endfunction
 
   function string describe_job(job_t j);
     return $sformatf({"slot %0d dec %0d cell %0d cce %0d global %0d al %0d A %0d cinit %h desc %0d ",
-                      "mask %h multi %h zero %0d sat %0d screen %h coreset %h"},
+                      "desc_mask %h mask %h multi %h owners %h zero %0d sat %0d screen %h coreset %h"},
                      j.slot, j.dec_idx, j.cell_id, j.first_cce, j.global_cce, int'(j.al), j.dci_size,
-                     j.cinit, j.desc, j.rnti_mask, j.rnti_multi, j.cce_zero_any, j.cce_sat_any,
-                     j.screen, j.coreset);
+                     j.cinit, j.desc, j.desc_mask, j.rnti_mask, j.rnti_multi, j.rnti_owner,
+                     j.cce_zero_any, j.cce_sat_any, j.screen, j.coreset);
   endfunction
 
   // drive the inputs of the coming cycle
@@ -287,6 +293,16 @@ class umt_sched_env;
         if (live.size() > 1) count_two_live++;
         if (ctx.budget) count_budget++;
         if (ctx.decodes.size() == NUM_DECODES && ctx.expect_list_full) count_list_full++;
+        count_merged += ctx.merged;
+        count_merged_full += ctx.merged_full;
+        if (ctx.merged != 0) count_merge_slots++;
+        for (int n = 0; n < ctx.decodes.size(); n++) begin
+          for (int r = 0; r < NUM_RNTI; r++) begin
+            if (!ctx.decodes[n].rnti_mask[r]) continue;
+            if (ctx.multi[n][r]) count_multi++;
+            if (ctx.owner[n][r] != ctx.decodes[n].desc) count_owner_other++;
+          end
+        end
         foreach (ctx.skips[i]) begin
           rec_skip_t skip = ctx.skips[i];
           count_reason[skip.reason]++;
@@ -373,12 +389,15 @@ class umt_sched_env;
         want.dci_size = ctx.decodes[n].dci_size;
         want.cinit = ctx.decodes[n].cinit;
         want.desc = ctx.decodes[n].desc;
+        want.desc_mask = ctx.desc_mask[n];
         want.rnti_mask = ctx.decodes[n].rnti_mask;
+
+        // owners and flags of rntis outside the merged mask are never used
         for (int r = 0; r < NUM_RNTI; r++) begin
-          want.rnti_owner[r] = ctx.decodes[n].desc;
+          want.rnti_owner[r] = want.rnti_mask[r] ? ctx.owner[n][r] : got.rnti_owner[r];
+          want.rnti_multi[r] = want.rnti_mask[r] ? ctx.multi[n][r] : got.rnti_multi[r];
           want.rnti_value[r] = ctx.tables.rnti_pool[r].value;
         end
-        want.rnti_multi = '0;
         want.coreset = ctx.tables.coreset[ctx.decodes[n].cell_id];
         want.screen = vif.screen;
         want.cce_zero_any = ctx.decodes[n].cce_zero_any;
@@ -394,10 +413,11 @@ class umt_sched_env;
           want.screen = got.screen;
         end
         if (got != want) begin
-          fail($sformatf("slot %0d dispatch %0d to engine %0d:\n  want %s\n  got  %s%s%s",
+          fail($sformatf("slot %0d dispatch %0d to engine %0d:\n  want %s\n  got  %s%s%s%s",
                          ctx.slot, ctx.next_dispatch, e, describe_job(want), describe_job(got),
                          got.rnti_value != want.rnti_value ? " (rnti values differ)" : "",
-                         got.rnti_owner != want.rnti_owner ? " (rnti owners differ)" : ""));
+                         got.rnti_owner != want.rnti_owner ? " (rnti owners differ)" : "",
+                         got.desc_mask != want.desc_mask ? " (descriptor masks differ)" : ""));
         end
 
         if (ctx.parity < 0) ctx.parity = int'(got.slot_parity);
@@ -685,6 +705,8 @@ class umt_sched_env;
     $display("jobs %0d, records %0d, list full %0d, budget %0d, aborts queued/setup/decode %0d/%0d/%0d",
              count_jobs, count_records, count_list_full, count_budget, count_stage[0],
              count_stage[1], count_stage[2]);
+    $display("merged pairs %0d in %0d slots, %0d of them with the list full; masked rntis with the multiple flag %0d, owned by a later descriptor %0d",
+             count_merged, count_merge_slots, count_merged_full, count_multi, count_owner_other);
     for (int r = 1; r < 10; r++) $display("skip %s: %0d", skip_e'(r), count_reason[r]);
   endfunction
 

@@ -66,7 +66,8 @@ class umt_sched_tables;
     return c;
   endfunction
 
-  // shapes: normal, dense (list full), budget, class, empty, none, light
+  // shapes: normal, merge (shared candidates), dense (list full), budget, class, empty, none,
+  // light
   function void fill(umt_sched_rng rng);
     int unsigned roll = rng.below(100);
     int unsigned span;
@@ -74,16 +75,22 @@ class umt_sched_tables;
     int unsigned limit;
     int unsigned miss_rate;
     int unsigned class_cell;
+    int unsigned window;
+    logic [A_W-1:0] palette[3];
+    bit shared;
     bit clean;
 
-    if (roll < 44) shape = "normal";
-    else if (roll < 56) shape = "dense";
-    else if (roll < 66) shape = "budget";
-    else if (roll < 76) shape = "class";
-    else if (roll < 83) shape = "empty";
-    else if (roll < 87) shape = "none";
+    if (roll < 30) shape = "normal";
+    else if (roll < 50) shape = "merge";
+    else if (roll < 62) shape = "dense";
+    else if (roll < 70) shape = "budget";
+    else if (roll < 78) shape = "class";
+    else if (roll < 84) shape = "empty";
+    else if (roll < 88) shape = "none";
     else shape = "light";
-    clean = shape == "dense";
+    clean = shape inside {"dense", "merge"};
+    shared = shape == "merge" || (shape == "normal" && rng.chance(50));
+    for (int i = 0; i < 3; i++) palette[i] = A_W'(rng.between(1, 84));
     act_valid = shape != "empty";
 
     // cells and bank
@@ -120,8 +127,10 @@ class umt_sched_tables;
     for (int i = 0; i < NUM_CAND; i++) cand[i] = pick_cand(rng, clean, span);
     if (clean) begin
       for (int i = 0; i < NUM_CAND; i++) cand[i].first_cce = CCE_W'(
-          (rng.below(16) >> cand[i].al) << cand[i].al);
+          (rng.below(shape == "dense" ? 64 : 16) >> cand[i].al) << cand[i].al);
     end
+    if (shape == "dense")
+      for (int cell_index = 0; cell_index < NUM_CELLS; cell_index++) coreset[cell_index].num_cce = CCE_CNT_W'(64);
 
     // descriptors
     class_cell = rng.below(NUM_CELLS);
@@ -144,10 +153,17 @@ class umt_sched_tables;
           desc[d].two_sizes = 1'b1;
           desc[d].cell_id = CELL_W'(rng.below(NUM_CELLS));
           desc[d].cand_first = CAND_W'(rng.below(NUM_CAND - 8));
-          desc[d].cand_count = CAND_CNT_W'(6);
+          desc[d].cand_count = CAND_CNT_W'(8);
           desc[d].dci_size0 = A_W'(20 * rng.between(1, 3));
           desc[d].dci_size1 = A_W'(20 * rng.between(1, 3));
           desc[d].cinit = CINIT_W'(rng.below(2));
+
+          // the last quarter repeats descriptor 0 under other rnti sets, so its pairs hit
+          // decodes after the list has filled
+          if (d >= NUM_DESC * 3 / 4) begin
+            desc[d] = desc[0];
+            desc[d].rnti_set = RNTI_SET_W'(rng.below(NUM_RNTI_SETS));
+          end
         end
         "budget": begin
           if (d < 3) begin
@@ -165,6 +181,12 @@ class umt_sched_tables;
           desc[d].dci_size1 = A_W'(rng.between(7, 12));
           desc[d].cand_count = CAND_CNT_W'(rng.between(1, 4));
         end
+        "merge": begin
+          desc[d].valid = rng.chance(90);
+          desc[d].cell_id = CELL_W'(rng.below(2));
+          desc[d].cand_count = CAND_CNT_W'(rng.between(1, 8));
+          desc[d].cinit = CINIT_W'(rng.below(2));
+        end
         "none": desc[d].valid = 1'b0;
         "light": begin
           desc[d].valid = rng.chance(25);
@@ -172,6 +194,19 @@ class umt_sched_tables;
         end
         default: ;
       endcase
+    end
+    // descriptors over one window of the candidate table, whose entries repeat a few
+    // candidates, with sizes from a small palette, so that pairs meet across descriptors
+    if (shared) begin
+      window = rng.between(4, 24);
+      for (int i = 0; i < NUM_CAND; i++) begin
+        if (i >= int'(window) && rng.chance(60)) cand[i] = cand[rng.below(window)];
+      end
+      for (int d = 0; d < NUM_DESC; d++) begin
+        desc[d].cand_first = CAND_W'(rng.below(window));
+        desc[d].dci_size0 = palette[rng.below(3)];
+        desc[d].dci_size1 = rng.chance(10) ? desc[d].dci_size0 : palette[rng.below(3)];
+      end
     end
     if (shape == "class") begin
       coreset[class_cell].num_cce = CCE_CNT_W'(256 - 16 * int'(coreset[class_cell].base16));
@@ -200,6 +235,11 @@ class umt_sched_slot;
   bit budget;
   rec_t skips[$];
   dec_entry_t decodes[$];
+  logic [DESC_MASK_W-1:0] desc_mask[$];
+  logic [NUM_RNTI-1:0][DESC_W-1:0] owner[$];
+  logic [NUM_RNTI-1:0] multi[$];
+  int unsigned merged;
+  int unsigned merged_full;
   umt_sched_dec_state_e state[$];
   int engine[$];
   int order[$];
@@ -268,6 +308,7 @@ class umt_sched_slot;
     int unsigned first_global;
     int unsigned k;
     bit found;
+    int hit;
     skip_e reason;
     dec_entry_t entry;
 
@@ -275,6 +316,8 @@ class umt_sched_slot;
     for (int r = 0; r < NUM_RNTI; r++) pool_valid[r] = tables.rnti_pool[r].valid;
     pairs = 0;
     budget = 0;
+    merged = 0;
+    merged_full = 0;
     if (!tables.act_valid) return;
 
     for (int d = 0; d < NUM_DESC && !budget; d++) begin
@@ -323,10 +366,32 @@ class umt_sched_slot;
               end
             end
           end
-          if (reason == SKIP_NONE && decodes.size() == NUM_DECODES) reason = SKIP_LIST_FULL;
+          // a pair that hits an earlier decode adds none, so only a miss finds the list full
+          hit = -1;
+          if (reason == SKIP_NONE) begin
+            for (int n = 0; n < decodes.size(); n++) begin
+              if (decodes[n].cell_id == dd.cell_id && decodes[n].first_cce == cc.first_cce &&
+                  decodes[n].al == cc.al && decodes[n].dci_size == size && decodes[n].cinit == dd.cinit)
+                hit = n;
+            end
+            if (hit < 0 && decodes.size() == NUM_DECODES) reason = SKIP_LIST_FULL;
+          end
 
           if (reason != SKIP_NONE) begin
             add_skip(d, i, s, size, reason);
+            continue;
+          end
+
+          if (hit >= 0) begin
+            merged++;
+            if (decodes.size() == NUM_DECODES) merged_full++;
+            desc_mask[hit][d] = 1'b1;
+            for (int r = 0; r < NUM_RNTI; r++) begin
+              if (!mask[r]) continue;
+              if (!decodes[hit].rnti_mask[r]) owner[hit][r] = DESC_W'(d);
+              else if (owner[hit][r] != DESC_W'(d)) multi[hit][r] = 1'b1;
+            end
+            decodes[hit].rnti_mask |= mask;
             continue;
           end
 
@@ -344,6 +409,9 @@ class umt_sched_slot;
             if (tables.cce_sat[first_global+c]) entry.cce_sat_any = 1'b1;
           end
           decodes.push_back(entry);
+          desc_mask.push_back(DESC_MASK_W'(1) << d);
+          owner.push_back({NUM_RNTI{DESC_W'(d)}});
+          multi.push_back('0);
           state.push_back(DEC_QUEUED);
           engine.push_back(-1);
         end
@@ -386,6 +454,7 @@ class umt_sched_slot;
       r.stage = state[n] == DEC_ABORT_SETUP ? ABORT_SETUP :
                 state[n] == DEC_ABORT_DECODE ? ABORT_DECODE : ABORT_QUEUED;
       r.rnti_mask = decodes[n].rnti_mask;
+      r.desc_mask = desc_mask[n];
       records.push_back(rec_t'(r));
     end
   endfunction
@@ -399,6 +468,7 @@ class umt_sched_slot;
     r.skips = 10'(skips.size());
     r.aborts = 10'(aborts);
     r.pairs = 10'(pairs);
+    r.merged = 10'(merged);
     r.overrun = overrun > 255 ? 8'd255 : 8'(overrun);
     r.flags[SE_NO_TABLES] = !tables.act_valid;
     r.flags[SE_LATE_COMMIT] = late;
