@@ -75,8 +75,19 @@ descriptors in the scheduler's order, validates each (candidate, size) pair in t
 interface specification's check order, merges pairs with the same cell, first CCE, AL,
 size and scrambling init, and decodes every unique decode. The result is a
 ``umt_model_slot`` holding the SKIP records in enumeration order, the unique decodes
-with their DCI and DTX records, and the pair count and flags. Sequence numbers are left
-at 0 because the writer assigns them.
+with their DCI and DTX records, the pair and merge counts and the flags. Sequence
+numbers are left at 0 because the writer assigns them.
+
+Merging follows the Scheduling section of the interface specification. A valid pair is
+looked up among the slot's decodes before the list is checked, so a pair that hits an
+existing decode is merged even when the list holds NUM_DECODES decodes, and only a miss
+is skipped with LIST_FULL. A hit ORs the pair's RNTI mask into the decode and sets the
+descriptor's bit of DESC_MASK. An RNTI new to the mask is owned by the pair's
+descriptor, and an RNTI already in it gets the multiple flag when the pair's descriptor
+is not its owner. The decode keeps the descriptor of its first pair. Every DCI record
+names the owner of its RNTI and carries its multiple flag in FLAG, and the DTX and
+ABORT records carry DESC_MASK. ``umt_model_slot::dispatch_order`` lists the decodes
+from AL16 down to AL1, in creation order within a level.
 
 Records that depend on timing are not predicted. The slot-end record is built by
 ``slot_end_record`` once the scoreboard knows which decodes were aborted at the
@@ -105,17 +116,37 @@ Every record then goes to two checkers.
 Checker                      Checks
 ============================ =============================================================
 umt_order_checker            consecutive sequence numbers from 0 after reset, slot order,
-                             engine records before SKIP before ABORT before SLOT_END, and
-                             SLOT_END counts and DEADLINE flag against the records written
+                             engine records before SKIP before ABORT before SLOT_END,
+                             SLOT_END counts and DEADLINE flag against the records written,
+                             and PAIRS = DECODES + SKIPS + MERGED in every SLOT_END
 umt_scoreboard               SKIP records in order and bit-exact, every DCI and DTX record
                              bit-exact against the model in any order among decodes, each
                              decode giving either all its verdict records or one ABORT,
-                             the SLOT_END record, and every DCI payload that names a
-                             transmitted DCI against the transmitted payload
+                             the SLOT_END record, at most one DCI record per decode and
+                             RNTI and only for an RNTI of the merged mask, the job trace,
+                             and every DCI payload that names a transmitted DCI against
+                             the transmitted payload
 ============================ =============================================================
 
 Each slot is closed by its SLOT_END record. A test fails when a slot that was issued
 never closes.
+
+The job monitor ``umt_job_monitor`` is instantiated in ``umt_tb`` and watches the job
+handshake between the scheduler and the engines (``job_valid``, ``job_ready`` and
+``job`` of umt_top, at the hierarchy given by the ``UMT_SCHED_JOB_PATH`` macro). It logs
+every accepted job with its cycle and engine, and clears the log while the block is in
+reset. When a slot closes, the scoreboard takes that slot's jobs from the log and checks
+the following against the model.
+
+* Every job belongs to a decode of the model, found by cell, first CCE, AL, size and
+  scrambling init, and no decode is dispatched twice.
+* A decode with verdict records, or with an ABORT record of the setup or decode stage,
+  was dispatched exactly once. A decode aborted as never dispatched has no job.
+* Jobs are accepted one per cycle, in the model's dispatch order.
+* Every job carries the decode's descriptor, DESC_MASK, merged RNTI mask and global
+  first CCE, and for each RNTI of the mask its owner, its multiple flag and the pool
+  value of the slot. Owners and flags outside the mask are not compared, because
+  nothing reads them.
 
 Tests
 ~~~~~
@@ -153,6 +184,55 @@ reset_mid_traffic   a reset while one slot streams and the previous one decodes 
 The decode-time probe is read from ``decode_cycles_q`` and ``decode_cycles_valid_q`` of
 each engine instance, at the hierarchy given by the ``UMT_ENGINE_PATH`` macro of the
 testbench.
+
+Merge tests
+~~~~~~~~~~~
+
+The tests of merging are in ``umt_merge_tests``, which ``umt_tests`` tries after the
+directed and accuracy tests. They run with DTX records enabled, so every decode that
+gives no DCI shows its DESC_MASK, and with random AXI4 backpressure. The case tests run
+on slots of 30,000 cycles, which is ample for their few decodes.
+
+================= ========================================================================
+Test              Stimulus
+================= ========================================================================
+shared_candidate  the merge_shared cases: three slots whose descriptors share candidates
+                  with overlapping, disjoint and empty RNTI sets, including a decode
+                  whose creating descriptor holds none of the transmitted RNTIs and the
+                  same candidate in another cell. DCIs are sent to RNTIs that one set
+                  holds and that several hold
+merge_cinit       the merge_cinit case: two descriptors on the same candidates and size
+                  with different scrambling init, which must be decoded apart, and a
+                  third with the first one's init that merges with it
+merge_sizes       the merge_sizes case: one descriptor's second size equal to another's
+                  first, a descriptor whose two sizes are equal, and a descriptor that
+                  lists the same candidate twice
+merge_deadline    four noise slots of 98 pairs and 56 decodes (28 candidates at AL16 to
+                  AL4, four descriptors, merges of two and three descriptors) on slots
+                  of 3,000 cycles, so the deadline aborts merged decodes in every stage,
+                  with a ring of 8 records and the firmware stopping for 300 to 1,500
+                  cycles at random, so the engines stall on their output. The last slot
+                  is not cut and decodes in full
+merge_list_full   a noise slot of three descriptors on the same 100 (large) or 30
+                  (small) AL1 candidates, more pairs than NUM_DECODES that merge into
+                  fewer decodes, then a slot of NUM_DECODES - 8 decodes in which eight
+                  misses fill the list, eight more misses are skipped with LIST_FULL and
+                  24 hits are merged, 16 of them after the list filled
+================= ========================================================================
+
+Besides the scoreboard, each merge test checks every slot's records against the tables
+without the model. For every DCI, DTX and ABORT record it finds the contributing
+descriptors, which are those with an enumerated pair of the record's cell, first CCE,
+AL and size, with the scrambling init of the record's descriptor, that no SKIP record
+names. DTX and ABORT records must name the lowest of them and carry them all in
+DESC_MASK, and an ABORT record must carry the OR of their RNTI masks. A DCI record must
+name the lowest contributor whose mask holds its RNTI, with FLAG set when more than one
+does. The SLOT_END record must count every pair, as many decodes as there are distinct
+(cell, first CCE, AL, size, scrambling init) keys among the pairs not skipped, and the
+rest of those pairs as MERGED. The case tests also require exactly one DCI record for
+every transmitted DCI. merge_deadline fails when no ABORT record and no DTX record of a
+merged decode was written, and merge_list_full checks the SLOT_END counts above and that
+the LIST_FULL error bit stays clear after the first slot and is set after the second.
 
 Stimulus
 --------
@@ -195,7 +275,9 @@ serve as the list-8 reference. The reference decoder is part of the generator sc
 ====================================================== ==================================
 Command                                                Output
 ====================================================== ==================================
-``gen_vectors.py cases``                               every case file listed below
+``gen_vectors.py cases``                               every case file listed below but
+                                                       the merge cases
+``gen_vectors.py merge``                               the merge cases
 ``gen_vectors.py bler``                                one BLER summary per Es/N0 point
 ``gen_vectors.py bler --frames-only --frames-dir DIR`` BLER frame files in DIR, checked
                                                        against the committed summaries
@@ -220,8 +302,11 @@ blind_slot         random CORESETs (1 to 3 symbols, interleaved or not), one to 
                    sets with one invalid entry, DCIs on about half of the candidates
                    with the others left as noise, one candidate shared by a second
                    descriptor with another RNTI set, and the last CCE of the last cell
-                   all zero. Es/N0 is drawn per cell from 1 to 6 dB. Seeds 11 to 13
-                   (large) and 111 to 113 (small)
+                   all zero. A USS descriptor that follows a CSS descriptor of its cell
+                   is, in six cases of ten, one without its own scrambling ID: it takes
+                   the CSS c_init and first size, and about 60% of the CSS candidates,
+                   so those pairs merge. Es/N0 is drawn per cell from 1 to 6 dB. Seeds
+                   11 to 13 (large) and 111 to 113 (small)
 decode_time        one DCI of A = 140 at AL4, AL8 and AL16 (N = 512), 4 dB
 punct_al1          AL1 with A = 14 to 25, across the puncturing range 15 to 23 and
                    into shortening, 8 dB
@@ -236,6 +321,11 @@ css_uss_css        CSS and USS descriptors on the same CCEs and size with differ
                    c_init, DCIs sent with the CSS c_init
 css_uss_uss        as above, DCIs sent with the USS c_init
 clipped            DCIs at 25 dB, where nearly every LLR saturates
+merge_shared       three cases (overlap, disjoint, creator) of descriptors that share
+                   candidates, 7 dB, as the shared_candidate test describes
+merge_cinit        CSS and USS descriptors on the same candidates and size, plus a
+                   second CSS descriptor, 7 dB
+merge_sizes        descriptors whose sizes partly agree, 7 dB
 ================== ===================================================================
 
 Every ``tx`` line carries whether the floating-point reference decoded that DCI. At the
@@ -577,8 +667,14 @@ size. Each slot takes one of these table shapes:
 =========== ==================================================================
 Shape       Content
 =========== ==================================================================
-normal      random descriptors with pairs of every SKIP reason, one or two sizes
-dense       clean pairs, more valid pairs than NUM_DECODES (LIST_FULL)
+normal      random descriptors with pairs of every SKIP reason, one or two sizes,
+            in half of the slots over shared candidates as in merge
+merge       clean pairs of descriptors over one window of the candidate table
+            whose entries repeat a few candidates, two cells, two scrambling
+            inits and sizes from a palette of three, so most pairs merge
+dense       clean pairs, more distinct pairs than NUM_DECODES (LIST_FULL), and a
+            last quarter of descriptors that repeat descriptor 0 with other RNTI
+            sets, so their pairs merge after the list has filled
 budget      three descriptors spanning the candidate table (ENUM_BUDGET)
 class       one cell with more than eight (size, c_init) classes (CLASS_BUDGET)
 empty       no tables applied for the slot (NO_TABLES)
@@ -607,10 +703,15 @@ Expectation
 
 At each slot start the testbench walks the tables as the Scheduling section of the
 interface specification describes. It finds the SKIP reason of every pair, the class
-budget per cell, the decode list and the pair count under the budget. Decode indices
-are given in creation order. Every created decode is owned by its descriptor for every
-RNTI, with no multi flags. Dispatch order is AL16 down to AL1, in creation order within
-a level.
+budget per cell, the decode list with its merges, and the pair and merge counts under
+the budget. A valid pair is compared with every decode of the slot on cell, first CCE,
+AL, size and scrambling init. A hit is merged, even when the list is full: it ORs the
+pair's RNTI mask into the decode, sets the descriptor's bit of DESC_MASK, makes the
+descriptor the owner of every RNTI new to the mask, and sets the multiple flag of every
+RNTI already in the mask whose owner is another descriptor. Only a miss is checked
+against NUM_DECODES. Decode indices are given in creation order, and each decode keeps
+the descriptor of its first pair. Dispatch order is AL16 down to AL1, in creation order
+within a level.
 
 ===================== =============================================================
 Check                 Rule
@@ -619,15 +720,18 @@ Dispatch              one engine at a time, the lowest-numbered ready one, never
                       a tick's cycle, never before the slot's pairs can have been
                       enumerated, and no engine left ready for 64 cycles while
                       decodes wait
-Job                   every field of job_t, the pool values and CORESET of the
-                      slot, the screen settings of the dispatch cycle
+Job                   every field of job_t, including DESC_MASK and, for the RNTIs
+                      of the merged mask, the owners and multiple flags, the pool
+                      values and CORESET of the slot, the screen settings of the
+                      dispatch cycle
 Slot parity           the same for all jobs of a slot, never that of another slot
                       with reports outstanding
 abort_o               high exactly in the tick's cycles
 Records               per slot in slot order: SKIP records in enumeration order,
                       ABORT records in decode index order with the stage the engine
-                      reported (QUEUED when never dispatched), then SLOT_END with
-                      every count and flag, and DCI count, DTX count and sequence 0
+                      reported (QUEUED when never dispatched), the merged RNTI mask
+                      and DESC_MASK, then SLOT_END with every count including MERGED
+                      and every flag, and DCI count, DTX count and sequence 0
 Closing               no closing record of a slot before its deadline or its last
                       verdict, and never before all its dispatched decodes reported
 Overrun               at a tick with ``enable_i`` high, when ``cur_slot_o`` names a
@@ -653,7 +757,9 @@ Results
 
 The testbench prints each kind of failure once with its cycle, then a count per kind and
 coverage counts (slots, overrun ticks, slots closed early and at the deadline, ABORT
-stages, list-full and budget slots, SKIP records per reason). It ends with
+stages, list-full and budget slots, merged pairs and those merged with the list full,
+masked RNTIs with the multiple flag or owned by a later descriptor, SKIP records per
+reason). It ends with
 ``TEST sched PASSED`` or ``TEST sched FAILED: <first failure>``. ``+UMT_TRACE`` prints
 ticks, jobs, reports, records and ``cur_slot_o`` changes. ``+UMT_NO_CLASS_BUDGET``
 drops the class budget from the expectation. It is for diagnosis only and is not used
