@@ -25,7 +25,7 @@ progress: read_slang -D FORMAL -D UMT_BUILD_SMALL -D UMT_NO_ASSERT -G TICK_MIN=4
 merge: read_slang -D FORMAL -D UMT_BUILD_SMALL -D UMT_NO_ASSERT -D UMT_FV_MERGE -G TICK_MIN=4 -G DESC_LIMIT=2 -G CAND_LIMIT=2 -G TRACK_DEPTH=8 -F files.f --top umt_sched_fv
 prep -top umt_sched_fv
 ~merge: cutpoint umt_sched_fv/*u_model.storage
-merge: chformal -assert -remove umt_sched_fv/*_a umt_sched_fv/merged_once_a %d
+merge: chformal -assert -remove umt_sched_fv/*_a umt_sched_fv/merged_*_a %d
 
 [file files.f]
 umt_pkg.sv
@@ -37,7 +37,11 @@ umt_fakeregfile_model.sv
 fakeregfile_32x46.sv
 fakeregfile_64x64.sv
 fakeregfile_128x64.sv
+umt_sched_pkg.sv
 umt_sched_enum.sv
+umt_sched_merge.sv
+umt_sched_dispatch.sv
+umt_sched_close.sv
 umt_sched.sv
 umt_sched_fv.sv
 
@@ -52,6 +56,10 @@ umt_sched_fv.sv
 ../rtl/lib/macros/fakeregfile_32x46.sv
 ../rtl/lib/macros/fakeregfile_64x64.sv
 ../rtl/lib/macros/fakeregfile_128x64.sv
+../rtl/umt_sched_pkg.sv
 ../rtl/umt_sched_enum.sv
+../rtl/umt_sched_merge.sv
+../rtl/umt_sched_dispatch.sv
+../rtl/umt_sched_close.sv
 ../rtl/umt_sched.sv
 umt_sched_fv.sv

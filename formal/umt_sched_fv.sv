@@ -308,6 +308,93 @@ module umt_sched_fv
     end
   end
 
+  // valid pairs of the slot being enumerated, taken at the enumeration output and merged by
+  // key; a job must carry exactly the merged rnti mask, owners and descriptors of its key
+  sched_pair_t pair;
+  logic pair_take;
+  cand_key_t pair_key;
+  cand_key_t [TRACK_DEPTH-1:0] pair_key_q;
+  logic [TRACK_DEPTH-1:0][NUM_RNTI-1:0] pair_mask_q;
+  logic [TRACK_DEPTH-1:0][NUM_RNTI-1:0][DESC_W-1:0] pair_owner_q;
+  logic [TRACK_DEPTH-1:0][NUM_RNTI-1:0] pair_multi_q;
+  logic [TRACK_DEPTH-1:0][NUM_DESC-1:0] pair_desc_q;
+  logic [TRACK_W-1:0] pair_count_q;
+  logic pair_overflow_q;
+  logic pair_found;
+  logic [TRACK_W-1:0] pair_slot;
+  logic job_found;
+  logic [TRACK_W-1:0] job_slot;
+  logic merge_ok;
+
+  assign pair = u_dut.pair;
+  assign pair_take = u_dut.pair_take && (pair.reason == SKIP_NONE);
+  assign pair_key = '{cell_id: pair.entry.cell_id, first_cce: pair.entry.first_cce,
+                      al: pair.entry.al, dci_size: pair.entry.dci_size, cinit: pair.entry.cinit};
+
+  always_comb begin
+    pair_found = 1'b0;
+    pair_slot = '0;
+    job_found = 1'b0;
+    job_slot = '0;
+    for (int i = 0; i < TRACK_DEPTH; i++) begin
+      if (TRACK_W'(i) < pair_count_q && pair_key_q[i] == pair_key) begin
+        pair_found = 1'b1;
+        pair_slot = TRACK_W'(i);
+      end
+      if (TRACK_W'(i) < pair_count_q && pair_key_q[i] == job_key) begin
+        job_found = 1'b1;
+        job_slot = TRACK_W'(i);
+      end
+    end
+    merge_ok = pair_overflow_q ||
+               (job_found && job.rnti_mask == pair_mask_q[job_slot] &&
+                job.desc_mask == DESC_MASK_W'(pair_desc_q[job_slot]) &&
+                job.rnti_multi == pair_multi_q[job_slot]);
+    for (int r = 0; r < NUM_RNTI; r++) begin
+      if (job.rnti_mask[r] && job.rnti_owner[r] != pair_owner_q[job_slot][r]) begin
+        merge_ok = merge_ok && pair_overflow_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pair_key_q <= '0;
+      pair_mask_q <= '0;
+      pair_owner_q <= '0;
+      pair_multi_q <= '0;
+      pair_desc_q <= '0;
+      pair_count_q <= '0;
+      pair_overflow_q <= 1'b0;
+    end else if (u_dut.enum_start) begin
+      pair_count_q <= '0;
+      pair_overflow_q <= 1'b0;
+    end else if (pair_take) begin
+      if (pair_found) begin
+        for (int r = 0; r < NUM_RNTI; r++) begin
+          if (pair.entry.rnti_mask[r]) begin
+            if (!pair_mask_q[pair_slot][r]) begin
+              pair_owner_q[pair_slot][r] <= pair.entry.desc;
+            end else if (pair_owner_q[pair_slot][r] != pair.entry.desc) begin
+              pair_multi_q[pair_slot][r] <= 1'b1;
+            end
+          end
+        end
+        pair_mask_q[pair_slot] <= pair_mask_q[pair_slot] | pair.entry.rnti_mask;
+        pair_desc_q[pair_slot][pair.entry.desc[$clog2(NUM_DESC)-1:0]] <= 1'b1;
+      end else if (pair_count_q != TRACK_W'(TRACK_DEPTH)) begin
+        pair_key_q[pair_count_q] <= pair_key;
+        pair_mask_q[pair_count_q] <= pair.entry.rnti_mask;
+        pair_owner_q[pair_count_q] <= {NUM_RNTI{pair.entry.desc}};
+        pair_multi_q[pair_count_q] <= '0;
+        pair_desc_q[pair_count_q] <= NUM_DESC'(1) << pair.entry.desc[$clog2(NUM_DESC)-1:0];
+        pair_count_q <= pair_count_q + 1'b1;
+      end else begin
+        pair_overflow_q <= 1'b1;
+      end
+    end
+  end
+
   // slot end queued: cur_slot_o leaves a slot
   logic cur_valid_q;
   slot_t cur_slot_q;
@@ -443,6 +530,7 @@ module umt_sched_fv
 
 `ifdef UMT_FV_MERGE
   merged_once_a : assert property (@(posedge clk_i) !rst_ni || !job_fire || !key_repeat);
+  merged_rntis_a : assert property (@(posedge clk_i) !rst_ni || !job_fire || merge_ok);
 `endif
 
   // reachability
@@ -452,6 +540,10 @@ module umt_sched_fv
       rst_ni && rec_pop && rec_is_end && rec_end.skips != '0);
   two_slots_r : cover property (@(posedge clk_i)
       rst_ni && rec_pop && rec_is_end && end_seen_q && rec_end.decodes != '0);
+  merged_job_r : cover property (@(posedge clk_i)
+      rst_ni && job_fire && (job.desc_mask & (job.desc_mask - 1'b1)) != '0);
+  merged_end_r : cover property (@(posedge clk_i)
+      rst_ni && rec_pop && rec_is_end && rec_end.merged != '0 && rec_end.aborts != '0);
 
 `ifndef FORMAL
   // the same properties as concurrent assertions
@@ -479,6 +571,8 @@ module umt_sched_fv
 `ifdef UMT_FV_MERGE
   merged_once_c : assert property (@(posedge clk_i) disable iff (!rst_ni)
       job_fire |-> !key_repeat);
+  merged_rntis_c : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      job_fire |-> merge_ok);
 `endif
 `endif
 

@@ -87,6 +87,7 @@ module umt_sched_fv_tb;
   endtask
 
   int unsigned tick_wait;
+  int unsigned slot_ends = 0;
   int unsigned stall_style;
 
   initial begin
@@ -147,8 +148,6 @@ module umt_sched_fv_tb;
     $display("umt_sched_fv: %0d cycles, %0d slot ends", CYCLES, slot_ends);
     $finish;
   end
-
-  int unsigned slot_ends = 0;
 
   always_ff @(posedge clk_i) begin
     if (rst_ni && u_fv.rec_pop && u_fv.rec_is_end) begin

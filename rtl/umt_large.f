@@ -47,7 +47,11 @@ rtl/umt_regs_tables.sv
 rtl/umt_regs_status.sv
 rtl/umt_regs.sv
 rtl/umt_llr_in.sv
+rtl/umt_sched_pkg.sv
 rtl/umt_sched_enum.sv
+rtl/umt_sched_merge.sv
+rtl/umt_sched_dispatch.sv
+rtl/umt_sched_close.sv
 rtl/umt_sched.sv
 rtl/umt_out.sv
 rtl/umt_top.sv

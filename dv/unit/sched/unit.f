@@ -25,7 +25,11 @@ rtl/lib/macros/fakeram_256x128.sv
 rtl/lib/macros/fakeregfile_32x46.sv
 rtl/lib/macros/fakeregfile_64x64.sv
 rtl/lib/macros/fakeregfile_128x64.sv
+rtl/umt_sched_pkg.sv
 rtl/umt_sched_enum.sv
+rtl/umt_sched_merge.sv
+rtl/umt_sched_dispatch.sv
+rtl/umt_sched_close.sv
 rtl/umt_sched.sv
 dv/unit/sched/umt_sched_if.sv
 dv/unit/sched/umt_sched_tb.sv
