@@ -188,10 +188,11 @@ pnr: check-flow check-top
 FORMAL_OUT := $(abspath $(BUILD_DIR))/formal
 FORMAL_TASKS ?= umt_pm_sort:order umt_pm_sort:merge_first umt_pm_sort:merge_second \
   umt_pm_sort:merge_last umt_pm_sort:prove umt_pm_sort:bmc umt_pm_sort:pairs umt_pm_sort:cover \
-  umt_sched:safety umt_sched:progress umt_sched:merge umt_sched:cover
+  umt_sched:safety umt_sched:progress umt_sched:merge umt_sched:merge_stage umt_sched:merge_stage_cover umt_sched:cover
 FORMAL_SIM_PM_SORT := +define+UMT_FV_STAGES rtl/umt_pkg.sv rtl/umt_pm_sort.sv formal/umt_pm_sort_fv.sv \
   formal/umt_pm_sort_fv_tb.sv
 FORMAL_SIM_SCHED := -f rtl/umt_small.f formal/umt_sched_fv.sv formal/umt_sched_fv_tb.sv
+FORMAL_SIM_SCHED_MERGE := -f rtl/umt_small.f formal/umt_sched_merge_fv.sv formal/umt_sched_merge_fv_tb.sv
 
 # a failing run leaves a mark so that every run still takes place
 define formal_sim
@@ -214,6 +215,7 @@ formal:
 	$(call formal_sim,pm_sort,umt_pm_sort_fv_tb,$(FORMAL_SIM_PM_SORT))
 	$(call formal_sim,sched,umt_sched_fv_tb,$(FORMAL_SIM_SCHED))
 	$(call formal_sim,sched_merge,umt_sched_fv_tb,+define+UMT_FV_MERGE $(FORMAL_SIM_SCHED))
+	$(call formal_sim,sched_merge_stage,umt_sched_merge_fv_tb,$(FORMAL_SIM_SCHED_MERGE))
 	@for entry in $(FORMAL_TASKS); do \
 	  unit=$${entry%%:*}; task=$${entry#*:}; log=$(FORMAL_OUT)/$${unit}_$$task.log; \
 	  (cd formal && sby -f -d $(FORMAL_OUT)/$${unit}_$$task $$unit.sby $$task) > $$log 2>&1; \

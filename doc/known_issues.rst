@@ -14,13 +14,6 @@ Features not yet built
 
    * - Item
      - Reason
-   * - Merging of identical pairs
-     - The scheduler decodes every valid pair on its own. The merge index on (global
-       first CCE, AL, class), the OR of RNTI masks and the owner per RNTI of the
-       architecture's section Scheduler are not built, so a candidate shared by two
-       search spaces is decoded twice and reported once per descriptor. The class budget
-       is enforced. The formal merge property (``make formal``, task ``umt_sched:merge``)
-       fails for this reason.
    * - Slot throughput test
      - No test yet runs a full slot of 192 (large) or 40 (small) N = 512 decodes and
        measures the decode time of every one of them and the slot-start overhead, so the
@@ -104,8 +97,11 @@ Weaknesses
    * - umt_codecfg has no abort
      - After an abort the engine waits for umt_codecfg to finish (at most 81 cycles)
        before it takes a new job.
-   * - umt_sched is above 600 lines of logic
-     - The enumeration is split out, the dispatch and the closing are not.
+   * - Overlapping cells in the merge index
+     - Firmware must keep cells apart. When two cells overlap, a pair can find its merge
+       index entry held by a decode of the other cell. It is then decoded on its own and
+       takes the entry over, so a later pair of the first cell with the same merge key is
+       decoded a second time. Two cells are never merged.
    * - Sorter latency
      - A selection takes 14 cycles against the architecture's estimate of about 12. The
        decode-time targets are met with it.

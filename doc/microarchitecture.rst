@@ -13,6 +13,7 @@ Unit hierarchy
 Module          Contents
 =============== ======================================================================
 umt_top         umt_regs, umt_llr_in, umt_sched, NUM_ENGINES x umt_engine, umt_out
+umt_sched       umt_sched_enum, umt_sched_merge, umt_sched_dispatch, umt_sched_close
 umt_engine      umt_ratercv, umt_codecfg, umt_scl_core, umt_crc, umt_screen, record FIFO
 umt_scl_core    umt_scl_ctrl, umt_scl_pe, umt_nodes, umt_pm_sort, umt_psum
 lib             umt_fifo, umt_arb_rr, umt_ram_1p, umt_ram_1r1w
@@ -85,7 +86,10 @@ report_i[e]         engine    3 x report_t in the same lane order
 A job is offered to one engine at a time. An engine raises the verdict-done report in
 the cycle after the last record of the decode has entered its record FIFO. The abort
 reports follow ``abort_o`` by one cycle. The job carries the RNTI values of its own
-slot, so a verdict that runs after the tick uses the right pool.
+slot, so a verdict that runs after the tick uses the right pool. It also carries the
+merged decode's RNTI mask, the owning descriptor and multiple flag of each RNTI, and
+the descriptor mask, which the engine copies into its DCI and DTX records. The
+scheduler chapter describes how they are formed.
 
 Record paths
 ------------

@@ -1,0 +1,232 @@
+Scheduler
+=========
+
+umt_sched turns each slot's search-space tables into decode jobs and closes the slot
+with its SKIP, ABORT and SLOT_END records. It enumerates the (candidate, size) pairs at
+one per cycle, validates them, merges pairs with the same merge key into one decode,
+keeps the decodes in per-level lists, dispatches them to the engines from the highest
+aggregation level down, and reports what was skipped, merged and aborted. The rules
+seen at the ports (walk order, SKIP reasons and their order, merging, dispatch order,
+record fields and record order) are those of the interface specification, sections
+Scheduling, Records and Record order.
+
+Structure
+---------
+
+The scheduler holds two slot contexts, so the closing of one slot overlaps the
+enumeration and dispatch of the next. A context owns a decode list RAM, its counters
+and its per-decode state bits. Enumeration and merging work on one context at a time
+(the one started last), dispatch on the context in RUN, and closing on the oldest
+context.
+
+=================== ===== ==============================================================
+Module              Lines Contents
+=================== ===== ==============================================================
+umt_sched           419   slot contexts, decode list RAMs, engine reports, errors, busy
+umt_sched_enum      274   descriptor and candidate walk, validation
+umt_sched_merge     269   class table, merge index, decode list updates
+umt_sched_dispatch  183   per-level lists, dispatch and job assembly
+umt_sched_close     232   skip store, SKIP, ABORT and SLOT_END records, record FIFO
+umt_sched_pkg       76    context and list types, merge index layout
+=================== ===== ==============================================================
+
+Lines counts the lines of logic, which are the lines that are neither blank nor
+comments.
+
+Slot contexts
+-------------
+
+============ ===================================================================
+State        Meaning
+============ ===================================================================
+FREE         not in use
+START        tick seen, waiting one cycle for the active tables
+ENUM         pairs being enumerated and merged
+RUN          decodes being dispatched and decoded
+CLOSE        deadline passed or every decode finished, waiting for the engines
+EMIT         closing records being queued
+============ ===================================================================
+
+At a tick the running context moves to CLOSE and is marked as past its deadline, and
+a new slot starts in the other context unless ENABLE is low or a context that is
+already past its deadline is still closing (an overrun). In the cycle after the tick
+the slot number and the tables' valid flag are sampled. Without tables the context
+goes straight to RUN with no decodes and the NO_TABLES flag. A context in RUN closes
+early once every listed decode has been dispatched and reported.
+
+Per context the scheduler keeps one bit per decode for dispatched, verdict done,
+aborted and aborted in the decode stage. The engines report through three lanes each
+(verdict done, setup aborted, decode aborted), and a report addresses its context by
+the job's slot parity.
+
+Enumeration
+-----------
+
+umt_sched_enum walks the descriptors and their candidates in the order of the
+interface specification and has two pipeline stages. Stage 1 registers the
+descriptor, the candidate read from the table and the pair's position. Stage 2
+validates the pair and registers it with its first failing SKIP reason, its global
+first CCE, RNTI mask and the CCE flag summary. The all-valid, any-zero and
+any-saturated flags of an AL-aligned CCE group are read from five reduction trees of
+the bank's CCE flags, one per aggregation level, so a candidate's CCEs are never
+scanned. The walk spends one cycle loading a descriptor and one moving to the next,
+so a descriptor with n pairs takes n + 2 cycles and an invalid one takes 2. It
+counts pairs and stops at 2 x NUM_CAND with the ENUM_BUDGET flag.
+
+Class table
+-----------
+
+Each cell has eight class registers of (DCI size, CINIT) with a valid bit. A pair
+that passed validation is compared with the eight classes of its cell in parallel. A
+hit gives the class number. A miss takes the lowest free class, so classes are
+numbered in order of first use, and a miss with no free class skips the pair with
+CLASS_BUDGET. The class is written in the cycle of the lookup, so the next pair sees
+it. The valid bits are cleared in the first cycle after a tick that starts a slot.
+
+Merge index
+-----------
+
+The merge index is direct-mapped on (global first CCE, AL, class). Because a first
+CCE is a multiple of its AL, the (CCE, AL) part has 256 + 128 + 64 + 32 + 16 = 496
+values, and every class has an entry for each, 3,968 entries in all. The index RAM
+(umt_ram_1r1w) has one 496-word address per (CCE, AL) and holds the eight class
+entries of that address side by side. An entry holds the decode index and the cell,
+and its valid bit is a flop. The 3,968 valid bits are cleared in one cycle together
+with the class table.
+
+=========== ============ =========================================================
+Field       Bits         Meaning
+=========== ============ =========================================================
+cell        log2 cells   cell of the decode, checked on every hit
+decode      log2 decodes index of the decode in the context's list
+=========== ============ =========================================================
+
+The word address is the level's first word (0, 256, 384, 448 and 480 for AL1 to AL16)
+plus the global first CCE divided by the AL. A hit needs a set valid bit and an equal
+cell. Firmware must keep cells apart, but the cell is stored and compared so that two
+cells with overlapping CCE ranges are never merged. Such a pair is treated as a miss
+and takes the entry over.
+
+Merging
+-------
+
+A pair passes three stages, one per cycle, and a new pair can enter every cycle.
+
+===== ========== ===================================================================
+Stage Name       Work
+===== ========== ===================================================================
+P0    lookup     class compare and allocation, index word read, valid bits sampled
+P1    decide     hit or miss, LIST_FULL, list append, index write, SKIP store write,
+                 read of the decode word on a hit
+P2    update     decode word written: a new decode, or the merged fields of a hit
+===== ========== ===================================================================
+
+P1 gives every pair exactly one outcome, in this order: its SKIP reason from
+validation, CLASS_BUDGET, merged (a hit), LIST_FULL, or a new decode. A merged pair
+is therefore never checked against LIST_FULL. The context counts PAIRS, DECODES,
+SKIPS and MERGED at P1, so PAIRS = DECODES + SKIPS + MERGED holds for every slot,
+including one cut short by its deadline. A new decode gets the next free index,
+which is the context's decode count, and is appended to the list of its AL.
+
+A decode list word holds the pair's fields (cell, first CCE, global first CCE, AL, A,
+CINIT, first descriptor, RNTI mask, CCE flags) and the fields that later pairs
+update:
+
+============ ================ ====================================================
+Field        Bits             Meaning
+============ ================ ====================================================
+desc_mask    NUM_DESC         one bit per descriptor that contributed a pair
+rnti_multi   16               a pair of another descriptor also carried the RNTI
+rnti_owner   16 x 5           lowest descriptor that brought the RNTI into the mask
+============ ================ ====================================================
+
+A new decode starts with the pair's RNTI mask, every owner set to the pair's
+descriptor, no multiple flag and the descriptor's bit in desc_mask. A hit ORs the
+pair's mask in. For each RNTI of the pair that was not yet in the mask the owner
+becomes the pair's descriptor, and for each that was, the multiple flag is set when
+the owner is another descriptor. Descriptors are walked in increasing order, so the
+first descriptor that brings an RNTI is the lowest one. The decode's descriptor
+(DESC of its DTX and ABORT records) stays that of its first pair.
+
+Forwarding
+----------
+
+Both tables are read one stage before they are written, so back-to-back pairs can
+meet a write that has not landed.
+
+* An index write at P1 lands at the end of the cycle in which the next pair reads the
+  same word at P0. A register keeps the last written word, its valid bits and its
+  address for one cycle, and P1 takes the word from it when the addresses match.
+* A decode write at P2 lands at the end of the cycle in which the next pair reads the
+  decode at P1. A register keeps the last written decode word and its index for one
+  cycle, and P2 takes the old value from it when the indices match.
+
+Older writes have landed before the read, so one register per table is enough. A
+pair that misses and the pair after it that hits the entry just created is the case
+that needs both forwards.
+
+Decode lists and dispatch
+-------------------------
+
+umt_sched_dispatch keeps, per context and AL, a linked list of decode indices in
+creation order (head, tail, and one next pointer per decode, in flops). Dispatch
+starts once enumeration has ended and the last merge has been written, because a
+merged RNTI mask is complete only then. The enumeration's end is delayed by two
+cycles for this. Dispatch then walks the lists from AL16 down to AL1.
+
+For each decode it reads the decode word (READ), builds the job (LOAD) and offers it
+(OFFER) to the lowest-numbered engine whose setup stage is free. The job carries the
+slot number and parity, the decode index, the candidate, the first descriptor, the
+merged RNTI mask with owners and multiple flags, desc_mask (zero-extended to 32 bits),
+the RNTI values of the active pool, the cell's CORESET registers of the decode bank
+and the CCE flag summary. The screen settings are taken from ``screen_i`` at the
+handshake. At a tick, and when the context leaves RUN, dispatch stops.
+
+Closing and records
+-------------------
+
+The oldest context in CLOSE is emitted once every dispatched decode has been
+reported. umt_sched_close then queues the slot's SKIP records, one ABORT record for
+each listed decode without a verdict, and the SLOT_END record, in that order, into a
+two-entry record FIFO.
+
+SKIP records come from the skip store, a RAM of 4 x NUM_CAND entries written at P1
+in enumeration order and read in the same order. Two slots never hold more than
+4 x NUM_CAND pairs between them. The store still stalls the enumeration when it has
+one free entry left, which keeps a place for the pair at P1.
+
+An ABORT record is built from the decode word and carries the first descriptor, the
+merged RNTI mask and desc_mask. Its stage is 0 for a decode never dispatched, 2 when
+the engine reported it aborted in the decode stage and 1 otherwise. ABORT records
+leave in decode index order, which is the order of creation.
+
+SLOT_END carries DECODES, SKIPS, PAIRS and MERGED from the context counters, ABORTS
+from the records just queued, the overrun count, and the flags. While SLOT_END is
+queued the context becomes FREE and ``cur_slot_o`` moves to the next slot.
+
+Timing
+------
+
+The cycle counts below follow from the RTL, with the tick in cycle T. They assume no
+record backpressure and a free engine.
+
+=================================================== ================================
+Step                                                Cycles
+=================================================== ================================
+tables sampled, walk started                        T + 1
+first descriptor loaded                             T + 2
+walk, per descriptor                                2 + pairs
+pair from its walk cycle to P0                      2
+P0 to P2                                            2
+last pair's walk cycle to RUN                       6
+RUN to the first job offered                        3
+per further job                                     3
+closing start to the first record queued            2
+per SKIP record                                     2
+per ABORT record                                    3
+SLOT_END after the last ABORT record                2
+=================================================== ================================
+
+For a walk of W cycles (the sum of 2 + pairs over all descriptors) the first job is
+offered in cycle T + W + 9. A full large-build slot of 32 descriptors and 512 pairs
+therefore offers its first job 585 cycles after the tick.

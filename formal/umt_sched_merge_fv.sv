@@ -1,0 +1,262 @@
+module umt_sched_merge_fv
+  import umt_pkg::*;
+  import umt_sched_pkg::*;
+#(
+  parameter int unsigned TRACK_DEPTH = 6
+) (
+  input logic clk_i,
+  input logic rst_ni,
+  input logic clear_i,
+  input logic take_i,
+  input sched_pair_t pair_i
+);
+
+  localparam int unsigned TRACK_W = $clog2(TRACK_DEPTH + 1);
+  localparam int unsigned DESC_IDX_W = $clog2(NUM_DESC);
+
+  typedef struct packed {
+    logic [CELL_W-1:0] cell_id;
+    logic [CCE_W-1:0] first_cce;
+    al_e al;
+    logic [A_W-1:0] dci_size;
+    logic [CINIT_W-1:0] cinit;
+  } cand_key_t;
+
+  // unit under proof, with the decode list ram of one context
+  logic [DEC_CNT_W-1:0] decodes_q;
+  logic pair_done;
+  logic new_decode;
+  al_e new_al;
+  logic [DEC_IDX_W-1:0] new_idx;
+  logic merged;
+  logic skip_valid;
+  skip_entry_t skip_entry;
+  logic list_full;
+  logic invalid;
+  logic dec_re;
+  logic [DEC_IDX_W-1:0] dec_raddr;
+  logic [$bits(decode_t)-1:0] dec_rdata;
+  logic dec_we;
+  logic [DEC_IDX_W-1:0] dec_waddr;
+  decode_t dec_wdata;
+  logic busy;
+
+  umt_sched_merge u_dut (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .clear_i     (clear_i),
+    .take_i      (take_i),
+    .pair_i      (pair_i),
+    .decodes_i   (decodes_q),
+    .pair_done_o (pair_done),
+    .new_o       (new_decode),
+    .new_al_o    (new_al),
+    .new_idx_o   (new_idx),
+    .merged_o    (merged),
+    .skip_valid_o(skip_valid),
+    .skip_entry_o(skip_entry),
+    .list_full_o (list_full),
+    .invalid_o   (invalid),
+    .dec_re_o    (dec_re),
+    .dec_raddr_o (dec_raddr),
+    .dec_rdata_i (decode_t'(dec_rdata)),
+    .dec_we_o    (dec_we),
+    .dec_waddr_o (dec_waddr),
+    .dec_wdata_o (dec_wdata),
+    .busy_o      (busy)
+  );
+
+  umt_ram_1r1w #(
+    .WIDTH($bits(decode_t)),
+    .DEPTH(NUM_DECODES)
+  ) u_dec_ram (
+    .clk_i  (clk_i),
+    .re_i   (dec_re),
+    .raddr_i(dec_raddr),
+    .rdata_o(dec_rdata),
+    .we_i   (dec_we),
+    .waddr_i(dec_waddr),
+    .wdata_i(dec_wdata)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      decodes_q <= '0;
+    end else if (clear_i) begin
+      decodes_q <= '0;
+    end else if (new_decode) begin
+      decodes_q <= decodes_q + 1'b1;
+    end
+  end
+
+`ifdef FORMAL
+  logic started_q = 1'b0;
+
+  always_ff @(posedge clk_i) begin
+    started_q <= 1'b1;
+  end
+
+  always_comb begin
+    if (!started_q) begin
+      assume (!rst_ni);
+    end
+  end
+`endif
+
+  // pairs as the enumeration delivers them: cells 0 and 1 at bases 0 and 128, aligned
+  // first cces, descriptors in increasing order, a slot start only while the stage is empty
+  cand_key_t pair_key;
+  logic [DESC_W-1:0] last_desc_q;
+  logic pair_legal;
+
+  assign pair_key = '{cell_id: pair_i.entry.cell_id, first_cce: pair_i.entry.first_cce,
+                      al: pair_i.entry.al, dci_size: pair_i.entry.dci_size,
+                      cinit: pair_i.entry.cinit};
+  assign pair_legal = (32'(pair_i.entry.cell_id) < NUM_CELLS) && (pair_i.entry.al <= AL16) &&
+                      (pair_i.entry.first_cce < CCE_W'(128)) &&
+                      ((pair_i.entry.first_cce & CCE_W'((1 << pair_i.entry.al) - 1)) == '0) &&
+                      (pair_i.entry.global_cce ==
+                       {pair_i.entry.cell_id[0], pair_i.entry.first_cce[CCE_W-2:0]}) &&
+                      (32'(pair_i.entry.desc) < NUM_DESC) && (pair_i.entry.desc >= last_desc_q) &&
+                      (pair_i.entry.cinit < CINIT_W'(2)) &&
+                      ((pair_i.entry.dci_size == A_W'(39)) || (pair_i.entry.dci_size == A_W'(57)));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_desc_q <= '0;
+    end else if (clear_i) begin
+      last_desc_q <= '0;
+    end else if (take_i) begin
+      last_desc_q <= pair_i.entry.desc;
+    end
+  end
+
+  pair_legal_a : assume property (@(posedge clk_i) !rst_ni || !take_i || pair_legal);
+  clear_alone_a : assume property (@(posedge clk_i) !rst_ni || !clear_i || (!take_i && !busy));
+
+  // reference merge, two cycles behind the take so that it meets the stage's write
+  logic [1:0] ref_valid_q;
+  sched_pair_t [1:0] ref_pair_q;
+  cand_key_t [TRACK_DEPTH-1:0] key_q;
+  decode_t [TRACK_DEPTH-1:0] want_q;
+  logic [TRACK_W-1:0] count_q;
+  sched_pair_t ref_pair;
+  cand_key_t ref_key;
+  logic ref_take;
+  logic ref_found;
+  logic [TRACK_W-1:0] ref_slot;
+  decode_t want_word;
+  logic [DEC_IDX_W-1:0] want_idx;
+  logic keys_full;
+  logic p1_found;
+  logic written_ok;
+  logic decided_ok;
+
+  assign ref_pair = ref_pair_q[1];
+  assign ref_take = ref_valid_q[1] && (ref_pair.reason == SKIP_NONE);
+  assign ref_key = '{cell_id: ref_pair.entry.cell_id, first_cce: ref_pair.entry.first_cce,
+                     al: ref_pair.entry.al, dci_size: ref_pair.entry.dci_size,
+                     cinit: ref_pair.entry.cinit};
+  assign keys_full = (count_q == TRACK_W'(TRACK_DEPTH));
+
+  always_comb begin
+    ref_found = 1'b0;
+    ref_slot = '0;
+    for (int i = 0; i < TRACK_DEPTH; i++) begin
+      if (TRACK_W'(i) < count_q && key_q[i] == ref_key) begin
+        ref_found = 1'b1;
+        ref_slot = TRACK_W'(i);
+      end
+    end
+
+    want_word = '0;
+    if (ref_found) begin
+      want_word = want_q[ref_slot];
+      for (int r = 0; r < NUM_RNTI; r++) begin
+        if (ref_pair.entry.rnti_mask[r]) begin
+          if (!want_word.entry.rnti_mask[r]) begin
+            want_word.merge.rnti_owner[r] = ref_pair.entry.desc;
+          end else if (want_word.merge.rnti_owner[r] != ref_pair.entry.desc) begin
+            want_word.merge.rnti_multi[r] = 1'b1;
+          end
+        end
+      end
+      want_word.entry.rnti_mask = want_word.entry.rnti_mask | ref_pair.entry.rnti_mask;
+    end else begin
+      want_word.entry = ref_pair.entry;
+      want_word.merge.rnti_owner = {NUM_RNTI{ref_pair.entry.desc}};
+    end
+    want_word.merge.desc_mask[ref_pair.entry.desc[DESC_IDX_W-1:0]] = 1'b1;
+    want_idx = ref_found ? DEC_IDX_W'(ref_slot) : DEC_IDX_W'(count_q);
+
+    written_ok = !ref_take || (dec_we && dec_waddr == want_idx && dec_wdata == want_word);
+  end
+
+  // merged_o at the decision stage, one cycle before the write
+  cand_key_t p1_key;
+
+  assign p1_key = '{cell_id: ref_pair_q[0].entry.cell_id, first_cce: ref_pair_q[0].entry.first_cce,
+                    al: ref_pair_q[0].entry.al, dci_size: ref_pair_q[0].entry.dci_size,
+                    cinit: ref_pair_q[0].entry.cinit};
+
+  always_comb begin
+    p1_found = ref_take && (ref_key == p1_key);
+    for (int i = 0; i < TRACK_DEPTH; i++) begin
+      if (TRACK_W'(i) < count_q && key_q[i] == p1_key) begin
+        p1_found = 1'b1;
+      end
+    end
+    decided_ok = !ref_valid_q[0] || (ref_pair_q[0].reason != SKIP_NONE) ||
+                 (merged == p1_found && new_decode == !p1_found);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ref_valid_q <= '0;
+      ref_pair_q <= '0;
+      key_q <= '0;
+      want_q <= '0;
+      count_q <= '0;
+    end else begin
+      ref_valid_q <= {ref_valid_q[0], take_i};
+      ref_pair_q <= {ref_pair_q[0], pair_i};
+      if (clear_i) begin
+        count_q <= '0;
+      end else if (ref_take) begin
+        if (ref_found) begin
+          want_q[ref_slot] <= want_word;
+        end else if (!keys_full) begin
+          key_q[count_q] <= ref_key;
+          want_q[count_q] <= want_word;
+          count_q <= count_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  // at most TRACK_DEPTH distinct keys per slot
+  keys_bound_a : assume property (@(posedge clk_i) !rst_ni || !ref_take || ref_found || !keys_full);
+
+  // properties, one expression each
+  decided_a : assert property (@(posedge clk_i) !rst_ni || decided_ok);
+  written_a : assert property (@(posedge clk_i) !rst_ni || written_ok);
+
+  // reachability of both forwarding paths and of a three-descriptor merge
+  index_forward_r : cover property (@(posedge clk_i)
+      rst_ni && merged && u_dut.index_fwd_q && u_dut.index_fwd_addr_q == u_dut.p1_addr_q);
+  decode_forward_r : cover property (@(posedge clk_i)
+      rst_ni && dec_we && u_dut.p2_hit_q && u_dut.dec_fwd_q && u_dut.dec_fwd_idx_q == dec_waddr);
+  three_descriptors_r : cover property (@(posedge clk_i)
+      rst_ni && dec_we && dec_wdata.merge.desc_mask[0] && dec_wdata.merge.desc_mask[1] &&
+      dec_wdata.merge.desc_mask[2]);
+
+`ifndef FORMAL
+  decided_c : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ref_valid_q[0] && ref_pair_q[0].reason == SKIP_NONE |-> decided_ok);
+  written_c : assert property (@(posedge clk_i) disable iff (!rst_ni) ref_take |-> written_ok);
+`endif
+
+  logic unused;
+  assign unused = ^{pair_done, new_al, new_idx, list_full, invalid, skip_entry};
+
+endmodule
