@@ -601,6 +601,91 @@ def make_cases(out_dir, command):
               f"{len(slot.tx)} dcis")
 
 
+# rate-matching boundaries, TS 38.212 clauses 5.3.1 and 5.4.1.1
+
+def prefreeze_limit(e, n, mode):
+    if mode != "puncturing":
+        return 0
+    if e >= 3 * n / 4:
+        return int(np.ceil(3 * n / 4 - e / 2))
+    return int(np.ceil(9 * n / 16 - e / 4))
+
+
+def prefreeze_binds(k, e, n, mode):
+    """True when the low-index freeze removes a position that would otherwise carry info."""
+    limit = prefreeze_limit(e, n, mode)
+    if limit == 0:
+        return False
+    punctured = set(subblock_pattern(n)[: n - e].tolist())
+    order, _ = generate_5g_ranking(0, n, sort=False)
+    usable = [int(i) for i in order if int(i) not in punctured]
+    return min(usable[len(usable) - k:]) < limit
+
+
+def rate_match_state(a_bits, al):
+    k, e, n, mode = code_params(a_bits, al)
+    if k > e:
+        return ("invalid",)
+    return (n, mode, prefreeze_limit(e, n, mode), prefreeze_binds(k, e, n, mode))
+
+
+def boundary_sizes(al, sizes=range(1, 141)):
+    """Both sides of every size step that changes N, the mode, validity or the pre-freeze."""
+    sizes = list(sizes)
+    found = {sizes[0], sizes[-1]}
+    for a, b in zip(sizes, sizes[1:]):
+        if rate_match_state(a, al) != rate_match_state(b, al):
+            found.update((a, b))
+    return sorted(found)
+
+
+def listed_slots(prefix, build, seed, pairs, esn0_db, comment):
+    """Each (al, size) pair on its own candidate, one size per descriptor, a dci on every
+    valid pair; split into slots as the build's cells, classes and descriptors allow."""
+    limits = BUILDS[build]
+    per_slot = min(limits["cells"] * CLASSES_PER_CELL, limits["desc"])
+    chunks = [pairs[i:i + per_slot] for i in range(0, len(pairs), per_slot)]
+    slots = []
+    for index, chunk in enumerate(chunks):
+        name = f"{prefix}_{build}" if len(chunks) == 1 else f"{prefix}_{build}_{index}"
+        slot = Slot(name, build, seed + index, comment)
+        rng = slot.rng
+        pool = slot.make_pool()
+        slot.set_mask(0, range(16))
+        for cell in range(limits["cells"]):
+            items = chunk[cell * CLASSES_PER_CELL:(cell + 1) * CLASSES_PER_CELL]
+            if not items:
+                break
+            items = sorted(items, key=lambda pair: -pair[0])
+            cces = sum(al for al, _ in items)
+            slot.add_cell(cell, Coreset(slot.next_base16(), max(cces, 6), 1, False, 6, 2, 0), esn0_db)
+            cinit = pdcch_cinit(0, int(rng.integers(0, 1008)))
+            cce = 0
+            for al, size in items:
+                d = slot.add_desc(cell, 0, [size], cinit, [(cce, al)])
+                k, e, _, _ = code_params(size, al)
+                if k <= e:
+                    slot.transmit(d, slot.desc[d][4], size, int(rng.choice(pool)))
+                cce += al
+        slots.append(slot)
+    return slots
+
+
+def make_corner_cases(out_dir, command):
+    cases = []
+    for build in ("large", "small"):
+        pairs = [(al, a) for al in (1, 2, 4, 8, 16) for a in boundary_sizes(al)]
+        cases += listed_slots("punct_bound", build, 310, pairs, 12.0,
+                              "sizes on both sides of every rate-matching boundary")
+        pairs = [(16, a) for a in (1, 2, 139, 140)]
+        cases += listed_slots("repetition_al16_edges", build, 320, pairs, -4.0,
+                              "heavy repetition at the smallest and largest sizes")
+    os.makedirs(out_dir, exist_ok=True)
+    for slot in cases:
+        slot.write(os.path.join(out_dir, slot.name + ".case"), command)
+        print(f"{slot.name}: {len(slot.desc)} descriptors, {len(slot.tx)} dcis")
+
+
 # bler frames and reference summaries
 
 BLER_POINTS = {
@@ -702,6 +787,8 @@ def main():
     bler.add_argument("--esn0", type=float, nargs="+",
                       default=sorted({p for points in BLER_POINTS.values() for p in points}))
     sub.add_parser("selftest", help="encoder against the reference decoder, noiseless")
+    sub.add_parser("corners", help="rate-matching boundary and repetition edge cases").add_argument(
+        "--out", default="dv/tests/cases")
     args = parser.parse_args()
     kept = []
     skip = False
@@ -719,6 +806,8 @@ def main():
         return 1
     if args.command == "cases":
         make_cases(args.out, command)
+    elif args.command == "corners":
+        make_corner_cases(args.out, command)
     else:
         if args.frames_only and not args.frames_dir:
             print("--frames-only needs --frames-dir")

@@ -9,6 +9,7 @@
 `include "umt_scoreboard.svh"
 `include "umt_env.svh"
 `include "umt_dir_tests.svh"
+`include "umt_corner_tests.svh"
 `include "umt_acc_tests.svh"
 `include "umt_tests.svh"
 

@@ -47,8 +47,6 @@ class umt_tests;
     case (name)
       "blind_slot": blind_slot();
       "decode_time": decode_time();
-      "punct_sizes": case_test('{"punct_al1", "punct_al2", "punct_al4"});
-      "repetition_al16": case_test('{"repetition_al16"});
       "coreset_shapes": case_test('{"coreset_shape"});
       "css_uss": case_test('{"css_uss_css", "css_uss_uss"});
       "clipped": case_test('{"clipped"});
@@ -61,11 +59,13 @@ class umt_tests;
   // directed register, ring and reset tests, then the accuracy tests
   task automatic other_test();
     umt_dir_tests directed = new(env);
+    umt_corner_tests corner = new(env);
     umt_acc_tests accuracy = new(env);
     bit known;
     bit test_failed;
     string test_reason;
     directed.run(name, known, test_failed, test_reason);
+    if (!known) corner.run(name, known, test_failed, test_reason);
     if (!known) accuracy.run(name, known, test_failed, test_reason);
     if (!known) fail($sformatf("unknown test '%s'", name));
     else if (test_failed) fail(test_reason);
