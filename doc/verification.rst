@@ -123,7 +123,8 @@ Tests
 Tests are selected with ``+UMT_TEST``, take their seed from ``+UMT_SEED`` and read the
 case files from ``+UMT_CASES``. Each prints one line, ``TEST <name> PASSED`` or
 ``TEST <name> FAILED: <reason>``. The tests below are in ``umt_tests``, and a name that
-it does not know is passed to ``umt_dir_tests`` and then to ``umt_acc_tests``.
+it does not know is passed to ``umt_dir_tests``, then to ``umt_corner_tests`` and then to
+``umt_acc_tests``.
 
 =================== ======================================================================
 Test                Stimulus
@@ -135,9 +136,6 @@ blind_slot          the build's blind_slot cases, two slots that mix a case's DC
 decode_time         the decode_time cases (A = 140 at AL4, AL8 and AL16, N = 512). Every
                     time reported by the engines' probe is printed and must be within
                     1,400 cycles (large) or 1,700 cycles (small)
-punct_sizes         AL1, AL2 and AL4 sizes across the puncturing pre-freeze ranges and on
-                    both sides of K/E = 7/16
-repetition_al16     AL16 with A = 1 to 13
 coreset_shapes      two and three-symbol and interleaved CORESETs
 css_uss             CSS and USS descriptors on the same CCEs and size with different
                     scrambling init
@@ -199,6 +197,8 @@ Command                                                Output
 ``gen_vectors.py bler``                                one BLER summary per Es/N0 point
 ``gen_vectors.py bler --frames-only --frames-dir DIR`` BLER frame files in DIR, checked
                                                        against the committed summaries
+``gen_vectors.py corners``                             the punct_bound and
+                                                       repetition_al16_edges cases
 ``gen_vectors.py selftest``                            self test only
 ====================================================== ==================================
 
@@ -229,6 +229,11 @@ punct_al2          AL2 with A = 38 to 71, across the puncturing range 39 to 70, 
                    split into several slots where the build's tables require
 punct_al4          AL4 with A = 60, 100, 139 and 140, 4 dB
 repetition_al16    AL16 with A = 1, 5, 11, 12 and 13, -4 dB
+punct_bound        the rate-matching boundary sizes of every AL (section Rate-matching
+                   boundaries), one candidate and one size per descriptor, a DCI on
+                   every pair with K <= E, 12 dB, one slot (large) or three (small)
+repetition_al16_   AL16 with A = 1, 2, 139 and 140, -4 dB
+edges
 coreset_shape0-7   five DCIs (AL16 to AL1) in CORESETs of 2 and 3 symbols, and
                    interleaved with (L, R) of (2, 2), (6, 3), (2, 6), (3, 2), (6, 2)
                    and (6, 3) over 1 to 3 symbols with various shifts, 6 dB
@@ -415,6 +420,137 @@ its 3-bit ``tuser`` field and that case runs in the small build only.
 Two expectations rest on readings of the specification that are not spelled out in it. A
 commit refused while another is armed is taken to leave the armed commit in place. A
 refused commit flags the SLOT_END of the slot it named.
+
+Corner and error tests
+----------------------
+
+The corner cases of the requirements and the errors of the interface specification are
+tested by the class ``umt_corner_tests``. It extends ``umt_dir_tests`` and uses its
+firmware, monitor and slot bookkeeping, so every slot it ticks is checked by the
+scoreboard. A second monitor records every record on the AXI4 write port with the cycle
+of its second beat, which lets a test place a record relative to a tick.
+
+====================== ================================================================
+Test                   Stimulus and checks
+====================== ================================================================
+punct_sizes            the punct_bound, punct_al1, punct_al2 and punct_al4 cases. Before
+                       the run the test recomputes validity, N and the rate-matching
+                       mode of every size at every AL with the reference model's code
+                       parameters and fails when the cases lack either side of a step.
+                       Every DCI that the floating-point reference decoded must come
+                       back, and the scoreboard checks its payload
+repetition_al16        the repetition_al16 and repetition_al16_edges cases (A = 1 to 13,
+                       139 and 140 at AL16), with the same payload check
+deadline_mid_decode    a slot of ten decodes (the CSS case and a descriptor of A = 100
+                       and 140 on three more candidates) with its deadline swept over
+                       the slot, then a deadline under output stall with the next
+                       slot's SKIP records waiting, then a slot decoded in full
+tables_rewrite_drain   RNTI pool, RNTI sets and descriptors rewritten and committed for
+                       the next slot while the last slot's records are held by an output
+                       stall, with that slot's deadline falling after the new tables
+                       are applied, then the old tables again
+error_codes            error codes 0 to 6, 10 and 11 in turn
+skip_reasons           one slot for each SKIP reason 1 to 6, 8 and 9
+list_full              a decode list filled exactly, then 2 x NUM_CAND pairs over
+                       NUM_CAND candidates
+enum_budget            exactly 2 x NUM_CAND pairs, then one pair more
+====================== ================================================================
+
+Rate-matching boundaries
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The boundary sizes come from ``boundary_sizes`` in the vector generator, which applies
+the code parameters of the decoding algorithm chapter to every size from 1 to 140. The
+state of a size at one AL is its validity (K <= E), N, the rate-matching mode, the
+pre-freeze limit of TS 38.212 clause 5.4.1.1 and whether that limit removes a position
+that would otherwise carry information. Both sizes of every step in this state are
+taken, together with A = 1 and A = 140.
+
+=== ================================ =================================================
+AL  Sizes                            Steps
+=== ================================ =================================================
+1   1, 14, 15, 23, 24, 84, 85, 140   pre-freeze binds from 15, shortening from 24,
+                                     K > E from 85
+2   1, 38, 39, 70, 71, 140           pre-freeze binds from 39, shortening from 71
+4   1, 80, 81, 140                   pre-freeze binds from 81
+8   1, 140                           repetition at every size
+16  1, 140                           repetition at every size
+=== ================================ =================================================
+
+A pair with K > E carries no DCI and gives a SKIP record.
+
+Deadline sweep
+~~~~~~~~~~~~~~
+
+The deadline is placed by cycle offsets from the tick that starts the slot's decode, as
+the class's monitor sees both ticks. A first slot with its deadline 30,000 cycles away
+gives the offset of each decode's first record. The sweep then uses, in random order,
+offsets inside enumeration, every 28 cycles over the 420 cycles after it, 10, 22, 34 and
+50 cycles before the first record of each of the first NUM_ENGINES decodes, and evenly
+spaced offsets up to the last record. The slot after each swept slot has no tables, and
+every slot closes before the next one starts. From the records the test finds what
+became of each decode at each offset (ABORT with its stage, or done) and checks that:
+
+* every decode is QUEUED while the offset is below the number of pairs, because
+  enumeration takes one pair per cycle and dispatch starts after it;
+* the dispatched decodes are a prefix of the dispatch order;
+* at most NUM_ENGINES decodes are aborted in setup and at most NUM_ENGINES in decode;
+* a decode whose first record came more than 24 cycles before the offset in the first
+  slot is not aborted;
+* the state of a decode never goes back as the offset grows;
+* ABORT_COUNT equals the ABORT records, and ERR_STATUS and IRQ_STATUS bit 2 stay clear.
+
+Every engine is free at the start, so the first NUM_ENGINES decodes go to engines 0
+upwards. The test fails unless each of them was aborted in setup at one offset, in
+decode at another and finished at a third with its first record written more than 4
+cycles after the deadline, which is taken as a deadline in its verdict stage. It also
+needs an offset with every decode queued and one with a decode queued behind busy
+engines. Both ticks are moved alike when the tick is registered at the port, so the
+offsets keep their meaning.
+
+Error codes
+~~~~~~~~~~~
+
+Every error code is raised by a top-level test that checks its ERR_STATUS bit with no
+other bit set, ERR_FIRST, IRQ_STATUS bit 2 and ``irq_o`` with only the error interrupt
+enabled, and that both clear again with ERR_STATUS. The slot in ERR_FIRST is checked
+where the rule fixes it: the counter value of the register write for codes 0 to 4 and 6,
+and the slot number plus one for codes 7 to 9, which enumeration raises after the tick
+that starts the slot's decode. Codes 5, 10 and 11 are checked without the slot.
+
+==== ==================== ======================= =======================================
+Code Name                 Tests                   Response or record also checked
+==== ==================== ======================= =======================================
+0    TABLE_WR_ARMED       error_codes,            SLVERR, table entry unchanged
+                          commit_races
+1    LATE_COMMIT          error_codes,            SLVERR, armed commit kept, LATE_COMMIT
+                          commit_races            flag in the named slot's SLOT_END
+2    CORESET_COMMIT       error_codes,            SLVERR, nothing armed
+                          coreset_commit
+3    CORESET_WR_ARMED     error_codes,            SLVERR, CORESET shadow unchanged
+                          coreset_commit
+4    STREAM_RANGE         error_codes,            slot decoded from the CCEs in range
+                          stream_framing
+5    STREAM_OPEN_AT_TICK  error_codes,            complete CCEs kept, the rest skipped
+                          stream_framing
+6    STREAM_FRAMING       error_codes,            beats discarded
+                          stream_framing
+7    DESC_INVALID         skip_reasons            SKIP records with reasons 1, 2, 4, 5,
+                                                  6, 8 and 9, and reason 3 with no error
+8    LIST_FULL            list_full               SKIP records with reason 7, none when
+                                                  the list is filled exactly
+9    ENUM_BUDGET          enum_budget             SLOT_END with the ENUM_BUDGET flag and
+                                                  2 x NUM_CAND pairs, no flag at exactly
+                                                  2 x NUM_CAND
+10   AXI_WRITE            error_codes,            RING_ERR_IDX valid and cleared with the
+                          write_error             bit, a record lost to firmware
+11   OVERRUN              error_codes, overrun    OVERRUN_COUNT, SLOT_END overrun fields
+                                                  against the missing slot numbers
+==== ==================== ======================= =======================================
+
+commit_races, coreset_commit, stream_framing, write_error and overrun check the bit and
+ERR_FIRST but not the interrupt. The SKIP, DTX, DCI and SLOT_END records of every slot
+are compared with the reference model by the scoreboard.
 
 Accuracy and false-alarm tests
 ------------------------------
