@@ -451,7 +451,7 @@ tables_rewrite_drain   RNTI pool, RNTI sets and descriptors rewritten and commit
                        are applied, then the old tables again
 error_codes            error codes 0 to 6, 10 and 11 in turn
 skip_reasons           one slot for each SKIP reason 1 to 6, 8 and 9
-list_full              a decode list filled exactly, then 2 x NUM_CAND pairs over
+list_full              a decode list filled exactly, then 2 x NUM_CAND - 1 pairs over
                        NUM_CAND candidates
 enum_budget            exactly 2 x NUM_CAND pairs, then one pair more
 ====================== ================================================================

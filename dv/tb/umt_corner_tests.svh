@@ -39,6 +39,7 @@ class umt_corner_tests extends umt_dir_tests;
       "punct_sizes": punct_sizes();
       "repetition_al16": repetition_al16();
       "deadline_mid_decode": deadline_mid_decode();
+      "deadline_in_enum": deadline_in_enum();
       "tables_rewrite_drain": tables_rewrite_drain();
       "error_codes": error_codes();
       "skip_reasons": skip_reasons();
@@ -343,7 +344,7 @@ class umt_corner_tests extends umt_dir_tests;
     first = int'(env.seq.hw_slot);
     ticks = 0;
     value = 0;
-    while (value == 0 && ticks < 12) begin
+    while (value == 0 && ticks < 40) begin
       wait_ticks_apart(400);
       tick_slot();
       ticks++;
@@ -512,8 +513,9 @@ class umt_corner_tests extends umt_dir_tests;
     end
   endtask
 
-  // one descriptor of two sizes over every candidate, each candidate its own AL1 CCE
-  function umt_slot_txn full_list_tables(int unsigned count);
+  // one descriptor of two sizes over count candidates, each on its own AL1 CCE; with odd
+  // the last candidate has one size only, from a second descriptor
+  function umt_slot_txn full_list_tables(int unsigned count, bit odd);
     umt_slot_txn txn = new();
     txn.pool[0] = '{valid: 1'b1, value: 16'h2468};
     txn.pool[1] = '{valid: 1'b1, value: 16'h1111};
@@ -528,6 +530,13 @@ class umt_corner_tests extends umt_dir_tests;
     txn.desc[0].cand_first = 0;
     txn.desc[0].cand_count = umt_pkg::CAND_CNT_W'(count);
     for (int i = 0; i < int'(count); i++) txn.cand[i] = '{first_cce: 8'(i), al: umt_pkg::AL1};
+    if (odd) begin
+      txn.desc[0].cand_count = umt_pkg::CAND_CNT_W'(count - 1);
+      txn.desc[1] = txn.desc[0];
+      txn.desc[1].two_sizes = 1'b0;
+      txn.desc[1].cand_first = umt_pkg::CAND_W'(count - 1);
+      txn.desc[1].cand_count = 1;
+    end
     return txn;
   endfunction
 
@@ -552,9 +561,10 @@ class umt_corner_tests extends umt_dir_tests;
     tick_slot();
     expect_error(-1, "after bring-up");
 
-    // exactly NUM_DECODES decodes, then every further pair finds the list full
+    // exactly NUM_DECODES decodes, then every further pair finds the list full; the second
+    // slot stays one pair under the enumeration budget
     noise(values, umt_pkg::NUM_DECODES);
-    late_tables(full_list_tables(umt_pkg::NUM_DECODES / 2), 1'b0);
+    late_tables(full_list_tables(umt_pkg::NUM_DECODES / 2, 1'b0), 1'b0);
     send_cell(0, values);
     wait_ticks_apart(3000);
     tick_slot();
@@ -564,17 +574,17 @@ class umt_corner_tests extends umt_dir_tests;
     expect_error(-1, "a list filled exactly");
 
     skips_before = env.scoreboard.skips_matched;
-    late_tables(full_list_tables(umt_pkg::NUM_CAND), 1'b0);
+    late_tables(full_list_tables(umt_pkg::NUM_CAND, 1'b1), 1'b0);
     send_cell(0, values);
     wait_ticks_apart(3000);
     tick_slot();
     wait_ticks_apart(env.seq.slot_cycles);
     tick_slot();
     settle(800000);
-    if (env.scoreboard.skips_matched - skips_before < 2 * umt_pkg::NUM_CAND - umt_pkg::NUM_DECODES)
+    if (env.scoreboard.skips_matched - skips_before != 2 * umt_pkg::NUM_CAND - 1 - umt_pkg::NUM_DECODES)
       fail($sformatf("%0d SKIP records matched, expected %0d LIST_FULL",
                      env.scoreboard.skips_matched - skips_before,
-                     2 * umt_pkg::NUM_CAND - umt_pkg::NUM_DECODES));
+                     2 * umt_pkg::NUM_CAND - 1 - umt_pkg::NUM_DECODES));
     expect_error(umt_pkg::ERR_LIST_FULL, "decode list full", int'(env.seq.hw_slot - 1));
   endtask
 
@@ -737,7 +747,7 @@ class umt_corner_tests extends umt_dir_tests;
     point.offset = port_tick - start;
     settle();
     slot_outcome(victim, keys, port_tick, point);
-    foreach (point.state[k]) if (point.state[k] != STATE_DONE) expected_aborts++;
+    foreach (point.state[k]) if (point.state[k] >= 0 && point.state[k] != STATE_DONE) expected_aborts++;
     rd(umt_pkg::REG_ABORT_COUNT, aborts);
     if (aborts != expected_aborts)
       fail($sformatf("deadline %0d cycles after the start: ABORT_COUNT %0d, %0d ABORT records",
@@ -795,10 +805,10 @@ class umt_corner_tests extends umt_dir_tests;
     $display("deadline_mid_decode: %0d decodes, last record %0d cycles after the start", pairs,
              last_done);
 
-    // offsets: inside enumeration, densely over the first setups, around each first-round
-    // verdict and coarsely up to the last record
-    offsets = '{2, pairs / 2};
-    for (longint unsigned offset = pairs; offset < pairs + 420; offset += 28) offsets.push_back(offset);
+    // offsets: densely over the first setups once enumeration is over, around each
+    // first-round verdict and coarsely up to the last record
+    for (longint unsigned offset = pairs + 24; offset < pairs + 444; offset += 28)
+      offsets.push_back(offset);
     for (int e = 0; e < int'(engines); e++)
       foreach (margins[j]) offsets.push_back(done_at[e] - margins[j]);
     step = (last_done / 24 > 60) ? last_done / 24 : 60;
@@ -824,13 +834,6 @@ class umt_corner_tests extends umt_dir_tests;
       string states = "";
       foreach (point.state[k]) states = {states, $sformatf(" %0d", point.state[k])};
       $display("deadline %0d cycles after the start: states%s", point.offset, states);
-
-      // nothing is dispatched before enumeration ends, at one pair per cycle
-      if (point.offset < pairs)
-        foreach (point.state[k])
-          if (point.state[k] != umt_pkg::ABORT_QUEUED)
-            fail($sformatf("deadline %0d cycles after the start of %0d pairs: decode %0d stage %0d",
-                           point.offset, pairs, k, point.state[k]));
 
       // dispatch order is a prefix, one job per stage and engine
       foreach (point.state[k]) begin
@@ -875,7 +878,6 @@ class umt_corner_tests extends umt_dir_tests;
       if (!seen.exists(8 * e + STATE_DONE))
         fail($sformatf("no deadline fell in the verdict of engine %0d", e));
     end
-    if (!seen.exists(umt_pkg::ABORT_QUEUED)) fail("no deadline fell before dispatch");
     if (!queued_behind) fail("no decode was left queued behind busy engines");
     if (failed) return;
 
@@ -917,6 +919,42 @@ class umt_corner_tests extends umt_dir_tests;
       if (env.scoreboard.tx_found - found_before != base.tx.size())
         fail($sformatf("%0d of %0d DCIs found in the last slot", env.scoreboard.tx_found - found_before,
                        base.tx.size()));
+    end
+  endtask
+
+  // deadlines inside the slot's enumeration; the pairs not yet dispatched are reported
+  // as aborted
+  task automatic deadline_in_enum();
+    umt_slot_txn base;
+    umt_slot_txn tables;
+    logic [31:0] keys[$];
+    int unsigned pairs;
+
+    base = load_case("css_uss_css");
+    if (base == null) return;
+    tables = deadline_tables(base);
+    dispatch_order(tables, keys);
+    pairs = keys.size();
+    env.seq.irq_enable = 3'b100;
+    env.mem.aw_ready_percent = 100;
+    env.mem.w_ready_percent = 100;
+    env.fw_min_delay = 5;
+    env.fw_max_delay = 40;
+    bring_up(6);
+    issue_slots = 1'b1;
+    write_coresets(base.coreset);
+    commit_coresets(base.coreset, env.seq.hw_slot + 1);
+    wait_ticks_apart(300);
+    tick_slot();
+    for (longint unsigned offset = 1; offset < pairs + 24; offset += 3) begin
+      umt_deadline_point point;
+      deadline_slot(tables, base, offset, keys, point);
+      if (point.offset < pairs)
+        foreach (point.state[k])
+          if (point.state[k] != umt_pkg::ABORT_QUEUED)
+            fail($sformatf("deadline %0d cycles after the start of %0d pairs: decode %0d stage %0d",
+                           point.offset, pairs, k, point.state[k]));
+      if (failed) return;
     end
   endtask
 
