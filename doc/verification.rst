@@ -441,6 +441,10 @@ punct_sizes            the punct_bound, punct_al1, punct_al2 and punct_al4 cases
                        back, and the scoreboard checks its payload
 repetition_al16        the repetition_al16 and repetition_al16_edges cases (A = 1 to 13,
                        139 and 140 at AL16), with the same payload check
+deadline_in_enum       the same slot with its deadline 1 to 30 cycles after its start.
+                       Every pair must be accounted for, and below the number of pairs
+                       (enumeration takes one pair per cycle and dispatch follows it)
+                       every decode must be reported as an ABORT of stage QUEUED
 deadline_mid_decode    a slot of ten decodes (the CSS case and a descriptor of A = 100
                        and 140 on three more candidates) with its deadline swept over
                        the slot, then a deadline under output stall with the next
@@ -485,14 +489,13 @@ Deadline sweep
 The deadline is placed by cycle offsets from the tick that starts the slot's decode, as
 the class's monitor sees both ticks. A first slot with its deadline 30,000 cycles away
 gives the offset of each decode's first record. The sweep then uses, in random order,
-offsets inside enumeration, every 28 cycles over the 420 cycles after it, 10, 22, 34 and
-50 cycles before the first record of each of the first NUM_ENGINES decodes, and evenly
-spaced offsets up to the last record. The slot after each swept slot has no tables, and
-every slot closes before the next one starts. From the records the test finds what
-became of each decode at each offset (ABORT with its stage, or done) and checks that:
+offsets every 28 cycles over 420 cycles from 24 cycles past the end of enumeration, 10,
+22, 34 and 50 cycles before the first record of each of the first NUM_ENGINES decodes,
+and evenly spaced offsets up to the last record. The slot after each swept slot has no
+tables, and every slot closes before the next one starts. From the records the test
+finds what became of each decode at each offset (ABORT with its stage, or done) and
+checks that:
 
-* every decode is QUEUED while the offset is below the number of pairs, because
-  enumeration takes one pair per cycle and dispatch starts after it;
 * the dispatched decodes are a prefix of the dispatch order;
 * at most NUM_ENGINES decodes are aborted in setup and at most NUM_ENGINES in decode;
 * a decode whose first record came more than 24 cycles before the offset in the first
@@ -504,8 +507,7 @@ Every engine is free at the start, so the first NUM_ENGINES decodes go to engine
 upwards. The test fails unless each of them was aborted in setup at one offset, in
 decode at another and finished at a third with its first record written more than 4
 cycles after the deadline, which is taken as a deadline in its verdict stage. It also
-needs an offset with every decode queued and one with a decode queued behind busy
-engines. Both ticks are moved alike when the tick is registered at the port, so the
+needs an offset with a decode queued behind busy engines. Both ticks are moved alike when the tick is registered at the port, so the
 offsets keep their meaning.
 
 Error codes
