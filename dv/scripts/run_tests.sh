@@ -16,12 +16,14 @@ is_known() {
 
 # a run passes only with exit code 0 and exactly one TEST line, which says PASSED
 judge() {
-  local name=$1 log=$2 rc=$3 lines
+  local name=$1 log=$2 rc=$3 lines cause
   lines=$(grep -E '^TEST [^ ]+ (PASSED|FAILED)' "$log")
   if [[ $rc -eq 124 ]]; then
     echo "timed out after ${TEST_TIMEOUT} s"
   elif [[ -z $lines ]]; then
-    echo "no TEST line (exit code $rc)"
+    # the first error the simulator or the testbench printed is the reason
+    cause=$(grep -m1 -E '^%Error|^%Fatal|^error:|[Ss]egmentation fault|[Aa]ssertion' "$log" | cut -c1-240)
+    echo "no TEST line (exit code $rc)${cause:+: $cause}"
   elif [[ $(wc -l <<<"$lines") -ne 1 ]]; then
     echo "more than one TEST line"
   elif [[ $lines != *" PASSED" ]]; then

@@ -20,6 +20,9 @@ class umt_axi_mem;
   int unsigned max_resp_delay = 6;
   bit stall;
 
+  // ends run at the next clock
+  bit stop;
+
   // error injection by burst or beat ordinal, counted from the last reset
   bit error_burst[int unsigned];
   bit error_beat[int unsigned];
@@ -32,6 +35,8 @@ class umt_axi_mem;
   // written records in response order
   mailbox #(umt_axi_record) records;
   int unsigned protocol_errors;
+  string first_protocol_error;
+  umt_error_log log;
   int unsigned num_bursts;
   int unsigned num_beats;
   longint unsigned cycle;
@@ -77,7 +82,8 @@ class umt_axi_mem;
 
   local function void fail(string text);
     protocol_errors++;
-    $error("axi write port: %s", text);
+    if (first_protocol_error == "") first_protocol_error = text;
+    umt_report_error(log, "axi write port", text);
   endfunction
 
   function void clear_state();
@@ -109,7 +115,7 @@ class umt_axi_mem;
     vif.bid     <= '0;
     vif.bresp   <= '0;
     clear_state();
-    forever begin
+    while (!stop) begin
       @(posedge vif.clk);
       cycle++;
       if (!vif.rst_n) begin

@@ -10,6 +10,7 @@ class umt_axil_driver;
   bit aborted;
   int unsigned num_aborts;
   int unsigned num_slverr;
+  umt_error_log log;
 
   function new(virtual umt_axil_if bus);
     vif = bus;
@@ -41,56 +42,63 @@ class umt_axil_driver;
     end
   endtask
 
-  local task automatic aw_phase(logic [umt_pkg::AXIL_ADDR_W-1:0] address, output bit ok);
-    idle($urandom_range(max_valid_delay, 0), ok);
-    if (!ok) return;
-    vif.awvalid <= 1'b1;
-    vif.awaddr  <= address;
-    vif.awprot  <= 3'($urandom);
-    do begin
-      @(posedge vif.clk or negedge vif.rst_n);
-      if (!vif.rst_n) begin
-        ok = 1'b0;
-        break;
-      end
-    end while (!vif.awready);
-    vif.awvalid <= 1'b0;
-    vif.awaddr  <= 'x;
-  endtask
-
-  local task automatic w_phase(logic [umt_pkg::AXIL_DATA_W-1:0] data, logic [3:0] strobe,
-                               output bit ok);
-    idle($urandom_range(max_valid_delay, 0), ok);
-    if (!ok) return;
-    vif.wvalid <= 1'b1;
-    vif.wdata  <= data;
-    vif.wstrb  <= strobe;
-    do begin
-      @(posedge vif.clk or negedge vif.rst_n);
-      if (!vif.rst_n) begin
-        ok = 1'b0;
-        break;
-      end
-    end while (!vif.wready);
-    vif.wvalid <= 1'b0;
-    vif.wdata  <= 'x;
-  endtask
-
-  // write with AW and W issued independently, so either may lead
+  // write with AW and W driven from one loop after independent random delays, so either
+  // may lead; the driver forks nothing, so a sequence that calls it can be stopped safely
   task automatic write(input logic [umt_pkg::AXIL_ADDR_W-1:0] address,
                        input logic [umt_pkg::AXIL_DATA_W-1:0] data, output logic [1:0] resp,
                        input logic [3:0] strobe = 4'hF);
-    bit aw_ok;
-    bit w_ok;
+    int unsigned aw_delay;
+    int unsigned w_delay;
+    bit aw_done;
+    bit w_done;
     bit ok;
     aborted = 1'b0;
     resp = 'x;
     wait (vif.rst_n);
-    fork
-      aw_phase(address, aw_ok);
-      w_phase(data, strobe, w_ok);
-    join
-    ok = aw_ok && w_ok;
+    aw_delay = $urandom_range(max_valid_delay, 0);
+    w_delay = $urandom_range(max_valid_delay, 0);
+    aw_done = 1'b0;
+    w_done = 1'b0;
+    ok = 1'b1;
+
+    // address and data channels
+    while (!(aw_done && w_done)) begin
+      if (!aw_done && aw_delay == 0) begin
+        vif.awvalid <= 1'b1;
+        vif.awaddr  <= address;
+        vif.awprot  <= 3'($urandom);
+      end
+      if (!w_done && w_delay == 0) begin
+        vif.wvalid <= 1'b1;
+        vif.wdata  <= data;
+        vif.wstrb  <= strobe;
+      end
+      @(posedge vif.clk or negedge vif.rst_n);
+      if (!vif.rst_n) begin
+        ok = 1'b0;
+        break;
+      end
+      if (!aw_done) begin
+        if (aw_delay != 0) begin
+          aw_delay--;
+        end else if (vif.awready) begin
+          aw_done = 1'b1;
+          vif.awvalid <= 1'b0;
+          vif.awaddr  <= 'x;
+        end
+      end
+      if (!w_done) begin
+        if (w_delay != 0) begin
+          w_delay--;
+        end else if (vif.wready) begin
+          w_done = 1'b1;
+          vif.wvalid <= 1'b0;
+          vif.wdata  <= 'x;
+        end
+      end
+    end
+
+    // response
     if (ok) idle($urandom_range(max_ready_delay, 0), ok);
     if (ok) begin
       vif.bready <= 1'b1;
@@ -166,7 +174,8 @@ class umt_axil_driver;
     logic [1:0] resp;
     write(address, data, resp);
     if (!aborted && resp !== umt_pkg::AXI_RESP_OKAY) begin
-      $error("axil write %04h = %08h answered %0b", address, data, resp);
+      umt_report_error(log, "axi4-lite", $sformatf(
+                       "write %04h = %08h answered %0b", address, data, resp));
     end
   endtask
 
@@ -175,7 +184,7 @@ class umt_axil_driver;
     logic [1:0] resp;
     read(address, data, resp);
     if (!aborted && resp !== umt_pkg::AXI_RESP_OKAY) begin
-      $error("axil read %04h answered %0b", address, resp);
+      umt_report_error(log, "axi4-lite", $sformatf("read %04h answered %0b", address, resp));
     end
   endtask
 endclass

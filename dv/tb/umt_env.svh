@@ -26,6 +26,7 @@ class umt_env;
   umt_scoreboard scoreboard;
   umt_order_checker order;
   umt_decode_times decode_times;
+  umt_error_log log;
   virtual umt_slot_if sif;
 
   // reset handshake with the testbench module
@@ -42,6 +43,7 @@ class umt_env;
   string fw_first_error;
   int unsigned records_read;
   int unsigned lost_records;
+  bit stopping;
   local process workers[$];
   local int unsigned read_index;
   local int unsigned reset_epoch;
@@ -49,12 +51,17 @@ class umt_env;
   function new(virtual umt_axil_if seq_bus, virtual umt_axil_if firmware_bus,
                virtual umt_axis_if stream_bus, virtual umt_axi_if memory_bus,
                virtual umt_slot_if slot_bus, umt_decode_times times);
+    log = new();
     axil = new(seq_bus);
     firmware_axil = new(firmware_bus);
     axis = new(stream_bus);
     mem = new(memory_bus);
     sif = slot_bus;
     seq = new(axil, axis, slot_bus);
+    axil.log = log;
+    firmware_axil.log = log;
+    mem.log = log;
+    seq.log = log;
     scoreboard = new();
     order = new();
     decode_times = times;
@@ -80,22 +87,42 @@ class umt_env;
         workers.push_back(process::self());
         firmware();
       end
+      begin
+        workers.push_back(process::self());
+        seq.count_cycles();
+      end
     join_none
   endtask
 
-  // background processes end before $finish, because Verilator 5.052 can crash while
-  // tearing down processes that still wait
-  function void stop();
-    foreach (workers[i]) if (workers[i] != null) workers[i].kill();
+  // every worker leaves its loop before $finish, because Verilator 5.052 can crash while
+  // tearing down a process that still waits; kill is kept for one that does not return
+  task automatic stop(output int unsigned killed);
+    killed = 0;
+    stopping = 1'b1;
+    mem.stop = 1'b1;
+    seq.stop = 1'b1;
+    seq.cancel = 1'b1;
+    for (int wait_cycles = 0; wait_cycles < 2000; wait_cycles++) begin
+      int unsigned running = 0;
+      foreach (workers[i])
+        if (workers[i] != null && workers[i].status() != process::FINISHED) running++;
+      if (running == 0) break;
+      @(posedge sif.clk);
+    end
+    foreach (workers[i]) begin
+      if (workers[i] == null || workers[i].status() == process::FINISHED) continue;
+      workers[i].kill();
+      killed++;
+    end
     workers.delete();
-  endfunction
+  endtask
 
   // reset of the block, released after the given cycles
   task automatic reset(int unsigned cycles);
     int unsigned done;
     reset_epoch++;
     void'(reset_request.try_put(cycles));
-    reset_done.get(done);
+    while (!reset_done.try_get(done)) @(posedge sif.clk);
     scoreboard.drop_pending();
     order.reset();
     flush_records();
@@ -122,7 +149,7 @@ class umt_env;
   // polled rather than a blocking get, because Verilator 5.052 can crash while tearing
   // down a mailbox that a process still waits on
   local task automatic collect_slots();
-    forever begin
+    while (!stopping) begin
       umt_slot_txn txn;
       @(posedge sif.clk);
       while (seq.issued.try_get(txn)) scoreboard.add_slot(txn);
@@ -136,18 +163,19 @@ class umt_env;
   endfunction
 
   local task automatic wait_cycles(int unsigned cycles);
-    repeat (cycles) @(posedge sif.clk);
+    for (int unsigned i = 0; i < cycles && !stopping; i++) @(posedge sif.clk);
   endtask
 
   // polls the write index, checks each new record in the ring against the write that the
   // memory saw, and hands it to the checkers before freeing the space
   local task automatic firmware();
-    forever begin
+    while (!stopping) begin
       logic [31:0] value;
       int unsigned write_index;
       int unsigned epoch;
       int unsigned batch;
       wait_cycles($urandom_range(fw_max_delay, fw_min_delay));
+      if (stopping) break;
       if (fw_hold || !sif.rst_n || mem.ring_records == 0) continue;
       epoch = reset_epoch;
       firmware_axil.read_ok(umt_pkg::REG_RING_WR_IDX, value);
@@ -216,16 +244,17 @@ class umt_env;
     end
   endtask
 
+  // driver and monitor failures (AXI4 write port protocol, AXI4-Lite responses, slot
+  // counter) are counted once, in the log
   function int unsigned errors();
-    return scoreboard.errors + order.errors + fw_errors + mem.protocol_errors + seq.slot_errors;
+    return scoreboard.errors + order.errors + fw_errors + log.count;
   endfunction
 
   function string first_error();
+    if (log.first != "") return log.first;
     if (order.first_error != "") return order.first_error;
     if (scoreboard.first_error != "") return scoreboard.first_error;
     if (fw_first_error != "") return fw_first_error;
-    if (mem.protocol_errors != 0) return "AXI4 write port protocol error";
-    if (seq.slot_errors != 0) return "slot counter differs from the ticks";
     return "";
   endfunction
 endclass

@@ -25,10 +25,17 @@ class umt_slot_seq;
   // slot counter as the sequencer tracks it, checked against SLOT
   int unsigned hw_slot;
   int unsigned slot_errors;
+  string first_slot_error;
+  umt_error_log log;
   longint unsigned cycles_since_tick;
 
   // every slot after its tick, for the model and the scoreboard
   mailbox #(umt_slot_txn) issued;
+
+  // cancel makes a running sequence return after its current transfer; stop ends the
+  // cycle counter
+  bit cancel;
+  bit stop;
 
   function new(umt_axil_driver axil_driver, umt_axis_driver axis_driver,
                virtual umt_slot_if slot_bus);
@@ -45,13 +52,11 @@ class umt_slot_seq;
 
   task automatic init();
     sif.slot_tick <= 1'b0;
-    fork
-      count_cycles();
-    join_none
   endtask
 
-  local task automatic count_cycles();
-    forever begin
+  // run by the environment as one of its workers
+  task automatic count_cycles();
+    while (!stop) begin
       @(posedge sif.clk);
       cycles_since_tick++;
     end
@@ -115,12 +120,17 @@ class umt_slot_seq;
     slot = int'(value[umt_pkg::SLOT_W-1:0]);
   endtask
 
+  function void slot_error(string text);
+    slot_errors++;
+    if (first_slot_error == "") first_slot_error = text;
+    umt_report_error(log, "slot sequencer", text);
+  endfunction
+
   task automatic check_slot();
     int unsigned slot;
     read_slot(slot);
     if (!axil.aborted && slot != hw_slot) begin
-      slot_errors++;
-      $error("slot counter %0d, expected %0d", slot, hw_slot);
+      slot_error($sformatf("slot counter %0d, expected %0d", slot, hw_slot));
       hw_slot = slot;
     end
   endtask
@@ -135,11 +145,11 @@ class umt_slot_seq;
   endtask
 
   task automatic wait_slot_end();
-    while (cycles_since_tick + 1 < longint'(slot_cycles)) @(posedge sif.clk);
+    while (!cancel && cycles_since_tick + 1 < longint'(slot_cycles)) @(posedge sif.clk);
   endtask
 
   task automatic write_coresets(umt_slot_txn txn);
-    for (int c = 0; c < umt_pkg::NUM_CELLS; c++) begin
+    for (int c = 0; c < umt_pkg::NUM_CELLS && !cancel; c++) begin
       logic [umt_pkg::AXIL_ADDR_W-1:0] address;
       address = umt_pkg::CORESET_BASE + umt_pkg::AXIL_ADDR_W'(c) * UMT_CORESET_STRIDE;
       axil.write_ok(address, coreset_cfg0(txn.coreset[c]));
@@ -153,22 +163,22 @@ class umt_slot_seq;
 
   // complete tables, every entry written
   task automatic write_tables(umt_slot_txn txn);
-    for (int d = 0; d < umt_pkg::NUM_DESC; d++) begin
-      for (int word = 0; word < 4; word++) begin
+    for (int d = 0; d < umt_pkg::NUM_DESC && !cancel; d++) begin
+      for (int word = 0; word < 4 && !cancel; word++) begin
         axil.write_ok(
             umt_pkg::DESC_BASE + umt_pkg::AXIL_ADDR_W'(d) * UMT_DESC_STRIDE +
                           umt_pkg::AXIL_ADDR_W'(4 * word),
             desc_word(txn.desc[d], word));
       end
     end
-    for (int i = 0; i < umt_pkg::NUM_CAND; i++) begin
+    for (int i = 0; i < umt_pkg::NUM_CAND && !cancel; i++) begin
       axil.write_ok(umt_pkg::CAND_BASE + umt_pkg::AXIL_ADDR_W'(4 * i), cand_word(txn.cand[i]));
     end
-    for (int r = 0; r < umt_pkg::NUM_RNTI; r++) begin
+    for (int r = 0; r < umt_pkg::NUM_RNTI && !cancel; r++) begin
       axil.write_ok(umt_pkg::RNTI_POOL_BASE + umt_pkg::AXIL_ADDR_W'(4 * r), {
                     15'd0, txn.pool[r].valid, txn.pool[r].value});
     end
-    for (int s = 0; s < umt_pkg::NUM_RNTI_SETS; s++) begin
+    for (int s = 0; s < umt_pkg::NUM_RNTI_SETS && !cancel; s++) begin
       axil.write_ok(umt_pkg::RNTI_SET_BASE + umt_pkg::AXIL_ADDR_W'(4 * s), {16'd0, txn.rnti_set[s]
                     });
     end
@@ -179,7 +189,7 @@ class umt_slot_seq;
   endtask
 
   task automatic stream(umt_slot_txn txn);
-    for (int c = 0; c < umt_pkg::NUM_CELLS; c++) begin
+    for (int c = 0; c < umt_pkg::NUM_CELLS && !cancel; c++) begin
       if (txn.cell_streamed[c]) axis.send_block(c, txn.stream_llr[c]);
     end
   endtask
@@ -189,8 +199,10 @@ class umt_slot_seq;
     logic [1:0] resp;
     check_slot();
     write_coresets(first);
+    if (cancel) return;
     commit_coresets(hw_slot + 1, resp);
-    if (resp !== umt_pkg::AXI_RESP_OKAY) $error("coreset commit refused at start");
+    if (resp !== umt_pkg::AXI_RESP_OKAY && !axil.aborted) slot_error("CORESET commit refused at start");
+    if (cancel) return;
     tick();
   endtask
 
@@ -198,22 +210,25 @@ class umt_slot_seq;
   // next slot's coresets are committed during this one when they differ
   task automatic run_slot(umt_slot_txn txn, umt_slot_txn next = null);
     logic [1:0] resp;
+    if (cancel) return;
     check_slot();
     txn.slot   = hw_slot;
     txn.screen = screen;
     if (next != null && coresets_differ(txn, next)) begin
       write_coresets(next);
+      if (cancel) return;
       commit_coresets(hw_slot + 1, resp);
-      if (resp !== umt_pkg::AXI_RESP_OKAY) begin
-        $error("coreset commit for slot %0d refused", hw_slot + 1);
-      end
+      if (resp !== umt_pkg::AXI_RESP_OKAY && !axil.aborted)
+        slot_error($sformatf("CORESET commit for slot %0d refused", hw_slot + 1));
     end
     write_tables(txn);
+    if (cancel) return;
     commit(hw_slot, resp);
     txn.tables_applied = (resp === umt_pkg::AXI_RESP_OKAY);
     txn.late_commit = !txn.tables_applied;
     stream(txn);
     wait_slot_end();
+    if (cancel) return;
     tick();
     void'(issued.try_put(txn));
   endtask
@@ -221,7 +236,10 @@ class umt_slot_seq;
   task automatic run(umt_slot_txn slots[$]);
     if (slots.size() == 0) return;
     start(slots[0]);
-    foreach (slots[i]) run_slot(slots[i], (i + 1 < slots.size()) ? slots[i+1] : null);
+    foreach (slots[i]) begin
+      if (cancel) break;
+      run_slot(slots[i], (i + 1 < slots.size()) ? slots[i+1] : null);
+    end
   endtask
 
   static function bit coresets_differ(umt_slot_txn a, umt_slot_txn b);
@@ -243,6 +261,7 @@ class umt_slot_builder;
   int unsigned max_cces_per_cell = 64;
   int seed = 1;
   int unsigned slots_built;
+  string error;
   // every descriptor searches set 0, which holds all sixteen rntis
   bit full_rnti_set;
 
@@ -374,7 +393,7 @@ class umt_slot_builder;
   function umt_slot_txn build_noise();
     umt_slot_txn txn;
     txn = new();
-    if (this.randomize() == 0) $fatal(1, "slot builder constraints failed");
+    if (this.randomize() == 0) error = "slot builder constraints failed";
     txn.name = $sformatf("noise_%0d", slots_built++);
     random_tables(txn);
     foreach (txn.coreset[c]) begin
@@ -394,7 +413,7 @@ class umt_slot_builder;
     int unsigned first_free_cand;
     int unsigned target;
     txn = new();
-    if (this.randomize() == 0) $fatal(1, "slot builder constraints failed");
+    if (this.randomize() == 0) error = "slot builder constraints failed";
     txn.name = $sformatf("%s_mixed_%0d", base.name, slots_built++);
     txn.coreset = base.coreset;
     txn.desc = base.desc;

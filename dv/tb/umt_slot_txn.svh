@@ -1,6 +1,24 @@
 `ifndef UMT_SLOT_TXN_SVH
 `define UMT_SLOT_TXN_SVH
 
+// failures that drivers and monitors see; the testbench ends the run at the first one
+class umt_error_log;
+  int unsigned count;
+  string first;
+
+  function void add(string source, string text);
+    $display("error: %s: %s", source, text);
+    if (count == 0) first = {source, ": ", text};
+    count++;
+  endfunction
+endclass
+
+// reports to the log when there is one, else to the transcript
+function automatic void umt_report_error(umt_error_log log, string source, string text);
+  if (log != null) log.add(source, text);
+  else $display("error: %s: %s", source, text);
+endfunction
+
 class umt_dci_tx;
   int unsigned cell_id;
   int unsigned first_cce;

@@ -18,6 +18,9 @@ class umt_tests;
 
   localparam longint unsigned DRAIN_CYCLES = 4 * 71875;
 
+  // random slots per blind_slot run
+  localparam int unsigned BLIND_SLOTS = 4;
+
   function new(umt_env environment, string test_name);
     env  = environment;
     name = test_name;
@@ -46,6 +49,8 @@ class umt_tests;
   task automatic run();
     case (name)
       "blind_slot": blind_slot();
+      "blind_slot_cases": blind_slot_cases();
+      "encoder_check": encoder_check();
       "decode_time": decode_time();
       "punct_sizes": case_test('{"punct_al1", "punct_al2", "punct_al4"});
       "repetition_al16": case_test('{"repetition_al16"});
@@ -150,6 +155,55 @@ class umt_tests;
   // tests
 
   task automatic blind_slot();
+    umt_slot_txn slots[$];
+    umt_rand_slot_builder builder = new();
+    umt_rand_traffic traffic = new();
+    int unsigned clean = 0;
+    for (int i = 0; i < BLIND_SLOTS; i++) begin
+      umt_slot_txn txn = builder.build();
+      if (builder.error != "") begin
+        fail(builder.error);
+        return;
+      end
+      $display("blind_slot: %s", builder.summary(txn));
+      txn.print();
+      clean += builder.must_decode;
+      slots.push_back(txn);
+    end
+    if (!traffic.randomize()) begin
+      fail("traffic constraints failed");
+      return;
+    end
+    traffic.apply(env);
+    env.seq.screen.dtx_enable = 1'($urandom);
+    env.seq.ring_log2 = $urandom_range(8, 2);
+    bring_up();
+    expect_enable_slot();
+
+    // backpressure redrawn for every slot
+    env.seq.start(slots[0]);
+    foreach (slots[i]) begin
+      if (!traffic.randomize()) begin
+        fail("traffic constraints failed");
+        return;
+      end
+      traffic.apply(env);
+      $display("blind_slot: slot %0d traffic: %s", env.seq.hw_slot, traffic.convert2string());
+      env.seq.run_slot(slots[i], (i + 1 < slots.size()) ? slots[i+1] : null);
+    end
+    env.drain(DRAIN_CYCLES);
+
+    // dcis sent at 12 dB or more on clean cces must come back, which keeps a broken
+    // transmitter from passing on noise alone
+    if (env.scoreboard.tx_reference_missed != 0)
+      fail($sformatf("%0d of %0d clean DCIs sent were not reported",
+                     env.scoreboard.tx_reference_missed, clean));
+    result_note = $sformatf("%0d random slots, %0d clean DCIs sent", slots.size(), clean);
+  endtask
+
+  // the stored blind_slot cases, then slots that mix them with fresh noise and one of
+  // noise only
+  task automatic blind_slot_cases();
     umt_slot_txn cases[$];
     umt_slot_txn slots[$];
     umt_slot_builder builder = new();
@@ -160,11 +214,24 @@ class umt_tests;
     slots.push_back(builder.build_mixed(cases[$urandom_range(cases.size()-1, 0)]));
     slots.push_back(builder.build_noise());
     slots.push_back(builder.build_mixed(cases[$urandom_range(cases.size()-1, 0)]));
+    if (builder.error != "") begin
+      fail(builder.error);
+      return;
+    end
     randomize_traffic(1'b1);
     env.seq.screen.dtx_enable = 1'($urandom);
     env.seq.ring_log2 = $urandom_range(6, 2);
     bring_up();
     run_slots(slots);
+  endtask
+
+  // the testbench transmitter against the generator's vectors
+  task automatic encoder_check();
+    umt_encoder_check check = new();
+    string path = {cases_dir, "/encoder_vectors.txt"};
+    if (!check.run(path)) fail(check.error);
+    result_note = $sformatf("%0d codes and %0d candidate REG orders checked",
+                            check.codes_checked, check.maps_checked);
   endtask
 
   task automatic decode_time();
@@ -251,26 +318,33 @@ class umt_tests;
   task automatic reset_mid_traffic();
     umt_slot_txn first[$];
     umt_slot_txn again[$];
-    process runner;
+    bit runner_done;
     load_cases('{"css_uss_uss", "css_uss_css"}, first);
     if (failed) return;
     randomize_traffic(1'b1);
     env.seq.screen.dtx_enable = 1'b1;
     bring_up();
     expect_enable_slot();
+    runner_done = 1'b0;
     fork
       begin
-        runner = process::self();
         env.seq.run(first);
+        runner_done = 1'b1;
       end
     join_none
-    wait (runner != null);
 
-    // reset while the second slot streams and the first decodes and writes
+    // reset while the second slot streams and the first decodes and writes; the sequence
+    // is cancelled rather than killed, and its transfer in flight is cut by the reset
     wait (env.seq.hw_slot == 2);
     repeat ($urandom_range(20000, 10)) @(posedge env.sif.clk);
-    runner.kill();
+    env.seq.cancel = 1'b1;
     env.reset($urandom_range(40, 1));
+    for (int i = 0; i < 100 && !runner_done; i++) @(posedge env.sif.clk);
+    if (!runner_done) begin
+      fail("the slot sequence did not stop at the reset");
+      return;
+    end
+    env.seq.cancel = 1'b0;
     env.axil.init();
     env.axis.init();
     env.seq.sif.slot_tick <= 1'b0;
