@@ -19,6 +19,14 @@ their failures are counted apart. Each of them stands in the known-issues list.
 All simulations start from a random state (``+verilator+rand+reset+2``) with assertions
 on, and a cycle watchdog fails a test that stops making progress.
 
+A protocol or response error seen by a driver or monitor (the AXI4 write port monitor,
+an AXI4-Lite access that must succeed, a refused CORESET commit, a slot counter that
+differs from the ticks) ends the run at once, and its message is the reason of the
+FAILED line. The run then stops every background process of the testbench before
+``$finish``. A design assertion stops the simulator itself, so that run has no TEST line.
+``run_tests.sh`` counts a run without exactly one TEST line, or with a nonzero exit code,
+as failed, and gives the first error line of its log as the reason.
+
 
 Reference model and top-level testbench
 ---------------------------------------
@@ -128,10 +136,18 @@ it does not know is passed to ``umt_dir_tests`` and then to ``umt_acc_tests``.
 =================== ======================================================================
 Test                Stimulus
 =================== ======================================================================
-blind_slot          the build's blind_slot cases, two slots that mix a case's DCIs with
+blind_slot          four random slots from ``umt_rand_slot_builder`` (see Random slots),
+                    with AXI4 backpressure, response latency and firmware pace redrawn
+                    for every slot and a random ring size. Every DCI sent at 12 dB or
+                    more on CCEs that are neither all zero nor saturated must be
+                    reported with its payload
+blind_slot_cases    the build's blind_slot cases, two slots that mix a case's DCIs with
                     fresh noise and extra descriptors, and one noise-only slot, with
                     random AXI4 backpressure, response latency, ring size and firmware
                     delays
+encoder_check       the testbench transmitter against ``encoder_vectors.txt``: the
+                    scrambled bits of every valid (A, AL) and the REG order of every
+                    candidate of 16 CORESET shapes. The block is not driven
 decode_time         the decode_time cases (A = 140 at AL4, AL8 and AL16, N = 512). Every
                     time reported by the engines' probe is printed and must be within
                     1,400 cycles (large) or 1,700 cycles (small)
@@ -147,7 +163,8 @@ reset_alone         a slot, a reset with the block idle, a read and a write in t
                     slot that must match the model again
 reset_mid_traffic   a reset while one slot streams and the previous one decodes and
                     writes records under backpressure, first-cycle accesses, then a
-                    clean slot
+                    clean slot. The slot sequence is cancelled, not killed, and the
+                    transfer it has in flight is cut by the reset
 =================== ======================================================================
 
 The decode-time probe is read from ``decode_cycles_q`` and ``decode_cycles_valid_q`` of
@@ -157,12 +174,98 @@ testbench.
 Stimulus
 --------
 
-Slot stimulus comes from two places. Coded slots are written by the vector generator
-(``dv/scripts/gen_vectors.py``) into case files under ``dv/tests/cases``, and the
-testbench reads them with ``umt_case_reader``. Noise-only slots, and slots that mix a case
-file's DCIs with fresh noise and extra search spaces, are built in SystemVerilog by
-``umt_slot_builder``. Both produce a ``umt_slot_txn``, which ``umt_slot_seq`` programs and
-streams and which the reference model consumes.
+Slot stimulus comes from three places. Random slots are drawn and encoded in the
+testbench by ``umt_rand_slot_builder`` and its transmitter ``umt_encoder``. Coded slots
+are written by the vector generator (``dv/scripts/gen_vectors.py``) into case files under
+``dv/tests/cases``, and the testbench reads them with ``umt_case_reader``. Noise-only
+slots, and slots that mix a case file's DCIs with fresh noise and extra search spaces, are
+built by ``umt_slot_builder``. All of them produce a ``umt_slot_txn``, which
+``umt_slot_seq`` programs and streams and which the reference model consumes.
+
+Random slots
+~~~~~~~~~~~~
+
+Each random slot comes from a few constrained classes, each randomized once per cell or
+set, with the lists (candidate positions, pool values, payloads and LLRs) filled after the
+solver from ``$urandom``. A seed therefore gives a new slot configuration, and the same
+seed gives the same slots.
+
+======================== ===============================================================
+Class                    Draws
+======================== ===============================================================
+umt_rand_slot_builder    cells (1 to NUM_CELLS), sets per cell (1 to 4), whether the cell
+                         has a common set, the share of candidates that carry a DCI (20
+                         to 90%), invalid pool entries (0 to 3)
+umt_rand_coreset         duration 1 to 3, interleaved or not, bundle size (6, or 2 or 6
+                         for one symbol, D or 6 otherwise), interleaver size 2, 3 or 6,
+                         shift 0 to 274, NUM_CCE a multiple of D with L R dividing the
+                         REG count, up to 48 CCEs (large) or 96 (small)
+umt_rand_channel         Es/N0 per cell: 12 to 20 dB (45%), 2 to 11.9 dB (35%) or -4 to
+                         1.9 dB (20%), the percentage of special CCEs (none in half the
+                         cells, else up to 30%), and in one cell of ten a block cut short
+umt_rand_search_space    one or two sizes from 1 to 140 bits (weighted towards the ranges
+                         1 to 12, 13 to 70 and 71 to 140), up to 3 candidates at AL1 and
+                         AL2, 2 at AL4 and AL8 and 1 at AL16 (at most 8), RNTI set size,
+                         UE-specific scrambling, size alignment and candidate sharing with
+                         the common set, and in one set of 20 only invalid pool entries
+umt_rand_traffic         AWREADY and WREADY rate (always ready in 30% of slots, else 10
+                         to 99%), write response delay 0 to 40 cycles, firmware poll delay
+                         up to 2,000 cycles and batch 4 to 64 records
+======================== ===============================================================
+
+Cells are placed from global CCE 0 or 16 upwards, each at the next multiple of 16 CCEs
+after the previous one and sometimes 16 further, so they never overlap. A cell's common
+set scrambles with c_init = N_ID (a random value below 1,008, n_RNTI = 0). A UE-specific
+set either uses the same c_init, as when no DMRS scrambling ID is configured, or
+(n_RNTI 2^16 + n_ID) mod 2^31 with n_RNTI a pool value and a random 16-bit n_ID. A
+UE-specific set can take some of its candidates from the common set's positions at the
+same level and its first size from the common set's first size, so common and
+UE-specific pairs on the same CCEs and size occur both with equal and with different
+c_init. Other candidates are distinct AL-aligned positions. Every set has its own RNTI
+set of 1 to 6 random pool entries while sets last.
+
+Pairs per slot are held to 120 (large) or 36 (small), which the engines finish well
+before the deadline, and four sets per cell of at most two sizes stay within the eight
+(size, c_init) classes of a cell, so every DCI sent is on a pair that is decoded. DCIs
+are placed on candidates of the sets in random order, on CCEs that no other DCI uses and
+that are streamed, with a size that fits (K <= E), an RNTI from the set's valid members
+and a random payload.
+
+Every LLR of a cell is noise at the cell's Es/N0, and the bits of each DCI replace the
+noise on its REs. Special CCEs then overwrite whole CCEs, chosen among all streamed CCEs
+of the cell, with one of: all zero, random +127, -127 or -128, all +127, all -127. A DCI
+is clean when its cell is at 12 dB or more and none of its CCEs is special. At 12 dB the
+raw bit error rate is below 1e-8, so even the uncoded worst case (AL1, K = E = 108)
+decodes, and blind_slot fails when a clean DCI is not reported. This keeps a broken
+transmitter from passing on noise alone. Every other expectation comes from the model.
+
+The builder prints each slot's configuration and DCIs, and the traffic of every slot, in
+the log.
+
+Testbench transmitter
+~~~~~~~~~~~~~~~~~~~~~
+
+``umt_encoder`` follows TS 38.212 clauses 7.3.2, 5.3.1 and 5.4.1 and TS 38.211 clauses
+7.3.2.2 to 7.3.2.5: the payload padded to 12 bits, CRC-24C over 24 ones and the payload
+with the RNTI on the last 16 parity bits, the input-bit interleaver, the polar transform on
+the frozen set, sub-block interleaving, bit selection by repetition, puncturing or
+shortening, and Gold-sequence scrambling from c_init. Its LLRs are those of the vector
+generator (QPSK of unit symbol energy, noise of variance N0/2 per component, LLR
+2 sqrt(2) x / N0, streamed as clip(round(8 LLR), -128, 127)), and ``candidate_slots``
+gives the stream REG slots of a candidate in mapping order from the interface
+specification's section LLR order. Code parameters, the frozen set and the input-bit
+interleaver pattern are taken from the reference model's ``code_params``,
+``frozen_mask`` and ``il_pattern``. The CRC, polar transform, sub-block interleaver,
+bit selection, Gold sequence and REG mapping are its own.
+
+encoder_check compares it with ``dv/tests/cases/encoder_vectors.txt``, written by
+``gen_vectors.py encoder`` from the generator's encoder (py3gpp ``nrPolarEncode`` and
+``nrRateMatchPolar`` for repetition, the generator's own puncturing and shortening
+encoder otherwise) and its CORESET mapping. The file holds all 644 valid (A, AL) pairs
+with a random payload, RNTI and c_init, and the REG order of every aligned candidate at
+every level of 16 CORESETs (the eight coreset_shape shapes and eight random ones). The
+test fails unless every line matches and the vectors cover every level and all three
+rate-matching modes.
 
 Vector generator
 ~~~~~~~~~~~~~~~~
@@ -199,6 +302,7 @@ Command                                                Output
 ``gen_vectors.py bler``                                one BLER summary per Es/N0 point
 ``gen_vectors.py bler --frames-only --frames-dir DIR`` BLER frame files in DIR, checked
                                                        against the committed summaries
+``gen_vectors.py encoder``                             ``encoder_vectors.txt`` for encoder_check
 ``gen_vectors.py selftest``                            self test only
 ====================================================== ==================================
 
@@ -304,7 +408,8 @@ umt_dci_tx            a transmitted DCI (``cell_id``, ``first_cce``, ``al``,
                       ``dci_size``, ``rnti``, ``payload``, ``cinit``, ``ref_ok``)
 umt_axil_driver       ``write(address, data, resp, strobe)``, ``read(address, data,
                       resp)``, ``write_ok`` and ``read_ok``. AW and W start after
-                      independent random delays, so either may lead
+                      independent random delays, so either may lead. Both channels are
+                      driven from one loop, so the driver forks no process
 umt_axis_driver       ``send_block(cell, llrs, cut_beats)``, ``finish_block``,
                       ``send_orphan_beats``, ``send_long_block``, ``send_unconfigured``.
                       Random gaps between blocks, random tvalid drops, junk in
@@ -317,10 +422,18 @@ umt_case_reader       ``open(path)``, ``next(txn)`` until it returns 0, then ``e
                       is empty at the end of the file or names the faulty line
 umt_slot_builder      ``build_noise()`` and ``build_mixed(base)``, one ``randomize()``
                       per slot
+umt_rand_slot_builder ``build()`` gives a random slot with its DCIs encoded and its LLRs,
+                      ``must_decode`` the clean DCIs of that slot, ``summary(txn)``
+umt_encoder           ``encode(payload, rnti, al, cinit, bits)``, ``candidate_slots``,
+                      ``channel_llr(sign, n0)``
+umt_encoder_check     ``run(path)`` checks the transmitter against a vector file
+umt_error_log         ``add(source, text)``, ``count`` and ``first``, shared by the
+                      drivers, the memory monitor and the sequencer
 umt_slot_seq          ``configure``, ``start(first)``, ``run_slot(txn, next)``,
                       ``run(slots)``, and the steps ``write_coresets``,
                       ``commit_coresets``, ``write_tables``, ``commit``, ``stream`` and
-                      ``tick`` for directed tests
+                      ``tick`` for directed tests. Setting ``cancel`` makes a running
+                      sequence return after the transfer it has in flight
 ===================== ==================================================================
 
 The memory monitor flags a valid or ready that is not low in reset, an unknown
@@ -343,6 +456,15 @@ asserts in the middle of a transfer. A reset test asserts ``rst_n`` during traff
 releases it, and calls the driver at once with ``max_valid_delay`` (AXI4-Lite) or
 ``max_gap`` and ``drop_percent`` (stream) at 0, so the first transfer is offered in the
 first cycle after reset.
+
+A run ends in one place in ``umt_tb``: when the test returns, the watchdog expires or the
+error log receives its first entry. The verdict is printed first. The environment's
+workers (memory model, slot collector, firmware and cycle counter) then leave their loops
+within a transfer, a worker still running after 2,000 cycles is killed and noted in the
+log, the remaining processes of the test are ended with ``disable fork``, and only then
+is ``$finish`` called. The reset is served by polling at each falling clock edge, so no
+process waits on a mailbox at the end. Verilator 5.052 can crash while it tears down a
+process that still waits, which is why the run ends this way.
 
 Directed top-level tests
 ------------------------

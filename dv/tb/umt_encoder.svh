@@ -247,11 +247,11 @@ class umt_encoder_check;
       return;
     end
 
-    // the REG slots follow the eight fields
+    // the REG slots follow the keyword and eight fields
     offset = 0;
-    for (int field = 0; field < 9 && offset < text.len(); field++) begin
+    for (int field = 0; field < 10 && offset < text.len(); field++) begin
       while (offset < text.len() && text[offset] == " ") offset++;
-      if (field == 8) break;
+      if (field == 9) break;
       while (offset < text.len() && text[offset] != " ") offset++;
     end
     rest = text.substr(offset, text.len() - 1);
