@@ -557,6 +557,61 @@ def css_uss(build, seed, transmit_uss):
     return slot
 
 
+# slot throughput: a full slot of a = 140 candidates at n = 512
+
+THROUGHPUT_SHAPES = [(1, False, 6, 2, 0), (2, False, 6, 2, 0), (1, True, 2, 3, 5), (2, True, 2, 6, 100),
+                     (1, True, 6, 2, 7), (2, True, 6, 2, 31), (1, True, 2, 2, 200), (2, True, 2, 3, 64)]
+THROUGHPUT_LAYOUT = {
+    # per cell and descriptor: aggregation level 4, 8 and 16 candidate counts
+    "large": [(6, 4, 2), (6, 4, 2)],
+    "small": [(4, 2, 2), (6, 4, 2)],
+}
+
+
+def throughput_slot(build, seed):
+    """Every cell of 32 cces is searched by a css and a uss descriptor over the same cces,
+    so the pairs differ by scrambling init and none merge."""
+    slot = Slot(f"slot_throughput_{build}", build, seed,
+                "full slot of a = 140 candidates at aggregation levels 4, 8 and 16")
+    rng = slot.rng
+    pool = slot.make_pool()
+    slot.set_mask(0, range(16))
+    cell_cces = 32
+    for cell in range(slot.limits["cells"]):
+        duration, interleaved, bundle, il_size, shift = THROUGHPUT_SHAPES[cell % len(THROUGHPUT_SHAPES)]
+        slot.add_cell(cell, Coreset(2 * cell, cell_cces, duration, interleaved, bundle, il_size, shift), 4.0)
+        n_id = int(rng.integers(0, 1008))
+        cinits = [pdcch_cinit(0, n_id), pdcch_cinit(int(rng.choice(pool)), int(rng.integers(0, 65536)))]
+        for (al4, al8, al16), cinit in zip(THROUGHPUT_LAYOUT[build], cinits):
+            cands = []
+            for al, count in ((16, al16), (8, al8), (4, al4)):
+                cands += [(cce, al) for cce in aligned_cces(rng, cell_cces, al, count)]
+            order = rng.permutation(len(cands))
+            slot.add_desc(cell, 0, [140], cinit, [cands[i] for i in order])
+        # one dci per level on disjoint cces, sent with either descriptor's scrambling
+        for al in (16, 8, 4):
+            choices = []
+            for d in range(len(slot.desc) - 2, len(slot.desc)):
+                _, _, _, _, first, count = slot.desc[d]
+                for c in range(first, first + count):
+                    cce, cand_al = slot.cand[c]
+                    if cand_al == al and not slot.used_cces(cell) & set(range(cce, cce + al)):
+                        choices.append((d, c))
+            if choices:
+                d, c = choices[int(rng.integers(0, len(choices)))]
+                slot.transmit(d, c, 140, int(rng.choice(pool)))
+    return slot
+
+
+def make_throughput(out_dir, command):
+    os.makedirs(out_dir, exist_ok=True)
+    for build, seed in (("large", 701), ("small", 702)):
+        slot = throughput_slot(build, seed)
+        slot.write(os.path.join(out_dir, slot.name + ".case"), command)
+        print(f"{slot.name}: {len(slot.desc)} descriptors, {len(slot.cand)} candidates, "
+              f"{len(slot.tx)} dcis")
+
+
 def make_cases(out_dir, command):
     cases = []
     for build in ("large", "small"):
@@ -701,6 +756,8 @@ def main():
                       help="write frames and check them against the committed summaries")
     bler.add_argument("--esn0", type=float, nargs="+",
                       default=sorted({p for points in BLER_POINTS.values() for p in points}))
+    throughput = sub.add_parser("throughput", help="slot throughput cases")
+    throughput.add_argument("--out", default="dv/tests/cases")
     sub.add_parser("selftest", help="encoder against the reference decoder, noiseless")
     args = parser.parse_args()
     kept = []
@@ -719,6 +776,8 @@ def main():
         return 1
     if args.command == "cases":
         make_cases(args.out, command)
+    elif args.command == "throughput":
+        make_throughput(args.out, command)
     else:
         if args.frames_only and not args.frames_dir:
             print("--frames-only needs --frames-dir")
