@@ -107,8 +107,11 @@ unit-build:
 	$(VERILATOR_SIM) $(addprefix +define+,$(BUILD_DEFINES)) -f dv/unit/$(UNIT)/unit.f \
 	  --top-module umt_$(UNIT)_tb --Mdir $(OUT)/unit/$(UNIT) -o Vumt_$(UNIT)_tb
 
-# the accuracy tests run for hours and read frames rebuilt from the committed summaries
+# the accuracy tests read frames rebuilt from the committed summaries; SHARDS splits a
+# full-length run over that many processes, and the time-out holds for each of them
 BLER_FRAMES := $(OUT)/bler_frames
+BLER_SHORT_ESN0 := -1 -3 -4.5
+SHARDS ?= 1
 ifeq ($(TEST),bler_awgn)
 TEST_TIMEOUT := 64800
 test: $(BLER_FRAMES)/.done
@@ -116,9 +119,16 @@ endif
 ifeq ($(TEST),noise_only)
 TEST_TIMEOUT := 14400
 endif
+ifneq ($(filter bler_awgn_short,$(TEST))$(if $(TEST),,$(filter large,$(BUILD))),)
+test: $(BLER_FRAMES)/.short_done
+endif
 
 $(BLER_FRAMES)/.done: dv/scripts/gen_vectors.py $(wildcard dv/tests/cases/bler_esn0_*.ref)
 	python3 dv/scripts/gen_vectors.py bler --frames-only --frames-dir $(BLER_FRAMES)
+	touch $@
+
+$(BLER_FRAMES)/.short_done: dv/scripts/gen_vectors.py $(wildcard dv/tests/cases/bler_esn0_*.ref)
+	python3 dv/scripts/gen_vectors.py bler --frames-only --frames-dir $(BLER_FRAMES) --esn0 $(BLER_SHORT_ESN0)
 	touch $@
 
 ifeq ($(TEST),)
@@ -128,7 +138,7 @@ test:
 else
 test:
 	BUILD=$(BUILD) OUT=$(OUT) JOBS=$(JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT) MAKE="$(MAKE)" \
-	  BUILD_DIR=$(BUILD_DIR) dv/scripts/run_tests.sh test $(TEST) $(SEED)
+	  BUILD_DIR=$(BUILD_DIR) SHARDS=$(SHARDS) dv/scripts/run_tests.sh test $(TEST) $(SEED)
 endif
 
 unit:

@@ -132,9 +132,12 @@ blind_slot          the build's blind_slot cases, two slots that mix a case's DC
                     fresh noise and extra descriptors, and one noise-only slot, with
                     random AXI4 backpressure, response latency, ring size and firmware
                     delays
-decode_time         the decode_time cases (A = 140 at AL4, AL8 and AL16, N = 512). Every
-                    time reported by the engines' probe is printed and must be within
-                    1,400 cycles (large) or 1,700 cycles (small)
+decode_time         the decode_time cases (A = 140 at AL4, AL8 and AL16, N = 512), then
+                    every decode of the slot_throughput slot. Every time reported by the
+                    engines' probe must be within 1,400 cycles (large) or 1,700 cycles
+                    (small)
+slot_throughput     a full slot of 192 (large) or 40 (small) decodes of N = 512 and
+                    A = 140, see Slot throughput and decode time
 punct_sizes         AL1, AL2 and AL4 sizes across the puncturing pre-freeze ranges and on
                     both sides of K/E = 7/16
 repetition_al16     AL16 with A = 1 to 13
@@ -416,12 +419,53 @@ Two expectations rest on readings of the specification that are not spelled out 
 commit refused while another is armed is taken to leave the armed commit in place. A
 refused commit flags the SLOT_END of the slot it named.
 
+Slot throughput and decode time
+-------------------------------
+
+``make test TEST=slot_throughput`` runs one slot written by ``gen_vectors.py
+throughput`` (case ``slot_throughput_<build>``). Every cell holds 32 CCEs and is searched
+by a CSS and a USS descriptor with different scrambling init over the same CCEs. Every
+pair has A = 140 at AL4, AL8 or AL16, which is N = 512, and no two pairs merge. One DCI
+per level and cell is sent at 4 dB on CCEs that no other DCI uses, and the rest of each
+cell carries noise only.
+
+======= ===== ============ ============ ============= ============
+Build   Cells AL4 decodes  AL8 decodes  AL16 decodes  DCIs sent
+======= ===== ============ ============ ============= ============
+large   8     96           64           32            24
+small   2     20           12           8             6
+======= ===== ============ ============ ============= ============
+
+The slot is ticked at the full spacing of 71,875 cycles and is followed by a slot with no
+descriptors, whose tick is its deadline. The ring holds 2^16 records, the AXI4 port is
+always ready and the firmware model reads often, so only the engines set the pace. DTX
+reporting is on, so every decode writes a record that the scoreboard compares with the
+model.
+
+The ``UMT_PERF_PROBE`` macro, placed once in ``umt_tb``, logs the cycle of every tick,
+every job an engine accepts (``job_valid_i`` and ``job_ready_o`` of the engine, with
+``job_i``) and every report of the decode-time probe, taken as the cycle before its
+pulse. The reports of an engine are matched to its jobs in acceptance order. The test
+prints the first dispatch after the slot's tick, the cycle of the last verdict counted
+from that tick, the worst decode time, the worst and mean decode time per AL, and the
+decodes per engine. It fails when any of these holds:
+
+* a decode is aborted, fewer jobs than the slot's decodes are dispatched, or a decode
+  reports no decode time;
+* the last verdict falls at or after cycle 71,875 of the slot;
+* a decode time exceeds 1,400 cycles (large) or 1,700 cycles (small);
+* any scoreboard, order or protocol error.
+
+decode_time runs its isolated cases first and then the same slot in the same way, and
+prints the worst and mean decode time per AL in the full slot.
+
 Accuracy and false-alarm tests
 ------------------------------
 
 Two long tests measure the specification's accuracy and false-alarm targets. They run
 the whole block with the scoreboard on, so every record they count has also been
-compared bit for bit with the reference model. They are not part of the CI suite.
+compared bit for bit with the reference model. They are not part of the CI suite, which
+runs a short form of each instead (see Short runs in the suite).
 
 ========================================== ==============================================
 Command                                    Target
@@ -433,6 +477,13 @@ Command                                    Target
                                            floating-point list-8 reference, at AL2, AL4
                                            and AL8, 2,000 frames per point
 ========================================== ==============================================
+
+Both tests tick a slot as soon as its LLRs have been streamed and every earlier slot has
+written its SLOT_END, and at the latest 71,875 cycles after the previous tick. The
+interface specification does not fix the spacing of ticks, and a slot that has closed
+has no decode left for its deadline to abort. A slot of AL8 frames, for example, is
+then done in about a tenth of a slot, and any decode that still reaches a deadline is
+caught by the abort checks below.
 
 Both tests set RING_SIZE to 2^16 records. Neither test writes that many records, so
 after the run every record is still in the ring memory where it was written, and the
@@ -525,6 +576,43 @@ Plusarg                Effect
 
 Both tests check before they start that the testbench watchdog (``+UMT_MAX_CYCLES``)
 allows the slots they will run, and fail at once when it does not.
+
+Shards
+~~~~~~
+
+``make test BUILD=large TEST=noise_only SHARDS=N`` (and likewise bler_awgn) runs N
+simulations in parallel and judges their counts together. Shard i gets ``+UMT_SHARD=i``,
+``+UMT_SHARDS=N`` and the seed 100 x SEED + i. A noise_only shard plans its own
+ceil(20,000 / N) decodes from its seed. A bler_awgn shard takes the frame slots i,
+i + N, i + 2N and so on of every point, so the shards together decode every frame once.
+
+A shard checks its own records and fails on any scoreboard, order or protocol error, a
+SKIP record, a missing verdict, a wrong payload or an ABORT record, but it does not judge
+the targets. It prints its counts on lines that start with ``ACC``. ``run_tests.sh``
+collects the ``ACC`` lines of all shards into one file and runs the testbench once more
+with ``+UMT_MERGE=<file>``, which sums the counts and judges them with the same code as
+an unsharded run. The run fails when a shard fails, times out, crashes or prints no
+count line, when the merge finds an unparsed line or fewer shard results than shards, or
+when the merged counts miss a target. ``make test`` prints each shard's verdict, the
+merged result and the wall time. ``TEST_TIMEOUT`` applies to each shard.
+
+Short runs in the suite
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Two short forms run in the CI suite so that a break in the long tests is caught.
+
+==================== ====== ============================================================
+Test                 Builds Content
+==================== ====== ============================================================
+noise_only_short     both   noise slots of the noise_only kind up to 320 decodes
+bler_awgn_short      large  the first frame slot of AL2 at -1 dB, AL4 at -3 dB and AL8
+                            at -4.5 dB (128, 64 and 32 frames)
+==================== ====== ============================================================
+
+They check everything that the long tests check apart from the counts and the 1% points,
+and print their figures with a note that they are not the specification's counts.
+bler_awgn_short reads frames that ``make test`` regenerates for those three points
+(about three minutes).
 
 Results
 ~~~~~~~

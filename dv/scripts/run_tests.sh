@@ -64,12 +64,49 @@ build_unit() {
 }
 
 run_test() {
-  local test=$1 seed=$2 log=$log_dir/$1_$2.log
+  local test=$1 seed=$2 log=${3:-$log_dir/$1_$2.log}
   local extra=()
+  shift 3 2>/dev/null || shift $#
   case $test in
     noise_only | bler_awgn) extra=(+UMT_MAX_CYCLES=80000000 "+UMT_FRAMES=$OUT/bler_frames") ;;
+    bler_awgn_short) extra=("+UMT_FRAMES=$OUT/bler_frames") ;;
   esac
-  run_binary "$test" "$seed" "$log" "$OUT/tb/Vumt_tb" "+UMT_TEST=$test" "${extra[@]}"
+  run_binary "$test" "$seed" "$log" "$OUT/tb/Vumt_tb" "+UMT_TEST=$test" "${extra[@]}" "$@"
+}
+
+# the figures a test prints, shown after its verdict
+show_results() {
+  grep -E '^(noise_only|bler|false DCI|slot_throughput|decode time[^:]*|result):' "$1" 2>/dev/null
+}
+
+# shard i runs with seed 100 x seed + i; each shard must pass and print its counts, and
+# the merge judges the counts of all shards together
+run_sharded() {
+  local test=$1 seed=$2 shards=$3 index reason shard_log merged merge_log
+  local reasons=() first=""
+  for ((index = 0; index < shards; index++)); do
+    shard_log=$log_dir/${test}_${seed}_shard$index.log
+    run_test "$test" $((100 * seed + index)) "$shard_log" "+UMT_SHARDS=$shards" "+UMT_SHARD=$index" \
+      >"$log_dir/${test}_${seed}_shard$index.verdict" &
+  done
+  wait
+  merged=$log_dir/${test}_${seed}_shards.txt
+  : >"$merged"
+  for ((index = 0; index < shards; index++)); do
+    shard_log=$log_dir/${test}_${seed}_shard$index.log
+    reason=$(cat "$log_dir/${test}_${seed}_shard$index.verdict")
+    if [[ -z $reason ]] && ! grep -qE '^ACC [a-z]+ (total|point) ' "$shard_log"; then
+      reason="printed no result line"
+    fi
+    grep -E '^ACC ' "$shard_log" >>"$merged"
+    echo "shard $index (seed $((100 * seed + index))): ${reason:-passed}, $(sed -n 's/^result: shard/shard/p' "$shard_log")" >&2
+    [[ -n $reason && -z $first ]] && first="shard $index: $reason"
+  done
+  merge_log=$log_dir/${test}_${seed}_merge.log
+  reason=$(run_test "$test" "$seed" "$merge_log" "+UMT_SHARDS=$shards" "+UMT_MERGE=$merged")
+  show_results "$merge_log" >&2
+  [[ -n $reason && -z $first ]] && first="merge: $reason"
+  echo "$first"
 }
 
 run_unit() {
@@ -86,10 +123,19 @@ finish() {
 
 case ${1:-suite} in
   test)
-    if build_tb; then
-      record "$2" "$2 $3" "$(run_test "$2" "$3")"
-    else
+    if ! build_tb; then
       record "$2" "$2 $3" "testbench build failed, see $log_dir/tb_build.log"
+    elif [[ ${SHARDS:-1} -gt 1 ]]; then
+      start=$(date +%s)
+      reason=$(run_sharded "$2" "$3" "$SHARDS")
+      echo "$SHARDS shards, $(($(date +%s) - start)) s wall time"
+      record "$2" "$2 $3" "$reason"
+    else
+      start=$(date +%s)
+      reason=$(run_test "$2" "$3")
+      show_results "$log_dir/$2_$3.log"
+      echo "$(($(date +%s) - start)) s wall time"
+      record "$2" "$2 $3" "$reason"
     fi
     finish
     ;;

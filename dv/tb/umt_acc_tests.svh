@@ -1,6 +1,8 @@
 `ifndef UMT_ACC_TESTS_SVH
 `define UMT_ACC_TESTS_SVH
 
+`include "umt_perf_tests.svh"
+
 // one es/n0 point of one aggregation level
 class umt_bler_point;
   real esn0;
@@ -31,9 +33,14 @@ class umt_acc_tests;
   int unsigned decode_limit;
   int unsigned frame_limit;
   string only_esn0;
+  int unsigned shard;
+  int unsigned shards;
+  string merge_file;
+  bit short_run;
 
   bit failed;
   string reason;
+  string note;
 
   // the specification's accuracy and false-alarm limits
   localparam int unsigned NOISE_DECODES = 20000;
@@ -41,6 +48,10 @@ class umt_acc_tests;
   localparam int unsigned BLER_FRAMES = 2000;
   localparam real TARGET_BLER = 0.01;
   localparam real MAX_LOSS_DB = 0.25;
+
+  // ci runs: a few hundred noise decodes, one slot of frames at one point per level
+  localparam int unsigned SHORT_DECODES = 320;
+  localparam string SHORT_POINTS[3] = '{"2 -1", "4 -3", "8 -4.5"};
 
   localparam int unsigned SLOT_CYCLES = 71875;
   localparam longint unsigned DRAIN_CYCLES = 4 * SLOT_CYCLES;
@@ -82,6 +93,9 @@ class umt_acc_tests;
     if (!$value$plusargs("UMT_ACC_DECODES=%d", decode_limit)) decode_limit = NOISE_DECODES;
     if (!$value$plusargs("UMT_ACC_FRAMES=%d", frame_limit)) frame_limit = BLER_FRAMES;
     if (!$value$plusargs("UMT_ACC_ESN0=%s", only_esn0)) only_esn0 = "";
+    if (!$value$plusargs("UMT_SHARDS=%d", shards)) shards = 1;
+    if (!$value$plusargs("UMT_SHARD=%d", shard)) shard = 0;
+    if (!$value$plusargs("UMT_MERGE=%s", merge_file)) merge_file = "";
     noise_seed = seed;
   endfunction
 
@@ -92,23 +106,48 @@ class umt_acc_tests;
 
   task automatic run(input string name, output bit known, output bit failed_o,
                      output string reason_o);
+    umt_perf_tests perf = new(env);
     known = 1'b1;
     failed = 1'b0;
     reason = "";
-    case (name)
-      "noise_only": noise_only();
-      "bler_awgn": bler_awgn();
-      default: known = 1'b0;
-    endcase
+    note = "";
+    short_run = 1'b0;
+    if (shards == 0 || shard >= shards) begin
+      fail($sformatf("shard %0d of %0d", shard, shards));
+    end else begin
+      case (name)
+        "noise_only": noise_only();
+        "bler_awgn": bler_awgn();
+        "noise_only_short": begin
+          short_run = 1'b1;
+          decode_limit = SHORT_DECODES;
+          noise_only();
+        end
+        "bler_awgn_short": begin
+          short_run = 1'b1;
+          bler_awgn();
+        end
+        default: begin
+          perf.run(name, known, failed, reason);
+        end
+      endcase
+    end
+    if (note != "") $display("result: %s", note);
     failed_o = failed;
     reason_o = reason;
   endtask
+
+  function bit sharded();
+    return shards > 1;
+  endfunction
 
   // running slots
 
   task automatic bring_up();
     env.seq.ring_log2 = RING_LOG2;
     env.seq.screen.dtx_enable = 1'b1;
+    env.fw_min_delay = 10;
+    env.fw_max_delay = 100;
     if (model_only) return;
     env.reset($urandom_range(20, 2));
     env.seq.configure();
@@ -149,7 +188,10 @@ class umt_acc_tests;
     idle.slot = env.seq.hw_slot;
     idle.screen = env.seq.screen;
     env.scoreboard.add_slot(idle);
-    env.seq.run(slots);
+    if (slots.size() != 0) begin
+      env.seq.start(slots[0]);
+      foreach (slots[i]) run_slot(slots[i], (i + 1 < slots.size()) ? slots[i+1] : null);
+    end
 
     // the last slot reaches the scoreboard a little after the sequencer returns
     while (env.seq.issued.num() != 0) @(posedge env.sif.clk);
@@ -157,6 +199,33 @@ class umt_acc_tests;
     env.drain(DRAIN_CYCLES);
     if (env.scoreboard.pending() != 0)
       fail($sformatf("%0d slots never closed", env.scoreboard.pending()));
+  endtask
+
+  // as the sequencer's slot, but the tick comes as soon as the slot's llrs are in and every
+  // earlier slot has written its SLOT_END, and at the latest a full slot after the last
+  // tick. Every decode of the slot before has then reached its verdict, so no deadline
+  // falls on a decode and the run takes a fraction of the slots' real time.
+  task automatic run_slot(umt_slot_txn txn, umt_slot_txn next);
+    logic [1:0] resp;
+    env.seq.check_slot();
+    txn.slot = env.seq.hw_slot;
+    txn.screen = env.seq.screen;
+    if (next != null && umt_slot_seq::coresets_differ(txn, next)) begin
+      env.seq.write_coresets(next);
+      env.seq.commit_coresets(env.seq.hw_slot + 1, resp);
+      if (resp !== umt_pkg::AXI_RESP_OKAY)
+        fail($sformatf("coreset commit for slot %0d refused", env.seq.hw_slot + 1));
+    end
+    env.seq.write_tables(txn);
+    env.seq.commit(env.seq.hw_slot, resp);
+    txn.tables_applied = (resp === umt_pkg::AXI_RESP_OKAY);
+    txn.late_commit = !txn.tables_applied;
+    env.seq.stream(txn);
+    while (env.seq.cycles_since_tick + 1 < longint'(env.seq.slot_cycles) &&
+           (env.scoreboard.pending() != 0 || env.seq.issued.num() != 0))
+      @(posedge env.sif.clk);
+    env.seq.tick();
+    void'(env.seq.issued.try_put(txn));
   endtask
 
   // the ring holds 2^16 records and is never reused within a test, so every record the
@@ -370,39 +439,59 @@ class umt_acc_tests;
     return txn;
   endfunction
 
-  task automatic noise_only();
-    umt_slot_txn slots[$];
-    umt_pkg::rec_t records[$];
-    int unsigned slot_index[int unsigned];
-    int unsigned planned = 0;
-    int unsigned verdicts = 0;
-    int unsigned aborts = 0;
-    int unsigned dtx = 0;
-    int unsigned dtx_crc = 0;
-    int unsigned false_dci = 0;
-    int unsigned false_special = 0;
-    int unsigned row_decodes[NUM_SIGMAS+4];
-    int unsigned row_false[NUM_SIGMAS+4];
-    string mode = model_only ? "model only" : "block and model";
+  // counts of a noise run, of one shard or merged from all of them
+  local int unsigned noise_planned;
+  local int unsigned noise_verdicts;
+  local int unsigned noise_aborts;
+  local int unsigned noise_dtx;
+  local int unsigned noise_dtx_crc;
+  local int unsigned noise_special;
+  local int unsigned row_decodes[NUM_SIGMAS+4];
+  local int unsigned row_false[NUM_SIGMAS+4];
+  local string false_lines[$];
 
-    if (umt_pkg::NUM_DECODES < 40 * umt_pkg::NUM_ENGINES) begin
-      fail("noise slots need more decodes than the build's list holds");
-      return;
-    end
+  function void clear_noise();
+    noise_planned = 0;
+    noise_verdicts = 0;
+    noise_aborts = 0;
+    noise_dtx = 0;
+    noise_dtx_crc = 0;
+    noise_special = 0;
     foreach (row_decodes[k]) begin
       row_decodes[k] = 0;
       row_false[k] = 0;
     end
+    false_lines.delete();
+  endfunction
+
+  task automatic noise_only();
+    umt_slot_txn slots[$];
+    umt_pkg::rec_t records[$];
+    int unsigned slot_index[int unsigned];
+    int unsigned limit = decode_limit;
+    string mode = model_only ? "model only" : "block and model";
+
+    if (merge_file != "") begin
+      merge_noise();
+      return;
+    end
+    if (umt_pkg::NUM_DECODES < 40 * umt_pkg::NUM_ENGINES) begin
+      fail("noise slots need more decodes than the build's list holds");
+      return;
+    end
+    clear_noise();
     group_kind.delete();
     group_sigma.delete();
 
-    while (planned < decode_limit) begin
+    // a shard plans its share with its own seed
+    if (sharded()) limit = (decode_limit + shards - 1) / shards;
+    while (noise_planned < limit) begin
       int unsigned decodes;
       slots.push_back(noise_slot(slots.size(), decodes));
-      planned += decodes;
+      noise_planned += decodes;
     end
-    $display("noise_only: %0d slots, %0d decodes planned, %0d RNTIs per decode, %s", slots.size(),
-             planned, umt_pkg::NUM_RNTI, mode);
+    $display("noise_only: %0d slots, %0d decodes planned, %0d RNTIs per decode, %s, shard %0d of %0d",
+             slots.size(), noise_planned, umt_pkg::NUM_RNTI, mode, shard, shards);
 
     if (!watchdog_allows(slots.size())) return;
     bring_up();
@@ -433,25 +522,24 @@ class umt_acc_tests;
           group = int'(dci.cand.cell_id) * GROUPS_PER_CELL + int'(dci.cand.first_cce) / GROUP_CCES;
           kind = group_kind[slot_index[int'(dci.hdr.slot)]][group];
           sigma = group_sigma[slot_index[int'(dci.hdr.slot)]][group];
-          false_dci++;
           row_false[kind_row(kind, sigma)]++;
-          if (kind != KIND_GAUSS) false_special++;
-          $display(
-              "false DCI: slot %0d cell %0d cce %0d al %0d size %0d rnti %0d=%04h metric %0d reliability %0d input %s",
-              dci.hdr.slot, dci.cand.cell_id, dci.cand.first_cce, 1 << int'(dci.cand.al),
-              dci.cand.dci_size, dci.rnti_idx, dci.rnti, dci.metric, dci.reliability,
-              kind_name(kind, NOISE_SIGMA[sigma]));
+          if (kind != KIND_GAUSS) noise_special++;
+          false_lines.push_back($sformatf(
+              "shard %0d seed %0d slot %0d cell %0d cce %0d al %0d size %0d rnti %0d=%04h metric %0d reliability %0d input %s",
+              shard, seed, dci.hdr.slot, dci.cand.cell_id, dci.cand.first_cce,
+              1 << int'(dci.cand.al), dci.cand.dci_size, dci.rnti_idx, dci.rnti, dci.metric,
+              dci.reliability, kind_name(kind, NOISE_SIGMA[sigma])));
         end
         umt_pkg::REC_DTX: begin
           umt_pkg::rec_dtx_t record = umt_pkg::rec_dtx_t'(rec);
-          dtx++;
-          if (record.crc_match) dtx_crc++;
+          noise_dtx++;
+          if (record.crc_match) noise_dtx_crc++;
         end
         umt_pkg::REC_SLOT_END: begin
           umt_pkg::rec_slot_end_t slot_end = umt_pkg::rec_slot_end_t'(rec);
           if (!slot_index.exists(int'(slot_end.hdr.slot))) continue;
-          verdicts += int'(slot_end.decodes) - int'(slot_end.aborts);
-          aborts += int'(slot_end.aborts);
+          noise_verdicts += int'(slot_end.decodes) - int'(slot_end.aborts);
+          noise_aborts += int'(slot_end.aborts);
         end
         umt_pkg::REC_SKIP:
         fail($sformatf("noise pair skipped: %s", umt_scoreboard::describe(rec)));
@@ -459,22 +547,90 @@ class umt_acc_tests;
       endcase
     end
 
+    if (noise_verdicts != noise_planned)
+      fail($sformatf("%0d decodes gave a verdict, %0d planned", noise_verdicts, noise_planned));
+    if (sharded()) begin
+      print_noise_shard();
+      return;
+    end
+    judge_noise();
+  endtask
+
+  // a shard hands its counts to the merge, which judges the whole run
+  function void print_noise_shard();
+    foreach (false_lines[i]) $display("ACC noise false %s", false_lines[i]);
+    foreach (row_decodes[k]) $display("ACC noise row %0d %0d %0d", k, row_decodes[k], row_false[k]);
+    $display("ACC noise total %0d %0d %0d %0d %0d %0d", noise_planned, noise_verdicts, noise_aborts,
+             noise_dtx, noise_dtx_crc, noise_special);
+    note = $sformatf("shard %0d of %0d, %0d decodes, judged by the merge", shard, shards,
+                     noise_verdicts);
+  endfunction
+
+  function void merge_noise();
+    int file = $fopen(merge_file, "r");
+    int unsigned totals = 0;
+    clear_noise();
+    if (file == 0) begin
+      fail($sformatf("cannot open the shard results %s", merge_file));
+      return;
+    end
+    while ($feof(file) == 0) begin
+      string text;
+      string word;
+      int unsigned field[6];
+      if ($fgets(text, file) == 0) break;
+      if ($sscanf(text, "ACC noise %s", word) != 1) begin
+        fail($sformatf("%s: unparsed line '%s'", merge_file, text));
+        continue;
+      end
+      if (word == "false") begin
+        false_lines.push_back(text.substr(16, text.len() - 2));
+      end else if (word == "row" && $sscanf(text, "ACC noise row %d %d %d", field[0], field[1],
+                                             field[2]) == 3 && field[0] < NUM_SIGMAS + 4) begin
+        row_decodes[field[0]] += field[1];
+        row_false[field[0]] += field[2];
+      end else if (word == "total" && $sscanf(text, "ACC noise total %d %d %d %d %d %d", field[0],
+                                               field[1], field[2], field[3], field[4], field[5]) == 6) begin
+        noise_planned += field[0];
+        noise_verdicts += field[1];
+        noise_aborts += field[2];
+        noise_dtx += field[3];
+        noise_dtx_crc += field[4];
+        noise_special += field[5];
+        totals++;
+      end else begin
+        fail($sformatf("%s: unparsed line '%s'", merge_file, text));
+      end
+    end
+    $fclose(file);
+    if (totals != shards) fail($sformatf("%0d shard results for %0d shards", totals, shards));
+    if (noise_verdicts != noise_planned)
+      fail($sformatf("%0d decodes gave a verdict, %0d planned", noise_verdicts, noise_planned));
+    $display("noise_only: merged %0d shards", totals);
+    judge_noise();
+  endfunction
+
+  function void judge_noise();
+    int unsigned false_dci = false_lines.size();
+    foreach (false_lines[i]) $display("false DCI: %s", false_lines[i]);
     $display("noise_only:   input                     decodes  false DCIs");
     foreach (row_decodes[k])
       $display("noise_only:   %-24s %8d  %10d", row_name(k), row_decodes[k], row_false[k]);
     $display(
         "noise_only: %0d decodes with a verdict, %0d aborted, %0d DTX, %0d with a CRC match that the screen rejected, %0d false DCIs",
-        verdicts, aborts, dtx, dtx_crc, false_dci);
+        noise_verdicts, noise_aborts, noise_dtx, noise_dtx_crc, false_dci);
 
-    if (false_special != 0)
-      fail($sformatf("%0d false DCIs from all-zero or fully saturated input", false_special));
+    if (noise_special != 0)
+      fail($sformatf("%0d false DCIs from all-zero or fully saturated input", noise_special));
     if (false_dci > MAX_FALSE_DCI)
-      fail($sformatf("%0d false DCIs in %0d decodes, limit %0d", false_dci, verdicts, MAX_FALSE_DCI));
-    if (verdicts != planned)
-      fail($sformatf("%0d decodes gave a verdict, %0d planned", verdicts, planned));
-    if (model_only || verdicts < NOISE_DECODES)
-      note_shortened($sformatf("%0d noise decodes", verdicts));
-  endtask
+      fail($sformatf("%0d false DCIs in %0d decodes, limit %0d", false_dci, noise_verdicts,
+                     MAX_FALSE_DCI));
+    if (short_run)
+      note = $sformatf("short run of %0d noise decodes, not the specification's count of %0d",
+                       noise_verdicts, NOISE_DECODES);
+    else if (model_only || noise_verdicts < NOISE_DECODES)
+      note_shortened($sformatf("%0d noise decodes", noise_verdicts));
+  endfunction
 
   // bler
 
@@ -501,6 +657,7 @@ class umt_acc_tests;
           fail($sformatf("%s: unparsed line '%s'", path, text));
           continue;
         end
+        if (short_run && !($sformatf("%0d %0g", field[0], esn0) inside {SHORT_POINTS})) continue;
         begin
           umt_bler_point point = new();
           point.esn0 = esn0;
@@ -520,12 +677,13 @@ class umt_acc_tests;
     umt_case_reader reader = new();
     string path = $sformatf("%s/bler_esn0_%0g_al%0d.case", frames_dir, point.esn0, point.al);
     int unsigned frames = 0;
+    int unsigned index = 0;
     slots.delete();
     if (!reader.open(path)) begin
       fail($sformatf("%s; the frames come from gen_vectors.py bler --frames-only", reader.error));
       return;
     end
-    while (frames < frame_limit) begin
+    while (frames < frame_limit && !(short_run && index == 1)) begin
       umt_slot_txn txn = new();
       if (!reader.next(txn)) break;
       foreach (txn.tx[t]) begin
@@ -534,11 +692,12 @@ class umt_acc_tests;
                          1 << int'(txn.tx[t].al), txn.tx[t].dci_size, point.al, point.dci_size));
       end
       frames += txn.tx.size();
-      slots.push_back(txn);
+      if (index % shards == shard) slots.push_back(txn);
+      index++;
     end
     if (reader.error != "") fail(reader.error);
     reader.close();
-    if (frames < frame_limit && frames != point.ref_frames)
+    if (!short_run && frames < frame_limit && frames != point.ref_frames)
       fail($sformatf("%s holds %0d frames, the summary %0d", path, frames, point.ref_frames));
   endfunction
 
@@ -605,9 +764,12 @@ class umt_acc_tests;
 
   task automatic bler_awgn();
     umt_bler_point points[$];
-    int unsigned levels[$];
     int unsigned total = 0;
 
+    if (merge_file != "") begin
+      merge_bler();
+      return;
+    end
     if (umt_case_reader::compiled_build() != "large") begin
       fail("the BLER frames are written for the large build");
       return;
@@ -619,13 +781,13 @@ class umt_acc_tests;
     load_reference(points);
     if (points.size() == 0) fail($sformatf("no BLER summary in %s", cases_dir));
     if (failed) return;
-    foreach (points[i]) if (!(points[i].al inside {levels})) levels.push_back(points[i].al);
-    levels.sort();
     begin
       int unsigned slots = 0;
       foreach (points[i]) begin
         int unsigned frames = (points[i].ref_frames < frame_limit) ? points[i].ref_frames : frame_limit;
-        slots += (frames * points[i].al + umt_pkg::BANK_CCES - 1) / umt_pkg::BANK_CCES + 3;
+        int unsigned point_slots = (frames * points[i].al + umt_pkg::BANK_CCES - 1) / umt_pkg::BANK_CCES;
+        if (short_run) point_slots = 1;
+        slots += (point_slots + shards - 1) / shards + 3;
       end
       if (!watchdog_allows(slots)) return;
     end
@@ -648,6 +810,81 @@ class umt_acc_tests;
       end
     end
 
+    if (sharded()) begin
+      foreach (points[i]) begin
+        $display("ACC bler point %0d %0d %0g %0d %0d %0d %0d %0d %0d", points[i].al,
+                 points[i].dci_size, points[i].esn0, points[i].frames, points[i].errors,
+                 points[i].wrong_payload, points[i].aborted, points[i].ref_frames,
+                 points[i].ref_errors);
+        if (points[i].wrong_payload != 0 || points[i].aborted != 0)
+          fail($sformatf("AL %0d Es/N0 %0g dB: %0d wrong payloads, %0d aborted decodes",
+                         points[i].al, points[i].esn0, points[i].wrong_payload, points[i].aborted));
+      end
+      note = $sformatf("shard %0d of %0d, %0d frames, judged by the merge", shard, shards, total);
+      return;
+    end
+    judge_bler(points);
+  endtask
+
+  // the shards' frame and error counts summed per point
+  function void merge_bler();
+    umt_bler_point points[$];
+    int file = $fopen(merge_file, "r");
+    if (file == 0) begin
+      fail($sformatf("cannot open the shard results %s", merge_file));
+      return;
+    end
+    while ($feof(file) == 0) begin
+      string text;
+      int unsigned field[8];
+      real esn0;
+      umt_bler_point point;
+      if ($fgets(text, file) == 0) break;
+      if ($sscanf(text, "ACC bler point %d %d %f %d %d %d %d %d %d", field[0], field[1], esn0,
+                  field[2], field[3], field[4], field[5], field[6], field[7]) != 9) begin
+        fail($sformatf("%s: unparsed line '%s'", merge_file, text));
+        continue;
+      end
+      foreach (points[i])
+        if (points[i].al == field[0] && points[i].esn0 == esn0) point = points[i];
+      if (point == null) begin
+        point = new();
+        point.al = field[0];
+        point.dci_size = field[1];
+        point.esn0 = esn0;
+        point.ref_frames = field[6];
+        point.ref_errors = field[7];
+        points.push_back(point);
+      end
+      if (point.dci_size != field[1] || point.ref_frames != field[6] || point.ref_errors != field[7])
+        fail($sformatf("%s: shards disagree on the point of AL %0d at %0g dB", merge_file, field[0],
+                       esn0));
+      point.frames += field[2];
+      point.errors += field[3];
+      point.wrong_payload += field[4];
+      point.aborted += field[5];
+    end
+    $fclose(file);
+    if (points.size() == 0) begin
+      fail($sformatf("%s holds no point", merge_file));
+      return;
+    end
+    points.sort(p) with ({p.al, 16'(int'(p.esn0 * 2.0 + 100.0))});
+    $display("bler: merged %0d shards", shards);
+    judge_bler(points);
+  endfunction
+
+  function void judge_bler(umt_bler_point points[$]);
+    int unsigned levels[$];
+    int unsigned total = 0;
+    bit full = !model_only && only_esn0 == "" && !short_run;
+    foreach (points[i]) begin
+      if (!(points[i].al inside {levels})) levels.push_back(points[i].al);
+      if (points[i].frames < BLER_FRAMES || points[i].frames != points[i].ref_frames) full = 1'b0;
+      total += points[i].frames;
+    end
+    levels.sort();
+
     foreach (levels[l]) begin
       umt_bler_point level[$];
       real dut_point;
@@ -663,6 +900,11 @@ class umt_acc_tests;
       foreach (level[i])
         $display("bler:   %8.1f  %6d  %6d   %.5f  %.5f", level[i].esn0, level[i].frames,
                  level[i].errors, level[i].bler(), level[i].ref_bler());
+      foreach (level[i])
+        if (level[i].wrong_payload != 0 || level[i].aborted != 0)
+          fail($sformatf("AL %0d Es/N0 %0g dB: %0d wrong payloads, %0d aborted decodes", levels[l],
+                         level[i].esn0, level[i].wrong_payload, level[i].aborted));
+      if (short_run) continue;
       dut_found = target_point(level, 1'b0, dut_point, dut_below);
       ref_found = target_point(level, 1'b1, ref_point, ref_below);
       if (!ref_found || ref_below) begin
@@ -682,14 +924,13 @@ class umt_acc_tests;
       if (dut_point - ref_point > MAX_LOSS_DB)
         fail($sformatf("AL %0d: 1%% BLER at %.2f dB, %.2f dB above the reference", levels[l],
                        dut_point, dut_point - ref_point));
-      foreach (level[i])
-        if (level[i].wrong_payload != 0 || level[i].aborted != 0)
-          fail($sformatf("AL %0d Es/N0 %0g dB: %0d wrong payloads, %0d aborted decodes", levels[l],
-                         level[i].esn0, level[i].wrong_payload, level[i].aborted));
     end
-    if (model_only || frame_limit < BLER_FRAMES || only_esn0 != "")
+    if (short_run)
+      note = $sformatf("short run of %0d frames at one point per level, not the specification's count",
+                       total);
+    else if (!full)
       note_shortened($sformatf("%0d frames in all", total));
-  endtask
+  endfunction
 endclass
 
 `endif

@@ -236,6 +236,7 @@ module umt_tb;
       end
     end
   end
+  `UMT_PERF_PROBE
 
   // test
   umt_env env;

@@ -199,7 +199,27 @@ class umt_tests;
       fail($sformatf(
            "%0d decode times for %0d decodes", env.decode_times.cycles.size(), slots.size()));
     if (worst > target) fail($sformatf("decode time %0d cycles, target %0d", worst, target));
-    result_note = $sformatf("worst decode time %0d cycles of %0d", worst, target);
+
+    // every decode of the throughput slot, where setups and verdicts overlap the decodes
+    begin
+      umt_perf_tests perf = new(env);
+      umt_slot_txn full_slot = perf.load_slot();
+      umt_slot_timing timing;
+      if (perf.failed) begin
+        fail(perf.reason);
+        return;
+      end
+      perf.run_throughput_slot(full_slot, timing);
+      if (perf.failed) fail(perf.reason);
+      timing.print_levels("decode time, full slot", target);
+      if (timing.jobs == 0 || timing.decode_time.size() != timing.jobs)
+        fail($sformatf("%0d decode times for %0d decodes of the full slot", timing.decode_time.size(),
+                       timing.jobs));
+      if (timing.worst() > target)
+        fail($sformatf("decode time %0d cycles in the full slot, target %0d", timing.worst(), target));
+      result_note = $sformatf("worst decode time %0d cycles alone, %0d in a full slot, target %0d",
+                              worst, timing.worst(), target);
+    end
   endtask
 
   // first-cycle accesses after a reset ends
