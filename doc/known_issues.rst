@@ -21,10 +21,6 @@ Features not yet built
        search spaces is decoded twice and reported once per descriptor. The class budget
        is enforced. The formal merge property (``make formal``, task ``umt_sched:merge``)
        fails for this reason.
-   * - Slot throughput test
-     - No test yet runs a full slot of 192 (large) or 40 (small) N = 512 decodes and
-       measures the decode time of every one of them and the slot-start overhead, so the
-       slot throughput target is not measured.
    * - Coverage and mutation runs
      - ``make coverage`` and ``make mutants`` do not exist yet.
    * - Layout
@@ -40,15 +36,25 @@ Targets not measured in full
 
    * - Target
      - Status
-   * - Accuracy (``make test BUILD=large TEST=bler_awgn``)
-     - Not run through the block at full length, which takes about 15 hours of
-       simulation. The reference model alone places the 1% BLER point within 0.05 dB of
-       the floating-point reference at AL2, AL4 and AL8. A short run through the block
-       matched the model on every record.
-   * - False alarms (``make test BUILD=large TEST=noise_only``)
-     - Not run through the block at full length (about 2.5 hours). The reference model
-       alone gave no false DCI in 20,061 noise decodes, and 601 decodes through the block
-       matched the model on every record.
+   * - Slot throughput (``make test BUILD=large TEST=slot_throughput``, and small)
+     - Not measured. The test and its suite entries are built from the specification's
+       figures (192 and 40 decodes of N = 512, A = 140 within 71,875 cycles) and have been
+       verilated, but the testbench has not yet been simulated with them, so neither the
+       last-verdict cycle nor the slot-start overhead has a figure.
+   * - Decode time in a full slot (``make test TEST=decode_time``)
+     - Not measured. decode_time now also times every decode of the throughput slot, and
+       that part has not yet been simulated. The figures of isolated decodes stand.
+   * - Accuracy (``make test BUILD=large TEST=bler_awgn SHARDS=4``)
+     - Not run through the block at full length, and the wall time of a sharded run with
+       early ticks has not been measured. The reference model alone places the 1% BLER
+       point within 0.05 dB of the floating-point reference at AL2, AL4 and AL8. A short
+       run through the block matched the model on every record. The suite's
+       bler_awgn_short has not yet been simulated.
+   * - False alarms (``make test BUILD=large TEST=noise_only SHARDS=4``)
+     - Not run through the block at full length, and the wall time of a sharded run has
+       not been measured. The reference model alone gave no false DCI in 20,061 noise
+       decodes, and 601 decodes through the block matched the model on every record. The
+       suites' noise_only_short has not yet been simulated.
    * - Timing of the whole block
      - ``make synth`` has not completed on either build, so only the units in the unit
        chapters have timing figures. The write enables of the about 17,000 table flops in

@@ -617,11 +617,12 @@ bler_awgn_short reads frames that ``make test`` regenerates for those three poin
 Results
 ~~~~~~~
 
-Neither test has yet been run in full through the block. The block simulates at about
-1,100 cycles per second in the large build, so noise_only (129 slots, about 9.4 million
-cycles) needs about 2.5 hours and bler_awgn (777 frame slots and 21 drains, about 58
-million cycles) about 15 hours. Both need a longer ``TEST_TIMEOUT`` and
-``+UMT_MAX_CYCLES`` than the defaults.
+Neither test has yet been run in full through the block, with or without shards, so no
+wall time has been measured. At the full tick spacing the block simulated at about 1,100
+cycles per second in the large build, which put noise_only at about 2.5 hours and
+bler_awgn at about 15 hours in one process. Early ticks and shards are meant to bring
+each under an hour on eight cores. The Makefile gives both tests a longer
+``TEST_TIMEOUT`` and ``+UMT_MAX_CYCLES`` than the defaults.
 
 The full counts have been run through the reference model alone (``+UMT_MODEL_ONLY``,
 seed 1). These figures are the fixed-point algorithm's, and the block matches them only

@@ -45,9 +45,12 @@ make test BUILD=large                      # the CI suite of the build
 make unit UNIT=pm_sort BUILD=large
 make synth-unit UNIT=umt_pm_sort
 make formal                                # sorter and scheduler proofs, small build
-make test BUILD=large TEST=noise_only      # hours; outside the suite
-make test BUILD=large TEST=bler_awgn       # hours; outside the suite
+make test BUILD=large TEST=slot_throughput
+make test BUILD=large TEST=noise_only SHARDS=4   # long; outside the suite
+make test BUILD=large TEST=bler_awgn SHARDS=4    # long; outside the suite
 ```
+
+`SHARDS=N` splits a long accuracy run over N simulations and judges their merged counts.
 
 `.ci/run` installs what the checks need and runs lint, elab and the suite for both builds,
 then `make test BUILD=small SEED=11 TEST=blind_slot`.
@@ -75,8 +78,13 @@ against py3gpp's encoder and Gold sequence where they apply.
 | Elaboration, large | 775,923 cells, 70,691 flops, 24 RAM macros, no latch, loop, undriven or multiply driven net | clean | `make elab BUILD=large` |
 | Elaboration, small | 185,625 cells, 17,410 flops, 14 RAM macros, no latch, loop, undriven or multiply driven net | clean | `make elab BUILD=small` |
 
-Not measured yet: slot throughput, BLER and false alarms through the block at full length,
-timing of the whole block, and layout. The known-issues list gives the status of each.
+| Slot throughput, 192 (large) and 40 (small) decodes of N = 512 | not measured | 71,875 cycles | `make test BUILD=large TEST=slot_throughput` |
+| Decode time in a full slot, per AL | not measured | 1,400 (large), 1,700 (small) | `make test TEST=decode_time` |
+| BLER at 1%, AL2, AL4, AL8, 2,000 frames per point | not measured through the block | within 0.25 dB of the reference | `make test BUILD=large TEST=bler_awgn SHARDS=4` |
+| False DCIs in 20,000 noise-only decodes, 16 RNTIs | not measured through the block | at most 2, none from all-zero or saturated input | `make test BUILD=large TEST=noise_only SHARDS=4` |
+
+Not measured yet: the four rows above, timing of the whole block, and layout. The
+known-issues list gives the status of each.
 
 ## Status
 
