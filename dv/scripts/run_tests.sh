@@ -99,7 +99,8 @@ run_sharded() {
       reason="printed no result line"
     fi
     grep -E '^ACC ' "$shard_log" >>"$merged"
-    echo "shard $index (seed $((100 * seed + index))): ${reason:-passed}, $(sed -n 's/^result: shard/shard/p' "$shard_log")" >&2
+    echo "shard $index (seed $((100 * seed + index))): ${reason:-passed}" \
+      "$(sed -n 's/^result: \(shard .*\)/(\1)/p' "$shard_log")" >&2
     [[ -n $reason && -z $first ]] && first="shard $index: $reason"
   done
   merge_log=$log_dir/${test}_${seed}_merge.log
