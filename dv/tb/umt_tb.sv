@@ -240,6 +240,7 @@ module umt_tb;
       end
     end
   end
+  `UMT_PERF_PROBE
 
   umt_job_monitor job_monitor (
       .clk  (clk),
