@@ -2,7 +2,7 @@
 `define UMT_PERF_TESTS_SVH
 
 // jobs accepted by the engines, verdicts of the decode-time probe and ticks, with cycles
-class umt_job_log;
+class umt_perf_log;
   static longint unsigned tick_cycle[$];
   static longint unsigned job_cycle[$];
   static int unsigned job_engine[$];
@@ -44,12 +44,12 @@ endclass
   for (genvar e = 0; e < NUM_ENGINES; e++) begin : g_job_probe \
     always @(posedge clk) begin \
       if (rst_n && `UMT_ENGINE_PATH(e).job_valid_i && `UMT_ENGINE_PATH(e).job_ready_o) \
-        umt_job_log::add_job(e, cycle, `UMT_ENGINE_PATH(e).job_i); \
+        umt_perf_log::add_job(e, cycle, `UMT_ENGINE_PATH(e).job_i); \
       if (rst_n && `UMT_ENGINE_PATH(e).decode_cycles_valid_q) \
-        umt_job_log::add_verdict(e, cycle, int'(`UMT_ENGINE_PATH(e).decode_cycles_q)); \
+        umt_perf_log::add_verdict(e, cycle, int'(`UMT_ENGINE_PATH(e).decode_cycles_q)); \
     end \
   end \
-  always @(posedge clk) if (rst_n && slot_bus.slot_tick) umt_job_log::add_tick(cycle);
+  always @(posedge clk) if (rst_n && slot_bus.slot_tick) umt_perf_log::add_tick(cycle);
 
 // decodes of one slot matched to their jobs, engine by engine in acceptance order
 class umt_slot_timing;
@@ -70,26 +70,26 @@ class umt_slot_timing;
     jobs = 0;
     unmatched = 0;
     start_cycle = 0;
-    foreach (umt_job_log::job[i]) begin
-      if (int'(umt_job_log::job[i].slot) != slot) continue;
+    foreach (umt_perf_log::job[i]) begin
+      if (int'(umt_perf_log::job[i].slot) != slot) continue;
       if (jobs == 0) begin
-        foreach (umt_job_log::tick_cycle[t])
-          if (umt_job_log::tick_cycle[t] < umt_job_log::job_cycle[i]) start_cycle = umt_job_log::tick_cycle[t];
+        foreach (umt_perf_log::tick_cycle[t])
+          if (umt_perf_log::tick_cycle[t] < umt_perf_log::job_cycle[i]) start_cycle = umt_perf_log::tick_cycle[t];
       end
-      pending[umt_job_log::job_engine[i]].push_back(i);
+      pending[umt_perf_log::job_engine[i]].push_back(i);
       jobs++;
     end
-    foreach (umt_job_log::verdict_cycle[v]) begin
-      int unsigned e = umt_job_log::verdict_engine[v];
+    foreach (umt_perf_log::verdict_cycle[v]) begin
+      int unsigned e = umt_perf_log::verdict_engine[v];
       int unsigned index;
-      if (umt_job_log::verdict_cycle[v] < start_cycle) continue;
+      if (umt_perf_log::verdict_cycle[v] < start_cycle) continue;
       if (!pending.exists(e) || pending[e].size() == 0) continue;
       index = pending[e].pop_front();
-      al.push_back(1 << int'(umt_job_log::job[index].al));
+      al.push_back(1 << int'(umt_perf_log::job[index].al));
       engine.push_back(e);
-      accept_cycle.push_back(umt_job_log::job_cycle[index]);
-      verdict_cycle.push_back(umt_job_log::verdict_cycle[v]);
-      decode_time.push_back(umt_job_log::verdict_time[v]);
+      accept_cycle.push_back(umt_perf_log::job_cycle[index]);
+      verdict_cycle.push_back(umt_perf_log::verdict_cycle[v]);
+      decode_time.push_back(umt_perf_log::verdict_time[v]);
     end
     foreach (pending[e]) unmatched += pending[e].size();
   endfunction
@@ -231,7 +231,7 @@ class umt_perf_tests;
     env.reset($urandom_range(20, 2));
     env.seq.configure();
     env.ring_configured();
-    umt_job_log::clear();
+    umt_perf_log::clear();
 
     idle.name = "enable";
     idle.slot = env.seq.hw_slot;
