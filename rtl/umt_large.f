@@ -28,6 +28,7 @@ rtl/lib/macros/fakeregfile_128x64.sv
 rtl/umt_scl_pe.sv
 rtl/umt_psum.sv
 rtl/umt_nodes_sum.sv
+rtl/umt_nodes_least.sv
 rtl/umt_nodes_pattern.sv
 rtl/umt_nodes.sv
 rtl/umt_pm_sort.sv

@@ -30,6 +30,7 @@ module umt_scl_core
   localparam int unsigned ABS_W = INT_LLR_W - 1;
   localparam logic [METRIC_W-1:0] OFFSET_MAX = '1;
   localparam logic [PM_W-1:0] METRIC_MAX = '1;
+  localparam int unsigned SUM_LANES = 16;
 
   typedef logic [PIPE_CNT_W-1:0] pipe_cnt_t;
 
@@ -50,7 +51,9 @@ module umt_scl_core
   logic sel_done;
   logic pipes_idle;
 
-  umt_scl_ctrl u_ctrl (
+  umt_scl_ctrl #(
+      .SUM_LANES(SUM_LANES)
+  ) u_ctrl (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .start_i      (start_i),
@@ -136,13 +139,17 @@ module umt_scl_core
   logic pat_req;
   logic [NUM_PE-1:0] sum_lane;
   int_llr_t [LIST_SIZE-1:0][NODE_MAX_R1-1:0] pat_llr;
+  logic sum_ready;
   logic sum_out;
   pm_t [LIST_SIZE-1:0] sum_zero;
   pm_t [LIST_SIZE-1:0] sum_one;
+  logic pat_ready;
   logic pat_out;
-  logic [LIST_SIZE-1:0][LIST_SIZE-1:0] pat_prop_valid;
-  pm_t [LIST_SIZE-1:0][LIST_SIZE-1:0] pat_penalty;
-  logic [LIST_SIZE-1:0][LIST_SIZE-1:0][NODE_MAX_R1-1:0] pat_beta;
+  logic [PATH_W-1:0] pat_path;
+  logic pat_last;
+  logic [LIST_SIZE-1:0] pat_prop_valid;
+  pm_t [LIST_SIZE-1:0] pat_penalty;
+  logic [LIST_SIZE-1:0][NODE_MAX_R1-1:0] pat_beta;
 
   assign sum_req = out_live && (out_class_q == NC_RATE0 || out_class_q == NC_REP);
   assign pat_req = out_live && (out_class_q == NC_RATE1 || out_class_q == NC_SPC);
@@ -158,14 +165,19 @@ module umt_scl_core
     end
   end
 
-  umt_nodes u_nodes (
+  umt_nodes #(
+      .SUM_LANES(SUM_LANES)
+  ) u_nodes (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
+      .abort_i         (abort_i),
       .sum_valid_i     (sum_req),
       .sum_first_i     (out_first_q),
       .sum_last_i      (out_last_q),
+      .sum_rep_i       (out_class_q == NC_REP),
       .sum_lane_i      (sum_lane),
       .sum_llr_i       (pe_llr),
+      .sum_ready_o     (sum_ready),
       .sum_valid_o     (sum_out),
       .sum_zero_o      (sum_zero),
       .sum_one_o       (sum_one),
@@ -173,13 +185,17 @@ module umt_scl_core
       .pat_spc_i       (out_class_q == NC_SPC),
       .pat_size_log2_i (out_stage_q[2:0]),
       .pat_llr_i       (pat_llr),
+      .pat_ready_o     (pat_ready),
       .pat_valid_o     (pat_out),
+      .pat_path_o      (pat_path),
+      .pat_last_o      (pat_last),
       .pat_prop_valid_o(pat_prop_valid),
       .pat_penalty_o   (pat_penalty),
       .pat_beta_o      (pat_beta)
   );
 
-  // outputs of requests made before an abort are dropped in order
+  // The node units drop their work at an abort. The sorter does not, so its results of
+  // selections issued before an abort are dropped in order.
   logic sum_issue;
   logic sum_issue_rate0;
   logic sort_issue;
@@ -191,14 +207,12 @@ module umt_scl_core
   logic rep_pend_d, rep_pend_q;
   logic pat_pend_d, pat_pend_q;
   logic sort_pend_d, sort_pend_q;
-  pipe_cnt_t sum_stale_d, sum_stale_q;
-  pipe_cnt_t pat_stale_d, pat_stale_q;
   pipe_cnt_t sort_stale_d, sort_stale_q;
 
   assign sum_issue = sum_req && out_last_q;
   assign sum_issue_rate0 = sum_issue && out_class_q == NC_RATE0;
-  assign sum_out_live = sum_out && sum_stale_q == '0;
-  assign pat_out_live = pat_out && pat_stale_q == '0;
+  assign sum_out_live = sum_out && !abort_i;
+  assign pat_out_live = pat_out && !abort_i;
   assign sort_out_live = sort_out && sort_stale_q == '0;
 
   always_comb begin
@@ -206,16 +220,8 @@ module umt_scl_core
     rep_pend_d   = rep_pend_q;
     pat_pend_d   = pat_pend_q;
     sort_pend_d  = sort_pend_q;
-    sum_stale_d  = sum_stale_q;
-    pat_stale_d  = pat_stale_q;
     sort_stale_d = sort_stale_q;
 
-    if (sum_out && !sum_out_live) begin
-      sum_stale_d = sum_stale_q - pipe_cnt_t'(1'b1);
-    end
-    if (pat_out && !pat_out_live) begin
-      pat_stale_d = pat_stale_q - pipe_cnt_t'(1'b1);
-    end
     if (sort_out && !sort_out_live) begin
       sort_stale_d = sort_stale_q - pipe_cnt_t'(1'b1);
     end
@@ -231,7 +237,7 @@ module umt_scl_core
     if (sum_issue && !sum_issue_rate0) begin
       rep_pend_d = 1'b1;
     end
-    if (pat_out_live) begin
+    if (pat_out_live && pat_last) begin
       pat_pend_d = 1'b0;
     end
     if (pat_req) begin
@@ -245,8 +251,6 @@ module umt_scl_core
     end
 
     if (abort_i) begin
-      sum_stale_d  = sum_stale_d + rate0_pend_d + pipe_cnt_t'(rep_pend_d);
-      pat_stale_d  = pat_stale_d + pipe_cnt_t'(pat_pend_d);
       sort_stale_d = sort_stale_d + pipe_cnt_t'(sort_pend_d);
       rate0_pend_d = '0;
       rep_pend_d   = 1'b0;
@@ -261,23 +265,23 @@ module umt_scl_core
       rep_pend_q   <= 1'b0;
       pat_pend_q   <= 1'b0;
       sort_pend_q  <= 1'b0;
-      sum_stale_q  <= '0;
-      pat_stale_q  <= '0;
       sort_stale_q <= '0;
     end else begin
       rate0_pend_q <= rate0_pend_d;
       rep_pend_q   <= rep_pend_d;
       pat_pend_q   <= pat_pend_d;
       sort_pend_q  <= sort_pend_d;
-      sum_stale_q  <= sum_stale_d;
-      pat_stale_q  <= pat_stale_d;
       sort_stale_q <= sort_stale_d;
     end
   end
 
   // proposals, held until every rate-0 penalty before them has landed
+  //
+  // Rate-1 and SPC proposals arrive one path per cycle and are complete with the last path.
   logic prop_ready_q;
   logic prop_load;
+  logic prop_complete;
+  logic [LIST_SIZE-1:0] prop_row_load;
   logic [LIST_SIZE-1:0][LIST_SIZE-1:0] prop_valid_d, prop_valid_q;
   pm_t [LIST_SIZE-1:0][LIST_SIZE-1:0] prop_penalty_d, prop_penalty_q;
   logic [LIST_SIZE-1:0][LIST_SIZE-1:0][RANK_W-1:0] prop_rank_d, prop_rank_q;
@@ -287,7 +291,14 @@ module umt_scl_core
 
   assign leaf_load = out_live && out_class_q == NC_INFO_LEAF;
   assign rep_load  = sum_out_live && rate0_pend_q == '0 && !abort_i;
-  assign prop_load = leaf_load || rep_load || (pat_out_live && !abort_i);
+  assign prop_load = leaf_load || rep_load || pat_out_live;
+  assign prop_complete = leaf_load || rep_load || (pat_out_live && pat_last);
+
+  always_comb begin
+    for (int unsigned path = 0; path < LIST_SIZE; path++) begin
+      prop_row_load[path] = leaf_load || rep_load || (pat_out_live && pat_path == PATH_W'(path));
+    end
+  end
 
   logic [LIST_SIZE-1:0] leaf_hard;
   logic [LIST_SIZE-1:0][ABS_W-1:0] leaf_magnitude;
@@ -326,8 +337,8 @@ module umt_scl_core
         end
       end else begin
         for (int unsigned entry = 0; entry < LIST_SIZE; entry++) begin
-          prop_valid_d[path][entry] = pat_prop_valid[path][entry] && active_q[path];
-          prop_penalty_d[path][entry] = pat_penalty[path][entry];
+          prop_valid_d[path][entry] = pat_prop_valid[entry] && active_q[path];
+          prop_penalty_d[path][entry] = pat_penalty[entry];
           prop_rank_d[path][entry] = RANK_W'(entry);
         end
       end
@@ -339,7 +350,7 @@ module umt_scl_core
       prop_ready_q <= 1'b0;
     end else if (abort_i) begin
       prop_ready_q <= 1'b0;
-    end else if (prop_load) begin
+    end else if (prop_complete) begin
       prop_ready_q <= 1'b1;
     end else if (sort_issue) begin
       prop_ready_q <= 1'b0;
@@ -347,13 +358,15 @@ module umt_scl_core
   end
 
   always_ff @(posedge clk_i) begin
-    if (prop_load) begin
-      prop_valid_q <= prop_valid_d;
-      prop_penalty_q <= prop_penalty_d;
-      prop_rank_q <= prop_rank_d;
-    end
-    if (pat_out_live) begin
-      beta_store_q <= pat_beta;
+    for (int unsigned path = 0; path < LIST_SIZE; path++) begin
+      if (prop_row_load[path]) begin
+        prop_valid_q[path] <= prop_valid_d[path];
+        prop_penalty_q[path] <= prop_penalty_d[path];
+        prop_rank_q[path] <= prop_rank_d[path];
+      end
+      if (pat_out_live && pat_path == PATH_W'(path)) begin
+        beta_store_q[path] <= pat_beta;
+      end
     end
   end
 
@@ -550,8 +563,9 @@ module umt_scl_core
   `UMT_ASSERT(sel_while_waiting, sv_load |-> wait_sel)
   `UMT_ASSERT(update_sources_exclusive, !(rate0_upd && sel_done))
   `UMT_ASSERT(metric_sources_exclusive, !(rate0_land && sel_done))
-  `UMT_ASSERT(pipe_counts_bounded,
-              rate0_pend_q != '1 && sum_stale_q != '1 && pat_stale_q != '1 && sort_stale_q != '1)
+  `UMT_ASSERT(pipe_counts_bounded, rate0_pend_q != '1 && sort_stale_q != '1)
+  `UMT_ASSERT(sum_chunk_accepted, sum_req |-> sum_ready)
+  `UMT_ASSERT(pattern_accepted, pat_req |-> pat_ready)
   `UMT_ASSERT(no_channel_write_busy, ch_we_i |-> !busy_o)
   `UMT_ASSERT(no_start_busy, start_i |-> !busy_o)
   `UMT_ASSERT(info_count_is_k, done_o |-> info_count == k_i)

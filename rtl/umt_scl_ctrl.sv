@@ -1,6 +1,7 @@
 module umt_scl_ctrl
   import umt_pkg::*;
 #(
+    parameter  int unsigned SUM_LANES = 16,
     localparam int unsigned LOG_PE  = $clog2(NUM_PE),
     localparam int unsigned CHUNK_W = (LOG_MAX_N - 1 > LOG_PE + 1) ? LOG_MAX_N - 1 - LOG_PE : 1,
     localparam int unsigned STAGE_W = 4,
@@ -33,6 +34,7 @@ module umt_scl_ctrl
   `include "umt_assert.svh"
 
   localparam logic [STAGE_W-1:0] FAST_MAX_STAGE = STAGE_W'($unsigned($clog2(NODE_MAX_R1)));
+  localparam int unsigned HOLD_W = $clog2(2 * NUM_PE / SUM_LANES + 1);
 
   typedef enum logic [1:0] {
     ST_IDLE,
@@ -49,6 +51,7 @@ module umt_scl_ctrl
   logic [CHUNK_W-1:0] chunk_last_d, chunk_last_q;
   logic g_d, g_q;
   logic done_d, done_q;
+  logic [HOLD_W-1:0] hold_d, hold_q;
 
   node_class_e node_class;
   logic [STAGE_W-1:0] ones;
@@ -64,6 +67,17 @@ module umt_scl_ctrl
       end
     end
     return last;
+  endfunction
+
+  // Cycles the penalty sums read a chunk of a rate-0 or repetition node from the held
+  // output of the array, one block of SUM_LANES lanes per cycle and twice for a
+  // repetition node. No step is issued until they have passed.
+  function automatic logic [HOLD_W-1:0] sum_cycles(logic [STAGE_W-1:0] stage, logic repetition);
+    int unsigned lanes;
+    int unsigned blocks;
+    lanes  = (stage >= STAGE_W'(LOG_PE)) ? NUM_PE : (32'd1 << stage);
+    blocks = (lanes <= SUM_LANES) ? 1 : lanes / SUM_LANES;
+    return HOLD_W'(repetition ? 2 * blocks : blocks);
   endfunction
 
   assign node_class = node_class_i[node_q];
@@ -97,6 +111,7 @@ module umt_scl_ctrl
     g_d = g_q;
     done_d = 1'b0;
     rate0_upd_o = 1'b0;
+    hold_d = (hold_q != '0) ? hold_q - HOLD_W'(1'b1) : '0;
 
     case (state_q)
       ST_IDLE: begin
@@ -112,7 +127,9 @@ module umt_scl_ctrl
       end
 
       ST_STEP: begin
-        if (chunk_q != chunk_last_q) begin
+        if (hold_q != '0) begin
+          state_d = ST_STEP;
+        end else if (chunk_q != chunk_last_q) begin
           chunk_d = chunk_q + CHUNK_W'(1'b1);
         end else begin
           chunk_d = '0;
@@ -171,10 +188,16 @@ module umt_scl_ctrl
       end
     endcase
 
+    if (state_q == ST_STEP && hold_q == '0
+        && (node_class == NC_RATE0 || node_class == NC_REP)) begin
+      hold_d = sum_cycles(stage_q, node_class == NC_REP) - HOLD_W'(1'b1);
+    end
+
     if (abort_i) begin
       state_d = ST_IDLE;
       done_d = 1'b0;
       rate0_upd_o = 1'b0;
+      hold_d = '0;
     end
   end
 
@@ -188,6 +211,7 @@ module umt_scl_ctrl
       chunk_last_q <= '0;
       g_q <= 1'b0;
       done_q <= 1'b0;
+      hold_q <= '0;
     end else begin
       state_q <= state_d;
       node_q <= node_d;
@@ -197,12 +221,13 @@ module umt_scl_ctrl
       chunk_last_q <= chunk_last_d;
       g_q <= g_d;
       done_q <= done_d;
+      hold_q <= hold_d;
     end
   end
 
   assign busy_o = (state_q != ST_IDLE);
   assign done_o = done_q;
-  assign step_valid_o = (state_q == ST_STEP) && !abort_i;
+  assign step_valid_o = (state_q == ST_STEP) && hold_q == '0 && !abort_i;
   assign step_g_o = g_q;
   assign step_root_o = (stage_q + STAGE_W'(1'b1) == n_log2_q);
   assign step_stage_o = stage_q;

@@ -2,6 +2,7 @@
 +incdir+dv/model
 rtl/umt_pkg.sv
 rtl/umt_nodes_sum.sv
+rtl/umt_nodes_least.sv
 rtl/umt_nodes_pattern.sv
 rtl/umt_nodes.sv
 rtl/umt_pm_sort.sv
