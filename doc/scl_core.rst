@@ -17,6 +17,7 @@ Module           Contents
 umt_scl_ctrl     Depth-first walk of the node class tree, one f or g step per cycle
 umt_scl_pe       Channel bank, stage memories, path pointers, read crossbar, f and g
 umt_nodes        Penalty sums for rate-0 and repetition nodes, rate-1 and SPC proposals
+                 (chapter Fast nodes)
 umt_pm_sort      Selection of eight survivors with normalization
 umt_psum         Partial sums and information bits per path, copied at each selection
 umt_scl_core     Proposal register, survivor decode, metrics and offset
@@ -29,20 +30,24 @@ the child's stage memory at the end of the same cycle, so the next step can read
 in the following cycle. The class of the child decides what follows its last chunk:
 
 * split: an f step on the child;
-* rate-0: the partial sums are updated in the same cycle and the walk ascends at once,
-  while the penalty sum runs in the background;
+* rate-0: the partial sums are updated in the same cycle and the walk ascends, while
+  the penalty sum runs in the background;
 * repetition, rate-1, SPC and information leaf: the walk waits for the selection.
 
 After a node completes, the walk climbs past every right-child ancestor (the trailing
 ones of the heap index) and issues a g step for the right sibling of the first left
 ancestor. The decode ends when the completed node's index is all ones.
 
-The registered output of every step feeds the node units. Rate-0 and repetition nodes
-send each chunk to the penalty sums. Rate-1 and SPC nodes (at most 32 positions, one
-chunk) send their LLRs to the pattern unit. An information leaf forms its two
-proposals directly from the single LLR. Proposals wait in one register until every
-rate-0 penalty issued before them has been added to the metrics. The selection is then
-issued with the current metrics and active bits.
+The registered output of every step feeds the node units, and it holds until the next
+step. Rate-0 and repetition nodes send each chunk to the penalty sums, which read it in
+blocks of ``SUM_LANES`` (16) lanes, and the controller issues no further step until the
+last block has been read. Rate-1 and SPC nodes (at most 32 positions, one chunk) send
+their LLRs to the pattern unit, which takes one path per cycle while the walk waits for
+the selection. An information leaf forms its two proposals directly from the single
+LLR. Proposals wait in one register until every rate-0 penalty issued before them has
+been added to the metrics. Rate-1 and SPC proposals fill it one path per cycle and are
+complete with path 7. The selection is then issued with the current metrics and active
+bits.
 
 When the survivors return, one cycle selects each survivor's beta (the stored proposal
 of its parent and rank) and its information bits (u = beta G, without the frozen first
@@ -71,25 +76,27 @@ Schedule
 --------
 
 The table gives the cycles from the cycle of the step that produces a node to the
-cycle of the next step, measured in the large build. ``SUM_LATENCY`` (4),
-``PAT_LATENCY`` (6) and ``LATENCY`` of the sorter (14) are the latencies of
-``umt_nodes`` and ``umt_pm_sort``.
+cycle of the next step, counted from the design and confirmed by the decode times of
+the unit testbench. ``SUM_LATENCY`` (3), ``PAT_LATENCY`` (10) and ``LATENCY`` of the
+sorter (14) are the latencies of ``umt_nodes`` and ``umt_pm_sort``. b is the number of
+16-lane blocks the sums read per chunk (1 up to size 16, 2 for size 32, NUM_PE / 16
+for larger nodes).
 
 =============== ======================================================================
 Class           Cycles to the next step
 =============== ======================================================================
 split           ceil(2^(s-1) / NUM_PE) for the f step, the same again for the g step
-rate-0          1 (last chunk of the producing step), sum hidden
-repetition      22 for one chunk: output register, sums, proposal register, sorter,
-                survivor decode, update
-rate-1, SPC     24: output register, patterns, proposal register, sorter, survivor
-                decode, update
+rate-0          b per chunk, the sum itself hidden
+repetition      20 + 2b for one chunk: output register, both sums, proposal register,
+                sorter, survivor decode, update
+rate-1, SPC     35: output register, eight paths through the pattern unit, proposal
+                register, sorter, survivor decode, update
 info leaf       18: output register, proposal register, sorter, survivor decode,
                 update
 =============== ======================================================================
 
-Multi-chunk repetition nodes add one cycle per extra chunk. Only one selection is in
-flight at any time.
+A repetition node of several chunks takes 2b cycles for each further chunk. Only
+one selection is in flight at any time.
 
 Memories
 --------
@@ -119,9 +126,10 @@ start cycle.
 Abort
 -----
 
-``abort_i`` returns the core to idle in the same cycle without ``done_o``. Requests
-already inside the node units or the sorter are counted, and their results are
-dropped in order when they appear, so a new decode can start at once.
+``abort_i`` returns the core to idle in the same cycle without ``done_o``. The node
+units drop their work in the same cycle. Selections already inside the sorter are
+counted, and their results are dropped in order when they appear, so a new decode can
+start at once.
 
 Measured decode time
 --------------------
