@@ -128,3 +128,41 @@ Port                             Direction Description
 
 The block width of the sums is the parameter ``SUM_LANES`` (16). The SCL core passes
 the same value to ``umt_nodes`` and ``umt_scl_ctrl``.
+
+Area and timing
+---------------
+
+The unit was synthesized alone in the large build with the project's flow settings and
+timed at 1.74 ns at the slow corner with the project's timing script, before placement,
+with 600 ps of external delay on the inputs. The earlier figures are those of the
+previous design, which placed a full comparison of the 32 positions and a 31-input count
+per position in each of the eight paths and summed all ``NUM_PE`` lanes of every path in
+one cycle. They were measured with the same flow configuration and timing script run by
+hand and were not measured again.
+
+========================================== ============ ========== ===============
+Design, ``make synth-unit UNIT=umt_nodes``  Area (um2)   Cells      Worst slack
+========================================== ============ ========== ===============
+previous, one proposal unit per path        44,756       345,632    +310 ps
+shared proposal unit, 16-lane sums          6,512        52,765     +156 ps
+========================================== ============ ========== ===============
+
+The budget of the architecture is 80,000 cells per engine. The worst path runs from
+``sum_valid_i`` through the block select of the sums and the first adder level into its
+pipeline register. The timing script reports only the worst path, so the slack of the
+register-to-register paths is not given here.
+
+Verification
+------------
+
+``make unit UNIT=nodes`` compares every path's proposals and every sum, and the cycle
+in which each appears, with a reference in the testbench. The directed part covers every
+node size and type with five LLR styles (small values with many ties, uniform, saturated
+at +-511, small uniform, large), equal magnitudes on every position, saturated LLRs of
+both signs, every lane count of the sums for rate-0 and repetition, and a saturating sum
+over the largest node. The random part runs 4,000 requests of random size and type, back
+to back or with gaps, beside 1,500 sums of one to eight chunks with partial and
+scattered lane masks. Leftover LLRs lie beyond the node and in unused lanes, and the
+ports carry new data as soon as a request has been taken. Aborts fall on every cycle of a
+path issue and at random points of 300 requests with a sum beside them, each followed by
+requests in the first cycle after the abort. A reset in mid-traffic ends the test.
