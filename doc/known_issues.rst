@@ -49,6 +49,10 @@ Targets not measured in full
      - Not run through the block at full length (about 2.5 hours). The reference model
        alone gave no false DCI in 20,061 noise decodes, and 601 decodes through the block
        matched the model on every record.
+   * - Decode time through the block, large build
+     - ``make test BUILD=large TEST=decode_time`` has not been run since the node unit
+       was shared by the paths. The SCL core unit testbench gives 1,154 cycles from the
+       first channel write to done (about 1,209 with the verdict) against 1,400.
    * - Timing of the whole block
      - ``make synth`` has not completed on either build, so only the units in the unit
        chapters have timing figures. The write enables of the about 17,000 table flops in

@@ -152,6 +152,29 @@ The budget of the architecture is 80,000 cells per engine. The worst path runs f
 pipeline register. The timing script reports only the worst path, so the slack of the
 register-to-register paths is not given here.
 
+Decode time and simulation speed
+--------------------------------
+
+The decode time through the whole block, from the first recovered LLR to the verdict,
+is measured by ``make test TEST=decode_time``. The simulation speed is that of the same
+run, as simulated cycles per second of processor time, because the wall time depends
+on the load of the machine. Both runs used the same testbench build flags.
+
+================================= ================ ================ ====================
+Figure                            Before           After            Target
+================================= ================ ================ ====================
+Decode time, small build          959 cycles       1,214 cycles     1,700
+Decode time, large build          937 cycles       not measured     1,400
+Simulation speed, small build     17,200 cycles/s  18,200 cycles/s
+Simulation speed, large build     not measured     not measured
+================================= ================ ================ ====================
+
+The small run simulates 217,241 cycles (378 us at 1.74 ns), in 12.6 s of processor time
+before the change and 11.9 s after it. The large figure before the change is the one
+measured with the previous design. ``make test BUILD=large TEST=decode_time`` has not been
+run with the shared unit. The SCL core unit testbench gives 1,154 cycles to done for
+the large build (chapter SCL core, section Measured decode time).
+
 Verification
 ------------
 

@@ -142,11 +142,15 @@ the verdict.
 ===== ====== ========= ============ ========= ==========================================
 Build AL     To done   With verdict Target    Command
 ===== ====== ========= ============ ========= ==========================================
-large 4      876       931          1,400     ``make unit UNIT=scl_core BUILD=large``
-large 8, 16  897       952          1,400     ``make unit UNIT=scl_core BUILD=large``
-small 4      898       953          1,700     ``make unit UNIT=scl_core BUILD=small``
-small 8, 16  919       974          1,700     ``make unit UNIT=scl_core BUILD=small``
+large 4      1,126     1,181        1,400     ``make unit UNIT=scl_core BUILD=large``
+large 8, 16  1,154     1,209        1,400     ``make unit UNIT=scl_core BUILD=large``
+small 4      1,146     1,201        1,700     ``make unit UNIT=scl_core BUILD=small``
+small 8, 16  1,174     1,229        1,700     ``make unit UNIT=scl_core BUILD=small``
 ===== ====== ========= ============ ========= ==========================================
+
+Before the node unit was shared by the paths the same counts were 876 and 897 (large)
+and 898 and 919 (small). The 22 rate-1 and SPC nodes account for most of the increase,
+at 11 cycles each.
 
 The counts include the 32 channel writes and the start cycle. The schedule does not
 depend on the LLR values.
