@@ -48,6 +48,10 @@ Targets not measured in full
        not been measured. The reference model alone gave no false DCI in 20,061 noise
        decodes, and 601 decodes through the block matched the model on every record. The
        suites' noise_only_short has not yet been simulated.
+   * - Decode time through the block, large build
+     - ``make test BUILD=large TEST=decode_time`` has not been run since the node unit
+       was shared by the paths. The SCL core unit testbench gives 1,154 cycles from the
+       first channel write to done (about 1,209 with the verdict) against 1,400.
    * - Timing of the whole block
      - ``make synth`` has not completed on either build, so only the units in the unit
        chapters have timing figures. The write enables of the about 17,000 table flops in
@@ -109,9 +113,6 @@ Weaknesses
 
    * - Item
      - Reason
-   * - Size of umt_nodes
-     - About 345,000 cells per engine before placement, most of it in the proposal logic
-       and the penalty sums. The large build has four of them.
    * - umt_codecfg has no abort
      - After an abort the engine waits for umt_codecfg to finish (at most 81 cycles)
        before it takes a new job.
