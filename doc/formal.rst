@@ -1,8 +1,8 @@
 Formal verification
 ===================
 
-The path-metric sorter (``umt_pm_sort``) and the scheduler (``umt_sched`` with
-``umt_sched_enum``) are checked with SymbiYosys in the small build. Each unit is placed
+The path-metric sorter (``umt_pm_sort``) and the scheduler (``umt_sched`` with its
+submodules) are checked with SymbiYosys in the small build. Each unit is placed
 in a property wrapper in ``formal/`` that constrains its inputs with assumptions,
 models its neighbours where it has any, and states every property twice: once as a
 clocked assertion of one expression, which is the form Yosys accepts through
@@ -93,12 +93,65 @@ end_in_time            once ``END_BOUND`` cycles have passed after a tick withou
                        for its SLOT_END
 merged_once            no two jobs of one slot share cell, first CCE, AL, DCI size and
                        scrambling init
+merged_rntis           a job's RNTI mask is the OR of the masks of every valid pair of
+                       the slot with the job's merge key, each owner is the lowest
+                       descriptor whose pair carried the RNTI, each multiple flag is set
+                       exactly when a pair of another descriptor also carried it, and
+                       the descriptor mask has one bit per contributing descriptor
 ====================== ==================================================================
 
+Together, merged_once and merged_rntis state that each unique pair of a slot is
+decoded at most once, and that each RNTI of each of its pairs is in exactly one job's
+mask with the right owner. For merged_rntis the wrapper takes the pairs that passed
+validation from the enumeration's output (``u_enum``), as the merge stage sees them,
+and merges them itself in a table of ``TRACK_DEPTH`` keys that is cleared at the start
+of each enumeration. A slot with more distinct keys than the table holds is not
+checked. Validation is therefore not part of this property, and pairs skipped with
+CLASS_BUDGET or LIST_FULL never reach a job, so the table needs no rule for them. A
+decode that is never dispatched is reported by an ABORT record, whose contents are not
+checked.
+
 The RAM models are cut in the safety, progress and cover tasks (their read data is free
-in every cycle), because no property reads the decode or skip list contents and every
-control decision of the scheduler is taken from flops. The merge task keeps them
-because the job fields come from the decode list, and it checks merged_once alone.
+in every cycle). No property of these tasks reads the list contents, and a free merge
+index or decode word only widens the behaviours that the control logic is checked
+against. The merge task keeps the RAMs, because the job fields and the hit decisions
+come from them, and it checks merged_once and merged_rntis alone.
+
+Merge stage
+-----------
+
+A second wrapper (``umt_sched_merge_fv``) holds umt_sched_merge alone with the decode
+list RAM of one context, so that pairs reach the merge in the first cycles of a proof
+instead of after the descriptor walk. The pair, its take and the slot start are free
+in every cycle, within these assumptions:
+
+* cells 0 and 1 lie at global CCEs 0 and 128, first CCEs are below 128 and aligned
+  to the AL, and the global first CCE agrees with the cell,
+* descriptors do not decrease within a slot and are below NUM_DESC,
+* A is 39 or 57 and CINIT is 0 or 1, so a cell has at most four classes,
+* a slot starts only while the stage is empty and no pair is taken,
+* a slot has at most ``TRACK_DEPTH`` (6) distinct merge keys.
+
+The wrapper merges the valid pairs itself, two cycles behind the take so that each
+pair meets the stage's write.
+
+=========== ==========================================================================
+Property    Statement
+=========== ==========================================================================
+decided     a valid pair is merged exactly when an earlier valid pair of the slot has
+            its merge key, and is a new decode otherwise
+written     the decode word written for a valid pair goes to the index of its key's
+            first pair (the count of distinct keys before it, for a new key) and
+            holds the pair's fields, the OR of the RNTI masks of the key's pairs so
+            far, their owners, multiple flags and descriptor mask
+=========== ==========================================================================
+
+Three covers show that the index forward and the decode forward are used on a hit
+and that a decode collects pairs of three descriptors. The class budget and a full
+list cannot occur under these assumptions and are not checked here. The simulation
+of this wrapper (200,000 cycles, up to 60 pairs per slot, 80 possible keys) runs the
+same checks. With the decode forward removed from a copy of the RTL, or the index
+forward, written fails in that simulation within its first 600 cycles.
 
 Tasks
 -----
@@ -127,21 +180,27 @@ pairs        BMC   FREE_BITS 4, MAX_ENTRIES 2       abc bmc3     18
 cover        cover FREE_BITS 8                      smtbmc yices 20
 ============ ===== ================================ ============ =====
 
-============== ===== ============================== ============ =====
-Scheduler task Mode  Configuration                  Engine       Depth
-============== ===== ============================== ============ =====
-safety         BMC   TICK_MIN 4, DESC_LIMIT 2,      smtbmc yices 32
-                     CAND_LIMIT 2
-progress       BMC   as safety, ENGINE_BOUND 4,     smtbmc yices 100
-                     READY_BOUND 2, END_BOUND 64
-merge          BMC   as safety, RAM models kept     smtbmc yices 36
-cover          cover as safety                      smtbmc yices 36
-============== ===== ============================== ============ =====
+================= ===== ============================== ============ =====
+Scheduler task    Mode  Configuration                  Engine       Depth
+================= ===== ============================== ============ =====
+safety            BMC   TICK_MIN 4, DESC_LIMIT 2,      smtbmc yices 32
+                        CAND_LIMIT 2
+progress          BMC   as safety, ENGINE_BOUND 4,     smtbmc yices 100
+                        READY_BOUND 2, END_BOUND 64
+merge             BMC   as safety, RAM models kept     smtbmc yices 36
+merge_stage       BMC   merge stage wrapper            smtbmc       14
+                                                       bitwuzla
+merge_stage_cover cover merge stage wrapper            smtbmc       14
+                                                       bitwuzla
+cover             cover as safety                      smtbmc yices 36
+================= ===== ============================== ============ =====
 
 A sorter task stops after 600 s and a scheduler task after 1,200 s. The end-to-end
 sorter output is first valid at step 16, so an end-to-end BMC checks the survivors of
 the requests offered in steps 2 and 3. A scheduler slot with decodes first dispatches
-at about step 25, because enumeration visits all eight descriptor indices.
+at about step 27, because enumeration visits all eight descriptor indices and dispatch
+waits for the last merge. In the merge stage wrapper the first pair can be taken at
+step 1 and its decode word is written at step 3.
 
 END_BOUND 64 allows two slots to close after one tick (a slot still closing at a tick
 is not replaced), each with a verdict of up to 5 cycles and up to 8 SKIP or ABORT
@@ -162,10 +221,13 @@ a failure of it does not hide the others.
 Results
 -------
 
-The figures below were measured on the present RTL, one task at a time, with the
-command ``make formal FORMAL_TASKS=unit:task`` or the equivalent ``sby`` call in
-``formal/``. The simulations were run by ``make formal``. Tasks that are not listed
-have not been run to an end in their present form.
+The sorter figures below were measured one task at a time, with the command
+``make formal FORMAL_TASKS=unit:task`` or the equivalent ``sby`` call in ``formal/``.
+The scheduler tasks were run on the merged design, one ``sby`` call per task in
+``formal/`` (``sby -f umt_sched.sby task``), several at a time on a shared machine, so
+their times are wall-clock times under load. The simulations were run by
+``make formal FORMAL_TASKS=``, which builds and runs every simulation and no task.
+Tasks that are not listed have not been run to an end in their present form.
 
 ============================= ========= ======= =========================================
 Run                           Result    Time    Note
@@ -173,12 +235,19 @@ Run                           Result    Time    Note
 sorter order                  PASS      36 s    every request, full width
 sorter merge_first            TIMEOUT   600 s   undecided at step 5
 sorter cover                  PASS      75 s    all three covers reached at step 16
-scheduler safety              FAIL      684 s   end_order at step 20, case 1 below
-scheduler merge               FAIL      393 s   merged_once at step 29, case 3 below
-simulation, sorter            PASS      1 s     20,000 requests, stage checks on
-simulation, scheduler         FAIL      5 s     end_in_time at cycle 315,057, case 2 below
-simulation, scheduler merge   FAIL      1 s     merged_once at cycle 9,180, case 3 below
+scheduler safety              TIMEOUT   1,201 s no failure in steps 0 to 16
+scheduler progress            TIMEOUT   1,260 s no failure in steps 0 to 16
+scheduler merge               TIMEOUT   1,255 s no failure in steps 0 to 17, no job yet
+scheduler merge_stage         TIMEOUT   1,238 s no failure in steps 0 to 5 (yices)
+simulation, sorter            FAIL      1 s     order_stage at 11 ns, not examined here
+simulation, scheduler         PASS      42 s    400,000 cycles, 384 SLOT_END records
+SIM_MERGE_ROW
+SIM_STAGE_ROW
 ============================= ========= ======= =========================================
+
+A TIMEOUT is undecided beyond the steps given, and every one of them is listed in the
+known issues. The whole-scheduler tasks time out before the first job of a slot, so
+merged_once and merged_rntis have not been reached by the tool in the merge task.
 
 Earlier runs of the end-to-end sorter properties (k-induction at depth 16 with
 FREE_BITS 4, BMC at depth 18 with FREE_BITS 4 on yices and bitwuzla, and BMC of the

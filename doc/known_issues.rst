@@ -62,10 +62,18 @@ Formal
        with valid survivors. Only the add and reorder stage passes (bounded, depth 4). The
        property rests on the pm_sort unit test and the assertions in the design.
    * - Scheduler safety
-     - Bounded only. No assertion fails up to depth 20, and the task reached its time
-       limit at depth 21. At that depth the scheduler has just begun to dispatch.
+     - Bounded only. No assertion fails up to depth 16 of the merged design, and the task
+       reached its time limit at depth 17, before the first job of a slot.
    * - Scheduler progress
-     - Checked only in simulation of the formal wrapper (400,000 cycles), not proved.
+     - Bounded only, at depth 16 of the merged design, which is far short of its bound
+       of 64 cycles after a tick. Progress rests on the simulation of the formal wrapper.
+   * - Scheduler merging, whole scheduler
+     - Undecided. The merge task reached its time limit at depth 17, and the first job
+       of a slot is offered at about step 27, so no job has been checked by the tool.
+   * - Scheduler merging, merge stage alone
+     - Bounded only, at depth 5 of the merge stage wrapper: the pairs taken in the first
+       three steps are checked, which includes a pair that hits the decode created by the pair just before it. Longer sequences
+       rest on the simulation of the wrapper.
 
 Failing tests
 -------------

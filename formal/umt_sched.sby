@@ -22,7 +22,12 @@ cover: depth 36
 timeout 1200
 
 [engines]
-smtbmc yices
+safety: smtbmc yices
+progress: smtbmc yices
+merge: smtbmc yices
+cover: smtbmc yices
+merge_stage: smtbmc bitwuzla
+merge_stage_cover: smtbmc bitwuzla
 
 [script]
 safety: read_slang -D FORMAL -D UMT_BUILD_SMALL -D UMT_NO_ASSERT -G TICK_MIN=4 -G DESC_LIMIT=2 -G CAND_LIMIT=2 -G TRACK_DEPTH=8 -F files.f --top umt_sched_fv
