@@ -239,9 +239,13 @@ scheduler safety              TIMEOUT   1,201 s no failure in steps 0 to 16
 scheduler progress            TIMEOUT   1,260 s no failure in steps 0 to 16
 scheduler merge               TIMEOUT   1,255 s no failure in steps 0 to 17, no job yet
 scheduler merge_stage         TIMEOUT   1,238 s no failure in steps 0 to 5 (yices)
+scheduler merge_stage         TIMEOUT   1,202 s no failure in steps 0 to 5 (bitwuzla)
+scheduler merge_stage_cover   PASS      945 s   index forward at step 4, decode forward
+                                                at step 5, three descriptors at step 6
 simulation, sorter            FAIL      1 s     order_stage at 11 ns, not examined here
 simulation, scheduler         PASS      42 s    400,000 cycles, 384 SLOT_END records
-SIM_MERGE_ROW
+simulation, scheduler merge   PASS      35 s    400,000 cycles, merged_rntis on
+                                                slots of up to 64 keys
 SIM_STAGE_ROW
 ============================= ========= ======= =========================================
 
@@ -264,24 +268,21 @@ therefore not vacuous.
 Counterexamples
 ---------------
 
-1. Scheduler, SLOT_END out of order. Slot 1 has no tables and closes early, and its
-   SLOT_END is queued in the cycle of the next tick, which starts slot 2 in the other
-   context. ``oldest_q`` keeps pointing at the context just freed. Slot 2 reaches its
-   deadline at the following tick, which starts slot 3 in the freed context, and slot
-   3 has no tables and closes early. Expected: SLOT_END of slot 2, then SLOT_END of
-   slot 3. Seen: SLOT_END of slot 3 is queued first and leaves the FIFO at step 19,
-   then SLOT_END of slot 2 at step 20.
-2. Scheduler, hang. The same start (an early-closed slot whose SLOT_END is queued in a
-   tick's cycle) is followed by a next slot that closes early as well. Its context is
-   in CLOSE while ``oldest_q`` points at the free context, so it never emits. At the
-   next tick it is marked as past its deadline, and from then on every tick is an
-   overrun. Expected: SLOT_END of every slot within 2,400 cycles of its deadline.
-   Seen: no record is queued again (slot 148 of the simulation, from cycle 306,139 to
-   the end at 400,000).
-3. Scheduler, no merging. A descriptor gives two pairs with the same cell (1), first
-   CCE (0), AL16, DCI size (32) and scrambling init (0), for example two candidate
-   entries that are equal. Expected: one decode carrying both pairs' RNTIs. Seen: two
-   decodes, dispatched at steps 25 and 28.
+No scheduler task or simulation of the merged design has given a counterexample. The
+cases below were found on earlier versions of the scheduler and are kept because each
+became a check.
+
+1. SLOT_END out of order. A slot without tables closes early and its SLOT_END is
+   queued in the cycle of the next tick, after which the oldest context was taken
+   from a stale register. The oldest context is now derived from the start order.
+   The safety task has not yet reached the depth (20) of the original trace on the
+   merged design, and the scheduler simulation passes.
+2. Hang after the same start, with the next slot closing early as well. The
+   scheduler simulation of the merged design runs 400,000 cycles with end_in_time
+   and passes.
+3. No merging. Two pairs with the same cell, first CCE, AL, DCI size and scrambling
+   init were decoded twice. The merge simulation passes with merged_once and
+   merged_rntis on every job.
 
 What the proofs leave out
 -------------------------
@@ -302,4 +303,7 @@ What the proofs leave out
   engine that loses or repeats a report.
 * Record contents other than type, slot and counts are not checked, and the RTL's
   own assertions are not part of the proofs.
-* The progress task and the scheduler cover task have not been run to an end.
+* The progress task stops at its time limit at depth 16, and the scheduler cover task
+  has not been run on the merged design.
+* The merge stage wrapper fixes two cell bases and two values each of A and CINIT,
+  and allows at most six merge keys per slot.

@@ -30,8 +30,7 @@ umt_sched_close     232   skip store, SKIP, ABORT and SLOT_END records, record F
 umt_sched_pkg       76    context and list types, merge index layout
 =================== ===== ==============================================================
 
-Lines counts the lines of logic, which are the lines that are neither blank nor
-comments.
+The line counts are lines of logic, which excludes blank lines and comments.
 
 Slot contexts
 -------------
