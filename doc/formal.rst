@@ -226,7 +226,10 @@ The sorter figures below were measured one task at a time, with the command
 The scheduler tasks were run on the merged design, one ``sby`` call per task in
 ``formal/`` (``sby -f umt_sched.sby task``), several at a time on a shared machine, so
 their times are wall-clock times under load. The simulations were run by
-``make formal FORMAL_TASKS=``, which builds and runs every simulation and no task.
+``make formal FORMAL_TASKS=``, which builds and runs every simulation and no task,
+except the merge stage simulation, which was built and run by hand with the same
+Verilator options. The bitwuzla run of merge_stage used a copy of the task file with
+that engine, which the task file now names for both merge stage tasks.
 Tasks that are not listed have not been run to an end in their present form.
 
 ============================= ========= ======= =========================================
@@ -246,7 +249,7 @@ simulation, sorter            FAIL      1 s     order_stage at 11 ns, not examin
 simulation, scheduler         PASS      42 s    400,000 cycles, 384 SLOT_END records
 simulation, scheduler merge   PASS      35 s    400,000 cycles, merged_rntis on
                                                 slots of up to 64 keys
-SIM_STAGE_ROW
+simulation, merge stage       PASS      1 s     200,000 cycles
 ============================= ========= ======= =========================================
 
 A TIMEOUT is undecided beyond the steps given, and every one of them is listed in the
