@@ -89,6 +89,16 @@ Failing tests
        segmentation fault while it tears the simulation down, so the run counts as failed.
        The cause lies in the simulator's shutdown of the testbench's background processes
        and has not been isolated.
+   * - blind_slot, small build, seed 11
+     - The scheduler merges identical pairs, but the reference model does not merge them
+       yet (its merging switch is off). Slots with identical pairs then count fewer
+       decodes than the model, and SLOT_END disagrees. The DCI records agree (47 of 48
+       sent DCIs found, as before merging). Other tests whose slots hold identical pairs
+       will fail the same way until the model merges.
+   * - Scheduler unit testbench (sched), small build, seed 1
+     - The testbench's reference does not merge pairs and expects a zero descriptor mask
+       in every job, so it disagrees on jobs, ABORT records and SLOT_END counts wherever
+       the scheduler merges or fills in the descriptor mask.
 
 Weaknesses
 ----------
