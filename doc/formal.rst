@@ -226,10 +226,9 @@ The sorter figures below were measured one task at a time, with the command
 The scheduler tasks were run on the merged design, one ``sby`` call per task in
 ``formal/`` (``sby -f umt_sched.sby task``), several at a time on a shared machine, so
 their times are wall-clock times under load. The simulations were run by
-``make formal FORMAL_TASKS=``, which builds and runs every simulation and no task,
-except the merge stage simulation, which was built and run by hand with the same
-Verilator options. The bitwuzla run of merge_stage used a copy of the task file with
-that engine, which the task file now names for both merge stage tasks.
+``make formal FORMAL_TASKS=``, which builds and runs every simulation and no task.
+The bitwuzla run of merge_stage used a copy of the task file with that engine, which
+the task file now names for both merge stage tasks.
 Tasks that are not listed have not been run to an end in their present form.
 
 ============================= ========= ======= =========================================

@@ -95,7 +95,7 @@ Failing tests
        decodes than the model, and SLOT_END disagrees. The DCI records agree (47 of 48
        sent DCIs found, as before merging). Other tests whose slots hold identical pairs
        will fail the same way until the model merges.
-   * - Scheduler unit testbench (sched), small build, seed 1
+   * - Scheduler unit testbench (sched), small and large builds, seed 1
      - The testbench's reference does not merge pairs and expects a zero descriptor mask
        in every job, so it disagrees on jobs, ABORT records and SLOT_END counts wherever
        the scheduler merges or fills in the descriptor mask.
