@@ -94,7 +94,9 @@ Failing tests
        yet (its merging switch is off). Slots with identical pairs then count fewer
        decodes than the model, and SLOT_END disagrees. The DCI records agree (47 of 48
        sent DCIs found, as before merging). Other tests whose slots hold identical pairs
-       will fail the same way until the model merges.
+       will fail the same way until the model merges. With the model's merging switched
+       on and MERGED counted in its SLOT_END, blind_slot (seed 11), css_uss (seed 6),
+       overrun (seed 27) and ring_full (seed 25) pass in the small build.
    * - Scheduler unit testbench (sched), small and large builds, seed 1
      - The testbench's reference does not merge pairs and expects a zero descriptor mask
        in every job, so it disagrees on jobs, ABORT records and SLOT_END counts wherever
