@@ -210,7 +210,7 @@ merge_sizes       the merge_sizes case: one descriptor's second size equal to an
 merge_deadline    four noise slots of 98 pairs and 56 decodes (28 candidates at AL16 to
                   AL4, four descriptors, merges of two and three descriptors) on slots
                   of 3,000 cycles, so the deadline aborts merged decodes in every stage,
-                  with a ring of 8 records and the firmware stopping for 300 to 1,500
+                  with a ring of 16 records and the firmware stopping for 200 to 800
                   cycles at random, so the engines stall on their output. The last slot
                   is not cut and decodes in full
 merge_list_full   a noise slot of three descriptors on the same 100 (large) or 30

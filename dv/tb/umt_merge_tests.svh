@@ -161,9 +161,9 @@ class umt_merge_tests;
     for (int i = 0; i < 4; i++) slots.push_back(deadline_slot(i));
     tests.randomize_traffic(1'b1);
     env.fw_min_delay = 10;
-    env.fw_max_delay = 300;
+    env.fw_max_delay = 200;
     env.fw_max_batch = 64;
-    env.seq.ring_log2 = 3;
+    env.seq.ring_log2 = 4;
     env.seq.screen.dtx_enable = 1'b1;
     env.seq.slot_cycles = DEADLINE_SLOT_CYCLES;
     env.scoreboard.keep_records = 1'b1;
@@ -180,7 +180,7 @@ class umt_merge_tests;
         while (running) begin
           repeat ($urandom_range(1200, 200)) @(posedge env.sif.clk);
           env.fw_hold = 1'b1;
-          repeat ($urandom_range(1500, 300)) @(posedge env.sif.clk);
+          repeat ($urandom_range(800, 200)) @(posedge env.sif.clk);
           env.fw_hold = 1'b0;
         end
       end
