@@ -205,8 +205,10 @@ merge_cinit       the merge_cinit case: two descriptors on the same candidates a
                   with different scrambling init, which must be decoded apart, and a
                   third with the first one's init that merges with it
 merge_sizes       the merge_sizes case: one descriptor's second size equal to another's
-                  first, a descriptor whose two sizes are equal, and a descriptor that
-                  lists the same candidate twice
+                  first, a descriptor whose two sizes are equal, a descriptor that lists
+                  the same candidate twice, and a descriptor with the first one's two
+                  sizes in the other order on its candidates, so two back-to-back pairs
+                  of one candidate hit two decodes created long before
 merge_deadline    four noise slots of 98 pairs and 56 decodes (28 candidates at AL16 to
                   AL4, four descriptors, merges of two and three descriptors) on slots
                   of 3,000 cycles, so the deadline aborts merged decodes in every stage,

@@ -714,6 +714,8 @@ def merge_sizes(build, seed):
     d1 = shared_desc(slot, 0, 1, [57, 70], cinit, 0, 3)
     d2 = slot.add_desc(0, 2, [30, 30], cinit, [(24, 2)])
     d3 = slot.add_desc(0, 3, [45], cinit, [(32, 4), (32, 4)])
+    slot.set_mask(4, [6])
+    shared_desc(slot, 0, 4, [57, 39], cinit, 0, 3)
     slot.transmit(d1, 0, 57, pool[2])
     slot.transmit(d1, 1, 70, pool[3])
     slot.transmit(d0, 2, 39, pool[0])
