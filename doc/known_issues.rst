@@ -81,6 +81,15 @@ Failing tests
        segmentation fault while it tears the simulation down, so the run counts as failed.
        The cause lies in the simulator's shutdown of the testbench's background processes
        and has not been isolated.
+   * - sched (unit testbench), both builds
+     - Two pairs of one candidate that are enumerated back to back and whose sizes both
+       match decodes created earlier in the slot must both merge. In the small build with
+       seed 1, descriptor 3 (sizes 60 then 20) follows descriptor 0 (sizes 20 then 60) on
+       the same candidate, cell and scrambling init. The scheduler merges the size-60 pair
+       and creates a second decode for the size-20 pair, so DECODES is one too high, the
+       descriptor mask of that key is split over two decodes and the list fills one pair
+       early, which then gives a LIST_FULL skip that the specification does not. The large
+       build runs the same logic.
 
 Weaknesses
 ----------
