@@ -89,7 +89,12 @@ Failing tests
        and creates a second decode for the size-20 pair, so DECODES is one too high, the
        descriptor mask of that key is split over two decodes and the list fills one pair
        early, which then gives a LIST_FULL skip that the specification does not. The large
-       build runs the same logic.
+       build runs the same logic, so it is listed for both builds.
+   * - merge_sizes, both builds
+     - Listed from the scheduler unit failure above, not from a run against the merging
+       scheduler. Descriptor 4 of the merge_sizes case has descriptor 0's two sizes in
+       the other order on the same candidates, which is the pattern that creates a
+       duplicate decode there.
 
 Weaknesses
 ----------
@@ -100,6 +105,11 @@ Weaknesses
 
    * - Item
      - Reason
+   * - Merge tests against the merging scheduler
+     - shared_candidate, merge_cinit, merge_deadline and merge_list_full, and blind_slot
+       with the regenerated cases, have run only against the scheduler without merging,
+       where they fail as expected. They have not yet been run against the merging
+       scheduler in either build.
    * - Size of umt_nodes
      - About 345,000 cells per engine before placement, most of it in the proposal logic
        and the penalty sums. The large build has four of them.
