@@ -88,8 +88,10 @@ Failing tests
        the same candidate, cell and scrambling init. The scheduler merges the size-60 pair
        and creates a second decode for the size-20 pair, so DECODES is one too high, the
        descriptor mask of that key is split over two decodes and the list fills one pair
-       early, which then gives a LIST_FULL skip that the specification does not. The large
-       build runs the same logic, so it is listed for both builds.
+       early, which then gives a LIST_FULL skip that the specification does not. In the
+       large build with seed 1 the first mismatch is the job of a decode (cell 0, first
+       CCE 32, AL16, A = 20) that lacks the merge of descriptor 10 (DESC_MASK 0x002
+       against 0x402). Its cause has not been isolated.
    * - merge_sizes, both builds
      - Listed from the scheduler unit failure above, not from a run against the merging
        scheduler. Descriptor 4 of the merge_sizes case has descriptor 0's two sizes in
