@@ -82,21 +82,17 @@ Failing tests
        The cause lies in the simulator's shutdown of the testbench's background processes
        and has not been isolated.
    * - sched (unit testbench), both builds
-     - Two pairs of one candidate that are enumerated back to back and whose sizes both
-       match decodes created earlier in the slot must both merge. In the small build with
-       seed 1, descriptor 3 (sizes 60 then 20) follows descriptor 0 (sizes 20 then 60) on
-       the same candidate, cell and scrambling init. The scheduler merges the size-60 pair
-       and creates a second decode for the size-20 pair, so DECODES is one too high, the
-       descriptor mask of that key is split over two decodes and the list fills one pair
-       early, which then gives a LIST_FULL skip that the specification does not. In the
-       large build with seed 1 the first mismatch is the job of a decode (cell 0, first
-       CCE 32, AL16, A = 20) that lacks the merge of descriptor 10 (DESC_MASK 0x002
-       against 0x402). Its cause has not been isolated.
-   * - merge_sizes, both builds
-     - Listed from the scheduler unit failure above, not from a run against the merging
-       scheduler. Descriptor 4 of the merge_sizes case has descriptor 0's two sizes in
-       the other order on the same candidates, which is the pattern that creates a
-       duplicate decode there.
+     - In the small build with seed 1, slot 58257, descriptor 3 (sizes 60 then 20) follows
+       descriptor 0 (sizes 20 then 60) on the same candidate (cell 1, first CCE 60, AL4),
+       with the same scrambling init, and both of its pairs must merge into descriptor
+       0's decodes. The scheduler merges the size-60 pair and creates a second decode for
+       the size-20 pair, so DECODES is one too high, the descriptor mask of that key is
+       split over two decodes, and the list fills one pair early, which gives a LIST_FULL
+       skip that the specification does not. The merge_sizes test sends the same pattern
+       and passes, so the fault needs more than these two pairs, and its cause has not
+       been isolated. In the large build with seed 1 the first mismatch is the job of a
+       decode (cell 0, first CCE 32, AL16, A = 20) that lacks the merge of descriptor 10
+       (DESC_MASK 0x002 against 0x402).
 
 Weaknesses
 ----------
@@ -107,11 +103,10 @@ Weaknesses
 
    * - Item
      - Reason
-   * - Merge tests against the merging scheduler
-     - shared_candidate, merge_cinit, merge_deadline and merge_list_full, and blind_slot
-       with the regenerated cases, have run only against the scheduler without merging,
-       where they fail as expected. They have not yet been run against the merging
-       scheduler in either build.
+   * - Merge tests in the large build
+     - shared_candidate, merge_cinit, merge_sizes, merge_deadline and merge_list_full,
+       and blind_slot with the regenerated cases, have not yet been run against the
+       merging scheduler in the large build.
    * - Size of umt_nodes
      - About 345,000 cells per engine before placement, most of it in the proposal logic
        and the penalty sums. The large build has four of them.
