@@ -81,6 +81,11 @@ Failing tests
        segmentation fault while it tears the simulation down, so the run counts as failed.
        The cause lies in the simulator's shutdown of the testbench's background processes
        and has not been isolated.
+   * - merge_deadline, both builds
+     - In the small build (seed 44) the simulator ended with a segmentation fault after
+       the slots had run, while the test copied its local slot list that a forked process
+       had used. The list is now a member of the test class. The test has not been run
+       since, and not at all in the large build.
    * - sched (unit testbench), both builds
      - In the small build with seed 1, slot 58257, descriptor 3 (sizes 60 then 20) follows
        descriptor 0 (sizes 20 then 60) on the same candidate (cell 1, first CCE 60, AL4),

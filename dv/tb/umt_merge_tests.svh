@@ -152,13 +152,17 @@ class umt_merge_tests;
     return txn;
   endfunction
 
+  // the slot list and the run flag are class members, because Verilator 5.052 crashed on
+  // a task's local queue that a forked process had used
+  umt_slot_txn deadline_slots[$];
+  bit deadline_running;
+
   // deadline aborts of merged decodes while records are held back
   task automatic merge_deadline();
-    umt_slot_txn slots[$];
-    bit running = 1'b1;
     int unsigned merged_aborts = 0;
     int unsigned merged_verdicts = 0;
-    for (int i = 0; i < 4; i++) slots.push_back(deadline_slot(i));
+    deadline_slots.delete();
+    for (int i = 0; i < 4; i++) deadline_slots.push_back(deadline_slot(i));
     tests.randomize_traffic(1'b1);
     env.fw_min_delay = 10;
     env.fw_max_delay = 200;
@@ -169,15 +173,16 @@ class umt_merge_tests;
     env.scoreboard.keep_records = 1'b1;
     tests.bring_up();
     tests.expect_enable_slot();
+    deadline_running = 1'b1;
     fork
       begin
-        env.seq.run(slots);
-        running = 1'b0;
+        env.seq.run(deadline_slots);
+        deadline_running = 1'b0;
       end
       begin
         // firmware stops reading for a while in every slot, so the ring fills and the engines
         // stall on their output
-        while (running) begin
+        while (deadline_running) begin
           repeat ($urandom_range(1200, 200)) @(posedge env.sif.clk);
           env.fw_hold = 1'b1;
           repeat ($urandom_range(800, 200)) @(posedge env.sif.clk);
@@ -187,12 +192,13 @@ class umt_merge_tests;
     join
     env.fw_hold = 1'b0;
     env.drain(DRAIN_CYCLES);
-    check_slots(slots, 1'b0);
+    check_slots(deadline_slots, 1'b0);
 
-    foreach (slots[i]) begin
-      if (!env.scoreboard.kept.exists(slots[i].slot)) continue;
-      foreach (env.scoreboard.kept[slots[i].slot][j]) begin
-        umt_pkg::rec_t rec = env.scoreboard.kept[slots[i].slot][j];
+    foreach (deadline_slots[i]) begin
+      int unsigned slot = deadline_slots[i].slot;
+      if (!env.scoreboard.kept.exists(slot)) continue;
+      foreach (env.scoreboard.kept[slot][j]) begin
+        umt_pkg::rec_t rec = env.scoreboard.kept[slot][j];
         umt_pkg::rec_abort_t abort_rec = umt_pkg::rec_abort_t'(rec);
         umt_pkg::rec_dtx_t dtx = umt_pkg::rec_dtx_t'(rec);
         if (rec[2:0] == umt_pkg::REC_ABORT && $countones(abort_rec.desc_mask) > 1) merged_aborts++;

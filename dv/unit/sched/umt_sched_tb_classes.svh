@@ -127,10 +127,10 @@ class umt_sched_tables;
     for (int i = 0; i < NUM_CAND; i++) cand[i] = pick_cand(rng, clean, span);
     if (clean) begin
       for (int i = 0; i < NUM_CAND; i++) cand[i].first_cce = CCE_W'(
-          (rng.below(shape == "dense" ? 64 : 16) >> cand[i].al) << cand[i].al);
+          (rng.below(shape == "dense" ? 32 : 16) >> cand[i].al) << cand[i].al);
     end
     if (shape == "dense")
-      for (int cell_index = 0; cell_index < NUM_CELLS; cell_index++) coreset[cell_index].num_cce = CCE_CNT_W'(64);
+      for (int cell_index = 0; cell_index < NUM_CELLS; cell_index++) coreset[cell_index].num_cce = CCE_CNT_W'(32);
 
     // descriptors
     class_cell = rng.below(NUM_CELLS);
@@ -208,8 +208,24 @@ class umt_sched_tables;
         desc[d].dci_size1 = rng.chance(10) ? desc[d].dci_size0 : palette[rng.below(3)];
       end
     end
+    // cells must not overlap, as the interface specification requires of firmware, so
+    // each is placed after the one before and cut at the bank's end
+    base = 0;
+    for (int cell_index = 0; cell_index < NUM_CELLS; cell_index++) begin
+      if (coreset[cell_index].num_cce == 0) continue;
+      if (base > 15) begin
+        coreset[cell_index].num_cce = '0;
+        continue;
+      end
+      if (16 * base + int'(coreset[cell_index].num_cce) > 256)
+        coreset[cell_index].num_cce = CCE_CNT_W'(256 - 16 * base);
+      coreset[cell_index].base16 = 4'(base);
+      base += (int'(coreset[cell_index].num_cce) + 15) / 16;
+    end
     if (shape == "class") begin
-      coreset[class_cell].num_cce = CCE_CNT_W'(256 - 16 * int'(coreset[class_cell].base16));
+      for (int cell_index = 0; cell_index < NUM_CELLS; cell_index++) coreset[cell_index].num_cce = '0;
+      coreset[class_cell].base16 = '0;
+      coreset[class_cell].num_cce = CCE_CNT_W'(256);
       for (int r = 0; r < NUM_RNTI; r++) rnti_pool[r].valid = 1'b1;
       for (int s = 0; s < NUM_RNTI_SETS; s++) if (rnti_set[s] == 0) rnti_set[s] = 1;
     end
