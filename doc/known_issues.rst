@@ -86,18 +86,6 @@ Failing tests
        the slots had run, while the test copied its local slot list that a forked process
        had used. The list is now a member of the test class. The test has not been run
        since, and not at all in the large build.
-   * - sched (unit testbench), both builds
-     - In the small build with seed 1, slot 58257, descriptor 3 (sizes 60 then 20) follows
-       descriptor 0 (sizes 20 then 60) on the same candidate (cell 1, first CCE 60, AL4),
-       with the same scrambling init, and both of its pairs must merge into descriptor
-       0's decodes. The scheduler merges the size-60 pair and creates a second decode for
-       the size-20 pair, so DECODES is one too high, the descriptor mask of that key is
-       split over two decodes, and the list fills one pair early, which gives a LIST_FULL
-       skip that the specification does not. The merge_sizes test sends the same pattern
-       and passes, so the fault needs more than these two pairs, and its cause has not
-       been isolated. In the large build with seed 1 the first mismatch is the job of a
-       decode (cell 0, first CCE 32, AL16, A = 20) that lacks the merge of descriptor 10
-       (DESC_MASK 0x002 against 0x402).
 
 Weaknesses
 ----------
@@ -110,8 +98,8 @@ Weaknesses
      - Reason
    * - Merge tests in the large build
      - shared_candidate, merge_cinit, merge_sizes, merge_deadline and merge_list_full,
-       and blind_slot with the regenerated cases, have not yet been run against the
-       merging scheduler in the large build.
+       blind_slot with the regenerated cases, and the scheduler unit testbench with
+       merging, have not yet been run in the large build.
    * - Size of umt_nodes
      - About 345,000 cells per engine before placement, most of it in the proposal logic
        and the penalty sums. The large build has four of them.
