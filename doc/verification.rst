@@ -236,6 +236,10 @@ every transmitted DCI. merge_deadline fails when no ABORT record and no DTX reco
 merged decode was written, and merge_list_full checks the SLOT_END counts above and that
 the LIST_FULL error bit stays clear after the first slot and is set after the second.
 
+In the small build, shared_candidate, merge_cinit, merge_sizes and merge_list_full pass
+with their suite seeds, as do blind_slot (seeds 11 and 12) and css_uss (seed 6). The
+known-issues list gives the status of merge_deadline and of the large build.
+
 Stimulus
 --------
 
