@@ -111,6 +111,11 @@ Failing tests
        slot's pairs get no SKIP or ABORT record. The interface specification does not
        give this case a separate outcome, so the test expects every pair to be accounted
        for by an ABORT record of stage 0, as for a decode never dispatched.
+   * - merge_deadline, both builds
+     - In the small build (seed 44) the simulator ended with a segmentation fault after
+       the slots had run, while the test copied its local slot list that a forked process
+       had used. The list is now a member of the test class. The test has not been run
+       since, and not at all in the large build.
 
 Weaknesses
 ----------
@@ -121,6 +126,10 @@ Weaknesses
 
    * - Item
      - Reason
+   * - Merge tests in the large build
+     - shared_candidate, merge_cinit, merge_sizes, merge_deadline and merge_list_full,
+       blind_slot with the regenerated cases, and the scheduler unit testbench with
+       merging, have not yet been run in the large build.
    * - umt_codecfg has no abort
      - After an abort the engine waits for umt_codecfg to finish (at most 81 cycles)
        before it takes a new job.

@@ -223,12 +223,14 @@ merge_cinit       the merge_cinit case: two descriptors on the same candidates a
                   with different scrambling init, which must be decoded apart, and a
                   third with the first one's init that merges with it
 merge_sizes       the merge_sizes case: one descriptor's second size equal to another's
-                  first, a descriptor whose two sizes are equal, and a descriptor that
-                  lists the same candidate twice
+                  first, a descriptor whose two sizes are equal, a descriptor that lists
+                  the same candidate twice, and a descriptor with the first one's two
+                  sizes in the other order on its candidates, so two back-to-back pairs
+                  of one candidate hit two decodes created long before
 merge_deadline    four noise slots of 98 pairs and 56 decodes (28 candidates at AL16 to
                   AL4, four descriptors, merges of two and three descriptors) on slots
                   of 3,000 cycles, so the deadline aborts merged decodes in every stage,
-                  with a ring of 8 records and the firmware stopping for 300 to 1,500
+                  with a ring of 16 records and the firmware stopping for 200 to 800
                   cycles at random, so the engines stall on their output. The last slot
                   is not cut and decodes in full
 merge_list_full   a noise slot of three descriptors on the same 100 (large) or 30
@@ -251,6 +253,10 @@ rest of those pairs as MERGED. The case tests also require exactly one DCI recor
 every transmitted DCI. merge_deadline fails when no ABORT record and no DTX record of a
 merged decode was written, and merge_list_full checks the SLOT_END counts above and that
 the LIST_FULL error bit stays clear after the first slot and is set after the second.
+
+In the small build, shared_candidate, merge_cinit, merge_sizes and merge_list_full pass
+with their suite seeds, as do blind_slot (seeds 11 and 12) and css_uss (seed 6). The
+known-issues list gives the status of merge_deadline and of the large build.
 
 Stimulus
 --------
@@ -1011,7 +1017,9 @@ Stimulus
 Every tick draws new active tables, CORESETs and CCE flags, which are applied at the tick
 edge, as the register block and llr_in do. The descriptor and candidate tables answer
 ``desc_idx_o`` and ``cand_idx_o`` in the same cycle and read 0 past the build's table
-size. Each slot takes one of these table shapes:
+size. Cells are placed one after another in the bank, cut at its end, so they never
+overlap, because the interface specification leaves overlapping cells to firmware and
+the merge index treats their pairs apart. Each slot takes one of these table shapes:
 
 =========== ==================================================================
 Shape       Content
