@@ -57,6 +57,7 @@ module umt_sched_enum
   logic [PAIR_W-1:0] pairs_q, pairs_d;
   logic budget_q, budget_d;
   logic advance;
+  logic at_budget;
   logic pick_valid;
   logic [CAND_CNT_W:0] cand_pos;
   logic last_cand;
@@ -96,7 +97,8 @@ module umt_sched_enum
   assign last_cand = (cand_off_q + 1'b1 == desc_q.cand_count) ||
                      (cand_pos + 1'b1 == (CAND_CNT_W + 1)'(NUM_CAND));
   assign last_size = !desc_q.two_sizes || size_sel_q;
-  assign pick_valid = (state_q == WALK_PAIRS) && advance && !kill_i;
+  assign at_budget = (pairs_q == PAIR_W'(PAIR_BUDGET));
+  assign pick_valid = (state_q == WALK_PAIRS) && advance && !at_budget && !kill_i;
 
   assign desc_idx_o = desc_ptr_q;
   assign cand_idx_o = CAND_W'(cand_pos);
@@ -131,7 +133,12 @@ module umt_sched_enum
         end
       end
       WALK_PAIRS: begin
-        if (advance) begin
+        // a pair past the budget stops the walk, so a slot of exactly the budget is
+        // not flagged
+        if (at_budget) begin
+          budget_d = 1'b1;
+          state_d = WALK_DRAIN;
+        end else if (advance) begin
           pairs_d = pairs_q + 1'b1;
           if (!last_size) begin
             size_sel_d = 1'b1;
@@ -141,12 +148,6 @@ module umt_sched_enum
           end
           if (last_size && last_cand) begin
             state_d = WALK_NEXT;
-          end
-          // stop at the budget only when another pair would follow
-          if (pairs_d == PAIR_W'(PAIR_BUDGET) && !(last_size && last_cand &&
-              (desc_ptr_q == DESC_W'(NUM_DESC - 1)))) begin
-            budget_d = 1'b1;
-            state_d = WALK_DRAIN;
           end
         end
       end
