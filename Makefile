@@ -35,7 +35,7 @@ ORFS = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(ROOT)/syn/co
   FLOW_HOME=$(FLOW_HOME) WORK_HOME=$(ORFS_WORK) UMT_ROOT=$(ROOT) UMT_BUILD=$(BUILD) \
   UMT_VERILOG_FILES="$(SYNTH_FILES)" UMT_DEFINES="$(addprefix -D ,$(BUILD_DEFINES))"
 
-.PHONY: all lint lint-lib elab test unit tb-build unit-build synth synth-unit pnr clean \
+.PHONY: all lint lint-lib elab test unit tb-build unit-build synth synth-report synth-unit pnr clean \
   check-top check-flow formal
 
 all: lint elab test
@@ -141,8 +141,20 @@ check-flow:
 	@test -n "$(FLOW_HOME)" -a -f "$(FLOW_HOME)/Makefile" || \
 	  { echo "synth: FLOW_HOME does not point at the OpenROAD flow"; exit 1; }
 
+# the timing log lists this many worst endpoints for the path tables
+STA_PATHS ?= 20000
+
+define synth_report
+	@report=$(ORFS_WORK)/reports/asap7/$(1)_$(BUILD)/base/synth_stat.txt; \
+	test -f $$report || { echo "synth: $$report is missing"; exit 1; }; \
+	test -f $(ORFS_WORK)/sta_$(1).log || { echo "synth: $(ORFS_WORK)/sta_$(1).log is missing"; exit 1; }; \
+	echo "synth $(1) $(BUILD), from $$report and $(ORFS_WORK)/sta_$(1).log:"; \
+	python3 syn/synth_summary.py $$report $(ORFS_WORK)/sta_$(1).log $(1)
+endef
+
 define synth_run
-	rm -rf $(foreach d,logs objects reports results,$(ORFS_WORK)/$(d)/asap7/$(1)_$(BUILD))
+	rm -rf $(foreach d,logs objects reports results,$(ORFS_WORK)/$(d)/asap7/$(1)_$(BUILD)) \
+	  $(ORFS_WORK)/sta_$(1).log
 	@mkdir -p $(ORFS_WORK)
 	$(ORFS) DESIGN_NAME=$(1) UMT_TOP_PARAMS="$(2)" synth
 	@netlist=$$(ls $(ORFS_WORK)/results/asap7/$(1)_$(BUILD)/base/1_synth.v \
@@ -150,21 +162,20 @@ define synth_run
 	test -n "$$netlist" || { echo "synth: no netlist for $(1)"; exit 1; }; \
 	libs=$$($(ORFS) -s DESIGN_NAME=$(1) print-WC_LIB_FILES | sed 's/^WC_LIB_FILES: *//'); \
 	UMT_ROOT=$(ROOT) UMT_STA_TOP=$(1) UMT_STA_NETLIST=$$netlist UMT_STA_LIBS="$$libs" \
-	  sta -no_init -no_splash -exit syn/sta.tcl > $(ORFS_WORK)/sta_$(1).log 2>&1 || \
-	  { tail -20 $(ORFS_WORK)/sta_$(1).log; exit 1; }; \
-	grep -q '^UMT_TIMING' $(ORFS_WORK)/sta_$(1).log || \
-	  { echo "synth: no timing result for $(1)"; tail -20 $(ORFS_WORK)/sta_$(1).log; exit 1; }; \
-	report=$(ORFS_WORK)/reports/asap7/$(1)_$(BUILD)/base/synth_stat.txt; \
-	cells=$$(grep -m1 -E '^ +[0-9]+ +[0-9.Ee+-]+ +cells$$' $$report | awk '{print $$1}'); \
-	area=$$(grep -m1 'Chip area for module' $$report | awk '{print $$NF}'); \
-	test -n "$$cells" -a -n "$$area" || { echo "synth: no cell count in $$report"; exit 1; }; \
-	echo "synth $(1) $(BUILD): $$cells cells, area $$area um2"; \
-	grep '^UMT_TIMING' $(ORFS_WORK)/sta_$(1).log | sed 's/^UMT_TIMING/slow corner at 1740 ps:/'
+	  UMT_STA_PATHS=$(STA_PATHS) sta -no_init -no_splash -exit syn/sta.tcl \
+	  > $(ORFS_WORK)/sta_$(1).log 2>&1 || \
+	  { tail -20 $(ORFS_WORK)/sta_$(1).log; exit 1; }
+	$(call synth_report,$(1))
 endef
 
 synth: ORFS_WORK := $(OUT)/orfs
 synth: check-flow check-top
 	$(call synth_run,$(TOP),)
+
+# figures of the last synth run, from its reports, without running it again
+synth-report: ORFS_WORK := $(OUT)/orfs
+synth-report:
+	$(call synth_report,$(TOP))
 
 synth-unit: ORFS_WORK := $(OUT)/orfs_unit
 synth-unit: check-flow

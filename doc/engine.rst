@@ -22,8 +22,8 @@ Verdict      umt_crc, umt_screen, record FIFO (4 deep)   job and quality sums, a
 ============ =========================================== ===================================
 
 A job is accepted when ``job_valid_i`` and ``job_ready_o`` are both high. ``job_ready_o``
-is high while the setup stage is empty, rate recovery is idle (no transfer in progress
-and no bank read outstanding) and umt_codecfg is idle. The accepted job starts
+is high while the setup stage is empty, rate recovery is idle (no transfer in progress)
+and umt_codecfg is idle. The accepted job starts
 umt_ratercv and umt_codecfg in the same cycle.
 
 The setup stage is complete when rate recovery has accumulated every REG and umt_codecfg
@@ -62,8 +62,10 @@ Lane           Raised
 An abort empties the setup and decode stages at once, stops rate recovery (including a
 transfer in progress) and aborts the core. The verdict stage is not affected and its job
 finishes. A job that would have moved between stages in the abort cycle stays where it
-was and is reported from there. Bank read data that returns after an abort is dropped,
-and ``job_ready_o`` stays low until no read is outstanding.
+was and is reported from there. umt_codecfg returns to idle at once. Rate recovery keeps
+the number of bank reads still outstanding at the abort and drops that many returns.
+Because the bank latency is fixed, they arrive ahead of every read of a later job, so
+``job_ready_o`` is high again in the cycle after the abort.
 
 Rate recovery
 -------------

@@ -72,9 +72,34 @@ the decode bank of slot n, and slot n is decoded with the tables committed for i
 deadline is tick n+2, where decodes that have not reached the verdict are aborted and
 the slot is closed. Records carry the slot number n.
 
-A tick sees the register state of the cycle before it. A register write takes effect in
-the cycle of its AW and W handshakes. A write whose handshakes fall in the tick's cycle
-is judged against the counter value after the tick and takes effect at the next tick.
+``slot_tick_i`` is registered at the port, so a tick acts in the cycle after the one in
+which ``slot_tick_i`` is high. That cycle is the tick's cycle in this chapter, and every
+effect of a tick (counter, banks, table roles, CORESET working set, aborts and the start
+of the next slot) is visible from the cycle after it. The stream port is registered in the
+same way, so beats keep their place relative to ``slot_tick_i``.
+
+With ``slot_tick_i`` high in cycle t, the tick's cycle is t + 1 and:
+
+============================================ ===========================================
+Event                                        Belongs to
+============================================ ===========================================
+Register write with handshakes in t or       the state before the tick, and the tick
+earlier                                      sees it
+Register write with handshakes in t + 1      the state after the tick: it is judged
+                                             against the new counter value and an
+                                             accepted commit takes effect at the next
+                                             tick
+Read of SLOT, COMMIT, CORESET_COMMIT or      the values before the tick
+TABLE_STATUS with handshake in t + 1 or
+earlier
+The same reads with handshake in t + 2 or    the values after the tick
+later
+Stream beat accepted in t - 1 or earlier     the old slot
+Stream beat accepted in t or later           the new slot
+============================================ ===========================================
+
+A register write takes effect in the cycle of its AW and W handshakes. A read and a
+write accepted in one cycle return the old value to the read, as elsewhere.
 
 Tables and commits
 ------------------
@@ -242,7 +267,9 @@ being discarded. The other stream errors are listed under Errors. A block for
 an unconfigured cell (NUM_CCE 0 or a cell index at or above NUM_CELLS) is discarded up to
 its ``tlast``. Beats past the cell's CCE count are discarded. A block still open at a tick
 keeps the CCEs completed before the tick, and the rest of it up to ``tlast`` is
-discarded. A beat accepted in the tick's cycle is the first beat of the new slot.
+discarded. A beat accepted in the cycle in which ``slot_tick_i`` is high is the first beat
+of the new slot, and a block whose first beat it is uses the CORESET settings applied at
+that tick.
 
 The block's global CCE index of cell x's CCE c is 16 BASE16[x] + c. A bank holds 256
 CCEs. Overlapping cells are not checked. Firmware must keep them apart.

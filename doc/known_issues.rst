@@ -101,9 +101,6 @@ Weaknesses
    * - Size of umt_nodes
      - About 345,000 cells per engine before placement, most of it in the proposal logic
        and the penalty sums. The large build has four of them.
-   * - umt_codecfg has no abort
-     - After an abort the engine waits for umt_codecfg to finish (at most 81 cycles)
-       before it takes a new job.
    * - umt_sched is above 600 lines of logic
      - The enumeration is split out, the dispatch and the closing are not.
    * - Sorter latency

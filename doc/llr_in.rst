@@ -9,9 +9,12 @@ Datapath
 --------
 
 An accepted beat is registered with its lanes already clamped (-128 becomes -127) and
-with one zero bit and one saturation bit per lane. The framing logic works on that
-register one cycle later, so the CORESET working set it sees for a beat accepted in the
-tick's cycle is already the one of the new slot.
+with one zero bit and one saturation bit per lane. The data register loads in every
+cycle and only its valid bit depends on ``s_axis_tvalid_i``, so the port drives no wide
+enable. umt_top registers ``slot_tick_i``, so the framing logic sees a beat accepted in the
+cycle of ``slot_tick_i`` together with the tick. It reads the CORESET working set as it
+stands after the tick (``coreset_next_i``), so such a beat already uses the settings of
+the new slot.
 
 Beats are regrouped into REG words of 18 LLRs. A carry register keeps the LLRs of the REG
 in progress, so every beat completes at most one REG, and 9 beats make 8 REGs. The carry
@@ -62,7 +65,7 @@ DROP        block being discarded up to ``tlast`` (unconfigured cell, or open at
             tick)
 =========== ======================================================================
 
-A start-of-block beat reads the cell's BASE16 and NUM_CCE from ``coreset_i`` and keeps
+A start-of-block beat reads the cell's BASE16 and NUM_CCE from ``coreset_next_i`` and keeps
 them for the block. A cell index at or above NUM_CELLS or NUM_CCE 0 sets STREAM_RANGE
 and the block is discarded. In OPEN a beat whose first LLR lies at or beyond CCE NUM_CCE,
 or at or beyond global CCE 256, is discarded and sets STREAM_RANGE. A beat that begins

@@ -2,7 +2,9 @@ Microarchitecture
 =================
 
 The block has one clock (``clk_i``) and one active-low asynchronous reset (``rst_ni``).
-Every unit sees ``slot_tick_i`` and acts on the clock edge that ends the tick's cycle.
+umt_top registers ``slot_tick_i`` once, and every unit sees that registered tick and acts
+on the clock edge that ends the tick's cycle, which is the cycle after ``slot_tick_i``
+is high.
 Values that a unit publishes for a slot are stable from the cycle after that edge
 until the next tick. Types and widths come from ``umt_pkg``.
 
@@ -28,6 +30,7 @@ enable_o            out       CTRL.ENABLE
 screen_o            out       screen_cfg_t (thresholds and DTX enable), sampled per job
 slot_o              out       hardware slot counter, the slot whose LLRs are filling
 coreset_o           out       coreset_t per cell for the filling slot, changes at a tick
+coreset_next_o      out       the same after this cycle's tick, for a block starting in it
 act_valid_o         out       tables were applied for the slot being decoded
 act_slot_o          out       number of the slot being decoded
 late_valid_o        out       a commit has been refused since reset

@@ -89,6 +89,7 @@ act_valid_o      at the tick edge, set when pending tables or an armed late comm
                  applied for the slot that starts decoding
 act_slot_o       at the tick edge, the counter value before the tick
 coreset_o        at the tick edge where the counter becomes the CORESET commit slot
+coreset_next_o   combinational, the value coreset_o takes at the end of this cycle
 late_valid_o     at the edge that ends a refused COMMIT write, with late_slot_o holding
                  the refused target, until the next refusal or reset
 screen_o         at the edge that ends the write

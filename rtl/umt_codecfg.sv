@@ -5,6 +5,7 @@ module umt_codecfg
     input  logic                       clk_i,
     input  logic                       rst_ni,
     input  logic                       start_i,
+    input  logic                       abort_i,
     input  al_e                        al_i,
     input  logic        [     A_W-1:0] dci_size_i,
     output logic                       busy_o,
@@ -151,7 +152,7 @@ module umt_codecfg
       r_pass2_q <= 1'b0;
       r_row_q   <= '0;
     end else begin
-      r_valid_q <= (state_q == ST_WALK);
+      r_valid_q <= (state_q == ST_WALK) && !abort_i;
       r_pass2_q <= pass2;
       r_row_q   <= read_row;
     end
@@ -216,7 +217,7 @@ module umt_codecfg
       x_pass2_q <= 1'b0;
       x_row_q   <= '0;
     end else begin
-      x_valid_q <= r_valid_q;
+      x_valid_q <= r_valid_q && !abort_i;
       x_pass2_q <= r_pass2_q;
       x_row_q   <= r_row_q;
     end
@@ -254,7 +255,7 @@ module umt_codecfg
       s_pass2_q <= 1'b0;
       s_row_q   <= '0;
     end else begin
-      s_valid_q <= x_valid_q;
+      s_valid_q <= x_valid_q && !abort_i;
       s_pass2_q <= x_pass2_q;
       s_row_q   <= x_row_q;
     end
@@ -293,7 +294,7 @@ module umt_codecfg
     threshold_d = threshold_q;
     frozen_d = frozen_q;
 
-    if (start_i) begin
+    if (start_i && !abort_i) begin
       found_d = 1'b0;
       threshold_d = '0;
       frozen_d = '1;
@@ -488,7 +489,10 @@ module umt_codecfg
       default: ;
     endcase
 
-    if (start_i) begin
+    if (abort_i) begin
+      state_d = ST_IDLE;
+      done_d  = 1'b0;
+    end else if (start_i) begin
       state_d = ST_SIZE;
     end
   end
@@ -520,7 +524,7 @@ module umt_codecfg
       drain_q     <= drain_d;
       settle_q    <= settle_d;
       done_q      <= done_d;
-      if (start_i) begin
+      if (start_i && !abort_i) begin
         al_q <= al_i;
         a_q  <= dci_size_i;
       end
@@ -551,6 +555,8 @@ module umt_codecfg
   `UMT_ASSERT(a_k_fits, (state_q == ST_CLASS) |-> found_q)
   `UMT_ASSERT(a_done_pulse, done_o |=> !done_o)
   `UMT_ASSERT_KNOWN(a_done_known, done_o)
+  `UMT_ASSERT_KNOWN(a_abort_known, abort_i)
+  `UMT_ASSERT(a_idle_after_abort, abort_i |=> !busy_o && !done_o && !s_valid_q)
   `UMT_ASSERT_KNOWN(a_frozen_known, done_o ? frozen_o : '0)
 
 endmodule

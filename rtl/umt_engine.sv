@@ -145,6 +145,7 @@ module umt_engine
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .start_i(accept),
+      .abort_i(abort_i),
       .al_i(job_i.al),
       .dci_size_i(job_i.dci_size),
       .busy_o(cfg_busy),

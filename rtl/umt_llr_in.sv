@@ -6,6 +6,7 @@ module umt_llr_in
     input  logic                                        slot_tick_i,
     input  logic                                        enable_i,
     input  coreset_t  [  NUM_CELLS-1:0]                 coreset_i,
+    input  coreset_t  [  NUM_CELLS-1:0]                 coreset_next_i,
     input  logic                                        s_axis_tvalid_i,
     output logic                                        s_axis_tready_o,
     input  logic      [     BEAT_W-1:0]                 s_axis_tdata_i,
@@ -57,7 +58,6 @@ module umt_llr_in
   logic beat_sob_q;
   logic [CELL_IDX_W-1:0] beat_cell_q;
   logic beat_last_q;
-  logic tick_q;
   logic enable_q;
   logic [BEAT_W-1:0] clamped;
   logic [BEAT_LLRS-1:0][LLR_W-1:0] lane_llr;
@@ -77,24 +77,21 @@ module umt_llr_in
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       beat_valid_q <= 1'b0;
-      tick_q <= 1'b0;
       enable_q <= 1'b0;
     end else begin
       beat_valid_q <= accept;
-      tick_q <= slot_tick_i;
       enable_q <= enable_i;
     end
   end
 
+  // the beat is captured in every cycle, so tvalid drives no enables
   always_ff @(posedge clk_i) begin
-    if (accept) begin
-      beat_data_q <= clamped;
-      beat_zero_q <= lane_zero;
-      beat_sat_q  <= lane_sat;
-      beat_sob_q  <= s_axis_tuser_i[0];
-      beat_cell_q <= s_axis_tuser_i[3:1];
-      beat_last_q <= s_axis_tlast_i;
-    end
+    beat_data_q <= clamped;
+    beat_zero_q <= lane_zero;
+    beat_sat_q  <= lane_sat;
+    beat_sob_q  <= s_axis_tuser_i[0];
+    beat_cell_q <= s_axis_tuser_i[3:1];
+    beat_last_q <= s_axis_tlast_i;
   end
 
   // framing
@@ -115,15 +112,16 @@ module umt_llr_in
   logic [3:0] start_base16;
   logic [CCE_CNT_W-1:0] start_num_cce;
 
-  assign start_base16 = coreset_i[beat_cell_q].base16;
-  assign start_num_cce = coreset_i[beat_cell_q].num_cce;
+  // a block that starts in the tick's cycle already uses the settings applied at that tick
+  assign start_base16 = coreset_next_i[beat_cell_q].base16;
+  assign start_num_cce = coreset_next_i[beat_cell_q].num_cce;
   assign cell_configured = (32'(beat_cell_q) < NUM_CELLS) && (start_num_cce != '0);
   assign beat_past = (cce_q >= block_num_cce_q) || (gcce_q >= GCCE_W'(BANK_CCES));
 
   always_comb begin
     frame_now = frame_q;
     err_open_at_tick = 1'b0;
-    if (tick_q && ((frame_q == FRAME_OPEN) || (frame_q == FRAME_DROP))) begin
+    if (slot_tick_i && ((frame_q == FRAME_OPEN) || (frame_q == FRAME_DROP))) begin
       frame_now = FRAME_DROP;
       err_open_at_tick = 1'b1;
     end
@@ -481,7 +479,7 @@ module umt_llr_in
 
   `UMT_COVER(open_at_tick, err_open_at_tick)
   `UMT_COVER(sob_inside_block, err_framing && start_block)
-  `UMT_COVER(beat_in_tick_cycle, accept && slot_tick_i)
+  `UMT_COVER(beat_in_tick_cycle, beat_valid_q && slot_tick_i)
   `UMT_COVER(read_contention, rd_req_i != '0 && !$onehot(rd_req_i))
 
 endmodule

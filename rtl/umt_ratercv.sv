@@ -87,11 +87,13 @@ module umt_ratercv
   logic start;
   logic order_busy;
   logic [OUTSTANDING_W-1:0] outstanding_q;
+  logic [OUTSTANDING_W-1:0] outstanding_d;
+  logic [OUTSTANDING_W-1:0] stale_q;
   logic take_reg;
 
   assign start = start_i && ready_o;
-  assign ready_o = (state_q == ST_IDLE) && (outstanding_q == '0) && !order_busy;
-  assign take_reg = rd_valid_i && (state_q == ST_GATHER);
+  assign ready_o = (state_q == ST_IDLE) && !order_busy;
+  assign take_reg = rd_valid_i && (stale_q == '0) && (state_q == ST_GATHER);
 
   // job parameters
   logic [3:0] n_log2_q;
@@ -129,12 +131,22 @@ module umt_ratercv
       .gnt_i(rd_gnt_i)
   );
 
+  // reads still in flight at an abort return before any read of the next job, because the
+  // bank latency is fixed, so the next job can start at once and drop that many returns
+  assign outstanding_d = outstanding_q + OUTSTANDING_W'(rd_req_o && rd_gnt_i)
+      - OUTSTANDING_W'(rd_valid_i);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       outstanding_q <= '0;
+      stale_q <= '0;
     end else begin
-      outstanding_q <= outstanding_q + OUTSTANDING_W'(rd_req_o && rd_gnt_i)
-          - OUTSTANDING_W'(rd_valid_i);
+      outstanding_q <= outstanding_d;
+      if (abort_i) begin
+        stale_q <= outstanding_d;
+      end else if (rd_valid_i && (stale_q != '0)) begin
+        stale_q <= stale_q - 1'b1;
+      end
     end
   end
 
@@ -437,6 +449,7 @@ module umt_ratercv
   `UMT_ASSERT(xfer_after_setup, xfer_start_i |-> state_q == ST_DONE)
   `UMT_ASSERT(valid_only_outstanding, rd_valid_i |-> outstanding_q != '0)
   `UMT_ASSERT(outstanding_bound, outstanding_q <= OUTSTANDING_W'(REG_RD_LAT + 1))
+  `UMT_ASSERT(stale_within_outstanding, stale_q <= outstanding_q)
   `UMT_ASSERT(code_len_legal, state_q != ST_IDLE |-> n_log2_q inside {4'd7, 4'd8, 4'd9})
   `UMT_ASSERT(no_extra_regs, take_reg |-> regs_seen_q < regs_total_q)
   `UMT_ASSERT(llr_clamped, take_reg |-> !has_min_llr)

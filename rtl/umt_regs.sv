@@ -28,6 +28,7 @@ module umt_regs
     output screen_cfg_t                                   screen_o,
     output slot_t                                         slot_o,
     output coreset_t    [    NUM_CELLS-1:0]               coreset_o,
+    output coreset_t    [    NUM_CELLS-1:0]               coreset_next_o,
     output logic                                          act_valid_o,
     output slot_t                                         act_slot_o,
     output logic                                          late_valid_o,
@@ -607,6 +608,7 @@ module umt_regs
       };
   assign slot_o = slot_q;
   assign coreset_o = cs_work_q;
+  assign coreset_next_o = cs_work_d;
   assign act_valid_o = act_valid_q;
   assign act_slot_o = act_slot_q;
   assign late_valid_o = late_valid_q;

@@ -52,11 +52,23 @@ module umt_top
   input logic [1:0] m_axi_bresp_i
 );
 
+  // slot tick, registered at the port
+  logic slot_tick_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_tick_q <= 1'b0;
+    end else begin
+      slot_tick_q <= slot_tick_i;
+    end
+  end
+
   // register outputs
   logic enable;
   screen_cfg_t screen;
   slot_t slot_count;
   coreset_t [NUM_CELLS-1:0] coreset;
+  coreset_t [NUM_CELLS-1:0] coreset_next;
   logic act_valid;
   slot_t act_slot;
   logic late_valid;
@@ -124,7 +136,7 @@ module umt_top
   umt_regs u_regs (
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
-    .slot_tick_i     (slot_tick_i),
+    .slot_tick_i     (slot_tick_q),
     .s_axil_awvalid_i(s_axil_awvalid_i),
     .s_axil_awready_o(s_axil_awready_o),
     .s_axil_awaddr_i (s_axil_awaddr_i),
@@ -149,6 +161,7 @@ module umt_top
     .screen_o        (screen),
     .slot_o          (slot_count),
     .coreset_o       (coreset),
+    .coreset_next_o  (coreset_next),
     .act_valid_o     (act_valid),
     .act_slot_o      (act_slot),
     .late_valid_o    (late_valid),
@@ -177,9 +190,10 @@ module umt_top
   umt_llr_in u_llr_in (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
-    .slot_tick_i    (slot_tick_i),
+    .slot_tick_i    (slot_tick_q),
     .enable_i       (enable),
     .coreset_i      (coreset),
+    .coreset_next_i (coreset_next),
     .s_axis_tvalid_i(s_axis_tvalid_i),
     .s_axis_tready_o(s_axis_tready_o),
     .s_axis_tdata_i (s_axis_tdata_i),
@@ -200,7 +214,7 @@ module umt_top
   umt_sched u_sched (
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
-    .slot_tick_i     (slot_tick_i),
+    .slot_tick_i     (slot_tick_q),
     .enable_i        (enable),
     .act_valid_i     (act_valid),
     .act_slot_i      (act_slot),

@@ -15,3 +15,13 @@ set tns [sta::total_negative_slack -max]
 set endpoints [sta::endpoint_violation_count max]
 puts [format "UMT_TIMING worst_setup_slack_ps %.1f tns_ps %.1f violating_endpoints %d" \
   $worst $tns $endpoints]
+
+# every endpoint, so that paths into and out of the RAM macros count as register paths
+set paths [find_timing_paths -path_delay max -sort_by_slack \
+  -group_path_count $::env(UMT_STA_PATHS) -endpoint_path_count 1]
+foreach path $paths {
+  set start [get_full_name [get_property $path startpoint]]
+  set end [get_full_name [get_property $path endpoint]]
+  puts [format "UMT_PATH %.1f %s %s" [get_property $path slack] $start $end]
+}
+puts "UMT_PATH_END [llength $paths]"

@@ -946,7 +946,7 @@ class umt_dir_tests;
 
     // commit for the filling slot around the tick's cycle
     empty = new();
-    for (int offset = -3; offset <= 3; offset++) begin
+    for (int offset = -5; offset <= 3; offset++) begin
       logic [1:0] w_resp;
       logic [1:0] r_resp;
       logic [31:0] r_data;
@@ -963,26 +963,27 @@ class umt_dir_tests;
         raw_access(1, umt_pkg::REG_COMMIT, 32'(slot), 4'hF, (offset < 0) ? -offset : 0,
                    (offset < 0) ? -offset : 0, 0, 0, 0, w_resp, r_data, r_resp);
       join
+      // slot_tick_i is registered at the port, so the tick acts in the cycle after tick_cycle
       accepted = (aw_cycle > w_cycle) ? aw_cycle : w_cycle;
-      if (accepted < tick_cycle) begin
+      if (accepted <= tick_cycle) begin
         seen_before = 1'b1;
         if (w_resp !== umt_pkg::AXI_RESP_OKAY)
           fail($sformatf("commit for slot %0d accepted %0d cycles before its tick answered %0d",
-                         slot, tick_cycle - accepted, w_resp));
+                         slot, tick_cycle + 1 - accepted, w_resp));
         tables_for[slot] = empty;
       end else begin
-        if (accepted == tick_cycle) seen_same = 1'b1;
+        if (accepted == tick_cycle + 1) seen_same = 1'b1;
         else seen_after = 1'b1;
         if (w_resp !== umt_pkg::AXI_RESP_SLVERR)
           fail($sformatf("commit for slot %0d accepted %0d cycles after its tick answered %0d",
-                         slot, accepted - tick_cycle, w_resp));
+                         slot, accepted - tick_cycle - 1, w_resp));
         late_for[slot] = 1'b1;
       end
       register_closed();
       env.fw_hold = 1'b0;
       wait_cycles(20);
       rd_expect(umt_pkg::REG_COMMIT, 0, 32'h8000_0000, "commit around a tick left armed");
-      check_errors((accepted < tick_cycle) ? 0 : 2, $sformatf("commit at tick offset %0d", offset));
+      check_errors((accepted <= tick_cycle) ? 0 : 2, $sformatf("commit at tick offset %0d", offset));
       settle();
     end
     if (!(seen_before && seen_same && seen_after))

@@ -7,6 +7,7 @@ module umt_codecfg_tb;
   logic clk_i;
   logic rst_ni;
   logic start;
+  logic abort;
   al_e al;
   logic [A_W-1:0] dci_size;
   logic busy;
@@ -22,6 +23,7 @@ module umt_codecfg_tb;
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .start_i(start),
+      .abort_i(abort),
       .al_i(al),
       .dci_size_i(dci_size),
       .busy_o(busy),
@@ -39,6 +41,7 @@ module umt_codecfg_tb;
 
   int unsigned errors = 0;
   int unsigned cases = 0;
+  int unsigned aborts = 0;
   int unsigned max_latency[int];
 
   function automatic void fail(string reason);
@@ -68,6 +71,22 @@ module umt_codecfg_tb;
     label = $sformatf("A %0d AL%0d", a_bits, 1 << al_code);
 
     repeat ($urandom_range(0, 3)) @(posedge clk_i);
+
+    // every third case follows an aborted job, and starts in the cycle after the abort
+    if ($urandom_range(0, 2) == 0) begin
+      int unsigned abort_al = $urandom_range(0, 4);
+      start <= 1'b1;
+      al <= al_e'(abort_al);
+      dci_size <= A_W'($urandom_range(1, (abort_al == 0) ? 84 : 140));
+      @(posedge clk_i);
+      start <= 1'b0;
+      repeat ($urandom_range(0, 85)) @(posedge clk_i);
+      abort <= 1'b1;
+      @(posedge clk_i);
+      abort <= 1'b0;
+      aborts++;
+    end
+
     start <= 1'b1;
     al <= al_e'(al_code);
     dci_size <= A_W'(a_bits);
@@ -127,6 +146,7 @@ module umt_codecfg_tb;
     logic [MAX_N-1:0] exp_frozen;
 
     start = 1'b0;
+    abort = 1'b0;
     al = AL1;
     dci_size = '0;
     rst_ni = 1'b0;
@@ -149,7 +169,7 @@ module umt_codecfg_tb;
     if (!$feof(file)) fail("unparsed line in the case file");
     $fclose(file);
 
-    $display("codecfg: %0d cases", cases);
+    $display("codecfg: %0d cases, %0d after an abort", cases, aborts);
     foreach (max_latency[n]) begin
       $display("codecfg: N = %0d, longest start to done %0d cycles", 1 << n, max_latency[n]);
     end
