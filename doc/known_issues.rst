@@ -50,10 +50,12 @@ Targets not measured in full
        alone gave no false DCI in 20,061 noise decodes, and 601 decodes through the block
        matched the model on every record.
    * - Timing of the whole block
-     - ``make synth`` has not completed on either build, so only the units in the unit
-       chapters have timing figures. The write enables of the about 17,000 table flops in
-       umt_regs depend on ``slot_tick_i``, which arrives late from its port. That path is
-       not yet timed.
+     - ``make synth`` has not completed on either build (see the synthesis chapter), so
+       only the units in the unit chapters have timing figures, and no path of the block
+       has been fixed from a timing report. ``slot_tick_i`` is now registered at the port,
+       so the write enables of the about 17,000 table flops in umt_regs start at a flop.
+       That path, the umt_scl_pe step path (crossbar read, f or g and the stage write in
+       one cycle) and the per-unit cell counts have not been measured.
 
 Formal
 ------

@@ -1,0 +1,70 @@
+Synthesis and timing
+====================
+
+The block is synthesized with the OpenROAD flow for ASAP7 and timed before placement at
+the slow corner. ``make synth BUILD=small`` and ``make synth BUILD=large`` run the whole
+block, and ``make synth-unit UNIT=<module>`` runs one module with the same settings.
+
+Flow settings
+-------------
+
+=========================== ==========================================================
+Setting                     Value
+=========================== ==========================================================
+Front end                   slang (``SYNTH_HDL_FRONTEND``), unroll limit 1,000,000
+Coarse synthesis            ``SYNTH_ARGS = -noabc``, no adder map file
+Hierarchy                   kept for every module (``SYNTH_HIERARCHICAL = 1``,
+                            ``SYNTH_MINIMUM_KEEP_SIZE = 0``)
+Technology mapping          the flow's abc speed script, clock period 1,740 ps
+RAM                         fakeram and fakeregfile macros behind the RAM wrappers
+Timing corner               WC (slow) NLDM libraries and the macro libraries
+Constraints                 one clock ``clk_i`` at 1,740 ps, 600 ps input and output
+                            delay (50 ps and -20 ps minimum)
+Exceptions                  paths from ``rst_ni`` are false before placement, because
+                            the reset net is not buffered until placement
+=========================== ==========================================================
+
+The hierarchy is kept so that the statistics report gives the cells of every unit. slang
+names every instance as a module of its own (``umt_nodes$umt_top.g_engine[0].u_engine.
+u_core.u_nodes``), so each module of the report is one instance and its path names the
+unit. Logic is not optimized across a kept boundary, so constant inputs and unused
+outputs of a unit cost cells that a flat run would remove.
+
+Reported figures
+----------------
+
+After synthesis ``make synth`` runs the timing script and then prints, from the two
+reports alone:
+
+* cells, area, flops and RAM macros of the design;
+* worst setup slack, total negative slack and the number of violating endpoints;
+* for the whole block, a table per unit (ratercv, codecfg, the SCL core with pe, ctrl,
+  nodes, pm_sort and psum, crc, screen and the rest of the engine, then sched, regs,
+  llr_in, out and the rest of umt_top) with cells, area, flops and RAM macros of engine
+  0 and cells and area of all engines;
+* the ten worst register paths, one per pair of start and end unit, taken from the
+  20,000 worst endpoints (``STA_PATHS``), where a RAM macro counts as a register;
+* the worst path from an input port and to an output port among those endpoints.
+
+A flop is a cell whose name starts with DFF, ASYNC_DFF, DHL, DLL or SDF, and a RAM macro a
+fakeram or fakeregfile cell. A missing report, a missing section of either report, a
+line that does not parse or a unit of the table without a module ends the target with
+an error. ``make synth-report`` prints the same figures again from the reports of the
+last ``make synth`` run of the build, without running it.
+
+Results
+-------
+
+No whole-block run has completed yet, so this section has no figures for either build.
+
+The small build was started twice with the flow above. The first run was stopped while
+Yosys was still in its coarse passes, to switch it to the kept hierarchy. The second
+run was still in the coarse passes after about 80 minutes on a shared machine with a load
+of about 40 on 8 cores when it was lost with the shell that ran it. Its Yosys process
+held 0.6 GB after 14 minutes, and its peak was not recorded. The large build has about four times the cells of the small one at elaboration
+(775,923 against 185,625, ``make elab``), most of them in four copies of umt_nodes, so
+its run would take well over an hour. It has not been started.
+
+The figures that exist come from single units and are given in their chapters:
+``make synth-unit UNIT=umt_pm_sort`` in the path-metric sorter chapter, and umt_nodes
+from the same settings run by hand.

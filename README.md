@@ -44,6 +44,8 @@ make test BUILD=small SEED=11 TEST=blind_slot
 make test BUILD=large                      # the CI suite of the build
 make unit UNIT=pm_sort BUILD=large
 make synth-unit UNIT=umt_pm_sort
+make synth BUILD=small                     # whole block, figures per unit and worst paths
+make synth-report BUILD=small              # the same figures from the last run's reports
 make formal                                # sorter and scheduler proofs, small build
 make test BUILD=large TEST=noise_only      # hours; outside the suite
 make test BUILD=large TEST=bler_awgn       # hours; outside the suite
@@ -53,8 +55,8 @@ make test BUILD=large TEST=bler_awgn       # hours; outside the suite
 then `make test BUILD=small SEED=11 TEST=blind_slot`.
 
 The specification is in `doc/`: the interface (ports, registers, tables, records, timing),
-the decoding algorithm, the microarchitecture and a chapter per unit. Software sees the block
-through `sw/umt_regs.h`.
+the decoding algorithm, the microarchitecture, a chapter per unit and the synthesis flow and
+results (`doc/synthesis.rst`). Software sees the block through `sw/umt_regs.h`.
 
 ## Test vectors
 
@@ -70,13 +72,14 @@ against py3gpp's encoder and Gold sequence where they apply.
 |---|---|---|---|
 | Decode time, N = 512, A = 140, AL4 to AL16, large | 937 cycles worst | 1,400 | `make test BUILD=large TEST=decode_time` |
 | Decode time, same, small | 959 cycles worst | 1,700 | `make test BUILD=small TEST=decode_time` |
+| Simulation speed, small, whole test run | 7,480 cycles per second of wall time (217,000 cycles in 29 s) on a shared machine at a load of about 25 on 8 cores | | `make test BUILD=small TEST=decode_time` |
 | SCL core alone, N = 512, K = 164, first LLR to done | 876 to 897 (large), 898 to 919 (small) | | `make unit UNIT=scl_core` |
 | Path-metric sorter, slow corner, 1.74 ns, before placement | +384 ps worst slack | met | `make synth-unit UNIT=umt_pm_sort` |
 | Elaboration, large | 775,923 cells, 70,691 flops, 24 RAM macros, no latch, loop, undriven or multiply driven net | clean | `make elab BUILD=large` |
 | Elaboration, small | 185,625 cells, 17,410 flops, 14 RAM macros, no latch, loop, undriven or multiply driven net | clean | `make elab BUILD=small` |
 
 Not measured yet: slot throughput, BLER and false alarms through the block at full length,
-timing of the whole block, and layout. The known-issues list gives the status of each.
+synthesis and timing of the whole block, and layout. The known-issues list gives the status of each.
 
 ## Status
 
