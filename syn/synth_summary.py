@@ -129,6 +129,13 @@ def pin_unit(pin):
     return name if engine is None else f"{name} (engine {engine})"
 
 
+def register_stem(pin):
+    """Register name of a pin in a single-unit run, without bit index and cell suffix."""
+    name = pin.rsplit("/", 1)[0].replace("\\", "")
+    name = re.sub(r"\$_[A-Za-z0-9_]*_$", "", name)
+    return re.sub(r"\[[0-9]+\]", "", name)
+
+
 def parse_sta(lines):
     timing = None
     paths = []
@@ -238,20 +245,25 @@ def main():
 
     if not paths:
         fail("no timing paths in the timing log")
+    # the whole block groups paths by unit, a single unit by register
+    if top == "umt_top":
+        label, place = "unit", pin_unit
+    else:
+        label, place = "register", register_stem
     groups = {}
     for slack, start, end in paths:
         if "/" not in start or "/" not in end:
             continue
-        key = (re.sub(r" \(engine [0-9]+\)", "", pin_unit(start)),
-               re.sub(r" \(engine [0-9]+\)", "", pin_unit(end)))
+        key = (re.sub(r" \(engine [0-9]+\)", "", place(start)),
+               re.sub(r" \(engine [0-9]+\)", "", place(end)))
         if key not in groups or slack < groups[key][0]:
             groups[key] = (slack, start, end)
     worst_groups = sorted(groups.items(), key=lambda item: item[1][0])[:10]
-    print(f"\nten worst register paths, one per (start unit, end unit), from the "
+    print(f"\nten worst register paths, one per (start {label}, end {label}), from the "
           f"{len(paths)} worst endpoints")
-    table([(f"{slack:.1f}", pin_unit(start), pin_unit(end), start, end)
+    table([(f"{slack:.1f}", place(start), place(end), start, end)
            for _, (slack, start, end) in worst_groups],
-          ("slack ps", "start unit", "end unit", "start pin", "end pin"))
+          ("slack ps", f"start {label}", f"end {label}", "start pin", "end pin"))
 
     for label, select in (("input", lambda s, e: "/" not in s),
                           ("output", lambda s, e: "/" not in e)):
