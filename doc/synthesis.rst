@@ -65,6 +65,19 @@ held 0.6 GB after 14 minutes, and its peak was not recorded. The large build has
 (775,923 against 185,625, ``make elab``), most of them in four copies of umt_nodes, so
 its run would take well over an hour. It has not been started.
 
-The figures that exist come from single units and are given in their chapters:
-``make synth-unit UNIT=umt_pm_sort`` in the path-metric sorter chapter, and umt_nodes
-from the same settings run by hand.
+Units synthesized alone
+-----------------------
+
+A unit synthesized alone has its ports on the block's port constraints (600 ps input
+and output delay), so its port paths are only indicative. Its register-to-register
+paths do not depend on them. The sorter and umt_nodes figures are in the path-metric sorter
+chapter.
+
+============================================  ======  ==========  =====  ===========  ================
+Command                                       Cells   Area (um2)  Flops  Worst slack  Worst reg to reg
+============================================  ======  ==========  =====  ===========  ================
+``make synth-unit UNIT=umt_crc BUILD=small``  39,187  5,114       4,653  +462 ps      +926 ps
+============================================  ======  ==========  =====  ===========  ================
+
+In umt_crc the worst path runs from the ``payload_path_i`` port through the payload
+multiplexer, and the worst register path from the K offset to the syndromes.
