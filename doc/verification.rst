@@ -377,7 +377,8 @@ regs_access            reset value of every register and table entry, read-back 
 commit_races           late and early commits, a commit for a slot with pending tables, a
                        table write and a second commit while armed, commits refused at
                        once with the tables still writable, a commit accepted before, in
-                       and after the tick's cycle, slots with no tables and with a refused
+                       and after the tick's cycle (the cycle after ``slot_tick_i``, at
+                       offsets -5 to 3), slots with no tables and with a refused
                        commit, the RNTI pool rewritten while the previous slot drains under
                        output stall
 coreset_commit         CORESET shadow written without a commit, refused CORESET commits,
@@ -386,7 +387,7 @@ coreset_commit         CORESET shadow written without a commit, refused CORESET 
 stream_framing         beats with no start-of-block, a start-of-block inside an open block,
                        a block past the CCE count, blocks for an unconfigured cell and (small
                        build) a cell index at or above NUM_CELLS, a block open at a tick, a
-                       block whose first beat is accepted in the tick's cycle, disable in
+                       block whose first beat is accepted with ``slot_tick_i``, disable in
                        mid-block and a block in the first cycle after enable, all-zero and
                        saturated CCEs with -128 inputs, each with ERR_STATUS and ERR_FIRST
 ring_full              rings of 2 and 4 records placed across a 4 KB boundary, slow write
