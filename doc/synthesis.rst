@@ -73,11 +73,28 @@ and output delay), so its port paths are only indicative. Its register-to-regist
 paths do not depend on them. The sorter and umt_nodes figures are in the path-metric sorter
 chapter.
 
-============================================  ======  ==========  =====  ===========  ================
-Command                                       Cells   Area (um2)  Flops  Worst slack  Worst reg to reg
-============================================  ======  ==========  =====  ===========  ================
-``make synth-unit UNIT=umt_crc BUILD=small``  39,187  5,114       4,653  +462 ps      +926 ps
-============================================  ======  ==========  =====  ===========  ================
+================================================  ======  ==========  =====  ===========  ================
+Command                                           Cells   Area (um2)  Flops  Worst slack  Worst reg to reg
+================================================  ======  ==========  =====  ===========  ================
+``make synth-unit UNIT=umt_codecfg BUILD=small``  27,149  3,490       3,365  +281 ps      +633 ps
+``make synth-unit UNIT=umt_crc BUILD=small``      39,187  5,114       4,653  +462 ps      +926 ps
+``make synth-unit UNIT=umt_screen BUILD=small``   10,750  1,418       1,383  +798 ps      +1,047 ps
+``make synth-unit UNIT=umt_llr_in BUILD=small``   13,536  28,659      2,130  +510 ps      +1,016 ps
+``make synth-unit UNIT=umt_out BUILD=small``      14,862  1,990       2,422  -104 ps      +789 ps
+================================================  ======  ==========  =====  ===========  ================
 
-In umt_crc the worst path runs from the ``payload_path_i`` port through the payload
-multiplexer, and the worst register path from the K offset to the syndromes.
+umt_llr_in contains its eight RAM macros (two banks of four fakeram7_2048x39), which
+make up most of its area. Every worst path of these runs starts or ends at a port:
+
+* umt_codecfg: from ``n_log2_o`` through the node classification to ``node_class_o``,
+  which the engine registers at the move to the decode stage;
+* umt_crc: from ``payload_path_i`` through the payload multiplexer;
+* umt_screen: from ``rec_ready_i`` to the record register;
+* umt_llr_in: from ``rd_req_i`` through the read arbiter to ``rd_gnt_o``;
+* umt_out: from ``ring_rd_idx_i`` through the ring-space check and the burst issue to the
+  write FIFO count (209 endpoints fail, -14,819 ps in total), and from ``eng_rec_i``
+  through the record arbiter to ``eng_rec_ready_o``.
+
+In the block ``ring_rd_idx_i`` comes from a umt_regs flop instead of a port with 600 ps
+of external delay, so the umt_out failure is expected to close there. That has not been
+measured, and umt_out was not changed.
