@@ -59,7 +59,9 @@ Targets not measured in full
        (small build), umt_codecfg, umt_crc, umt_screen and umt_llr_in meet 1.74 ns, and
        umt_out misses by 104 ps on the path from its ``ring_rd_idx_i`` port to the write
        FIFO count under the 600 ps port delay. That port is driven by a umt_regs flop in
-       the block, where the path has not been timed.
+       the block, where the path has not been timed. umt_psum alone misses by 165 ps on
+       its combinational decision read (``rd_stage_i`` to ``rd_beta_o``), which in the
+       block is part of the untimed umt_scl_pe step path.
 
 Formal
 ------

@@ -73,15 +73,16 @@ and output delay), so its port paths are only indicative. Its register-to-regist
 paths do not depend on them. The sorter and umt_nodes figures are in the path-metric sorter
 chapter.
 
-================================================  ======  ==========  =====  ===========  ================
-Command                                           Cells   Area (um2)  Flops  Worst slack  Worst reg to reg
-================================================  ======  ==========  =====  ===========  ================
-``make synth-unit UNIT=umt_codecfg BUILD=small``  27,149  3,490       3,365  +281 ps      +633 ps
-``make synth-unit UNIT=umt_crc BUILD=small``      39,187  5,114       4,653  +462 ps      +926 ps
-``make synth-unit UNIT=umt_screen BUILD=small``   10,750  1,418       1,383  +798 ps      +1,047 ps
-``make synth-unit UNIT=umt_llr_in BUILD=small``   13,536  28,659      2,130  +510 ps      +1,016 ps
-``make synth-unit UNIT=umt_out BUILD=small``      14,862  1,990       2,422  -104 ps      +789 ps
-================================================  ======  ==========  =====  ===========  ================
+================================================  =======  ==========  =====  ===========  ================
+Command                                           Cells    Area (um2)  Flops  Worst slack  Worst reg to reg
+================================================  =======  ==========  =====  ===========  ================
+``make synth-unit UNIT=umt_codecfg BUILD=small``  27,149   3,490       3,365  +281 ps      +633 ps
+``make synth-unit UNIT=umt_crc BUILD=small``      39,187   5,114       4,653  +462 ps      +926 ps
+``make synth-unit UNIT=umt_screen BUILD=small``   10,750   1,418       1,383  +798 ps      +1,047 ps
+``make synth-unit UNIT=umt_llr_in BUILD=small``   13,536   28,659      2,130  +510 ps      +1,016 ps
+``make synth-unit UNIT=umt_out BUILD=small``      14,862   1,990       2,422  -104 ps      +789 ps
+``make synth-unit UNIT=umt_psum BUILD=small``     119,358  13,055      5,408  -165 ps      no path listed
+================================================  =======  ==========  =====  ===========  ================
 
 umt_llr_in contains its eight RAM macros (two banks of four fakeram7_2048x39), which
 make up most of its area. Every worst path of these runs starts or ends at a port:
@@ -93,7 +94,14 @@ make up most of its area. Every worst path of these runs starts or ends at a por
 * umt_llr_in: from ``rd_req_i`` through the read arbiter to ``rd_gnt_o``;
 * umt_out: from ``ring_rd_idx_i`` through the ring-space check and the burst issue to the
   write FIFO count (209 endpoints fail, -14,819 ps in total), and from ``eng_rec_i``
-  through the record arbiter to ``eng_rec_ready_o``.
+  through the record arbiter to ``eng_rec_ready_o``;
+* umt_psum: from ``rd_stage_i`` through the decision read to ``rd_beta_o``, a path
+  with no register in the unit, which misses by 165 ps with 600 ps at each end (255
+  endpoints fail, -16,474 ps in total). No register-to-register path was among its 6,984
+  worst endpoints.
+
+In the block the umt_psum path lies between a umt_scl_ctrl register and the umt_scl_pe
+g step, so it belongs to the umt_scl_pe step path, which has not been timed.
 
 In the block ``ring_rd_idx_i`` comes from a umt_regs flop instead of a port with 600 ps
 of external delay, so the umt_out failure is expected to close there. That has not been

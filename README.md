@@ -72,7 +72,8 @@ against py3gpp's encoder and Gold sequence where they apply.
 |---|---|---|---|
 | Decode time, N = 512, A = 140, AL4 to AL16, large | 937 cycles worst | 1,400 | `make test BUILD=large TEST=decode_time` |
 | Decode time, same, small | 959 cycles worst | 1,700 | `make test BUILD=small TEST=decode_time` |
-| Simulation speed, small, whole test run | 7,480 cycles per second of wall time (217,000 cycles in 29 s) on a shared machine at a load of about 25 on 8 cores | | `make test BUILD=small TEST=decode_time` |
+| Simulation speed, small, whole test run | 217,000 cycles in 29.0 s wall, 12.5 s CPU (7,480 cycles/s wall, 17,400 per CPU second) on a heavily loaded shared machine | | `make test BUILD=small TEST=decode_time` |
+| Simulation speed, large, same | 217,000 cycles in 41.7 s wall, 41.5 s CPU (5,220 cycles/s wall, 5,240 per CPU second) | | `make test BUILD=large TEST=decode_time` |
 | SCL core alone, N = 512, K = 164, first LLR to done | 876 to 897 (large), 898 to 919 (small) | | `make unit UNIT=scl_core` |
 | Path-metric sorter, slow corner, 1.74 ns, before placement | +384 ps worst slack | met | `make synth-unit UNIT=umt_pm_sort` |
 | Elaboration, large | 775,923 cells, 70,691 flops, 24 RAM macros, no latch, loop, undriven or multiply driven net | clean | `make elab BUILD=large` |
