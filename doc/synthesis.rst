@@ -71,7 +71,8 @@ Units synthesized alone
 A unit synthesized alone has its ports on the block's port constraints (600 ps input
 and output delay), so its port paths are only indicative. Its register-to-register
 paths do not depend on them. The sorter and umt_nodes figures are in the path-metric sorter
-chapter.
+chapter. A run of ``make synth-unit UNIT=umt_scl_pe BUILD=small`` was stopped in
+technology mapping for lack of time and gave no figures.
 
 ================================================  =======  ==========  =====  ===========  ================
 Command                                           Cells    Area (um2)  Flops  Worst slack  Worst reg to reg
@@ -82,6 +83,7 @@ Command                                           Cells    Area (um2)  Flops  Wo
 ``make synth-unit UNIT=umt_llr_in BUILD=small``   13,536   28,659      2,130  +510 ps      +1,016 ps
 ``make synth-unit UNIT=umt_out BUILD=small``      14,862   1,990       2,422  -104 ps      +789 ps
 ``make synth-unit UNIT=umt_psum BUILD=small``     119,358  13,055      5,408  -165 ps      no path listed
+``make synth-unit UNIT=umt_ratercv BUILD=small``  51,063   7,248       8,234  +607 ps      +642 ps
 ================================================  =======  ==========  =====  ===========  ================
 
 umt_llr_in contains its eight RAM macros (two banks of four fakeram7_2048x39), which
@@ -92,6 +94,8 @@ make up most of its area. Every worst path of these runs starts or ends at a por
 * umt_crc: from ``payload_path_i`` through the payload multiplexer;
 * umt_screen: from ``rec_ready_i`` to the record register;
 * umt_llr_in: from ``rd_req_i`` through the read arbiter to ``rd_gnt_o``;
+* umt_ratercv: from ``start_i`` into the REG order state (its worst register path, +642
+  ps, is the y buffer read-modify-write during the transfer);
 * umt_out: from ``ring_rd_idx_i`` through the ring-space check and the burst issue to the
   write FIFO count (209 endpoints fail, -14,819 ps in total), and from ``eng_rec_i``
   through the record arbiter to ``eng_rec_ready_o``;
