@@ -56,7 +56,7 @@ Targets not measured in full
        so the write enables of the about 17,000 table flops in umt_regs start at a flop.
        That path, the umt_scl_pe step path (crossbar read, f or g and the stage write in
        one cycle) and the per-unit cell counts have not been measured. Synthesized alone
-       (small build), umt_codecfg, umt_crc, umt_screen and umt_llr_in meet 1.74 ns, and
+       (small build), umt_codecfg, umt_crc, umt_screen, umt_llr_in and umt_ratercv meet 1.74 ns, and
        umt_out misses by 104 ps on the path from its ``ring_rd_idx_i`` port to the write
        FIFO count under the 600 ps port delay. That port is driven by a umt_regs flop in
        the block, where the path has not been timed. umt_psum alone misses by 165 ps on
