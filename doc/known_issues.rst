@@ -53,10 +53,18 @@ Targets not measured in full
        was shared by the paths. The SCL core unit testbench gives 1,154 cycles from the
        first channel write to done (about 1,209 with the verdict) against 1,400.
    * - Timing of the whole block
-     - ``make synth`` has not completed on either build, so only the units in the unit
-       chapters have timing figures. The write enables of the about 17,000 table flops in
-       umt_regs depend on ``slot_tick_i``, which arrives late from its port. That path is
-       not yet timed.
+     - ``make synth`` has not completed on either build (see the synthesis chapter), so
+       only the units in the unit chapters have timing figures, and no path of the block
+       has been fixed from a timing report. ``slot_tick_i`` is now registered at the port,
+       so the write enables of the about 17,000 table flops in umt_regs start at a flop.
+       That path, the umt_scl_pe step path (crossbar read, f or g and the stage write in
+       one cycle) and the per-unit cell counts have not been measured. Synthesized alone
+       (small build), umt_codecfg, umt_crc, umt_screen, umt_llr_in and umt_ratercv meet 1.74 ns, and
+       umt_out misses by 104 ps on the path from its ``ring_rd_idx_i`` port to the write
+       FIFO count under the 600 ps port delay. That port is driven by a umt_regs flop in
+       the block, where the path has not been timed. umt_psum alone misses by 165 ps on
+       its combinational decision read (``rd_stage_i`` to ``rd_beta_o``), which in the
+       block is part of the untimed umt_scl_pe step path.
 
 Formal
 ------
@@ -130,9 +138,6 @@ Weaknesses
      - shared_candidate, merge_cinit, merge_sizes, merge_deadline and merge_list_full,
        blind_slot with the regenerated cases, and the scheduler unit testbench with
        merging, have not yet been run in the large build.
-   * - umt_codecfg has no abort
-     - After an abort the engine waits for umt_codecfg to finish (at most 81 cycles)
-       before it takes a new job.
    * - Overlapping cells in the merge index
      - Firmware must keep cells apart. When two cells overlap, a pair can find its merge
        index entry held by a decode of the other cell. It is then decoded on its own and

@@ -44,6 +44,8 @@ make test BUILD=small SEED=11 TEST=blind_slot
 make test BUILD=large                      # the CI suite of the build
 make unit UNIT=pm_sort BUILD=large
 make synth-unit UNIT=umt_pm_sort
+make synth BUILD=small                     # whole block, figures per unit and worst paths
+make synth-report BUILD=small              # the same figures from the last run's reports
 make formal                                # sorter and scheduler proofs, small build
 make test BUILD=large TEST=slot_throughput
 make test BUILD=large TEST=noise_only SHARDS=4   # long; outside the suite
@@ -56,8 +58,8 @@ make test BUILD=large TEST=bler_awgn SHARDS=4    # long; outside the suite
 then `make test BUILD=small SEED=11 TEST=blind_slot`.
 
 The specification is in `doc/`: the interface (ports, registers, tables, records, timing),
-the decoding algorithm, the microarchitecture and a chapter per unit. Software sees the block
-through `sw/umt_regs.h`.
+the decoding algorithm, the microarchitecture, a chapter per unit and the synthesis flow and
+results (`doc/synthesis.rst`). Software sees the block through `sw/umt_regs.h`.
 
 ## Test vectors
 
@@ -73,6 +75,8 @@ against py3gpp's encoder and Gold sequence where they apply.
 |---|---|---|---|
 | Decode time, N = 512, A = 140, AL4 to AL16, large | 937 cycles worst | 1,400 | `make test BUILD=large TEST=decode_time` |
 | Decode time, same, small | 959 cycles worst | 1,700 | `make test BUILD=small TEST=decode_time` |
+| Simulation speed, small, whole test run | 217,000 cycles in 29.0 s wall, 12.5 s CPU (7,480 cycles/s wall, 17,400 per CPU second) on a heavily loaded shared machine | | `make test BUILD=small TEST=decode_time` |
+| Simulation speed, large, same | 217,000 cycles in 41.7 s wall, 41.5 s CPU (5,220 cycles/s wall, 5,240 per CPU second) | | `make test BUILD=large TEST=decode_time` |
 | SCL core alone, N = 512, K = 164, first LLR to done | 876 to 897 (large), 898 to 919 (small) | | `make unit UNIT=scl_core` |
 | Path-metric sorter, slow corner, 1.74 ns, before placement | +384 ps worst slack | met | `make synth-unit UNIT=umt_pm_sort` |
 | Elaboration, large | 775,923 cells, 70,691 flops, 24 RAM macros, no latch, loop, undriven or multiply driven net | clean | `make elab BUILD=large` |
@@ -83,7 +87,7 @@ against py3gpp's encoder and Gold sequence where they apply.
 | BLER at 1%, AL2, AL4, AL8, 2,000 frames per point | not measured through the block | within 0.25 dB of the reference | `make test BUILD=large TEST=bler_awgn SHARDS=4` |
 | False DCIs in 20,000 noise-only decodes, 16 RNTIs | not measured through the block | at most 2, none from all-zero or saturated input | `make test BUILD=large TEST=noise_only SHARDS=4` |
 
-Not measured yet: the four rows above, timing of the whole block, and layout. The
+Not measured yet: the four rows above, synthesis and timing of the whole block, and layout. The
 known-issues list gives the status of each.
 
 ## Status
