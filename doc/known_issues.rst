@@ -98,8 +98,8 @@ Weaknesses
      - Reason
    * - Merge tests in the large build
      - shared_candidate, merge_cinit, merge_sizes, merge_deadline and merge_list_full,
-       blind_slot with the regenerated cases, and the scheduler unit testbench with
-       merging, have not yet been run in the large build.
+       and blind_slot with the regenerated cases, have not yet been run in the large
+       build.
    * - Size of umt_nodes
      - About 345,000 cells per engine before placement, most of it in the proposal logic
        and the penalty sums. The large build has four of them.
