@@ -771,8 +771,9 @@ reason). It ends with
 ``TEST sched PASSED`` or ``TEST sched FAILED: <first failure>``. ``+UMT_TRACE`` prints
 ticks, jobs, reports, records and ``cur_slot_o`` changes.
 
+``+UMT_NO_CLASS_BUDGET`` drops the class budget from the expectation. It is for
+diagnosis only and is not used by the suite.
+
 With seed 1 (``make unit UNIT=sched``) the testbench passes in both builds. The large
 build merged 4,119 pairs in 37 of its 61 slots, 803 of them with the list full, and the
-small build 1,321 pairs in 55 of 97 slots, 139 of them with the list full. ``+UMT_NO_CLASS_BUDGET``
-drops the class budget from the expectation. It is for diagnosis only and is not used
-by the suite.
+small build 1,321 pairs in 55 of 97 slots, 139 of them with the list full.
