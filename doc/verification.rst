@@ -212,9 +212,9 @@ merge_sizes       the merge_sizes case: one descriptor's second size equal to an
 merge_deadline    four noise slots of 98 pairs and 56 decodes (28 candidates at AL16 to
                   AL4, four descriptors, merges of two and three descriptors) on slots
                   of 3,000 cycles, so the deadline aborts merged decodes in every stage,
-                  with a ring of 16 records and the firmware stopping for 200 to 800
-                  cycles at random, so the engines stall on their output. The last slot
-                  is not cut and decodes in full
+                  with a ring of 16 records and the firmware not reading through every
+                  other slot, so the engines stall on their output. The last slot is not
+                  cut and decodes in full
 merge_list_full   a noise slot of three descriptors on the same 100 (large) or 30
                   (small) AL1 candidates, more pairs than NUM_DECODES that merge into
                   fewer decodes, then a slot of NUM_DECODES - 8 decodes in which eight

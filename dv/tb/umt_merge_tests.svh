@@ -152,10 +152,7 @@ class umt_merge_tests;
     return txn;
   endfunction
 
-  // the slot list and the run flag are class members, because Verilator 5.052 crashed on
-  // a task's local queue that a forked process had used
   umt_slot_txn deadline_slots[$];
-  bit deadline_running;
 
   // deadline aborts of merged decodes while records are held back
   task automatic merge_deadline();
@@ -173,23 +170,15 @@ class umt_merge_tests;
     env.scoreboard.keep_records = 1'b1;
     tests.bring_up();
     tests.expect_enable_slot();
-    deadline_running = 1'b1;
-    fork
-      begin
-        env.seq.run(deadline_slots);
-        deadline_running = 1'b0;
-      end
-      begin
-        // firmware stops reading for a while in every slot, so the ring fills and the engines
-        // stall on their output
-        while (deadline_running) begin
-          repeat ($urandom_range(1200, 200)) @(posedge env.sif.clk);
-          env.fw_hold = 1'b1;
-          repeat ($urandom_range(800, 200)) @(posedge env.sif.clk);
-          env.fw_hold = 1'b0;
-        end
-      end
-    join
+
+    // firmware stops reading through every other slot, so the ring fills and the engines
+    // stall on their output while the previous slot decodes. The slots run one by one
+    // because Verilator 5.052 crashed on a forked process here.
+    env.seq.start(deadline_slots[0]);
+    foreach (deadline_slots[i]) begin
+      env.fw_hold = (i % 2) == 1;
+      env.seq.run_slot(deadline_slots[i], (i + 1 < deadline_slots.size()) ? deadline_slots[i+1] : null);
+    end
     env.fw_hold = 1'b0;
     env.drain(DRAIN_CYCLES);
     check_slots(deadline_slots, 1'b0);
