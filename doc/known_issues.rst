@@ -82,10 +82,12 @@ Failing tests
        The cause lies in the simulator's shutdown of the testbench's background processes
        and has not been isolated.
    * - merge_deadline, both builds
-     - In the small build (seed 44) the simulator ended with a segmentation fault after
-       the slots had run, while the test copied its local slot list that a forked process
-       had used. The list is now a member of the test class. The test has not been run
-       since, and not at all in the large build.
+     - In the small build (seed 44) the simulator (Verilator 5.052) ends with a
+       segmentation fault within seconds, in the copy of the test's slot list that it
+       passes to its record check after the drain. Holding the list in the class and
+       running the slots without a forked process did not change it, and the cause has
+       not been isolated, so the test gives no verdict on the block. It has not been run
+       in the large build.
 
 Weaknesses
 ----------
