@@ -120,10 +120,12 @@ Failing tests
        give this case a separate outcome, so the test expects every pair to be accounted
        for by an ABORT record of stage 0, as for a decode never dispatched.
    * - merge_deadline, both builds
-     - In the small build (seed 44) the simulator ended with a segmentation fault after
-       the slots had run, while the test copied its local slot list that a forked process
-       had used. The list is now a member of the test class. The test has not been run
-       since, and not at all in the large build.
+     - In the small build (seed 44) the simulator (Verilator 5.052) ends with a
+       segmentation fault within seconds, in the copy of the test's slot list that it
+       passes to its record check after the drain. Holding the list in the class and
+       running the slots without a forked process did not change it, and the cause has
+       not been isolated, so the test gives no verdict on the block. It has not been run
+       in the large build.
 
 Weaknesses
 ----------
@@ -136,8 +138,8 @@ Weaknesses
      - Reason
    * - Merge tests in the large build
      - shared_candidate, merge_cinit, merge_sizes, merge_deadline and merge_list_full,
-       blind_slot with the regenerated cases, and the scheduler unit testbench with
-       merging, have not yet been run in the large build.
+       and blind_slot with the regenerated cases, have not yet been run in the large
+       build.
    * - Overlapping cells in the merge index
      - Firmware must keep cells apart. When two cells overlap, a pair can find its merge
        index entry held by a decode of the other cell. It is then decoded on its own and
