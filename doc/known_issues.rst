@@ -107,18 +107,14 @@ Failing tests
        segmentation fault while it tears the simulation down, so the run counts as failed.
        The cause lies in the simulator's shutdown of the testbench's background processes
        and has not been isolated.
-   * - enum_budget, both builds
-     - A slot with exactly 2 x NUM_CAND (candidate, size) pairs is closed with the
-       ENUM_BUDGET flag in its SLOT_END and sets the ENUM_BUDGET error, although every
-       pair was enumerated (PAIRS is 2 x NUM_CAND). The interface specification gives the
-       flag and the error only to a slot with more pairs than that. A slot with one pair
-       more is handled as specified.
    * - deadline_in_enum, both builds
      - A deadline that arrives while the slot's pairs are still being enumerated closes
        the slot with a SLOT_END that counts no pair, no decode and no abort, and the
        slot's pairs get no SKIP or ABORT record. The interface specification does not
        give this case a separate outcome, so the test expects every pair to be accounted
-       for by an ABORT record of stage 0, as for a decode never dispatched.
+       for by an ABORT record of stage 0, as for a decode never dispatched. The case needs
+       two ticks closer together than the enumeration of the slot (up to 2 x NUM_CAND
+       cycles), which the specification's slot spacing of 71,875 cycles never gives.
    * - merge_deadline, both builds
      - In the small build (seed 44) the simulator (Verilator 5.052) ends with a
        segmentation fault within seconds, in the copy of the test's slot list that it
