@@ -35,8 +35,8 @@ ORFS = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(ROOT)/syn/co
   FLOW_HOME=$(FLOW_HOME) WORK_HOME=$(ORFS_WORK) UMT_ROOT=$(ROOT) UMT_BUILD=$(BUILD) \
   UMT_VERILOG_FILES="$(SYNTH_FILES)" UMT_DEFINES="$(addprefix -D ,$(BUILD_DEFINES))"
 
-.PHONY: all lint lint-lib elab test unit tb-build unit-build synth synth-unit pnr clean \
-  check-top check-flow formal
+.PHONY: all lint lint-lib elab test test-full unit tb-build unit-build synth synth-unit pnr clean \
+  check-top check-flow formal mutants
 
 all: lint elab test
 
@@ -131,10 +131,22 @@ test:
 	  BUILD_DIR=$(BUILD_DIR) dv/scripts/run_tests.sh test $(TEST) $(SEED)
 endif
 
+# the CI suite and the tests that were moved out of it for time
+test-full:
+	BUILD=$(BUILD) OUT=$(OUT) JOBS=$(JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT) MAKE="$(MAKE)" \
+	  BUILD_DIR=$(BUILD_DIR) FULL=1 dv/scripts/run_tests.sh
+
 unit:
 	@test -n "$(UNIT)" || { echo "unit: set UNIT"; exit 1; }
 	BUILD=$(BUILD) OUT=$(OUT) JOBS=$(JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT) MAKE="$(MAKE)" \
 	  BUILD_DIR=$(BUILD_DIR) dv/scripts/run_tests.sh unit $(UNIT) $(SEED)
+
+# planted faults, each on its own copy of the RTL, at most MUTANT_JOBS at a time
+MUTANTS ?=
+MUTANT_JOBS ?= 2
+
+mutants:
+	python3 dv/scripts/mutants.py --build-dir $(BUILD_DIR) run --jobs $(MUTANT_JOBS) $(MUTANTS)
 
 # synthesis and layout
 check-flow:

@@ -45,10 +45,29 @@ record() {
   fi
 }
 
+# wall time of every build and run, one line each, printed at the end
+times_file=$log_dir/times.txt
+rm -f "$times_file"
+
+timed() {
+  local name=$1 start=$SECONDS status
+  shift
+  "$@"
+  status=$?
+  echo "$name $((SECONDS - start))" >>"$times_file"
+  return $status
+}
+
+print_times() {
+  [[ -f $times_file ]] || return 0
+  sort -k3,3nr -t' ' "$times_file" | awk '{ printf "time %s %s: %d s\n", $1, $2, $3 }'
+}
+
 run_binary() {
   local name=$1 seed=$2 log=$3 binary=$4 rc
   shift 4
-  timeout --kill-after=10 "$TEST_TIMEOUT" "$binary" +verilator+rand+reset+2 \
+  timed "run $(basename "$log" .log)" \
+    timeout --kill-after=10 "$TEST_TIMEOUT" "$binary" +verilator+rand+reset+2 \
     "+verilator+seed+$seed" "+UMT_SEED=$seed" +UMT_CASES=dv/tests/cases "$@" \
     </dev/null >"$log" 2>&1
   rc=$?
@@ -56,11 +75,11 @@ run_binary() {
 }
 
 build_tb() {
-  $MAKE --no-print-directory tb-build BUILD="$BUILD" >"$log_dir/tb_build.log" 2>&1
+  timed "build tb" $MAKE --no-print-directory tb-build BUILD="$BUILD" >"$log_dir/tb_build.log" 2>&1
 }
 
 build_unit() {
-  $MAKE --no-print-directory unit-build BUILD="$BUILD" UNIT="$1" >"$log_dir/unit_$1_build.log" 2>&1
+  timed "build unit_$1" $MAKE --no-print-directory unit-build BUILD="$BUILD" UNIT="$1" >"$log_dir/unit_$1_build.log" 2>&1
 }
 
 run_test() {
@@ -78,6 +97,7 @@ run_unit() {
 }
 
 finish() {
+  print_times
   [[ $known -gt 0 ]] && echo "known failures: $known"
   echo "$passed passed, $failed failed"
   [[ $failed -eq 0 ]]
@@ -116,6 +136,15 @@ if [[ -f $known_file ]]; then
 fi
 
 suite=dv/tests/suite_$BUILD.txt
+if [[ ${FULL:-0} -eq 1 ]]; then
+  full=dv/tests/full_$BUILD.txt
+  if [[ -f $suite && -f $full ]]; then
+    cat "$suite" "$full" >"$log_dir/suite_full.txt"
+    suite=$log_dir/suite_full.txt
+  elif [[ -f $suite ]]; then
+    suite=$full
+  fi
+fi
 units=dv/unit/units.txt
 slots=$(( JOBS > 3 ? JOBS / 3 : 1 ))
 result_dir=$log_dir/results

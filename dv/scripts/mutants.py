@@ -1,0 +1,422 @@
+#!/usr/bin/env python3
+"""Planted one-line faults, each run on its own copy of the RTL."""
+
+import argparse
+import concurrent.futures
+import hashlib
+import os
+import re
+import shutil
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
+COLUMNS = ["id", "unit", "file", "line", "class", "operator", "old", "new", "build", "test", "waiver"]
+
+# files of each unit, and the test that is expected to catch its faults
+UNITS = {
+    "pm_sort": (["umt_pm_sort.sv"], "unit pm_sort"),
+    "ratercv": (["umt_ratercv.sv", "umt_ratercv_order.sv", "umt_ratercv_scram.sv",
+                 "umt_ratercv_ybuf.sv"], "unit ratercv"),
+    "crc": (["umt_crc.sv"], "blind_slot 11"),
+    "screen": (["umt_screen.sv"], "blind_slot 11"),
+    "out": (["umt_out.sv"], "ring_full 25"),
+    "llr_in": (["umt_llr_in.sv"], "stream_framing 24"),
+    "sched": (["umt_sched.sv", "umt_sched_enum.sv"], "unit sched"),
+    "nodes": (["umt_nodes.sv", "umt_nodes_pattern.sv", "umt_nodes_sum.sv"], "unit nodes"),
+    "codecfg": (["umt_codecfg.sv"], "unit codecfg"),
+    "regs": (["umt_regs.sv", "umt_regs_axil.sv", "umt_regs_status.sv", "umt_regs_tables.sv"],
+             "regs_access 21"),
+}
+
+OPERATORS = ["invert_cond", "eq_ne", "relation", "off_by_one", "and_or", "drop_term",
+             "stuck_0", "stuck_1"]
+
+# words of a target name that mark control state, handshakes and counters
+CONTROL_WORDS = {
+    "state", "valid", "ready", "fire", "busy", "done", "start", "count", "cnt", "idx",
+    "index", "ptr", "last", "phase", "step", "sel", "gnt", "grant", "req", "pop", "push",
+    "full", "empty", "abort", "stall", "enable", "en", "we", "beat", "pending", "wait",
+    "run", "active", "issue", "issued", "mark", "marks", "pass", "open", "take", "accept",
+    "clear", "flip", "commit", "armed", "outstanding", "xfer", "sent", "cycle",
+    "level", "round", "slot", "hunt", "drop", "stage", "go", "next", "visit"}
+
+SKIP_START = ("//", "`", "localparam", "parameter", "typedef", "import", "module", "input",
+              "output", "logic", "wire", "function", "task", "return", "for (genvar", ".",
+              "end", "begin", "default", "case", "unique", "always", "initial", "automatic",
+              "int ", "genvar")
+
+ASSIGN = re.compile(r"^(?P<lhs>(assign\s+)?[A-Za-z_][\w.\[\]:+\-\s']*?)\s*"
+                    r"(?P<op><=|=|\|=|&=|\^=)\s*(?P<rhs>.+);$")
+IF_LINE = re.compile(r"^(?P<head>(end\s+else\s+)?(else\s+)?if\s*)\((?P<cond>.*)\)"
+                     r"(?P<tail>\s*begin|\s+[^;]+;)$")
+FOR_LINE = re.compile(r"^for\s*\(.*;.*;.*\)\s*begin$")
+RELATION = re.compile(r"(?<![<>=!])(<=|>=|<|>)(?![<>=])")
+SIZED = re.compile(r"(?<![\w$])(\d+)'([dbh])([0-9a-fA-F_]+)")
+PLAIN = re.compile(r"(?<![\w'$.\[:])(\d+)(?![\w'.])")
+LITERAL = re.compile(r"'[01]|\d+|\d+'[bdh][0-9a-fA-F_]+")
+OPERAND = r"(!?~?[A-Za-z_][\w.]*(\[[^\[\]]*\])*|\d+'[bdh][0-9a-fA-F_]+)"
+DROP = re.compile(r"\s(&&|\|\||\+|-|\^|\||&)\s" + OPERAND + r"(?=\s*[;)])")
+
+
+def statement(text):
+    """Split a line into (kind, prefix, expression, suffix) or None."""
+    body = text.strip()
+    if not body or body.startswith(SKIP_START) or "//" in body:
+        return None
+    match = IF_LINE.match(body)
+    if match:
+        return ("if", match.group("head") + "(", match.group("cond"), ")" + match.group("tail"))
+    if FOR_LINE.match(body):
+        head, cond, tail = body.split(";", 2)
+        return ("for", head + ";", cond, ";" + tail)
+    match = ASSIGN.match(body)
+    # a constant default at the top of a combinational block is nearly always overwritten
+    if match and match.group("op") == "=" and LITERAL.fullmatch(match.group("rhs").strip()):
+        return None
+    if match and "(" not in match.group("lhs"):
+        return ("assign", body[:match.start("rhs")], match.group("rhs"), ";")
+    return None
+
+
+def mutate(operator, kind, expression):
+    if operator == "invert_cond":
+        if kind == "if":
+            return "!(" + expression + ")"
+        return None
+    if operator == "eq_ne":
+        for old, new in (("==", "!="), ("!=", "==")):
+            if old in expression:
+                return expression.replace(old, new, 1)
+        return None
+    if operator == "relation":
+        match = RELATION.search(expression)
+        if not match:
+            return None
+        swap = {"<": "<=", "<=": "<", ">": ">=", ">=": ">"}[match.group(1)]
+        return expression[:match.start()] + swap + expression[match.end():]
+    if operator == "off_by_one":
+        match = SIZED.search(expression)
+        if match and int(match.group(1)) > 1:
+            width, radix, digits = int(match.group(1)), match.group(2), match.group(3)
+            value = int(digits.replace("_", ""), {"d": 10, "b": 2, "h": 16}[radix])
+            value = value + 1 if value + 1 < (1 << width) else value - 1
+            text = f"{width}'d{value}"
+            return expression[:match.start()] + text + expression[match.end():]
+        match = PLAIN.search(expression)
+        if match:
+            value = int(match.group(1)) + 1
+            return expression[:match.start()] + str(value) + expression[match.end():]
+        return None
+    if operator == "and_or":
+        for old, new in (("&&", "||"), ("||", "&&"), (" & ", " | "), (" | ", " & ")):
+            if old in expression:
+                return expression.replace(old, new, 1)
+        return None
+    if operator == "drop_term":
+        match = DROP.search(expression)
+        if match:
+            return expression[:match.start()] + expression[match.end():]
+        return None
+    if operator in ("stuck_0", "stuck_1") and kind == "assign":
+        value = "'0" if operator == "stuck_0" else "'1"
+        literal = expression.strip()
+        if re.fullmatch(r"'0|0|\d+'[bdh]0+", literal) and operator == "stuck_0":
+            return None
+        if re.fullmatch(r"'1|1'b1", literal) and operator == "stuck_1":
+            return None
+        return value
+    return None
+
+
+def classify(kind, prefix):
+    if kind in ("if", "for"):
+        return "control"
+    name = prefix.replace("assign", "").split("<=")[0].split("=")[0].split(":")[-1]
+    name = re.sub(r"\[[^\]]*\]", "", name)
+    words = {word.rstrip("0123456789") for word in re.split(r"[^A-Za-z0-9]+", name.lower())}
+    handshake = any(word.endswith(("valid", "ready")) for word in words)
+    return "control" if handshake or words & CONTROL_WORDS else "datapath"
+
+
+def candidates(unit, file_name):
+    """Every line of a file that one operator can change, with its fault."""
+    path = ROOT / "rtl" / file_name
+    lines = path.read_text().splitlines()
+    in_body = False
+    reset_depth = 0
+    in_checker = False
+    result = []
+    for number, text in enumerate(lines, 1):
+        if not in_body:
+            in_body = text.strip() == ");"
+            continue
+
+        # reset branches and checker code are left alone
+        body = text.strip()
+        if body.startswith(("`ifndef UMT_ASSERT_OFF", "`ifndef SYNTHESIS")):
+            in_checker = True
+        if in_checker:
+            in_checker = not body.startswith("`endif")
+            continue
+        if reset_depth:
+            reset_depth -= len(re.findall(r"\bend\b", body))
+            if reset_depth > 0:
+                reset_depth += len(re.findall(r"\bbegin\b", body))
+            else:
+                reset_depth = 0
+            continue
+        if re.match(r"if \(!rst_ni\) begin$", body):
+            reset_depth = 1
+            continue
+
+        parsed = statement(text)
+        if not parsed:
+            continue
+        kind, prefix, expression, suffix = parsed
+        usable = []
+        for operator in OPERATORS:
+            changed = mutate(operator, kind, expression)
+            if changed is not None and changed != expression:
+                usable.append((operator, changed))
+        if not usable:
+            continue
+        # stuck-at only where no other operator applies
+        preferred = [entry for entry in usable if not entry[0].startswith("stuck")]
+        usable = preferred or usable
+        operator, changed = usable[number % len(usable)]
+        indent = text[:len(text) - len(text.lstrip())]
+        new = indent + prefix + changed + suffix
+        result.append({"unit": unit, "file": "rtl/" + file_name, "line": str(number),
+                       "class": classify(kind, prefix), "operator": operator,
+                       "old": text.strip(), "new": new.strip()})
+    return result
+
+
+def random_file(seed, path):
+    """A fixed byte stream for shuf --random-source, so a draw can be repeated."""
+    with open(path, "wb") as out:
+        for block in range(4096):
+            out.write(hashlib.sha256(f"{seed}:{block}".encode()).digest())
+
+
+def shuffled(items, seed, scratch):
+    source = scratch / f"random_{seed}.bin"
+    random_file(seed, source)
+    keys = "\n".join(f"{item['file']}:{item['line']}" for item in items) + "\n"
+    out = subprocess.run(["shuf", f"--random-source={source}"], input=keys, text=True,
+                         capture_output=True, check=True).stdout.split()
+    index = {f"{item['file']}:{item['line']}": item for item in items}
+    return [index[key] for key in out]
+
+
+def read_table():
+    rows = []
+    if not TABLE.exists():
+        return rows
+    for text in TABLE.read_text().splitlines():
+        if not text or text.startswith("#") or text.startswith("id\t"):
+            continue
+        fields = text.split("\t")
+        if len(fields) != len(COLUMNS):
+            sys.exit(f"mutants: unparsed table line: {text}")
+        rows.append(dict(zip(COLUMNS, fields)))
+    return rows
+
+
+def draw(args):
+    rows = read_table()
+    taken = {(row["file"], row["line"]) for row in rows}
+    next_id = max([int(row["id"][1:]) for row in rows], default=0) + 1
+    scratch = Path(args.build_dir).resolve() / "mutants"
+    scratch.mkdir(parents=True, exist_ok=True)
+
+    pool = []
+    for unit in args.units:
+        if unit not in UNITS:
+            sys.exit(f"mutants: unknown unit {unit}")
+        for file_name in UNITS[unit][0]:
+            pool += [item for item in candidates(unit, file_name)
+                     if (item["file"], item["line"]) not in taken]
+
+    picked = []
+    for number, kind in enumerate(("control", "datapath")):
+        share = (args.count + 1 - number) // 2
+        items = [item for item in pool if item["class"] == kind]
+        picked += shuffled(items, f"{args.seed}:{kind}", scratch)[:share]
+
+    lines = []
+    if not TABLE.exists():
+        lines.append("id\t" + "\t".join(COLUMNS[1:]))
+    lines.append(f"# draw seed {args.seed}: {' '.join(args.units)}")
+    for item in picked:
+        test = UNITS[item["unit"]][1]
+        row = [f"m{next_id:02d}", item["unit"], item["file"], item["line"], item["class"],
+               item["operator"], item["old"], item["new"], "small", test, ""]
+        lines.append("\t".join(row))
+        next_id += 1
+    TABLE.parent.mkdir(parents=True, exist_ok=True)
+    with open(TABLE, "a") as out:
+        out.write("\n".join(lines) + "\n")
+    for text in lines[1:] if lines[0].startswith("id") else lines:
+        print(text)
+
+
+def apply(row, rtl):
+    """Apply one row to a copy of rtl/. Returns (line number, None) or (None, reason)."""
+    path = rtl / Path(row["file"]).relative_to("rtl")
+    lines = path.read_text().split("\n")
+    number = int(row["line"])
+    if not (0 < number <= len(lines) and lines[number - 1].strip() == row["old"]):
+        found = [i + 1 for i, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(found) != 1:
+            return None, "gone"
+        number = found[0]
+    text = lines[number - 1]
+    lines[number - 1] = text[:len(text) - len(text.lstrip())] + row["new"]
+    path.write_text("\n".join(lines))
+    return number, None
+
+
+def workspace(place):
+    """A tree that holds its own rtl/ and links the rest of the project."""
+    if place.exists():
+        shutil.rmtree(place)
+    place.mkdir(parents=True)
+    shutil.copytree(ROOT / "rtl", place / "rtl")
+    for name in ("Makefile", "dv", "syn", "sw", "formal"):
+        if (ROOT / name).exists():
+            (place / name).symlink_to(ROOT / name)
+    return place
+
+
+def run_test(place, row, timeout, log):
+    """Build and run the row's test in a workspace. Returns (verdict, detail, seconds)."""
+    words = row["test"].split()
+    if words[0] == "unit":
+        goal = ["unit", f"UNIT={words[1]}"]
+        name = f"unit {words[1]}"
+    else:
+        goal = ["test", f"TEST={words[0]}", f"SEED={words[1]}"]
+        name = f"{words[0]} {words[1]}"
+    command = ["make", "--no-print-directory", "-C", str(place), *goal, f"BUILD={row['build']}",
+               "BUILD_DIR=build", "JOBS=1", f"TEST_TIMEOUT={timeout}"]
+    start = time.monotonic()
+    with open(log, "w") as out:
+        result = subprocess.run(command, stdout=out, stderr=subprocess.STDOUT,
+                                stdin=subprocess.DEVNULL)
+    seconds = time.monotonic() - start
+    text = Path(log).read_text()
+    line = [t for t in text.splitlines() if t.startswith(("PASS ", "FAIL ", "KNOWN FAIL "))]
+    line = line[-1] if line else ""
+    if "build failed" in line:
+        return "no-build", line, seconds
+    if "timed out after" in line:
+        return "timeout", line, seconds
+    if line.startswith("PASS ") and result.returncode == 0:
+        return "passed", line, seconds
+    if line.startswith(("FAIL ", "KNOWN FAIL ")):
+        return "failed", line.split(": ", 1)[-1], seconds
+    return "error", f"no result line (exit code {result.returncode})", seconds
+
+
+def run(args):
+    rows = read_table()
+    if args.ids:
+        wanted = set(args.ids)
+        rows = [row for row in rows if row["id"] in wanted]
+        missing = wanted - {row["id"] for row in rows}
+        if missing:
+            sys.exit(f"mutants: no row {' '.join(sorted(missing))}")
+    if not rows:
+        sys.exit("mutants: the table has no rows")
+    base = Path(args.build_dir).resolve() / "mutants"
+    base.mkdir(parents=True, exist_ok=True)
+
+    # every named test must pass on the unchanged RTL first
+    tests = sorted({(row["build"], row["test"]) for row in rows})
+    reference = {}
+
+    def reference_run(key):
+        build, test = key
+        slug = f"{build}_{test.replace(' ', '_')}"
+        place = workspace(base / "work" / f"ref_{slug}")
+        row = {"build": build, "test": test}
+        verdict, detail, seconds = run_test(place, row, args.timeout, base / f"ref_{slug}.log")
+        return key, verdict, detail, seconds
+
+    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
+        for key, verdict, detail, seconds in pool.map(reference_run, tests):
+            reference[key] = (verdict, seconds)
+            print(f"reference {key[0]} {key[1]}: {verdict} in {seconds:.0f} s"
+                  + ("" if verdict == "passed" else f" ({detail})"), flush=True)
+
+    def mutant_run(row):
+        key = (row["build"], row["test"])
+        if reference[key][0] != "passed":
+            return row, "error", "test fails on the unchanged RTL", 0.0, None
+        place = workspace(base / "work" / row["id"])
+        number, reason = apply(row, place / "rtl")
+        if reason:
+            shutil.rmtree(place)
+            return row, reason, "old text not found in " + row["file"], 0.0, None
+        # a mutant may run three times as long as the reference before it is stopped
+        limit = max(120, int(3 * reference[key][1]))
+        verdict, detail, seconds = run_test(place, row, limit, base / f"{row['id']}.log")
+        shutil.rmtree(place, ignore_errors=True)
+        verdict = {"failed": "killed", "passed": "survived"}.get(verdict, verdict)
+        return row, verdict, detail, seconds, number
+
+    counts = {}
+    bad = []
+    lines = []
+    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
+        for row, verdict, detail, seconds, number in pool.map(mutant_run, rows):
+            moved = "" if number in (None, int(row["line"])) else f" (now line {number})"
+            waived = verdict == "survived" and row["waiver"]
+            shown = "survived, waived" if waived else verdict
+            counts[shown] = counts.get(shown, 0) + 1
+            text = (f"{row['id']} {row['unit']} {row['file']}:{row['line']}{moved} "
+                    f"{row['test']} ({row['build']}): {shown} in {seconds:.0f} s")
+            if verdict == "killed":
+                text += f": {detail}"
+            elif verdict != "survived":
+                text += f": {detail}"
+            print(text, flush=True)
+            lines.append(f"{row['id']}\t{shown}\t{seconds:.0f}\t{detail}")
+            if verdict != "killed" and not waived:
+                bad.append(row["id"])
+    (base / "results.tsv").write_text("\n".join(lines) + "\n")
+
+    summary = ", ".join(f"{count} {name}" for name, count in sorted(counts.items()))
+    print(f"mutants: {len(rows)} run, {summary}")
+    if bad:
+        print(f"mutants: not killed: {' '.join(bad)}")
+        return 1
+    return 0
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--build-dir", default=os.environ.get("BUILD_DIR", "build"))
+    commands = parser.add_subparsers(dest="command", required=True)
+    drawing = commands.add_parser("draw")
+    drawing.add_argument("--seed", required=True)
+    drawing.add_argument("--count", type=int, required=True)
+    drawing.add_argument("units", nargs="+")
+    running = commands.add_parser("run")
+    running.add_argument("--jobs", type=int, default=2)
+    running.add_argument("--timeout", type=int, default=3600)
+    running.add_argument("ids", nargs="*")
+    args = parser.parse_args()
+    if args.command == "draw":
+        draw(args)
+        return 0
+    return run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
