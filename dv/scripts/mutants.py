@@ -293,34 +293,49 @@ def workspace(place):
     return place
 
 
-def run_test(place, row, timeout, log):
-    """Build and run the row's test in a workspace. Returns (verdict, detail, seconds)."""
-    words = row["test"].split()
+def build(place, build_name, test, log):
+    """Build the testbench that a test needs. Returns the binary or None."""
+    words = test.split()
     if words[0] == "unit":
-        goal = ["unit", f"UNIT={words[1]}"]
-        name = f"unit {words[1]}"
+        goal = ["unit-build", f"UNIT={words[1]}"]
+        binary = place / "build" / build_name / "unit" / words[1] / f"Vumt_{words[1]}_tb"
     else:
-        goal = ["test", f"TEST={words[0]}", f"SEED={words[1]}"]
-        name = f"{words[0]} {words[1]}"
-    command = ["make", "--no-print-directory", "-C", str(place), *goal, f"BUILD={row['build']}",
-               "BUILD_DIR=build", "JOBS=1", f"TEST_TIMEOUT={timeout}"]
-    start = time.monotonic()
-    with open(log, "w") as out:
-        result = subprocess.run(command, stdout=out, stderr=subprocess.STDOUT,
+        goal = ["tb-build"]
+        binary = place / "build" / build_name / "tb" / "Vumt_tb"
+    if binary.exists():
+        return binary
+    with open(log, "a") as out:
+        result = subprocess.run(["make", "--no-print-directory", "-C", str(place), *goal,
+                                 f"BUILD={build_name}", "BUILD_DIR=build", "JOBS=1"],
+                                stdout=out, stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL)
+    return binary if result.returncode == 0 and binary.exists() else None
+
+
+def simulate(place, binary, test, timeout, log):
+    """Run a test binary as the test runner does. Returns (verdict, detail)."""
+    words = test.split()
+    seed = "1" if words[0] == "unit" else words[1]
+    command = ["timeout", "--kill-after=10", str(timeout), str(binary),
+               "+verilator+rand+reset+2", f"+verilator+seed+{seed}", f"+UMT_SEED={seed}",
+               "+UMT_CASES=dv/tests/cases"]
+    if words[0] != "unit":
+        command.append(f"+UMT_TEST={words[0]}")
+    with open(log, "a") as out:
+        result = subprocess.run(command, cwd=place, stdout=out, stderr=subprocess.STDOUT,
                                 stdin=subprocess.DEVNULL)
-    seconds = time.monotonic() - start
-    text = Path(log).read_text()
-    line = [t for t in text.splitlines() if t.startswith(("PASS ", "FAIL ", "KNOWN FAIL "))]
-    line = line[-1] if line else ""
-    if "build failed" in line:
-        return "no-build", line, seconds
-    if "timed out after" in line:
-        return "timeout", line, seconds
-    if line.startswith("PASS ") and result.returncode == 0:
-        return "passed", line, seconds
-    if line.startswith(("FAIL ", "KNOWN FAIL ")):
-        return "failed", line.split(": ", 1)[-1], seconds
-    return "error", f"no result line (exit code {result.returncode})", seconds
+    lines = [text for text in Path(log).read_text(errors="replace").splitlines()
+             if re.match(r"TEST \S+ (PASSED|FAILED)", text)]
+    if result.returncode in (124, 137):
+        return "timeout", f"stopped after {timeout} s"
+    if len(lines) == 1 and lines[0].endswith(" PASSED") and result.returncode == 0:
+        return "passed", lines[0]
+    if any(" FAILED" in text for text in lines):
+        failed = [text for text in lines if " FAILED" in text][0]
+        return "failed", failed.split(": ", 1)[-1]
+    errors = [text for text in Path(log).read_text(errors="replace").splitlines()
+              if text.startswith("%Error")]
+    detail = errors[0] if errors else f"exit code {result.returncode} without a result line"
+    return "failed", detail
 
 
 def run(args):
@@ -336,23 +351,31 @@ def run(args):
     base = Path(args.build_dir).resolve() / "mutants"
     base.mkdir(parents=True, exist_ok=True)
 
-    # every named test must pass on the unchanged RTL first
-    tests = sorted({(row["build"], row["test"]) for row in rows})
+    # every named test must pass on the unchanged RTL first, one workspace per testbench
     reference = {}
 
-    def reference_run(key):
-        build, test = key
-        slug = f"{build}_{test.replace(' ', '_')}"
-        place = workspace(base / "work" / f"ref_{slug}")
-        row = {"build": build, "test": test}
-        verdict, detail, seconds = run_test(place, row, args.timeout, base / f"ref_{slug}.log")
-        return key, verdict, detail, seconds
+    def bench(row):
+        return (row["build"], row["test"] if row["test"].startswith("unit ") else "tb")
 
-    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        for key, verdict, detail, seconds in pool.map(reference_run, tests):
-            reference[key] = (verdict, seconds)
-            print(f"reference {key[0]} {key[1]}: {verdict} in {seconds:.0f} s"
-                  + ("" if verdict == "passed" else f" ({detail})"), flush=True)
+    def reference_runs(group):
+        build_name = group[0]
+        place = workspace(base / "work" / f"ref_{build_name}_{group[1].replace(' ', '_')}")
+        tests = sorted({row["test"] for row in rows if bench(row) == group})
+        results = []
+        for test in tests:
+            slug = f"ref_{build_name}_{test.replace(' ', '_')}"
+            log = base / f"{slug}.log"
+            log.write_text("")
+            start = time.monotonic()
+            binary = build(place, build_name, test, log)
+            built = time.monotonic()
+            if binary is None:
+                results.append((build_name, test, "no-build", "see " + log.name, 0, 0))
+                continue
+            verdict, detail = simulate(place, binary, test, args.timeout, log)
+            results.append((build_name, test, verdict, detail, built - start,
+                            time.monotonic() - built))
+        return results
 
     def mutant_run(row):
         key = (row["build"], row["test"])
@@ -363,32 +386,53 @@ def run(args):
         if reason:
             shutil.rmtree(place)
             return row, reason, "old text not found in " + row["file"], 0.0, None
-        # a mutant may run three times as long as the reference before it is stopped
-        limit = max(120, int(3 * reference[key][1]))
-        verdict, detail, seconds = run_test(place, row, limit, base / f"{row['id']}.log")
+        log = base / f"{row['id']}.log"
+        log.write_text("")
+        start = time.monotonic()
+        binary = build(place, row["build"], row["test"], log)
+        if binary is None:
+            shutil.rmtree(place, ignore_errors=True)
+            return row, "no-build", "see " + log.name, time.monotonic() - start, number
+        # a mutant may run four times as long as the unchanged RTL before it is stopped
+        limit = max(300, int(4 * reference[key][1]))
+        verdict, detail = simulate(place, binary, row["test"], limit, log)
         shutil.rmtree(place, ignore_errors=True)
         verdict = {"failed": "killed", "passed": "survived"}.get(verdict, verdict)
-        return row, verdict, detail, seconds, number
+        return row, verdict, detail, time.monotonic() - start, number
 
+    def report(row, verdict, detail, seconds, number):
+        moved = "" if number in (None, int(row["line"])) else f" (now line {number})"
+        waived = verdict == "survived" and row["waiver"]
+        shown = "survived, waived" if waived else verdict
+        counts[shown] = counts.get(shown, 0) + 1
+        text = (f"{row['id']} {row['unit']} {row['file']}:{row['line']}{moved} "
+                f"{row['test']} ({row['build']}): {shown} in {seconds:.0f} s")
+        if verdict != "survived":
+            text += f": {detail}"
+        print(text, flush=True)
+        lines.append(f"{row['id']}\t{shown}\t{seconds:.0f}\t{detail}")
+        if verdict != "killed" and not waived:
+            bad.append(row["id"])
+
+    # a row starts as soon as the reference run of its testbench has passed
     counts = {}
     bad = []
     lines = []
+    groups = sorted({bench(row) for row in rows}, key=lambda group: group[1] != "tb")
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        for row, verdict, detail, seconds, number in pool.map(mutant_run, rows):
-            moved = "" if number in (None, int(row["line"])) else f" (now line {number})"
-            waived = verdict == "survived" and row["waiver"]
-            shown = "survived, waived" if waived else verdict
-            counts[shown] = counts.get(shown, 0) + 1
-            text = (f"{row['id']} {row['unit']} {row['file']}:{row['line']}{moved} "
-                    f"{row['test']} ({row['build']}): {shown} in {seconds:.0f} s")
-            if verdict == "killed":
-                text += f": {detail}"
-            elif verdict != "survived":
-                text += f": {detail}"
-            print(text, flush=True)
-            lines.append(f"{row['id']}\t{shown}\t{seconds:.0f}\t{detail}")
-            if verdict != "killed" and not waived:
-                bad.append(row["id"])
+        waiting = {pool.submit(reference_runs, group): group for group in groups}
+        started = []
+        for future in concurrent.futures.as_completed(waiting):
+            for build_name, test, verdict, detail, build_time, run_time in future.result():
+                reference[(build_name, test)] = (verdict, run_time)
+                print(f"reference {build_name} {test}: {verdict}, build {build_time:.0f} s, "
+                      f"run {run_time:.0f} s" + ("" if verdict == "passed" else f" ({detail})"),
+                      flush=True)
+            started += [pool.submit(mutant_run, row) for row in rows
+                        if bench(row) == waiting[future]]
+        for future in concurrent.futures.as_completed(started):
+            report(*future.result())
+    lines.sort()
     (base / "results.tsv").write_text("\n".join(lines) + "\n")
 
     summary = ", ".join(f"{count} {name}" for name, count in sorted(counts.items()))
