@@ -141,12 +141,17 @@ unit:
 	BUILD=$(BUILD) OUT=$(OUT) JOBS=$(JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT) MAKE="$(MAKE)" \
 	  BUILD_DIR=$(BUILD_DIR) dv/scripts/run_tests.sh unit $(UNIT) $(SEED)
 
-# planted faults, each on its own copy of the RTL, at most MUTANT_JOBS at a time
+# planted faults, each on its own copy of the RTL, at most MUTANT_JOBS at a time;
+# MUTANT_SET=unit keeps the rows that a unit testbench judges
 MUTANTS ?=
 MUTANT_JOBS ?= 2
+MUTANT_SET ?= all
 
 mutants:
-	python3 dv/scripts/mutants.py --build-dir $(BUILD_DIR) run --jobs $(MUTANT_JOBS) $(MUTANTS)
+	@test "$(MUTANT_SET)" = all -o "$(MUTANT_SET)" = unit || \
+	  { echo "mutants: MUTANT_SET must be all or unit, not '$(MUTANT_SET)'"; exit 1; }
+	python3 dv/scripts/mutants.py --build-dir $(BUILD_DIR) run --jobs $(MUTANT_JOBS) \
+	  $(if $(filter unit,$(MUTANT_SET)),--unit-benches) $(MUTANTS)
 
 # synthesis and layout
 check-flow:

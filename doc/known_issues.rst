@@ -26,7 +26,10 @@ Features not yet built
        measures the decode time of every one of them and the slot-start overhead, so the
        slot throughput target is not measured.
    * - Coverage and mutation runs
-     - ``make coverage`` and ``make mutants`` do not exist yet.
+     - ``make coverage`` does not exist yet. ``make mutants`` runs the planted faults of
+       the verification chapter (section Mutants), where the result of every fault is
+       listed. CI runs only the faults that a unit testbench judges, because every
+       other fault needs its own top-level testbench build.
    * - Layout
      - ``make pnr BUILD=small`` has not been run on the block, and the gate-level check of
        the synthesized netlist from X has not been run.
@@ -106,6 +109,12 @@ Weaknesses
        before it takes a new job.
    * - umt_sched is above 600 lines of logic
      - The enumeration is split out, the dispatch and the closing are not.
+   * - Read index ahead of the write index
+     - The interface specification (section Ring) counts a read index ahead of the write
+       index as a firmware error after which nothing is issued. umt_out stops only when
+       the read index is more than one ring size behind the issue index, so a read index
+       between the write and issue indices lets it go on issuing. Found by reading the
+       RTL, not by a test.
    * - Sorter latency
      - A selection takes 14 cycles against the architecture's estimate of about 12. The
        decode-time targets are met with it.

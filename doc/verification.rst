@@ -658,3 +658,75 @@ stages, list-full and budget slots, SKIP records per reason). It ends with
 ticks, jobs, reports, records and ``cur_slot_o`` changes. ``+UMT_NO_CLASS_BUDGET``
 drops the class budget from the expectation. It is for diagnosis only and is not used
 by the suite.
+
+Mutants
+-------
+
+The mutants are deliberate bugs, each a change of one RTL line, applied to a copy of the
+RTL to show that a named test catches them. The product RTL is never changed. The table
+``dv/mutants/mutants.tsv`` holds every mutant with its unit, file, line, class, operator,
+old text, new text, build, test and, for a survivor that is accepted, the reason.
+
+Drawing
+~~~~~~~
+
+``python3 dv/scripts/mutants.py draw --seed S --count N UNIT...`` appends N rows for the
+named units. It lists every line of the units' RTL that one operator can change. Reset
+branches, assertion and checker code, declarations, port connections and constant
+defaults at the top of a combinational block are left out, the last because they are
+nearly always overwritten. A line is control when it is a condition or a loop bound, or
+when it assigns a state, handshake, count or index signal, and datapath otherwise. Each
+class is shuffled by ``shuf`` with a random source derived from the seed, and half of
+the rows are taken from the head of each class, so a draw can be repeated. Lines already
+in the table are not drawn again.
+
+The fault of a line is taken from this fixed list. Among the operators that apply to
+the line, stuck-at is used only when no other applies, and the line number modulo the
+number of candidates picks one.
+
+============= ==============================================================
+Operator      Change
+============= ==============================================================
+invert_cond   ``if (c)`` becomes ``if (!(c))``
+eq_ne         the first ``==`` becomes ``!=``, or ``!=`` becomes ``==``
+relation      the first ``<``, ``<=``, ``>`` or ``>=`` of the expression
+              becomes ``<=``, ``<``, ``>=`` or ``>``
+off_by_one    the first constant of the expression, or index constant, plus
+              one (minus one where plus one does not fit its width)
+and_or        the first ``&&`` becomes ``||`` or the reverse, else ``&`` and
+              ``|``
+drop_term     the last operand of the first binary operator is removed
+stuck_0       the right side becomes ``'0``
+stuck_1       the right side becomes ``'1``
+============= ==============================================================
+
+Each unit has a default test, the cheapest one expected to reach its logic: the unit
+testbench for pm_sort, ratercv, sched, nodes and codecfg, and a top-level test in the
+small build for the others. A row's test was chosen before its first run and is kept.
+The table is committed before it is run. A row leaves it only when its mutant does not
+build or its line is gone, and later draws only add rows.
+
+Running
+~~~~~~~
+
+``make mutants`` runs every row, two at a time (``MUTANT_JOBS``). ``MUTANTS="m01 m07"``
+runs the named rows, and ``MUTANT_SET=unit`` the rows whose test is a unit testbench.
+Each named test first runs on the unchanged RTL and must pass. A row is then applied to
+its own copy of ``rtl/`` in ``build/mutants/work``. Its old text must stand on its line,
+or on exactly one line of the file after an edit, otherwise the row is reported as gone.
+The test's testbench is built against the copy and the test is run with the plusargs
+and seed of the test runner.
+
+=========== =================================================================
+Result      Meaning
+=========== =================================================================
+killed      the test failed, by a check, an assertion or its cycle watchdog
+survived    the test passed
+no-build    the copy did not build, which is never a kill
+timeout     the test ran past four times the unchanged run (at least 300 s)
+            of wall-clock time, which is never a kill
+gone        the old text was not found
+=========== =================================================================
+
+The run prints one line per row and a summary, and ends with a non-zero status unless
+every row was killed or survived with a reason in the table.

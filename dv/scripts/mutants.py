@@ -340,6 +340,8 @@ def simulate(place, binary, test, timeout, log):
 
 def run(args):
     rows = read_table()
+    if args.unit_benches:
+        rows = [row for row in rows if row["test"].startswith("unit ")]
     if args.ids:
         wanted = set(args.ids)
         rows = [row for row in rows if row["id"] in wanted]
@@ -454,6 +456,8 @@ def main():
     running = commands.add_parser("run")
     running.add_argument("--jobs", type=int, default=2)
     running.add_argument("--timeout", type=int, default=3600)
+    running.add_argument("--unit-benches", action="store_true",
+                         help="only the rows whose test is a unit testbench")
     running.add_argument("ids", nargs="*")
     args = parser.parse_args()
     if args.command == "draw":

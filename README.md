@@ -42,6 +42,8 @@ make lint BUILD=large
 make elab BUILD=large
 make test BUILD=small SEED=11 TEST=blind_slot
 make test BUILD=large                      # the CI suite of the build
+make test-full BUILD=large                 # the CI suite and the tests moved out of it
+make mutants                               # planted faults, see doc/verification.rst
 make unit UNIT=pm_sort BUILD=large
 make synth-unit UNIT=umt_pm_sort
 make formal                                # sorter and scheduler proofs, small build
@@ -49,8 +51,16 @@ make test BUILD=large TEST=noise_only      # hours; outside the suite
 make test BUILD=large TEST=bler_awgn       # hours; outside the suite
 ```
 
-`.ci/run` installs what the checks need and runs lint, elab and the suite for both builds,
-then `make test BUILD=small SEED=11 TEST=blind_slot`.
+`.ci/run` installs what the checks need, apt packages included, and runs lint for both
+builds. It then runs elab and the CI suite of each build, the command
+`make test BUILD=small SEED=11 TEST=blind_slot`, and the mutants whose test is a unit
+testbench (`make mutants MUTANT_SET=unit`), in two lanes that share the cores (four lanes
+from eight cores up). The CI suite of the large build (`dv/tests/suite_large.txt`) keeps
+the decode, ordering, ring and reset tests, and the small build runs every test, with
+blind_slot seed 11 taken by the README command. `make test-full BUILD=<build>` runs the
+CI suite together with `dv/tests/full_<build>.txt`, so no test leaves the project. The
+mutants judged by a top-level test need a testbench build each and run only through
+`make mutants`, which is outside CI.
 
 The specification is in `doc/`: the interface (ports, registers, tables, records, timing),
 the decoding algorithm, the microarchitecture and a chapter per unit. Software sees the block
