@@ -43,7 +43,7 @@ make elab BUILD=large
 make test BUILD=small SEED=11 TEST=blind_slot
 make test BUILD=large                      # the CI suite of the build
 make test-full BUILD=large                 # the CI suite and the tests moved out of it
-make mutants                               # planted faults, see doc/verification.rst
+make mutants                               # planted faults, verification chapter
 make unit UNIT=pm_sort BUILD=large
 make synth-unit UNIT=umt_pm_sort
 make formal                                # sorter and scheduler proofs, small build
