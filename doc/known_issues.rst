@@ -14,13 +14,6 @@ Features not yet built
 
    * - Item
      - Reason
-   * - Merging of identical pairs
-     - The scheduler decodes every valid pair on its own. The merge index on (global
-       first CCE, AL, class), the OR of RNTI masks and the owner per RNTI of the
-       architecture's section Scheduler are not built, so a candidate shared by two
-       search spaces is decoded twice and reported once per descriptor. The class budget
-       is enforced. The formal merge property (``make formal``, task ``umt_sched:merge``)
-       fails for this reason.
    * - Slot throughput test
      - No test yet runs a full slot of 192 (large) or 40 (small) N = 512 decodes and
        measures the decode time of every one of them and the slot-start overhead, so the
@@ -91,6 +84,18 @@ Failing tests
        segmentation fault while it tears the simulation down, so the run counts as failed.
        The cause lies in the simulator's shutdown of the testbench's background processes
        and has not been isolated.
+   * - enum_budget, both builds
+     - A slot with exactly 2 x NUM_CAND (candidate, size) pairs is closed with the
+       ENUM_BUDGET flag in its SLOT_END and sets the ENUM_BUDGET error, although every
+       pair was enumerated (PAIRS is 2 x NUM_CAND). The interface specification gives the
+       flag and the error only to a slot with more pairs than that. A slot with one pair
+       more is handled as specified.
+   * - deadline_in_enum, both builds
+     - A deadline that arrives while the slot's pairs are still being enumerated closes
+       the slot with a SLOT_END that counts no pair, no decode and no abort, and the
+       slot's pairs get no SKIP or ABORT record. The interface specification does not
+       give this case a separate outcome, so the test expects every pair to be accounted
+       for by an ABORT record of stage 0, as for a decode never dispatched.
 
 Weaknesses
 ----------
@@ -107,14 +112,17 @@ Weaknesses
    * - umt_codecfg has no abort
      - After an abort the engine waits for umt_codecfg to finish (at most 81 cycles)
        before it takes a new job.
-   * - umt_sched is above 600 lines of logic
-     - The enumeration is split out, the dispatch and the closing are not.
    * - Read index ahead of the write index
      - The interface specification (section Ring) counts a read index ahead of the write
        index as a firmware error after which nothing is issued. umt_out stops only when
        the read index is more than one ring size behind the issue index, so a read index
        between the write and issue indices lets it go on issuing. Found by reading the
        RTL, not by a test.
+   * - Overlapping cells in the merge index
+     - Firmware must keep cells apart. When two cells overlap, a pair can find its merge
+       index entry held by a decode of the other cell. It is then decoded on its own and
+       takes the entry over, so a later pair of the first cell with the same merge key is
+       decoded a second time. Two cells are never merged.
    * - Sorter latency
      - A selection takes 14 cycles against the architecture's estimate of about 12. The
        decode-time targets are met with it.

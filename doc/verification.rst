@@ -19,6 +19,14 @@ their failures are counted apart. Each of them stands in the known-issues list.
 All simulations start from a random state (``+verilator+rand+reset+2``) with assertions
 on, and a cycle watchdog fails a test that stops making progress.
 
+A protocol or response error seen by a driver or monitor (the AXI4 write port monitor,
+an AXI4-Lite access that must succeed, a refused CORESET commit, a slot counter that
+differs from the ticks) ends the run at once, and its message is the reason of the
+FAILED line. The run then stops every background process of the testbench before
+``$finish``. A design assertion stops the simulator itself, so that run has no TEST line.
+``run_tests.sh`` counts a run without exactly one TEST line, or with a nonzero exit code,
+as failed, and gives the first error line of its log as the reason.
+
 
 Reference model and top-level testbench
 ---------------------------------------
@@ -75,8 +83,19 @@ descriptors in the scheduler's order, validates each (candidate, size) pair in t
 interface specification's check order, merges pairs with the same cell, first CCE, AL,
 size and scrambling init, and decodes every unique decode. The result is a
 ``umt_model_slot`` holding the SKIP records in enumeration order, the unique decodes
-with their DCI and DTX records, and the pair count and flags. Sequence numbers are left
-at 0 because the writer assigns them.
+with their DCI and DTX records, the pair and merge counts and the flags. Sequence
+numbers are left at 0 because the writer assigns them.
+
+Merging follows the Scheduling section of the interface specification. A valid pair is
+looked up among the slot's decodes before the list is checked, so a pair that hits an
+existing decode is merged even when the list holds NUM_DECODES decodes, and only a miss
+is skipped with LIST_FULL. A hit ORs the pair's RNTI mask into the decode and sets the
+descriptor's bit of DESC_MASK. An RNTI new to the mask is owned by the pair's
+descriptor, and an RNTI already in it gets the multiple flag when the pair's descriptor
+is not its owner. The decode keeps the descriptor of its first pair. Every DCI record
+names the owner of its RNTI and carries its multiple flag in FLAG, and the DTX and
+ABORT records carry DESC_MASK. ``umt_model_slot::dispatch_order`` lists the decodes
+from AL16 down to AL1, in creation order within a level.
 
 Records that depend on timing are not predicted. The slot-end record is built by
 ``slot_end_record`` once the scoreboard knows which decodes were aborted at the
@@ -105,17 +124,37 @@ Every record then goes to two checkers.
 Checker                      Checks
 ============================ =============================================================
 umt_order_checker            consecutive sequence numbers from 0 after reset, slot order,
-                             engine records before SKIP before ABORT before SLOT_END, and
-                             SLOT_END counts and DEADLINE flag against the records written
+                             engine records before SKIP before ABORT before SLOT_END,
+                             SLOT_END counts and DEADLINE flag against the records written,
+                             and PAIRS = DECODES + SKIPS + MERGED in every SLOT_END
 umt_scoreboard               SKIP records in order and bit-exact, every DCI and DTX record
                              bit-exact against the model in any order among decodes, each
                              decode giving either all its verdict records or one ABORT,
-                             the SLOT_END record, and every DCI payload that names a
-                             transmitted DCI against the transmitted payload
+                             the SLOT_END record, at most one DCI record per decode and
+                             RNTI and only for an RNTI of the merged mask, the job trace,
+                             and every DCI payload that names a transmitted DCI against
+                             the transmitted payload
 ============================ =============================================================
 
 Each slot is closed by its SLOT_END record. A test fails when a slot that was issued
 never closes.
+
+The job monitor ``umt_job_monitor`` is instantiated in ``umt_tb`` and watches the job
+handshake between the scheduler and the engines (``job_valid``, ``job_ready`` and
+``job`` of umt_top, at the hierarchy given by the ``UMT_SCHED_JOB_PATH`` macro). It logs
+every accepted job with its cycle and engine, and clears the log while the block is in
+reset. When a slot closes, the scoreboard takes that slot's jobs from the log and checks
+the following against the model.
+
+* Every job belongs to a decode of the model, found by cell, first CCE, AL, size and
+  scrambling init, and no decode is dispatched twice.
+* A decode with verdict records, or with an ABORT record of the setup or decode stage,
+  was dispatched exactly once. A decode aborted as never dispatched has no job.
+* Jobs are accepted one per cycle, in the model's dispatch order.
+* Every job carries the decode's descriptor, DESC_MASK, merged RNTI mask and global
+  first CCE, and for each RNTI of the mask its owner, its multiple flag and the pool
+  value of the slot. Owners and flags outside the mask are not compared, because
+  nothing reads them.
 
 Tests
 ~~~~~
@@ -123,21 +162,27 @@ Tests
 Tests are selected with ``+UMT_TEST``, take their seed from ``+UMT_SEED`` and read the
 case files from ``+UMT_CASES``. Each prints one line, ``TEST <name> PASSED`` or
 ``TEST <name> FAILED: <reason>``. The tests below are in ``umt_tests``, and a name that
-it does not know is passed to ``umt_dir_tests`` and then to ``umt_acc_tests``.
+it does not know is passed to ``umt_dir_tests``, then to ``umt_corner_tests`` and then to
+``umt_acc_tests``.
 
 =================== ======================================================================
 Test                Stimulus
 =================== ======================================================================
-blind_slot          the build's blind_slot cases, two slots that mix a case's DCIs with
+blind_slot          four random slots from ``umt_rand_slot_builder`` (see Random slots),
+                    with AXI4 backpressure, response latency and firmware pace redrawn
+                    for every slot and a random ring size. Every DCI sent at 12 dB or
+                    more on CCEs that are neither all zero nor saturated must be
+                    reported with its payload
+blind_slot_cases    the build's blind_slot cases, two slots that mix a case's DCIs with
                     fresh noise and extra descriptors, and one noise-only slot, with
                     random AXI4 backpressure, response latency, ring size and firmware
                     delays
+encoder_check       the testbench transmitter against ``encoder_vectors.txt``: the
+                    scrambled bits of every valid (A, AL) and the REG order of every
+                    candidate of 16 CORESET shapes. The block is not driven
 decode_time         the decode_time cases (A = 140 at AL4, AL8 and AL16, N = 512). Every
                     time reported by the engines' probe is printed and must be within
                     1,400 cycles (large) or 1,700 cycles (small)
-punct_sizes         AL1, AL2 and AL4 sizes across the puncturing pre-freeze ranges and on
-                    both sides of K/E = 7/16
-repetition_al16     AL16 with A = 1 to 13
 coreset_shapes      two and three-symbol and interleaved CORESETs
 css_uss             CSS and USS descriptors on the same CCEs and size with different
                     scrambling init
@@ -147,22 +192,158 @@ reset_alone         a slot, a reset with the block idle, a read and a write in t
                     slot that must match the model again
 reset_mid_traffic   a reset while one slot streams and the previous one decodes and
                     writes records under backpressure, first-cycle accesses, then a
-                    clean slot
+                    clean slot. The slot sequence is cancelled, not killed, and the
+                    transfer it has in flight is cut by the reset
 =================== ======================================================================
 
 The decode-time probe is read from ``decode_cycles_q`` and ``decode_cycles_valid_q`` of
 each engine instance, at the hierarchy given by the ``UMT_ENGINE_PATH`` macro of the
 testbench.
 
+Merge tests
+~~~~~~~~~~~
+
+The tests of merging are in ``umt_merge_tests``, which ``umt_tests`` tries after the
+directed and accuracy tests. They run with DTX records enabled, so every decode that
+gives no DCI shows its DESC_MASK, and with random AXI4 backpressure. The case tests run
+on slots of 30,000 cycles, which is ample for their few decodes.
+
+================= ========================================================================
+Test              Stimulus
+================= ========================================================================
+shared_candidate  the merge_shared cases: three slots whose descriptors share candidates
+                  with overlapping, disjoint and empty RNTI sets, including a decode
+                  whose creating descriptor holds none of the transmitted RNTIs and the
+                  same candidate in another cell. DCIs are sent to RNTIs that one set
+                  holds and that several hold
+merge_cinit       the merge_cinit case: two descriptors on the same candidates and size
+                  with different scrambling init, which must be decoded apart, and a
+                  third with the first one's init that merges with it
+merge_sizes       the merge_sizes case: one descriptor's second size equal to another's
+                  first, a descriptor whose two sizes are equal, and a descriptor that
+                  lists the same candidate twice
+merge_deadline    four noise slots of 98 pairs and 56 decodes (28 candidates at AL16 to
+                  AL4, four descriptors, merges of two and three descriptors) on slots
+                  of 3,000 cycles, so the deadline aborts merged decodes in every stage,
+                  with a ring of 8 records and the firmware stopping for 300 to 1,500
+                  cycles at random, so the engines stall on their output. The last slot
+                  is not cut and decodes in full
+merge_list_full   a noise slot of three descriptors on the same 100 (large) or 30
+                  (small) AL1 candidates, more pairs than NUM_DECODES that merge into
+                  fewer decodes, then a slot of NUM_DECODES - 8 decodes in which eight
+                  misses fill the list, eight more misses are skipped with LIST_FULL and
+                  24 hits are merged, 16 of them after the list filled
+================= ========================================================================
+
+Besides the scoreboard, each merge test checks every slot's records against the tables
+without the model. For every DCI, DTX and ABORT record it finds the contributing
+descriptors, which are those with an enumerated pair of the record's cell, first CCE,
+AL and size, with the scrambling init of the record's descriptor, that no SKIP record
+names. DTX and ABORT records must name the lowest of them and carry them all in
+DESC_MASK, and an ABORT record must carry the OR of their RNTI masks. A DCI record must
+name the lowest contributor whose mask holds its RNTI, with FLAG set when more than one
+does. The SLOT_END record must count every pair, as many decodes as there are distinct
+(cell, first CCE, AL, size, scrambling init) keys among the pairs not skipped, and the
+rest of those pairs as MERGED. The case tests also require exactly one DCI record for
+every transmitted DCI. merge_deadline fails when no ABORT record and no DTX record of a
+merged decode was written, and merge_list_full checks the SLOT_END counts above and that
+the LIST_FULL error bit stays clear after the first slot and is set after the second.
+
 Stimulus
 --------
 
-Slot stimulus comes from two places. Coded slots are written by the vector generator
-(``dv/scripts/gen_vectors.py``) into case files under ``dv/tests/cases``, and the
-testbench reads them with ``umt_case_reader``. Noise-only slots, and slots that mix a case
-file's DCIs with fresh noise and extra search spaces, are built in SystemVerilog by
-``umt_slot_builder``. Both produce a ``umt_slot_txn``, which ``umt_slot_seq`` programs and
-streams and which the reference model consumes.
+Slot stimulus comes from three places. Random slots are drawn and encoded in the
+testbench by ``umt_rand_slot_builder`` and its transmitter ``umt_encoder``. Coded slots
+are written by the vector generator (``dv/scripts/gen_vectors.py``) into case files under
+``dv/tests/cases``, and the testbench reads them with ``umt_case_reader``. Noise-only
+slots, and slots that mix a case file's DCIs with fresh noise and extra search spaces, are
+built by ``umt_slot_builder``. All of them produce a ``umt_slot_txn``, which
+``umt_slot_seq`` programs and streams and which the reference model consumes.
+
+Random slots
+~~~~~~~~~~~~
+
+Each random slot comes from a few constrained classes, each randomized once per cell or
+set, with the lists (candidate positions, pool values, payloads and LLRs) filled after the
+solver from ``$urandom``. A seed therefore gives a new slot configuration, and the same
+seed gives the same slots.
+
+======================== ===============================================================
+Class                    Draws
+======================== ===============================================================
+umt_rand_slot_builder    cells (1 to NUM_CELLS), sets per cell (1 to 4), whether the cell
+                         has a common set, the share of candidates that carry a DCI (20
+                         to 90%), invalid pool entries (0 to 3)
+umt_rand_coreset         duration 1 to 3, interleaved or not, bundle size (6, or 2 or 6
+                         for one symbol, D or 6 otherwise), interleaver size 2, 3 or 6,
+                         shift 0 to 274, NUM_CCE a multiple of D with L R dividing the
+                         REG count, up to 48 CCEs (large) or 96 (small)
+umt_rand_channel         Es/N0 per cell: 12 to 20 dB (45%), 2 to 11.9 dB (35%) or -4 to
+                         1.9 dB (20%), the percentage of special CCEs (none in half the
+                         cells, else up to 30%), and in one cell of ten a block cut short
+umt_rand_search_space    one or two sizes from 1 to 140 bits (weighted towards the ranges
+                         1 to 12, 13 to 70 and 71 to 140), up to 3 candidates at AL1 and
+                         AL2, 2 at AL4 and AL8 and 1 at AL16 (at most 8), RNTI set size,
+                         UE-specific scrambling, size alignment and candidate sharing with
+                         the common set, and in one set of 20 only invalid pool entries
+umt_rand_traffic         AWREADY and WREADY rate (always ready in 30% of slots, else 10
+                         to 99%), write response delay 0 to 40 cycles, firmware poll delay
+                         up to 2,000 cycles and batch 4 to 64 records
+======================== ===============================================================
+
+Cells are placed from global CCE 0 or 16 upwards, each at the next multiple of 16 CCEs
+after the previous one and sometimes 16 further, so they never overlap. A cell's common
+set scrambles with c_init = N_ID (a random value below 1,008, n_RNTI = 0). A UE-specific
+set either uses the same c_init, as when no DMRS scrambling ID is configured, or
+(n_RNTI 2^16 + n_ID) mod 2^31 with n_RNTI a pool value and a random 16-bit n_ID. A
+UE-specific set can take some of its candidates from the common set's positions at the
+same level and its first size from the common set's first size, so common and
+UE-specific pairs on the same CCEs and size occur both with equal and with different
+c_init. Other candidates are distinct AL-aligned positions. Every set has its own RNTI
+set of 1 to 6 random pool entries while sets last.
+
+Pairs per slot are held to 120 (large) or 36 (small), which the engines finish well
+before the deadline, and four sets per cell of at most two sizes stay within the eight
+(size, c_init) classes of a cell, so every DCI sent is on a pair that is decoded. DCIs
+are placed on candidates of the sets in random order, on CCEs that no other DCI uses and
+that are streamed, with a size that fits (K <= E), an RNTI from the set's valid members
+and a random payload.
+
+Every LLR of a cell is noise at the cell's Es/N0, and the bits of each DCI replace the
+noise on its REs. Special CCEs then overwrite whole CCEs, chosen among all streamed CCEs
+of the cell, with one of: all zero, random +127, -127 or -128, all +127, all -127. A DCI
+is clean when its cell is at 12 dB or more and none of its CCEs is special. At 12 dB the
+raw bit error rate is below 1e-8, so even the uncoded worst case (AL1, K = E = 108)
+decodes, and blind_slot fails when a clean DCI is not reported. This keeps a broken
+transmitter from passing on noise alone. Every other expectation comes from the model.
+
+The builder prints each slot's configuration and DCIs, and the traffic of every slot, in
+the log.
+
+Testbench transmitter
+~~~~~~~~~~~~~~~~~~~~~
+
+``umt_encoder`` follows TS 38.212 clauses 7.3.2, 5.3.1 and 5.4.1 and TS 38.211 clauses
+7.3.2.2 to 7.3.2.5: the payload padded to 12 bits, CRC-24C over 24 ones and the payload
+with the RNTI on the last 16 parity bits, the input-bit interleaver, the polar transform on
+the frozen set, sub-block interleaving, bit selection by repetition, puncturing or
+shortening, and Gold-sequence scrambling from c_init. Its LLRs are those of the vector
+generator (QPSK of unit symbol energy, noise of variance N0/2 per component, LLR
+2 sqrt(2) x / N0, streamed as clip(round(8 LLR), -128, 127)), and ``candidate_slots``
+gives the stream REG slots of a candidate in mapping order from the interface
+specification's section LLR order. Code parameters, the frozen set and the input-bit
+interleaver pattern are taken from the reference model's ``code_params``,
+``frozen_mask`` and ``il_pattern``. The CRC, polar transform, sub-block interleaver,
+bit selection, Gold sequence and REG mapping are its own.
+
+encoder_check compares it with ``dv/tests/cases/encoder_vectors.txt``, written by
+``gen_vectors.py encoder`` from the generator's encoder (py3gpp ``nrPolarEncode`` and
+``nrRateMatchPolar`` for repetition, the generator's own puncturing and shortening
+encoder otherwise) and its CORESET mapping. The file holds all 644 valid (A, AL) pairs
+with a random payload, RNTI and c_init, and the REG order of every aligned candidate at
+every level of 16 CORESETs (the eight coreset_shape shapes and eight random ones). The
+test fails unless every line matches and the vectors cover every level and all three
+rate-matching modes.
 
 Vector generator
 ~~~~~~~~~~~~~~~~
@@ -195,10 +376,15 @@ serve as the list-8 reference. The reference decoder is part of the generator sc
 ====================================================== ==================================
 Command                                                Output
 ====================================================== ==================================
-``gen_vectors.py cases``                               every case file listed below
+``gen_vectors.py cases``                               every case file listed below but
+                                                       the merge cases
+``gen_vectors.py merge``                               the merge cases
 ``gen_vectors.py bler``                                one BLER summary per Es/N0 point
 ``gen_vectors.py bler --frames-only --frames-dir DIR`` BLER frame files in DIR, checked
                                                        against the committed summaries
+``gen_vectors.py corners``                             the punct_bound and
+                                                       repetition_al16_edges cases
+``gen_vectors.py encoder``                             ``encoder_vectors.txt`` for encoder_check
 ``gen_vectors.py selftest``                            self test only
 ====================================================== ==================================
 
@@ -220,8 +406,11 @@ blind_slot         random CORESETs (1 to 3 symbols, interleaved or not), one to 
                    sets with one invalid entry, DCIs on about half of the candidates
                    with the others left as noise, one candidate shared by a second
                    descriptor with another RNTI set, and the last CCE of the last cell
-                   all zero. Es/N0 is drawn per cell from 1 to 6 dB. Seeds 11 to 13
-                   (large) and 111 to 113 (small)
+                   all zero. A USS descriptor that follows a CSS descriptor of its cell
+                   is, in six cases of ten, one without its own scrambling ID: it takes
+                   the CSS c_init and first size, and about 60% of the CSS candidates,
+                   so those pairs merge. Es/N0 is drawn per cell from 1 to 6 dB. Seeds
+                   11 to 13 (large) and 111 to 113 (small)
 decode_time        one DCI of A = 140 at AL4, AL8 and AL16 (N = 512), 4 dB
 punct_al1          AL1 with A = 14 to 25, across the puncturing range 15 to 23 and
                    into shortening, 8 dB
@@ -229,6 +418,11 @@ punct_al2          AL2 with A = 38 to 71, across the puncturing range 39 to 70, 
                    split into several slots where the build's tables require
 punct_al4          AL4 with A = 60, 100, 139 and 140, 4 dB
 repetition_al16    AL16 with A = 1, 5, 11, 12 and 13, -4 dB
+punct_bound        the rate-matching boundary sizes of every AL (section Rate-matching
+                   boundaries), one candidate and one size per descriptor, a DCI on
+                   every pair with K <= E, 12 dB, one slot (large) or three (small)
+repetition_al16_   AL16 with A = 1, 2, 139 and 140, -4 dB
+edges
 coreset_shape0-7   five DCIs (AL16 to AL1) in CORESETs of 2 and 3 symbols, and
                    interleaved with (L, R) of (2, 2), (6, 3), (2, 6), (3, 2), (6, 2)
                    and (6, 3) over 1 to 3 symbols with various shifts, 6 dB
@@ -236,6 +430,11 @@ css_uss_css        CSS and USS descriptors on the same CCEs and size with differ
                    c_init, DCIs sent with the CSS c_init
 css_uss_uss        as above, DCIs sent with the USS c_init
 clipped            DCIs at 25 dB, where nearly every LLR saturates
+merge_shared       three cases (overlap, disjoint, creator) of descriptors that share
+                   candidates, 7 dB, as the shared_candidate test describes
+merge_cinit        CSS and USS descriptors on the same candidates and size, plus a
+                   second CSS descriptor, 7 dB
+merge_sizes        descriptors whose sizes partly agree, 7 dB
 ================== ===================================================================
 
 Every ``tx`` line carries whether the floating-point reference decoded that DCI. At the
@@ -304,7 +503,8 @@ umt_dci_tx            a transmitted DCI (``cell_id``, ``first_cce``, ``al``,
                       ``dci_size``, ``rnti``, ``payload``, ``cinit``, ``ref_ok``)
 umt_axil_driver       ``write(address, data, resp, strobe)``, ``read(address, data,
                       resp)``, ``write_ok`` and ``read_ok``. AW and W start after
-                      independent random delays, so either may lead
+                      independent random delays, so either may lead. Both channels are
+                      driven from one loop, so the driver forks no process
 umt_axis_driver       ``send_block(cell, llrs, cut_beats)``, ``finish_block``,
                       ``send_orphan_beats``, ``send_long_block``, ``send_unconfigured``.
                       Random gaps between blocks, random tvalid drops, junk in
@@ -317,10 +517,18 @@ umt_case_reader       ``open(path)``, ``next(txn)`` until it returns 0, then ``e
                       is empty at the end of the file or names the faulty line
 umt_slot_builder      ``build_noise()`` and ``build_mixed(base)``, one ``randomize()``
                       per slot
+umt_rand_slot_builder ``build()`` gives a random slot with its DCIs encoded and its LLRs,
+                      ``must_decode`` the clean DCIs of that slot, ``summary(txn)``
+umt_encoder           ``encode(payload, rnti, al, cinit, bits)``, ``candidate_slots``,
+                      ``channel_llr(sign, n0)``
+umt_encoder_check     ``run(path)`` checks the transmitter against a vector file
+umt_error_log         ``add(source, text)``, ``count`` and ``first``, shared by the
+                      drivers, the memory monitor and the sequencer
 umt_slot_seq          ``configure``, ``start(first)``, ``run_slot(txn, next)``,
                       ``run(slots)``, and the steps ``write_coresets``,
                       ``commit_coresets``, ``write_tables``, ``commit``, ``stream`` and
-                      ``tick`` for directed tests
+                      ``tick`` for directed tests. Setting ``cancel`` makes a running
+                      sequence return after the transfer it has in flight
 ===================== ==================================================================
 
 The memory monitor flags a valid or ready that is not low in reset, an unknown
@@ -343,6 +551,15 @@ asserts in the middle of a transfer. A reset test asserts ``rst_n`` during traff
 releases it, and calls the driver at once with ``max_valid_delay`` (AXI4-Lite) or
 ``max_gap`` and ``drop_percent`` (stream) at 0, so the first transfer is offered in the
 first cycle after reset.
+
+A run ends in one place in ``umt_tb``: when the test returns, the watchdog expires or the
+error log receives its first entry. The verdict is printed first. The environment's
+workers (memory model, slot collector, firmware and cycle counter) then leave their loops
+within a transfer, a worker still running after 2,000 cycles is killed and noted in the
+log, the remaining processes of the test are ended with ``disable fork``, and only then
+is ``$finish`` called. The reset is served by polling at each falling clock edge, so no
+process waits on a mailbox at the end. Verilator 5.052 can crash while it tears down a
+process that still waits, which is why the run ends this way.
 
 Directed top-level tests
 ------------------------
@@ -415,6 +632,139 @@ its 3-bit ``tuser`` field and that case runs in the small build only.
 Two expectations rest on readings of the specification that are not spelled out in it. A
 commit refused while another is armed is taken to leave the armed commit in place. A
 refused commit flags the SLOT_END of the slot it named.
+
+Corner and error tests
+----------------------
+
+The corner cases of the requirements and the errors of the interface specification are
+tested by the class ``umt_corner_tests``. It extends ``umt_dir_tests`` and uses its
+firmware, monitor and slot bookkeeping, so every slot it ticks is checked by the
+scoreboard. A second monitor records every record on the AXI4 write port with the cycle
+of its second beat, which lets a test place a record relative to a tick.
+
+====================== ================================================================
+Test                   Stimulus and checks
+====================== ================================================================
+punct_sizes            the punct_bound, punct_al1, punct_al2 and punct_al4 cases. Before
+                       the run the test recomputes validity, N and the rate-matching
+                       mode of every size at every AL with the reference model's code
+                       parameters and fails when the cases lack either side of a step.
+                       Every DCI that the floating-point reference decoded must come
+                       back, and the scoreboard checks its payload
+repetition_al16        the repetition_al16 and repetition_al16_edges cases (A = 1 to 13,
+                       139 and 140 at AL16), with the same payload check
+deadline_in_enum       the same slot with its deadline 1 to 30 cycles after its start.
+                       Every pair must be accounted for, and below the number of pairs
+                       (enumeration takes one pair per cycle and dispatch follows it)
+                       every decode must be reported as an ABORT of stage QUEUED
+deadline_mid_decode    a slot of ten decodes (the CSS case and a descriptor of A = 100
+                       and 140 on three more candidates) with its deadline swept over
+                       the slot, then a deadline under output stall with the next
+                       slot's SKIP records waiting, then a slot decoded in full
+tables_rewrite_drain   RNTI pool, RNTI sets and descriptors rewritten and committed for
+                       the next slot while the last slot's records are held by an output
+                       stall, with that slot's deadline falling after the new tables
+                       are applied, then the old tables again
+error_codes            error codes 0 to 6, 10 and 11 in turn
+skip_reasons           one slot for each SKIP reason 1 to 6, 8 and 9
+list_full              a decode list filled exactly, then 2 x NUM_CAND - 1 pairs over
+                       NUM_CAND candidates
+enum_budget            exactly 2 x NUM_CAND pairs, then one pair more
+====================== ================================================================
+
+Rate-matching boundaries
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The boundary sizes come from ``boundary_sizes`` in the vector generator, which applies
+the code parameters of the decoding algorithm chapter to every size from 1 to 140. The
+state of a size at one AL is its validity (K <= E), N, the rate-matching mode, the
+pre-freeze limit of TS 38.212 clause 5.4.1.1 and whether that limit removes a position
+that would otherwise carry information. Both sizes of every step in this state are
+taken, together with A = 1 and A = 140.
+
+=== ================================ =================================================
+AL  Sizes                            Steps
+=== ================================ =================================================
+1   1, 14, 15, 23, 24, 84, 85, 140   pre-freeze binds from 15, shortening from 24,
+                                     K > E from 85
+2   1, 38, 39, 70, 71, 140           pre-freeze binds from 39, shortening from 71
+4   1, 80, 81, 140                   pre-freeze binds from 81
+8   1, 140                           repetition at every size
+16  1, 140                           repetition at every size
+=== ================================ =================================================
+
+A pair with K > E carries no DCI and gives a SKIP record.
+
+Deadline sweep
+~~~~~~~~~~~~~~
+
+The deadline is placed by cycle offsets from the tick that starts the slot's decode, as
+the class's monitor sees both ticks. A first slot with its deadline 30,000 cycles away
+gives the offset of each decode's first record. The sweep then uses, in random order,
+offsets every 28 cycles over 420 cycles from 24 cycles past the end of enumeration, 10,
+22, 34 and 50 cycles before the first record of each of the first NUM_ENGINES decodes,
+and evenly spaced offsets up to the last record. The slot after each swept slot has no
+tables, and every slot closes before the next one starts. From the records the test
+finds what became of each decode at each offset (ABORT with its stage, or done) and
+checks that:
+
+* the dispatched decodes are a prefix of the dispatch order;
+* at most NUM_ENGINES decodes are aborted in setup and at most NUM_ENGINES in decode;
+* a decode whose first record came more than 24 cycles before the offset in the first
+  slot is not aborted;
+* the state of a decode never goes back as the offset grows;
+* ABORT_COUNT equals the ABORT records, and ERR_STATUS and IRQ_STATUS bit 2 stay clear.
+
+Every engine is free at the start, so the first NUM_ENGINES decodes go to engines 0
+upwards. The test fails unless each of them was aborted in setup at one offset, in
+decode at another and finished at a third with its first record written more than 4
+cycles after the deadline, which is taken as a deadline in its verdict stage. It also
+needs an offset with a decode queued behind busy engines. Both ticks are moved alike when the tick is registered at the port, so the
+offsets keep their meaning.
+
+Error codes
+~~~~~~~~~~~
+
+Every error code is raised by a top-level test that checks its ERR_STATUS bit with no
+other bit set, ERR_FIRST, IRQ_STATUS bit 2 and ``irq_o`` with only the error interrupt
+enabled, and that both clear again with ERR_STATUS. The slot in ERR_FIRST is checked
+where the rule fixes it: the counter value of the register write for codes 0 to 4 and 6,
+and the slot number plus one for codes 7 to 9, which enumeration raises after the tick
+that starts the slot's decode. Codes 5, 10 and 11 are checked without the slot.
+
+==== ==================== ======================= =======================================
+Code Name                 Tests                   Response or record also checked
+==== ==================== ======================= =======================================
+0    TABLE_WR_ARMED       error_codes,            SLVERR, table entry unchanged
+                          commit_races
+1    LATE_COMMIT          error_codes,            SLVERR, armed commit kept, LATE_COMMIT
+                          commit_races            flag in the named slot's SLOT_END
+2    CORESET_COMMIT       error_codes,            SLVERR, nothing armed
+                          coreset_commit
+3    CORESET_WR_ARMED     error_codes,            SLVERR, CORESET shadow unchanged
+                          coreset_commit
+4    STREAM_RANGE         error_codes,            slot decoded from the CCEs in range
+                          stream_framing
+5    STREAM_OPEN_AT_TICK  error_codes,            complete CCEs kept, the rest skipped
+                          stream_framing
+6    STREAM_FRAMING       error_codes,            beats discarded
+                          stream_framing
+7    DESC_INVALID         skip_reasons            SKIP records with reasons 1, 2, 4, 5,
+                                                  6, 8 and 9, and reason 3 with no error
+8    LIST_FULL            list_full               SKIP records with reason 7, none when
+                                                  the list is filled exactly
+9    ENUM_BUDGET          enum_budget             SLOT_END with the ENUM_BUDGET flag and
+                                                  2 x NUM_CAND pairs, no flag at exactly
+                                                  2 x NUM_CAND
+10   AXI_WRITE            error_codes,            RING_ERR_IDX valid and cleared with the
+                          write_error             bit, a record lost to firmware
+11   OVERRUN              error_codes, overrun    OVERRUN_COUNT, SLOT_END overrun fields
+                                                  against the missing slot numbers
+==== ==================== ======================= =======================================
+
+commit_races, coreset_commit, stream_framing, write_error and overrun check the bit and
+ERR_FIRST but not the interrupt. The SKIP, DTX, DCI and SLOT_END records of every slot
+are compared with the reference model by the scoreboard.
 
 Accuracy and false-alarm tests
 ------------------------------
@@ -577,8 +927,14 @@ size. Each slot takes one of these table shapes:
 =========== ==================================================================
 Shape       Content
 =========== ==================================================================
-normal      random descriptors with pairs of every SKIP reason, one or two sizes
-dense       clean pairs, more valid pairs than NUM_DECODES (LIST_FULL)
+normal      random descriptors with pairs of every SKIP reason, one or two sizes,
+            in half of the slots over shared candidates as in merge
+merge       clean pairs of descriptors over one window of the candidate table
+            whose entries repeat a few candidates, two cells, two scrambling
+            inits and sizes from a palette of three, so most pairs merge
+dense       clean pairs, more distinct pairs than NUM_DECODES (LIST_FULL), and a
+            last quarter of descriptors that repeat descriptor 0 with other RNTI
+            sets, so their pairs merge after the list has filled
 budget      three descriptors spanning the candidate table (ENUM_BUDGET)
 class       one cell with more than eight (size, c_init) classes (CLASS_BUDGET)
 empty       no tables applied for the slot (NO_TABLES)
@@ -607,10 +963,15 @@ Expectation
 
 At each slot start the testbench walks the tables as the Scheduling section of the
 interface specification describes. It finds the SKIP reason of every pair, the class
-budget per cell, the decode list and the pair count under the budget. Decode indices
-are given in creation order. Every created decode is owned by its descriptor for every
-RNTI, with no multi flags. Dispatch order is AL16 down to AL1, in creation order within
-a level.
+budget per cell, the decode list with its merges, and the pair and merge counts under
+the budget. A valid pair is compared with every decode of the slot on cell, first CCE,
+AL, size and scrambling init. A hit is merged, even when the list is full: it ORs the
+pair's RNTI mask into the decode, sets the descriptor's bit of DESC_MASK, makes the
+descriptor the owner of every RNTI new to the mask, and sets the multiple flag of every
+RNTI already in the mask whose owner is another descriptor. Only a miss is checked
+against NUM_DECODES. Decode indices are given in creation order, and each decode keeps
+the descriptor of its first pair. Dispatch order is AL16 down to AL1, in creation order
+within a level.
 
 ===================== =============================================================
 Check                 Rule
@@ -619,15 +980,18 @@ Dispatch              one engine at a time, the lowest-numbered ready one, never
                       a tick's cycle, never before the slot's pairs can have been
                       enumerated, and no engine left ready for 64 cycles while
                       decodes wait
-Job                   every field of job_t, the pool values and CORESET of the
-                      slot, the screen settings of the dispatch cycle
+Job                   every field of job_t, including DESC_MASK and, for the RNTIs
+                      of the merged mask, the owners and multiple flags, the pool
+                      values and CORESET of the slot, the screen settings of the
+                      dispatch cycle
 Slot parity           the same for all jobs of a slot, never that of another slot
                       with reports outstanding
 abort_o               high exactly in the tick's cycles
 Records               per slot in slot order: SKIP records in enumeration order,
                       ABORT records in decode index order with the stage the engine
-                      reported (QUEUED when never dispatched), then SLOT_END with
-                      every count and flag, and DCI count, DTX count and sequence 0
+                      reported (QUEUED when never dispatched), the merged RNTI mask
+                      and DESC_MASK, then SLOT_END with every count including MERGED
+                      and every flag, and DCI count, DTX count and sequence 0
 Closing               no closing record of a slot before its deadline or its last
                       verdict, and never before all its dispatched decodes reported
 Overrun               at a tick with ``enable_i`` high, when ``cur_slot_o`` names a
@@ -653,7 +1017,9 @@ Results
 
 The testbench prints each kind of failure once with its cycle, then a count per kind and
 coverage counts (slots, overrun ticks, slots closed early and at the deadline, ABORT
-stages, list-full and budget slots, SKIP records per reason). It ends with
+stages, list-full and budget slots, merged pairs and those merged with the list full,
+masked RNTIs with the multiple flag or owned by a later descriptor, SKIP records per
+reason). It ends with
 ``TEST sched PASSED`` or ``TEST sched FAILED: <first failure>``. ``+UMT_TRACE`` prints
 ticks, jobs, reports, records and ``cur_slot_o`` changes. ``+UMT_NO_CLASS_BUDGET``
 drops the class budget from the expectation. It is for diagnosis only and is not used

@@ -455,6 +455,7 @@ def blind_slot(build, seed):
         cs = slot.coresets[cell]
         n_id = int(rng.integers(0, 1008))
         classes = set()
+        css_desc = None
         for _ in range(int(rng.integers(1, 5))):
             if len(slot.desc) >= desc_budget:
                 break
@@ -462,19 +463,28 @@ def blind_slot(build, seed):
             cinit = pdcch_cinit(int(rng.choice(pool)), int(rng.integers(0, 65536))) if uss \
                 else pdcch_cinit(0, n_id)
             sizes = sorted(set(int(a) for a in rng.choice(np.arange(1, 141), int(rng.integers(1, 3)))))
+            cands = []
+            # a uss without its own scrambling id shares the css c_init, its fallback size
+            # and part of its candidates, as the search-space hashing often gives
+            if uss and css_desc is not None and rng.random() < 0.6:
+                _, _, css_sizes, cinit, first, count = slot.desc[css_desc]
+                sizes = sorted({css_sizes[0], int(rng.integers(1, 141))})
+                cands = [slot.cand[c] for c in range(first, first + count) if rng.random() < 0.6]
             if len(classes | {(a, cinit) for a in sizes}) > CLASSES_PER_CELL:
                 continue
             classes |= {(a, cinit) for a in sizes}
-            cands = []
             for al in (1, 2, 4, 8, 16):
                 if al > cs.num_cce:
                     continue
                 for cce in aligned_cces(rng, cs.num_cce, al, int(rng.integers(0, 3))):
-                    cands.append((cce, al))
+                    if (cce, al) not in cands:
+                        cands.append((cce, al))
             room = limits["cand"] - len(slot.cand)
             if not cands or room <= 0:
                 continue
-            slot.add_desc(cell, int(rng.integers(0, 16)), sizes, cinit, cands[:room])
+            index = slot.add_desc(cell, int(rng.integers(0, 16)), sizes, cinit, cands[:room])
+            if not uss and css_desc is None:
+                css_desc = index
     # shared candidate under a second rnti set
     if slot.desc and len(slot.desc) < desc_budget:
         cell, rnti_set, sizes, cinit, first, count = slot.desc[0]
@@ -601,6 +611,214 @@ def make_cases(out_dir, command):
               f"{len(slot.tx)} dcis")
 
 
+# merging of identical pairs
+
+def shared_desc(slot, cell, rnti_set, sizes, cinit, first, count):
+    """A descriptor over candidate table entries that another descriptor already lists."""
+    assert first + count <= len(slot.cand)
+    slot.desc.append((cell, rnti_set, list(sizes), cinit, first, count))
+    assert len(slot.desc) <= slot.limits["desc"]
+    return len(slot.desc) - 1
+
+
+def merge_shared(build, seed):
+    """Shared candidates whose descriptors carry overlapping, disjoint and empty RNTI sets."""
+    slots = []
+
+    slot = Slot(f"merge_shared_{build}_overlap", build, seed, "overlapping rnti sets on shared candidates")
+    pool = slot.make_pool()
+    slot.set_mask(1, [0, 1, 2, 3])
+    slot.set_mask(2, [2, 3, 4, 5])
+    slot.set_mask(3, [6, 7])
+    slot.add_cell(0, Coreset(0, 48, 2, True, 2, 2, 11), 7.0)
+    cinit = pdcch_cinit(0, 321)
+    d0 = slot.add_desc(0, 1, [41], cinit, [(0, 4), (8, 8), (16, 4), (24, 2)])
+    d1 = shared_desc(slot, 0, 2, [41, 57], cinit, 0, 4)
+    d2 = slot.add_desc(0, 3, [41], cinit, [(0, 4), (32, 8)])
+    slot.transmit(d2, 4, 41, pool[7])
+    slot.transmit(d0, 1, 41, pool[2])
+    slot.transmit(d1, 2, 57, pool[4])
+    slot.transmit(d1, 3, 41, pool[5])
+    slot.transmit(d2, 5, 41, pool[6])
+    slots.append(slot)
+
+    slot = Slot(f"merge_shared_{build}_disjoint", build, seed + 1, "disjoint rnti sets on shared candidates")
+    pool = slot.make_pool()
+    slot.set_mask(4, [8, 9])
+    slot.set_mask(5, [10, 11])
+    slot.add_cell(0, Coreset(0, 24, 1, False, 6, 2, 0), 7.0)
+    cinit = pdcch_cinit(pool[10], 0x155)
+    d0 = slot.add_desc(0, 4, [30], cinit, [(0, 8), (8, 4), (12, 2)])
+    d1 = shared_desc(slot, 0, 5, [30], cinit, 0, 3)
+    d2 = slot.add_desc(0, 4, [30], cinit, [(0, 8)])
+    slot.transmit(d2, 3, 30, pool[9])
+    slot.transmit(d1, 1, 30, pool[10])
+    slot.transmit(d0, 2, 30, pool[8])
+    slots.append(slot)
+
+    slot = Slot(f"merge_shared_{build}_creator", build, seed + 2,
+                "the creating descriptor holds no rnti of the dci, empty and invalid entries")
+    pool = slot.make_pool()
+    slot.pool[3]["valid"] = False
+    slot.pool[12]["valid"] = False
+    slot.set_mask(6, [12])
+    slot.set_mask(7, [1])
+    slot.set_mask(8, [1, 2])
+    slot.set_mask(9, [2])
+    slot.set_mask(10, [3, 4])
+    slot.add_cell(0, Coreset(0, 24, 3, False, 6, 2, 0), 7.0)
+    slot.add_cell(1, Coreset(2, 16, 1, True, 6, 2, 40), 7.0)
+    cinit = pdcch_cinit(0, 77)
+    d0 = slot.add_desc(0, 6, [20], cinit, [(0, 16), (16, 4)])
+    d1 = shared_desc(slot, 0, 7, [20], cinit, 0, 2)
+    d2 = shared_desc(slot, 0, 8, [20], cinit, 0, 2)
+    d3 = shared_desc(slot, 0, 9, [20], cinit, 0, 1)
+    d4 = shared_desc(slot, 0, 10, [20], cinit, 1, 1)
+    d5 = slot.add_desc(1, 7, [20], cinit, [(0, 16)])
+    slot.transmit(d3, 0, 20, pool[2])
+    slot.transmit(d1, 1, 20, pool[1])
+    slot.transmit(d5, 2, 20, pool[1])
+    assert d0 == 0 and d2 == 2 and d4 == 4
+    slots.append(slot)
+    return slots
+
+
+def merge_cinit(build, seed):
+    slot = Slot(f"merge_cinit_{build}", build, seed, "same candidates and size under two scrambling inits")
+    pool = slot.make_pool()
+    slot.set_mask(0, [0, 1, 2])
+    slot.set_mask(1, [3, 4])
+    slot.set_mask(2, [5])
+    slot.add_cell(0, Coreset(0, 24, 2, True, 6, 2, 3), 7.0)
+    css = pdcch_cinit(0, 500)
+    uss = pdcch_cinit(pool[3], 0x2F1)
+    d0 = slot.add_desc(0, 0, [41], css, [(0, 4), (8, 8)])
+    d1 = shared_desc(slot, 0, 1, [41], uss, 0, 2)
+    d2 = slot.add_desc(0, 2, [41], css, [(0, 4), (16, 4)])
+    slot.transmit(d1, 0, 41, pool[3])
+    slot.transmit(d0, 1, 41, pool[1])
+    slot.transmit(d2, 3, 41, pool[5])
+    return [slot]
+
+
+def merge_sizes(build, seed):
+    slot = Slot(f"merge_sizes_{build}", build, seed, "sizes shared by part of the descriptors")
+    pool = slot.make_pool()
+    slot.set_mask(0, [0, 1])
+    slot.set_mask(1, [2, 3])
+    slot.set_mask(2, [4])
+    slot.set_mask(3, [5])
+    slot.add_cell(0, Coreset(0, 40, 1, False, 6, 2, 0), 7.0)
+    cinit = pdcch_cinit(0, 900)
+    d0 = slot.add_desc(0, 0, [39, 57], cinit, [(0, 4), (8, 4), (16, 8)])
+    d1 = shared_desc(slot, 0, 1, [57, 70], cinit, 0, 3)
+    d2 = slot.add_desc(0, 2, [30, 30], cinit, [(24, 2)])
+    d3 = slot.add_desc(0, 3, [45], cinit, [(32, 4), (32, 4)])
+    slot.transmit(d1, 0, 57, pool[2])
+    slot.transmit(d1, 1, 70, pool[3])
+    slot.transmit(d0, 2, 39, pool[0])
+    slot.transmit(d2, 3, 30, pool[4])
+    slot.transmit(d3, 4, 45, pool[5])
+    return [slot]
+
+
+def make_merge_cases(out_dir, command):
+    os.makedirs(out_dir, exist_ok=True)
+    for build in ("large", "small"):
+        for prefix, maker, seed in (("merge_shared", merge_shared, 700), ("merge_cinit", merge_cinit, 710),
+                                    ("merge_sizes", merge_sizes, 720)):
+            path = os.path.join(out_dir, f"{prefix}_{build}.case")
+            for index, slot in enumerate(maker(build, seed)):
+                slot.write(path, command, "w" if index == 0 else "a")
+                print(f"{slot.name}: {len(slot.desc)} descriptors, {len(slot.cand)} candidates, "
+                      f"{len(slot.tx)} dcis")
+
+
+# rate-matching boundaries, TS 38.212 clauses 5.3.1 and 5.4.1.1
+
+def prefreeze_limit(e, n, mode):
+    if mode != "puncturing":
+        return 0
+    if e >= 3 * n / 4:
+        return int(np.ceil(3 * n / 4 - e / 2))
+    return int(np.ceil(9 * n / 16 - e / 4))
+
+
+def prefreeze_binds(k, e, n, mode):
+    """True when the low-index freeze removes a position that would otherwise carry info."""
+    limit = prefreeze_limit(e, n, mode)
+    if limit == 0:
+        return False
+    punctured = set(subblock_pattern(n)[: n - e].tolist())
+    order, _ = generate_5g_ranking(0, n, sort=False)
+    usable = [int(i) for i in order if int(i) not in punctured]
+    return min(usable[len(usable) - k:]) < limit
+
+
+def rate_match_state(a_bits, al):
+    k, e, n, mode = code_params(a_bits, al)
+    if k > e:
+        return ("invalid",)
+    return (n, mode, prefreeze_limit(e, n, mode), prefreeze_binds(k, e, n, mode))
+
+
+def boundary_sizes(al, sizes=range(1, 141)):
+    """Both sides of every size step that changes N, the mode, validity or the pre-freeze."""
+    sizes = list(sizes)
+    found = {sizes[0], sizes[-1]}
+    for a, b in zip(sizes, sizes[1:]):
+        if rate_match_state(a, al) != rate_match_state(b, al):
+            found.update((a, b))
+    return sorted(found)
+
+
+def listed_slots(prefix, build, seed, pairs, esn0_db, comment):
+    """Each (al, size) pair on its own candidate, one size per descriptor, a dci on every
+    valid pair; split into slots as the build's cells, classes and descriptors allow."""
+    limits = BUILDS[build]
+    per_slot = min(limits["cells"] * CLASSES_PER_CELL, limits["desc"])
+    chunks = [pairs[i:i + per_slot] for i in range(0, len(pairs), per_slot)]
+    slots = []
+    for index, chunk in enumerate(chunks):
+        name = f"{prefix}_{build}" if len(chunks) == 1 else f"{prefix}_{build}_{index}"
+        slot = Slot(name, build, seed + index, comment)
+        rng = slot.rng
+        pool = slot.make_pool()
+        slot.set_mask(0, range(16))
+        for cell in range(limits["cells"]):
+            items = chunk[cell * CLASSES_PER_CELL:(cell + 1) * CLASSES_PER_CELL]
+            if not items:
+                break
+            items = sorted(items, key=lambda pair: -pair[0])
+            cces = sum(al for al, _ in items)
+            slot.add_cell(cell, Coreset(slot.next_base16(), max(cces, 6), 1, False, 6, 2, 0), esn0_db)
+            cinit = pdcch_cinit(0, int(rng.integers(0, 1008)))
+            cce = 0
+            for al, size in items:
+                d = slot.add_desc(cell, 0, [size], cinit, [(cce, al)])
+                k, e, _, _ = code_params(size, al)
+                if k <= e:
+                    slot.transmit(d, slot.desc[d][4], size, int(rng.choice(pool)))
+                cce += al
+        slots.append(slot)
+    return slots
+
+
+def make_corner_cases(out_dir, command):
+    cases = []
+    for build in ("large", "small"):
+        pairs = [(al, a) for al in (1, 2, 4, 8, 16) for a in boundary_sizes(al)]
+        cases += listed_slots("punct_bound", build, 310, pairs, 12.0,
+                              "sizes on both sides of every rate-matching boundary")
+        pairs = [(16, a) for a in (1, 2, 139, 140)]
+        cases += listed_slots("repetition_al16_edges", build, 320, pairs, -4.0,
+                              "heavy repetition at the smallest and largest sizes")
+    os.makedirs(out_dir, exist_ok=True)
+    for slot in cases:
+        slot.write(os.path.join(out_dir, slot.name + ".case"), command)
+        print(f"{slot.name}: {len(slot.desc)} descriptors, {len(slot.tx)} dcis")
+
+
 # bler frames and reference summaries
 
 BLER_POINTS = {
@@ -688,6 +906,61 @@ def self_test():
     return ok
 
 
+# encoder vectors for the testbench transmitter
+
+def hex_bits(bits):
+    """Bits in order, the first in the top bit of the first digit, zero padded."""
+    bits = list(int(b) for b in bits) + [0] * ((-len(bits)) % 4)
+    return "".join(f"{8 * a + 4 * b + 2 * c + d:x}" for a, b, c, d in zip(*[iter(bits)] * 4))
+
+
+def stream_positions(cs):
+    """Stream REG slot (CCE x 6 + place in its stream order) of every CORESET REG."""
+    place = {}
+    for cce in range(cs.num_cce):
+        for slot, reg in enumerate(cs.cce_regs(cce)):
+            place[reg] = cce * 6 + slot
+    return place
+
+
+def encoder_vectors(path, command, seed=900):
+    rng = np.random.default_rng(seed)
+    lines = [f"# generated by {command}",
+             "# code A AL RNTI CINIT PAYLOAD BITS: scrambled rate-matched bits, hex, first bit in the top",
+             "# map NUM_CCE D IL L R SHIFT FIRST_CCE AL REGS: stream REG slots in mapping order"]
+    count = 0
+    for al in (1, 2, 4, 8, 16):
+        for size in range(1, 141):
+            k, e, n, mode = code_params(size, al)
+            if k > e:
+                continue
+            payload = rng.integers(0, 2, size)
+            rnti = int(rng.integers(1, 0x10000))
+            cinit = int(rng.integers(0, 1 << 31))
+            bits = np.array(dci_encode(payload, rnti, al), int) ^ gold(cinit, e)
+            lines.append(f"code {size} {al} {rnti:04x} {cinit:08x} {hex_bits(payload)} {hex_bits(bits)}")
+            count += 1
+    shapes = [(12, 2, False, 6, 2, 0), (18, 3, False, 6, 2, 0), (16, 1, True, 2, 2, 5),
+              (24, 1, True, 6, 3, 7), (16, 2, True, 2, 6, 100), (18, 3, True, 3, 2, 274),
+              (24, 3, True, 6, 2, 31), (24, 2, True, 6, 3, 1)]
+    for _ in range(8):
+        cs = random_coreset(rng, 0, 48)
+        shapes.append((cs.num_cce, cs.duration, cs.interleaved, cs.bundle, cs.il_size, cs.shift))
+    maps = 0
+    for num_cce, duration, interleaved, bundle, il_size, shift in shapes:
+        cs = Coreset(0, num_cce, duration, interleaved, bundle, il_size, shift)
+        place = stream_positions(cs)
+        for al in (1, 2, 4, 8, 16):
+            for first in range(0, num_cce - al + 1, al):
+                regs = [place[reg] for reg, re in cs.candidate_res(first, al) if re == 0]
+                lines.append(f"map {num_cce} {duration} {int(interleaved)} {cs.bundle} {cs.il_size} "
+                             f"{cs.shift} {first} {al} " + " ".join(str(r) for r in regs))
+                maps += 1
+    with open(path, "w") as handle:
+        handle.write("\n".join(lines) + "\n")
+    print(f"{path}: {count} codes, {maps} candidate maps")
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     sub = parser.add_subparsers(dest="command", required=True)
@@ -701,7 +974,13 @@ def main():
                       help="write frames and check them against the committed summaries")
     bler.add_argument("--esn0", type=float, nargs="+",
                       default=sorted({p for points in BLER_POINTS.values() for p in points}))
+    merge = sub.add_parser("merge", help="slots whose search spaces share candidates")
+    merge.add_argument("--out", default="dv/tests/cases")
     sub.add_parser("selftest", help="encoder against the reference decoder, noiseless")
+    sub.add_parser("corners", help="rate-matching boundary and repetition edge cases").add_argument(
+        "--out", default="dv/tests/cases")
+    encoder = sub.add_parser("encoder", help="vectors for the testbench transmitter")
+    encoder.add_argument("--out", default="dv/tests/cases/encoder_vectors.txt")
     args = parser.parse_args()
     kept = []
     skip = False
@@ -719,6 +998,12 @@ def main():
         return 1
     if args.command == "cases":
         make_cases(args.out, command)
+    elif args.command == "merge":
+        make_merge_cases(args.out, command)
+    elif args.command == "corners":
+        make_corner_cases(args.out, command)
+    elif args.command == "encoder":
+        encoder_vectors(args.out, command)
     else:
         if args.frames_only and not args.frames_dir:
             print("--frames-only needs --frames-dir")
