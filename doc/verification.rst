@@ -1096,3 +1096,40 @@ gone        the old text was not found
 
 The run prints one line per row and a summary, and ends with a non-zero status unless
 every row was killed or survived with a reason in the table.
+
+Continuous integration
+----------------------
+
+``.ci/run`` installs the apt packages and the Python environment it needs, runs
+``make lint`` for both builds, and then runs these steps in two lanes that share the
+machine's cores (four lanes from eight cores up). A lane takes the next step when its
+step ends.
+
+================ ===================================================================
+Step             Command
+================ ===================================================================
+test_large       ``make test BUILD=large``
+test_small       ``make test BUILD=small``, then in the same lane the README command
+                 ``make test BUILD=small SEED=11 TEST=blind_slot``, which rebuilds
+                 the same testbench
+mutants          ``make mutants MUTANT_SET=unit``
+elab_large       ``make elab BUILD=large``
+elab_small       ``make elab BUILD=small``
+================ ===================================================================
+
+CI must finish within 90 minutes on two cores and 45 minutes on eight. The whole suite
+of both builds took 28 minutes on eight cores, so the CI suites were cut. Both builds
+run the same fixed-point algorithm and the same register, stream and ring logic, so
+the large build's CI suite keeps the tests whose outcome depends on four engines
+(decoding, merging, record order, deadlines, ring and reset under traffic) and the small
+build runs every test. blind_slot seed 11 of the small build is run by the README
+command. The tests that left a CI suite are listed in ``dv/tests/full_<build>.txt``,
+and ``make test-full BUILD=<build>`` runs them together with the CI suite.
+
+The mutants judged by a unit testbench run in CI. Those judged by a top-level test each
+need their own build of the top-level testbench (about eight minutes of one core in the
+small build), so they do not fit the time and run only through ``make mutants``.
+
+The runner prints the wall time of every build and test run at the end of its output
+(``time run <test>_<seed>: N s``). The split above was chosen from the structure of the
+tests and from the eight-core figure. It has not been timed on two cores.
