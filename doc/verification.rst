@@ -1097,6 +1097,224 @@ gone        the old text was not found
 The run prints one line per row and a summary, and ends with a non-zero status unless
 every row was killed or survived with a reason in the table.
 
+Results
+~~~~~~~
+
+Two draws are in the table: seed 1 over pm_sort, ratercv, crc, screen, out and llr_in
+(rows m01 to m20), and seed 2 over sched, nodes, codecfg and regs (rows m21 to m32),
+drawn from the scheduler after its split into enumeration, merge, dispatch and closing
+and from the other three units as they stood before their pending changes. Each draw is
+half control and half datapath.
+
+``make mutants`` was run once on the first draw, on a shared machine. The unit rows were
+run as listed below. The top-level testbench did not finish building against the
+unchanged RTL within an hour, so that build was stopped and the ten rows judged by a
+top-level test have not been run. The second draw has not been run. A row marked "not
+run" has no result yet, which is neither a kill nor a survival.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 22 36 10 14 12
+
+   * - Row
+     - Line
+     - Change
+     - Class
+     - Test
+     - Result
+   * - m01
+     - umt_ratercv_ybuf.sv:82
+     - relation: ``for (int unsigned b = 0; b <= BANKS; b++) begin``
+     - control
+     - unit ratercv
+     - survived, equivalent (reason in the table)
+   * - m02
+     - umt_out.sv:394
+     - invert_cond: ``if (!(m_axi_bresp_i[1])) begin``
+     - control
+     - write_error, seed 26
+     - not run (reference build stopped)
+   * - m03
+     - umt_ratercv_order.sv:221
+     - eq_ne: ``if (state_q != ST_DIVIDE) begin``
+     - control
+     - unit ratercv
+     - killed: setup timed out
+   * - m04
+     - umt_ratercv.sv:390
+     - relation: ``for (int unsigned l = 0; l <= BEAT_LLRS; l++) begin``
+     - control
+     - unit ratercv
+     - killed: wrong code position value
+   * - m05
+     - umt_ratercv_order.sv:224
+     - stuck_1: ``step_q <= '1;``
+     - control
+     - unit ratercv
+     - killed: wrong REG read address
+   * - m06
+     - umt_ratercv_ybuf.sv:159
+     - invert_cond: ``if (!(read_valid_q)) begin``
+     - control
+     - unit ratercv
+     - killed: transfer timed out
+   * - m07
+     - umt_llr_in.sv:456
+     - stuck_0: ``assign rd_valid_o = '0;``
+     - control
+     - stream_framing, seed 24
+     - not run (reference build stopped)
+   * - m08
+     - umt_pm_sort.sv:287
+     - relation: ``for (int unsigned entry = 1; entry <= LIST_SIZE; entry++) begin``
+     - control
+     - unit pm_sort
+     - running at the last commit
+   * - m09
+     - umt_ratercv.sv:281
+     - stuck_1: ``zero_count_q <= '1;``
+     - control
+     - unit ratercv
+     - killed: wrong zero count
+   * - m10
+     - umt_screen.sv:84
+     - invert_cond: ``if (!(start_i)) begin``
+     - control
+     - css_uss, seed 6
+     - not run (reference build stopped)
+   * - m11
+     - umt_out.sv:251
+     - and_or: ``assign pos = issue_idx_q | pos_mask;``
+     - datapath
+     - ring_full, seed 25
+     - not run (reference build stopped)
+   * - m12
+     - umt_llr_in.sv:371
+     - stuck_1: ``rd_addr |= '1;``
+     - datapath
+     - stream_framing, seed 24
+     - not run (reference build stopped)
+   * - m13
+     - umt_ratercv.sv:178
+     - stuck_0: ``k_base_q <= '0;``
+     - datapath
+     - unit ratercv
+     - killed: wrong code position value
+   * - m14
+     - umt_pm_sort.sv:219
+     - off_by_one: ``min_metric_q[stage] <= min_metric_q[stage-2];``
+     - datapath
+     - unit pm_sort
+     - running at the last commit
+   * - m15
+     - umt_out.sv:247
+     - stuck_1: ``assign pos_mask = '1;``
+     - datapath
+     - ring_full, seed 25
+     - not run (reference build stopped)
+   * - m16
+     - umt_llr_in.sv:70
+     - eq_ne: ``lane_zero[lane] = (lane_llr[lane] != '0);``
+     - datapath
+     - stream_framing, seed 24
+     - not run (reference build stopped)
+   * - m17
+     - umt_screen.sv:229
+     - and_or: ``assign out_free = !rec_valid_q && rec_ready_i;``
+     - datapath
+     - css_uss, seed 6
+     - not run (reference build stopped)
+   * - m18
+     - umt_llr_in.sv:345
+     - stuck_1: ``cce_zero_q[dec_bank_q]  <= '1;``
+     - datapath
+     - stream_framing, seed 24
+     - not run (reference build stopped)
+   * - m19
+     - umt_out.sv:258
+     - stuck_0: ``assign unissued = '0;``
+     - datapath
+     - ring_full, seed 25
+     - not run (reference build stopped)
+   * - m20
+     - umt_ratercv_order.sv:245
+     - stuck_1: ``emit_rank_q <= '1;``
+     - datapath
+     - unit ratercv
+     - killed: assertion in umt_ratercv
+   * - m21
+     - umt_regs_axil.sv:121
+     - invert_cond: ``if (!(!ar_held_q)) begin``
+     - control
+     - regs_access, seed 21
+     - not run
+   * - m22
+     - umt_nodes_pattern.sv:335
+     - stuck_1: ``pattern_flip[pattern] = '1;``
+     - control
+     - unit nodes
+     - not run
+   * - m23
+     - umt_sched_close.sv:145
+     - stuck_1: ``abort_rec.stage = '1;``
+     - control
+     - unit sched
+     - not run
+   * - m24
+     - umt_nodes_sum.sv:90
+     - relation: ``for (int unsigned path = 0; path <= LIST_SIZE; path++) begin``
+     - control
+     - unit nodes
+     - not run
+   * - m25
+     - umt_sched.sv:371
+     - invert_cond: ``if (!(job_fire)) begin``
+     - control
+     - unit sched
+     - not run
+   * - m26
+     - umt_nodes_pattern.sv:202
+     - invert_cond: ``if (!(stage_valid_i[1])) begin``
+     - control
+     - unit nodes
+     - not run
+   * - m27
+     - umt_regs.sv:435
+     - stuck_1: ``cs_shadow_d[cs_cell].duration = '1;``
+     - datapath
+     - regs_access, seed 21
+     - not run
+   * - m28
+     - umt_regs.sv:585
+     - stuck_1: ``rd_data[14:12] = '1;``
+     - datapath
+     - regs_access, seed 21
+     - not run
+   * - m29
+     - umt_codecfg.sv:266
+     - stuck_0: ``s_suffix_q <= '0;``
+     - datapath
+     - unit codecfg
+     - not run
+   * - m30
+     - umt_sched_merge.sv:153
+     - stuck_1: ``p1_addr_q <= '1;``
+     - datapath
+     - unit sched
+     - not run
+   * - m31
+     - umt_codecfg.sv:429
+     - stuck_1: ``limit_d = '1;``
+     - datapath
+     - unit codecfg
+     - not run
+   * - m32
+     - umt_codecfg.sv:112
+     - off_by_one: ``assign code_n = (LIMIT_W + 2)'(1'b1) << n_log2_q;``
+     - datapath
+     - unit codecfg
+     - not run
+
 Continuous integration
 ----------------------
 
