@@ -142,16 +142,17 @@ unit:
 	  BUILD_DIR=$(BUILD_DIR) dv/scripts/run_tests.sh unit $(UNIT) $(SEED)
 
 # planted faults, each on its own copy of the RTL, at most MUTANT_JOBS at a time;
-# MUTANT_SET=unit keeps the rows that a unit testbench judges
+# MUTANT_SET=unit keeps the rows that a unit testbench judges, ci the first of them per unit
 MUTANTS ?=
 MUTANT_JOBS ?= 2
 MUTANT_SET ?= all
 
 mutants:
-	@test "$(MUTANT_SET)" = all -o "$(MUTANT_SET)" = unit || \
-	  { echo "mutants: MUTANT_SET must be all or unit, not '$(MUTANT_SET)'"; exit 1; }
+	@test "$(MUTANT_SET)" = all -o "$(MUTANT_SET)" = unit -o "$(MUTANT_SET)" = ci || \
+	  { echo "mutants: MUTANT_SET must be all, unit or ci, not '$(MUTANT_SET)'"; exit 1; }
 	python3 dv/scripts/mutants.py --build-dir $(BUILD_DIR) run --jobs $(MUTANT_JOBS) \
-	  $(if $(filter unit,$(MUTANT_SET)),--unit-benches) $(MUTANTS)
+	  $(if $(filter unit,$(MUTANT_SET)),--unit-benches) \
+	  $(if $(filter ci,$(MUTANT_SET)),--one-per-unit) $(MUTANTS)
 
 # synthesis and layout
 check-flow:

@@ -22,9 +22,8 @@ Features not yet built
      - ``make coverage`` does not exist yet. ``make mutants`` runs the planted faults of
        the verification chapter (section Mutants), where the result of every fault is
        listed. The ten faults of the first draw that a top-level test judges and the
-       twelve faults of the second draw have not been run yet. CI runs only the faults
-       that a unit testbench judges, because every other fault needs its own top-level
-       testbench build.
+       twelve faults of the second draw have not been run yet. CI runs a reduced set,
+       one fault per unit testbench, because every fault needs its own testbench build.
    * - Layout
      - ``make pnr BUILD=small`` has not been run on the block, and the gate-level check of
        the synthesized netlist from X has not been run.

@@ -1330,7 +1330,7 @@ test_large       ``make test BUILD=large``
 test_small       ``make test BUILD=small``, then in the same lane the README command
                  ``make test BUILD=small SEED=11 TEST=blind_slot``, which rebuilds
                  the same testbench
-mutants          ``make mutants MUTANT_SET=unit``
+mutants          ``make mutants MUTANT_SET=ci``
 elab_large       ``make elab BUILD=large``
 elab_small       ``make elab BUILD=small``
 ================ ===================================================================
@@ -1344,10 +1344,16 @@ build runs every test. blind_slot seed 11 of the small build is run by the READM
 command. The tests that left a CI suite are listed in ``dv/tests/full_<build>.txt``,
 and ``make test-full BUILD=<build>`` runs them together with the CI suite.
 
-The mutants judged by a unit testbench run in CI. Those judged by a top-level test each
-need their own build of the top-level testbench (about eight minutes of one core in the
-small build), so they do not fit the time and run only through ``make mutants``.
+Every mutant needs its own testbench build, about eight minutes of one core for the
+top-level testbench in the small build and two to five minutes for a unit testbench, so
+the whole table does not fit the time. CI runs a reduced set, the first row of each unit
+whose test is a unit testbench (``MUTANT_SET=ci``, one row each of ratercv, pm_sort,
+nodes, sched and codecfg). ``make mutants`` runs the whole table outside CI.
 
 The runner prints the wall time of every build and test run at the end of its output
-(``time run <test>_<seed>: N s``). The split above was chosen from the structure of the
-tests and from the eight-core figure. It has not been timed on two cores.
+(``time run <test>_<seed>: N s``). With the testbench as it stood before the merge and
+corner tests, the small build's top-level tests took 436 s of wall time in all, run two
+at a time on a shared machine, the longest being blind_slot seed 12 (127 s),
+punct_sizes (64 s), decode_time (60 s) and coreset_shapes (52 s), so builds dominate
+the small suite. The split above was chosen from these figures, the structure of the
+tests and the eight-core figure. CI has not been timed on two cores.

@@ -341,8 +341,13 @@ def simulate(place, binary, test, timeout, log):
 
 def run(args):
     rows = read_table()
-    if args.unit_benches:
+    if args.unit_benches or args.one_per_unit:
         rows = [row for row in rows if row["test"].startswith("unit ")]
+    if args.one_per_unit:
+        first = {}
+        for row in rows:
+            first.setdefault(row["unit"], row)
+        rows = list(first.values())
     if args.ids:
         wanted = set(args.ids)
         rows = [row for row in rows if row["id"] in wanted]
@@ -459,6 +464,8 @@ def main():
     running.add_argument("--timeout", type=int, default=3600)
     running.add_argument("--unit-benches", action="store_true",
                          help="only the rows whose test is a unit testbench")
+    running.add_argument("--one-per-unit", action="store_true",
+                         help="only the first row of each unit whose test is a unit testbench")
     running.add_argument("ids", nargs="*")
     args = parser.parse_args()
     if args.command == "draw":

@@ -53,14 +53,15 @@ make test BUILD=large TEST=bler_awgn       # hours; outside the suite
 
 `.ci/run` installs what the checks need, apt packages included, and runs lint for both
 builds. It then runs elab and the CI suite of each build, the command
-`make test BUILD=small SEED=11 TEST=blind_slot`, and the mutants whose test is a unit
-testbench (`make mutants MUTANT_SET=unit`), in two lanes that share the cores (four lanes
+`make test BUILD=small SEED=11 TEST=blind_slot`, and a reduced set of mutants, the first
+row of each unit whose test is a unit testbench (`make mutants MUTANT_SET=ci`), in two
+lanes that share the cores (four lanes
 from eight cores up). The CI suite of the large build (`dv/tests/suite_large.txt`) keeps
 the decode, ordering, ring and reset tests, and the small build runs every test, with
 blind_slot seed 11 taken by the README command. `make test-full BUILD=<build>` runs the
 CI suite together with `dv/tests/full_<build>.txt`, so no test leaves the project. The
-mutants judged by a top-level test need a testbench build each and run only through
-`make mutants`, which is outside CI.
+other mutants need a testbench build each and run only through `make mutants`, which
+is outside CI.
 
 The specification is in `doc/`: the interface (ports, registers, tables, records, timing),
 the decoding algorithm, the microarchitecture and a chapter per unit. Software sees the block
