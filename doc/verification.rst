@@ -1106,8 +1106,12 @@ drawn from the scheduler after its split into enumeration, merge, dispatch and c
 and from the other three units as they stood before their pending changes. Each draw is
 half control and half datapath.
 
-``make mutants`` was run once on the first draw, on a shared machine. The unit rows were
-run as listed below. The top-level testbench did not finish building against the
+``make mutants`` was run once on the first draw, on a shared machine. Of its ten rows
+judged by a unit testbench, nine were killed and one (m01) survived. m01 only extends a
+loop by one iteration that writes past the ends of its arrays, so it cannot change the
+design, and it is waived with that reason in the table. An eqy run to prove it was
+started and stopped before it had finished its partitions, so the equivalence is argued,
+not proved. The top-level testbench did not finish building against the
 unchanged RTL within an hour, so that build was stopped and the ten rows judged by a
 top-level test have not been run. The second draw has not been run. A row marked "not
 run" has no result yet, which is neither a kill nor a survival.
@@ -1169,7 +1173,7 @@ run" has no result yet, which is neither a kill nor a survival.
      - relation: ``for (int unsigned entry = 1; entry <= LIST_SIZE; entry++) begin``
      - control
      - unit pm_sort
-     - running at the last commit
+     - killed: assertion in umt_pm_sort
    * - m09
      - umt_ratercv.sv:281
      - stuck_1: ``zero_count_q <= '1;``
@@ -1205,7 +1209,7 @@ run" has no result yet, which is neither a kill nor a survival.
      - off_by_one: ``min_metric_q[stage] <= min_metric_q[stage-2];``
      - datapath
      - unit pm_sort
-     - running at the last commit
+     - killed: assertion in umt_pm_sort
    * - m15
      - umt_out.sv:247
      - stuck_1: ``assign pos_mask = '1;``
