@@ -21,8 +21,10 @@ Features not yet built
    * - Coverage and mutation runs
      - ``make coverage`` does not exist yet. ``make mutants`` runs the planted faults of
        the verification chapter (section Mutants), where the result of every fault is
-       listed. The ten faults of the first draw that a top-level test judges and the
-       twelve faults of the second draw have not been run yet. CI runs a reduced set,
+       listed. The thirteen faults that a top-level test judges have not been run
+       yet, nor the three scheduler faults, because the scheduler unit test fails on the
+       unchanged RTL (small build, seed 1). Fault m24 survived and is not yet proved
+       equivalent. CI runs a reduced set,
        one fault per unit testbench, because every fault needs its own testbench build.
    * - Layout
      - ``make pnr BUILD=small`` has not been run on the block, and the gate-level check of

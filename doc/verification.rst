@@ -1103,7 +1103,7 @@ Results
 Two draws are in the table: seed 1 over pm_sort, ratercv, crc, screen, out and llr_in
 (rows m01 to m20), and seed 2 over sched, nodes, codecfg and regs (rows m21 to m32),
 drawn from the scheduler after its split into enumeration, merge, dispatch and closing
-and from the other three units as they stood before their pending changes. Each draw is
+and from nodes, codecfg and regs as they were in the main line at the time of the draw. Each draw is
 half control and half datapath.
 
 ``make mutants`` was run once on the first draw, on a shared machine. Of its ten rows
@@ -1113,8 +1113,18 @@ design, and it is waived with that reason in the table. An eqy run to prove it w
 started and stopped before it had finished its partitions, so the equivalence is argued,
 not proved. The top-level testbench did not finish building against the
 unchanged RTL within an hour, so that build was stopped and the ten rows judged by a
-top-level test have not been run. The second draw has not been run. A row marked "not
-run" has no result yet, which is neither a kill nor a survival.
+top-level test have not been run.
+
+The second draw was run for its nine rows judged by a unit testbench. The codecfg rows
+m29 and m31 and the nodes row m22 were killed. The scheduler's unit testbench fails on
+the unchanged RTL in the small build with seed 1 (records and the LIST_FULL error of a
+slot with merged pairs and a full decode list differ from its expectation), so m23, m25
+and m30 could not be judged. m32 widens a cast whose extra bit is always 0 and is cut
+off by the assignment, so it is equivalent and is waived with that reason. m24 extends
+a loop past the end of its arrays like m01 and survived. With m01 and m32 waived it is
+the third equivalent candidate, so it stays open until eqy proves it or a test kills
+it. m26 had not finished when the results were written. A row marked "not run" has no
+result yet, which is neither a kill nor a survival.
 
 .. list-table::
    :header-rows: 1
@@ -1251,73 +1261,73 @@ run" has no result yet, which is neither a kill nor a survival.
      - invert_cond: ``if (!(!ar_held_q)) begin``
      - control
      - regs_access, seed 21
-     - not run
+     - not run (top-level testbench)
    * - m22
      - umt_nodes_pattern.sv:335
      - stuck_1: ``pattern_flip[pattern] = '1;``
      - control
      - unit nodes
-     - not run
+     - killed: wrong proposal penalty
    * - m23
      - umt_sched_close.sv:145
      - stuck_1: ``abort_rec.stage = '1;``
      - control
      - unit sched
-     - not run
+     - not run (unit sched fails on the unchanged RTL)
    * - m24
      - umt_nodes_sum.sv:90
      - relation: ``for (int unsigned path = 0; path <= LIST_SIZE; path++) begin``
      - control
      - unit nodes
-     - not run
+     - survived, not yet resolved
    * - m25
      - umt_sched.sv:371
      - invert_cond: ``if (!(job_fire)) begin``
      - control
      - unit sched
-     - not run
+     - not run (unit sched fails on the unchanged RTL)
    * - m26
      - umt_nodes_pattern.sv:202
      - invert_cond: ``if (!(stage_valid_i[1])) begin``
      - control
      - unit nodes
-     - not run
+     - not finished at the last run
    * - m27
      - umt_regs.sv:435
      - stuck_1: ``cs_shadow_d[cs_cell].duration = '1;``
      - datapath
      - regs_access, seed 21
-     - not run
+     - not run (top-level testbench)
    * - m28
      - umt_regs.sv:585
      - stuck_1: ``rd_data[14:12] = '1;``
      - datapath
      - regs_access, seed 21
-     - not run
+     - not run (top-level testbench)
    * - m29
      - umt_codecfg.sv:266
      - stuck_0: ``s_suffix_q <= '0;``
      - datapath
      - unit codecfg
-     - not run
+     - killed: assertion in umt_codecfg
    * - m30
      - umt_sched_merge.sv:153
      - stuck_1: ``p1_addr_q <= '1;``
      - datapath
      - unit sched
-     - not run
+     - not run (unit sched fails on the unchanged RTL)
    * - m31
      - umt_codecfg.sv:429
      - stuck_1: ``limit_d = '1;``
      - datapath
      - unit codecfg
-     - not run
+     - killed: assertion in umt_codecfg
    * - m32
      - umt_codecfg.sv:112
      - off_by_one: ``assign code_n = (LIMIT_W + 2)'(1'b1) << n_log2_q;``
      - datapath
      - unit codecfg
-     - not run
+     - survived, equivalent (reason in the table)
 
 Continuous integration
 ----------------------
