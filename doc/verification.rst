@@ -1116,14 +1116,14 @@ unchanged RTL within an hour, so that build was stopped and the ten rows judged 
 top-level test have not been run.
 
 The second draw was run for its nine rows judged by a unit testbench. The codecfg rows
-m29 and m31 and the nodes row m22 were killed. The scheduler's unit testbench fails on
+m29 and m31 and the nodes rows m22 and m26 were killed. The scheduler's unit testbench fails on
 the unchanged RTL in the small build with seed 1 (records and the LIST_FULL error of a
 slot with merged pairs and a full decode list differ from its expectation), so m23, m25
 and m30 could not be judged. m32 widens a cast whose extra bit is always 0 and is cut
 off by the assignment, so it is equivalent and is waived with that reason. m24 extends
 a loop past the end of its arrays like m01 and survived. With m01 and m32 waived it is
 the third equivalent candidate, so it stays open until eqy proves it or a test kills
-it. m26 had not finished when the results were written. A row marked "not run" has no
+it. A row marked "not run" has no
 result yet, which is neither a kill nor a survival.
 
 .. list-table::
@@ -1291,7 +1291,7 @@ result yet, which is neither a kill nor a survival.
      - invert_cond: ``if (!(stage_valid_i[1])) begin``
      - control
      - unit nodes
-     - not finished at the last run
+     - killed: wrong proposal penalty
    * - m27
      - umt_regs.sv:435
      - stuck_1: ``cs_shadow_d[cs_cell].duration = '1;``
