@@ -35,8 +35,8 @@ ORFS = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(ROOT)/syn/co
   FLOW_HOME=$(FLOW_HOME) WORK_HOME=$(ORFS_WORK) UMT_ROOT=$(ROOT) UMT_BUILD=$(BUILD) \
   UMT_VERILOG_FILES="$(SYNTH_FILES)" UMT_DEFINES="$(addprefix -D ,$(BUILD_DEFINES))"
 
-.PHONY: all lint lint-lib elab test unit tb-build unit-build synth synth-report synth-unit pnr clean \
-  check-top check-flow formal
+.PHONY: all lint lint-lib elab test test-full unit tb-build unit-build synth synth-report synth-unit pnr \
+  clean check-top check-flow formal mutants
 
 all: lint elab test
 
@@ -141,10 +141,28 @@ test:
 	  BUILD_DIR=$(BUILD_DIR) SHARDS=$(SHARDS) dv/scripts/run_tests.sh test $(TEST) $(SEED)
 endif
 
+# the CI suite and the tests that were moved out of it for time
+test-full:
+	BUILD=$(BUILD) OUT=$(OUT) JOBS=$(JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT) MAKE="$(MAKE)" \
+	  BUILD_DIR=$(BUILD_DIR) FULL=1 dv/scripts/run_tests.sh
+
 unit:
 	@test -n "$(UNIT)" || { echo "unit: set UNIT"; exit 1; }
 	BUILD=$(BUILD) OUT=$(OUT) JOBS=$(JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT) MAKE="$(MAKE)" \
 	  BUILD_DIR=$(BUILD_DIR) dv/scripts/run_tests.sh unit $(UNIT) $(SEED)
+
+# planted faults, each on its own copy of the RTL, at most MUTANT_JOBS at a time;
+# MUTANT_SET=unit keeps the rows that a unit testbench judges, ci the first of them per unit
+MUTANTS ?=
+MUTANT_JOBS ?= 2
+MUTANT_SET ?= all
+
+mutants:
+	@test "$(MUTANT_SET)" = all -o "$(MUTANT_SET)" = unit -o "$(MUTANT_SET)" = ci || \
+	  { echo "mutants: MUTANT_SET must be all, unit or ci, not '$(MUTANT_SET)'"; exit 1; }
+	python3 dv/scripts/mutants.py --build-dir $(BUILD_DIR) run --jobs $(MUTANT_JOBS) \
+	  $(if $(filter unit,$(MUTANT_SET)),--unit-benches) \
+	  $(if $(filter ci,$(MUTANT_SET)),--one-per-unit) $(MUTANTS)
 
 # synthesis and layout
 check-flow:

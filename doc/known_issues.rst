@@ -15,7 +15,13 @@ Features not yet built
    * - Item
      - Reason
    * - Coverage and mutation runs
-     - ``make coverage`` and ``make mutants`` do not exist yet.
+     - ``make coverage`` does not exist yet. ``make mutants`` runs the planted faults of
+       the verification chapter (section Mutants), where the result of every fault is
+       listed. The thirteen faults that a top-level test judges have not been run
+       yet, nor the three scheduler faults, because the scheduler unit test fails on the
+       unchanged RTL (small build, seed 1). Fault m24 survived and is not yet proved
+       equivalent. CI runs a reduced set,
+       one fault per unit testbench, because every fault needs its own testbench build.
    * - Layout
      - ``make pnr BUILD=small`` has not been run on the block, and the gate-level check of
        the synthesized netlist from X has not been run.
@@ -136,6 +142,12 @@ Weaknesses
      - shared_candidate, merge_cinit, merge_sizes, merge_deadline and merge_list_full,
        and blind_slot with the regenerated cases, have not yet been run in the large
        build.
+   * - Read index ahead of the write index
+     - The interface specification (section Ring) counts a read index ahead of the write
+       index as a firmware error after which nothing is issued. umt_out stops only when
+       the read index is more than one ring size behind the issue index, so a read index
+       between the write and issue indices lets it go on issuing. Found by reading the
+       RTL, not by a test.
    * - Overlapping cells in the merge index
      - Firmware must keep cells apart. When two cells overlap, a pair can find its merge
        index entry held by a decode of the other cell. It is then decoded on its own and

@@ -1127,3 +1127,350 @@ diagnosis only and is not used by the suite.
 With seed 1 (``make unit UNIT=sched``) the testbench passes in both builds. The large
 build merged 4,119 pairs in 37 of its 61 slots, 803 of them with the list full, and the
 small build 1,321 pairs in 55 of 97 slots, 139 of them with the list full.
+
+Mutants
+-------
+
+The mutants are deliberate bugs, each a change of one RTL line, applied to a copy of the
+RTL to show that a named test catches them. The product RTL is never changed. The table
+``dv/mutants/mutants.tsv`` holds every mutant with its unit, file, line, class, operator,
+old text, new text, build, test and, for a survivor that is accepted, the reason.
+
+Drawing
+~~~~~~~
+
+``python3 dv/scripts/mutants.py draw --seed S --count N UNIT...`` appends N rows for the
+named units. It lists every line of the units' RTL that one operator can change. Reset
+branches, assertion and checker code, declarations, port connections and constant
+defaults at the top of a combinational block are left out, the last because they are
+nearly always overwritten. A line is control when it is a condition or a loop bound, or
+when it assigns a state, handshake, count or index signal, and datapath otherwise. Each
+class is shuffled by ``shuf`` with a random source derived from the seed, and half of
+the rows are taken from the head of each class, so a draw can be repeated. Lines already
+in the table are not drawn again.
+
+The fault of a line is taken from this fixed list. Among the operators that apply to
+the line, stuck-at is used only when no other applies, and the line number modulo the
+number of candidates picks one.
+
+============= ==============================================================
+Operator      Change
+============= ==============================================================
+invert_cond   ``if (c)`` becomes ``if (!(c))``
+eq_ne         the first ``==`` becomes ``!=``, or ``!=`` becomes ``==``
+relation      the first ``<``, ``<=``, ``>`` or ``>=`` of the expression
+              becomes ``<=``, ``<``, ``>=`` or ``>``
+off_by_one    the first constant of the expression, or index constant, plus
+              one (minus one where plus one does not fit its width)
+and_or        the first ``&&`` becomes ``||`` or the reverse, else ``&`` and
+              ``|``
+drop_term     the last operand of the first binary operator is removed
+stuck_0       the right side becomes ``'0``
+stuck_1       the right side becomes ``'1``
+============= ==============================================================
+
+Each unit has a default test, the cheapest one expected to reach its logic: the unit
+testbench for pm_sort, ratercv, sched, nodes and codecfg, and a top-level test in the
+small build for the others. A row's test was chosen before its first run and is kept.
+The table is committed before it is run. A row leaves it only when its mutant does not
+build or its line is gone, and later draws only add rows.
+
+Running
+~~~~~~~
+
+``make mutants`` runs every row, two at a time (``MUTANT_JOBS``). ``MUTANTS="m01 m07"``
+runs the named rows, and ``MUTANT_SET=unit`` the rows whose test is a unit testbench.
+Each named test first runs on the unchanged RTL and must pass. A row is then applied to
+its own copy of ``rtl/`` in ``build/mutants/work``. Its old text must stand on its line,
+or on exactly one line of the file after an edit, otherwise the row is reported as gone.
+The test's testbench is built against the copy and the test is run with the plusargs
+and seed of the test runner.
+
+=========== =================================================================
+Result      Meaning
+=========== =================================================================
+killed      the test failed, by a check, an assertion or its cycle watchdog
+survived    the test passed
+no-build    the copy did not build, which is never a kill
+timeout     the test ran past four times the unchanged run (at least 300 s)
+            of wall-clock time, which is never a kill
+gone        the old text was not found
+=========== =================================================================
+
+The run prints one line per row and a summary, and ends with a non-zero status unless
+every row was killed or survived with a reason in the table.
+
+Results
+~~~~~~~
+
+Two draws are in the table: seed 1 over pm_sort, ratercv, crc, screen, out and llr_in
+(rows m01 to m20), and seed 2 over sched, nodes, codecfg and regs (rows m21 to m32),
+drawn from the scheduler after its split into enumeration, merge, dispatch and closing
+and from nodes, codecfg and regs as they were in the main line at the time of the draw. Each draw is
+half control and half datapath.
+
+``make mutants`` was run once on the first draw, on a shared machine. Of its ten rows
+judged by a unit testbench, nine were killed and one (m01) survived. m01 only extends a
+loop by one iteration that writes past the ends of its arrays, so it cannot change the
+design, and it is waived with that reason in the table. An eqy run to prove it was
+started and stopped before it had finished its partitions, so the equivalence is argued,
+not proved. The top-level testbench did not finish building against the
+unchanged RTL within an hour, so that build was stopped and the ten rows judged by a
+top-level test have not been run.
+
+The second draw was run for its nine rows judged by a unit testbench. The codecfg rows
+m29 and m31 and the nodes rows m22 and m26 were killed. The scheduler's unit testbench fails on
+the unchanged RTL in the small build with seed 1 (records and the LIST_FULL error of a
+slot with merged pairs and a full decode list differ from its expectation), so m23, m25
+and m30 could not be judged. m32 widens a cast whose extra bit is always 0 and is cut
+off by the assignment, so it is equivalent and is waived with that reason. m24 extends
+a loop past the end of its arrays like m01 and survived. With m01 and m32 waived it is
+the third equivalent candidate, so it stays open until eqy proves it or a test kills
+it. A row marked "not run" has no
+result yet, which is neither a kill nor a survival.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 22 36 10 14 12
+
+   * - Row
+     - Line
+     - Change
+     - Class
+     - Test
+     - Result
+   * - m01
+     - umt_ratercv_ybuf.sv:82
+     - relation: ``for (int unsigned b = 0; b <= BANKS; b++) begin``
+     - control
+     - unit ratercv
+     - survived, equivalent (reason in the table)
+   * - m02
+     - umt_out.sv:394
+     - invert_cond: ``if (!(m_axi_bresp_i[1])) begin``
+     - control
+     - write_error, seed 26
+     - not run (reference build stopped)
+   * - m03
+     - umt_ratercv_order.sv:221
+     - eq_ne: ``if (state_q != ST_DIVIDE) begin``
+     - control
+     - unit ratercv
+     - killed: setup timed out
+   * - m04
+     - umt_ratercv.sv:390
+     - relation: ``for (int unsigned l = 0; l <= BEAT_LLRS; l++) begin``
+     - control
+     - unit ratercv
+     - killed: wrong code position value
+   * - m05
+     - umt_ratercv_order.sv:224
+     - stuck_1: ``step_q <= '1;``
+     - control
+     - unit ratercv
+     - killed: wrong REG read address
+   * - m06
+     - umt_ratercv_ybuf.sv:159
+     - invert_cond: ``if (!(read_valid_q)) begin``
+     - control
+     - unit ratercv
+     - killed: transfer timed out
+   * - m07
+     - umt_llr_in.sv:456
+     - stuck_0: ``assign rd_valid_o = '0;``
+     - control
+     - stream_framing, seed 24
+     - not run (reference build stopped)
+   * - m08
+     - umt_pm_sort.sv:287
+     - relation: ``for (int unsigned entry = 1; entry <= LIST_SIZE; entry++) begin``
+     - control
+     - unit pm_sort
+     - killed: assertion in umt_pm_sort
+   * - m09
+     - umt_ratercv.sv:281
+     - stuck_1: ``zero_count_q <= '1;``
+     - control
+     - unit ratercv
+     - killed: wrong zero count
+   * - m10
+     - umt_screen.sv:84
+     - invert_cond: ``if (!(start_i)) begin``
+     - control
+     - css_uss, seed 6
+     - not run (reference build stopped)
+   * - m11
+     - umt_out.sv:251
+     - and_or: ``assign pos = issue_idx_q | pos_mask;``
+     - datapath
+     - ring_full, seed 25
+     - not run (reference build stopped)
+   * - m12
+     - umt_llr_in.sv:371
+     - stuck_1: ``rd_addr |= '1;``
+     - datapath
+     - stream_framing, seed 24
+     - not run (reference build stopped)
+   * - m13
+     - umt_ratercv.sv:178
+     - stuck_0: ``k_base_q <= '0;``
+     - datapath
+     - unit ratercv
+     - killed: wrong code position value
+   * - m14
+     - umt_pm_sort.sv:219
+     - off_by_one: ``min_metric_q[stage] <= min_metric_q[stage-2];``
+     - datapath
+     - unit pm_sort
+     - killed: assertion in umt_pm_sort
+   * - m15
+     - umt_out.sv:247
+     - stuck_1: ``assign pos_mask = '1;``
+     - datapath
+     - ring_full, seed 25
+     - not run (reference build stopped)
+   * - m16
+     - umt_llr_in.sv:70
+     - eq_ne: ``lane_zero[lane] = (lane_llr[lane] != '0);``
+     - datapath
+     - stream_framing, seed 24
+     - not run (reference build stopped)
+   * - m17
+     - umt_screen.sv:229
+     - and_or: ``assign out_free = !rec_valid_q && rec_ready_i;``
+     - datapath
+     - css_uss, seed 6
+     - not run (reference build stopped)
+   * - m18
+     - umt_llr_in.sv:345
+     - stuck_1: ``cce_zero_q[dec_bank_q]  <= '1;``
+     - datapath
+     - stream_framing, seed 24
+     - not run (reference build stopped)
+   * - m19
+     - umt_out.sv:258
+     - stuck_0: ``assign unissued = '0;``
+     - datapath
+     - ring_full, seed 25
+     - not run (reference build stopped)
+   * - m20
+     - umt_ratercv_order.sv:245
+     - stuck_1: ``emit_rank_q <= '1;``
+     - datapath
+     - unit ratercv
+     - killed: assertion in umt_ratercv
+   * - m21
+     - umt_regs_axil.sv:121
+     - invert_cond: ``if (!(!ar_held_q)) begin``
+     - control
+     - regs_access, seed 21
+     - not run (top-level testbench)
+   * - m22
+     - umt_nodes_pattern.sv:335
+     - stuck_1: ``pattern_flip[pattern] = '1;``
+     - control
+     - unit nodes
+     - killed: wrong proposal penalty
+   * - m23
+     - umt_sched_close.sv:145
+     - stuck_1: ``abort_rec.stage = '1;``
+     - control
+     - unit sched
+     - not run (unit sched fails on the unchanged RTL)
+   * - m24
+     - umt_nodes_sum.sv:90
+     - relation: ``for (int unsigned path = 0; path <= LIST_SIZE; path++) begin``
+     - control
+     - unit nodes
+     - survived, not yet resolved
+   * - m25
+     - umt_sched.sv:371
+     - invert_cond: ``if (!(job_fire)) begin``
+     - control
+     - unit sched
+     - not run (unit sched fails on the unchanged RTL)
+   * - m26
+     - umt_nodes_pattern.sv:202
+     - invert_cond: ``if (!(stage_valid_i[1])) begin``
+     - control
+     - unit nodes
+     - killed: wrong proposal penalty
+   * - m27
+     - umt_regs.sv:435
+     - stuck_1: ``cs_shadow_d[cs_cell].duration = '1;``
+     - datapath
+     - regs_access, seed 21
+     - not run (top-level testbench)
+   * - m28
+     - umt_regs.sv:585
+     - stuck_1: ``rd_data[14:12] = '1;``
+     - datapath
+     - regs_access, seed 21
+     - not run (top-level testbench)
+   * - m29
+     - umt_codecfg.sv:266
+     - stuck_0: ``s_suffix_q <= '0;``
+     - datapath
+     - unit codecfg
+     - killed: assertion in umt_codecfg
+   * - m30
+     - umt_sched_merge.sv:153
+     - stuck_1: ``p1_addr_q <= '1;``
+     - datapath
+     - unit sched
+     - not run (unit sched fails on the unchanged RTL)
+   * - m31
+     - umt_codecfg.sv:429
+     - stuck_1: ``limit_d = '1;``
+     - datapath
+     - unit codecfg
+     - killed: assertion in umt_codecfg
+   * - m32
+     - umt_codecfg.sv:112
+     - off_by_one: ``assign code_n = (LIMIT_W + 2)'(1'b1) << n_log2_q;``
+     - datapath
+     - unit codecfg
+     - survived, equivalent (reason in the table)
+
+Continuous integration
+----------------------
+
+``.ci/run`` installs the apt packages and the Python environment it needs, runs
+``make lint`` for both builds, and then runs these steps in two lanes that share the
+machine's cores (four lanes from eight cores up). A lane takes the next step when its
+step ends.
+
+================ ===================================================================
+Step             Command
+================ ===================================================================
+test_large       ``make test BUILD=large``
+test_small       ``make test BUILD=small``, then in the same lane the README command
+                 ``make test BUILD=small SEED=11 TEST=blind_slot``, which rebuilds
+                 the same testbench
+mutants          ``make mutants MUTANT_SET=ci``
+elab_large       ``make elab BUILD=large``
+elab_small       ``make elab BUILD=small``
+================ ===================================================================
+
+CI must finish within 90 minutes on two cores and 45 minutes on eight. The whole suite
+of both builds took 28 minutes on eight cores, so the CI suites were cut. Both builds
+run the same fixed-point algorithm and the same register, stream and ring logic, so
+the large build's CI suite keeps the tests whose outcome depends on four engines
+(decoding, merging, record order, deadlines, ring and reset under traffic) and the small
+build runs every test. blind_slot seed 11 of the small build is run by the README
+command. The tests that left a CI suite are listed in ``dv/tests/full_<build>.txt``,
+and ``make test-full BUILD=<build>`` runs them together with the CI suite.
+
+Every mutant needs its own testbench build, about eight minutes of one core for the
+top-level testbench in the small build and two to five minutes for a unit testbench, so
+the whole table does not fit the time. CI runs a reduced set, the first row of each unit
+whose test is a unit testbench (``MUTANT_SET=ci``, one row each of ratercv, pm_sort,
+nodes, sched and codecfg). ``make mutants`` runs the whole table outside CI.
+
+The runner prints the wall time of every build and test run at the end of its output
+(``time run <test>_<seed>: N s``). With the testbench as it stood before the merge and
+corner tests, the small build's top-level tests took 436 s of wall time in all, run two
+at a time on a shared machine, the longest being blind_slot seed 12 (127 s),
+punct_sizes (64 s), decode_time (60 s) and coreset_shapes (52 s), so builds dominate
+the small suite. The split above was chosen from these figures, the structure of the
+tests and the eight-core figure. CI has not been timed on two cores.
