@@ -84,10 +84,15 @@ Failing tests
    * - Test
      - Reason
    * - reset_mid_traffic, large build, seed 9
-     - The test prints PASSED, then the simulator (Verilator 5.052) ends with a
-       segmentation fault while it tears the simulation down, so the run counts as failed.
-       The cause lies in the simulator's shutdown of the testbench's background processes
-       and has not been isolated.
+     - The test printed PASSED, then the simulator (Verilator 5.052) ended with a
+       segmentation fault while it tore the simulation down, so the run counted as failed.
+       The suspects were processes still waiting at ``$finish``: the sequence killed in
+       the middle of an AXI4-Lite write whose two channels ran as forked children, the
+       workers and the reset server blocked on a mailbox. The testbench now cancels the
+       sequence instead of killing it, drives both AXI4-Lite write channels from one
+       process and ends every run through one path that stops its workers first. The
+       large build has not been run with these changes, so the entry stays until the
+       test passes there over several seeds.
 
 Weaknesses
 ----------
