@@ -87,42 +87,23 @@ class umt_env;
         workers.push_back(process::self());
         firmware();
       end
-      begin
-        workers.push_back(process::self());
-        seq.count_cycles();
-      end
     join_none
   endtask
 
-  // every worker leaves its loop before $finish, because Verilator 5.052 can crash while
-  // tearing down a process that still waits; kill is kept for one that does not return
-  task automatic stop(output int unsigned killed);
-    killed = 0;
+  // background processes end before $finish, because Verilator 5.052 can crash while
+  // tearing down processes that still wait
+  function void stop();
     stopping = 1'b1;
-    mem.stop = 1'b1;
-    seq.stop = 1'b1;
-    seq.cancel = 1'b1;
-    for (int wait_cycles = 0; wait_cycles < 2000; wait_cycles++) begin
-      int unsigned running = 0;
-      foreach (workers[i])
-        if (workers[i] != null && workers[i].status() != process::FINISHED) running++;
-      if (running == 0) break;
-      @(posedge sif.clk);
-    end
-    foreach (workers[i]) begin
-      if (workers[i] == null || workers[i].status() == process::FINISHED) continue;
-      workers[i].kill();
-      killed++;
-    end
+    foreach (workers[i]) if (workers[i] != null) workers[i].kill();
     workers.delete();
-  endtask
+  endfunction
 
   // reset of the block, released after the given cycles
   task automatic reset(int unsigned cycles);
     int unsigned done;
     reset_epoch++;
     void'(reset_request.try_put(cycles));
-    while (!reset_done.try_get(done)) @(posedge sif.clk);
+    reset_done.get(done);
     scoreboard.drop_pending();
     order.reset();
     flush_records();

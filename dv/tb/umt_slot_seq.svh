@@ -52,10 +52,12 @@ class umt_slot_seq;
 
   task automatic init();
     sif.slot_tick <= 1'b0;
+    fork
+      count_cycles();
+    join_none
   endtask
 
-  // run by the environment as one of its workers
-  task automatic count_cycles();
+  local task automatic count_cycles();
     while (!stop) begin
       @(posedge sif.clk);
       cycles_since_tick++;

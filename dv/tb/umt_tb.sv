@@ -243,12 +243,9 @@ module umt_tb;
   umt_env env;
   umt_tests tests;
   string test_name;
-  bit test_done;
+  process watchdog_process;
 
-  // one way out: the test ends, the watchdog fires or a driver reports a failure; then
-  // the verdict, the workers leave their loops and every process this block started ends
   initial begin
-    int unsigned killed;
     if (!$value$plusargs("UMT_TEST=%s", test_name)) test_name = "blind_slot";
     if (!$value$plusargs("UMT_MAX_CYCLES=%d", max_cycles)) max_cycles = 3_000_000;
 
@@ -263,33 +260,40 @@ module umt_tb;
       env.start_bus_models();
     join_none
     fork
+      tests.run();
       begin
-        tests.run();
-        test_done = 1'b1;
+        watchdog_process = process::self();
+        watchdog();
       end
-    join_none
-    while (!test_done && cycle < max_cycles && env.log.count == 0) @(posedge clk);
-    if (!test_done && env.log.count != 0) tests.fail(env.log.first);
-    else if (!test_done) tests.fail($sformatf("watchdog after %0d cycles", cycle));
+    join_any
     tests.report(reset_violations);
-    env.stop(killed);
-    if (killed != 0) $display("note: %0d testbench workers were killed at the end", killed);
-    disable fork;
+    if (watchdog_process != null) watchdog_process.kill();
+    env.stop();
     $finish;
   end
 
-  // reset from the test, asserted at the next falling edge and released at a falling edge
-  // after the given cycles; polled so that no process waits on a mailbox at the end
+  // the cycle limit, or the first failure that a driver or monitor reports
+  task automatic watchdog();
+    while (cycle < max_cycles && env.log.count == 0) @(posedge clk);
+    if (env.log.count != 0) tests.fail(env.log.first);
+    else tests.fail($sformatf("watchdog after %0d cycles", cycle));
+  endtask
+
+  // reset from the test, released at a random point of the clock phase's next edge
+  task automatic apply_reset(int unsigned cycles);
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (cycles) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
   initial begin
     wait (env != null);
-    while (!env.stopping) begin
-      @(negedge clk);
-      if (!env.reset_request.try_get(env.reset_cycles)) continue;
-      rst_n = 1'b0;
-      repeat (env.reset_cycles) @(posedge clk);
-      @(negedge clk);
-      rst_n = 1'b1;
-      void'(env.reset_done.try_put(1));
+    forever begin
+      env.reset_request.get(env.reset_cycles);
+      apply_reset(env.reset_cycles);
+      env.reset_done.put(1);
     end
   end
 endmodule
