@@ -83,6 +83,12 @@ Failing tests
 
    * - Test
      - Reason
+   * - blind_slot_random, small build, seed 11
+     - The run ends with a segmentation fault (exit code 139) after the fourth random slot
+       has been issued, before the verdict, with no error printed before it. The cause has
+       not been isolated. The slot builder, transmitter and reference model ran the same
+       kind of slots without the block and without a fault. The large build has not been
+       run.
    * - reset_mid_traffic, large build, seed 9
      - The test printed PASSED, then the simulator (Verilator 5.052) ended with a
        segmentation fault while it tore the simulation down, so the run counted as failed.

@@ -136,12 +136,12 @@ it does not know is passed to ``umt_dir_tests`` and then to ``umt_acc_tests``.
 =================== ======================================================================
 Test                Stimulus
 =================== ======================================================================
-blind_slot          four random slots from ``umt_rand_slot_builder`` (see Random slots),
+blind_slot_random   four random slots from ``umt_rand_slot_builder`` (see Random slots),
                     with AXI4 backpressure, response latency and firmware pace redrawn
                     for every slot and a random ring size. Every DCI sent at 12 dB or
                     more on CCEs that are neither all zero nor saturated must be
-                    reported with its payload
-blind_slot_cases    the build's blind_slot cases, two slots that mix a case's DCIs with
+                    reported with its payload. It is a known failure in the small build
+blind_slot          the build's blind_slot cases, two slots that mix a case's DCIs with
                     fresh noise and extra descriptors, and one noise-only slot, with
                     random AXI4 backpressure, response latency, ring size and firmware
                     delays
@@ -236,7 +236,7 @@ noise on its REs. Special CCEs then overwrite whole CCEs, chosen among all strea
 of the cell, with one of: all zero, random +127, -127 or -128, all +127, all -127. A DCI
 is clean when its cell is at 12 dB or more and none of its CCEs is special. At 12 dB the
 raw bit error rate is below 1e-8, so even the uncoded worst case (AL1, K = E = 108)
-decodes, and blind_slot fails when a clean DCI is not reported. This keeps a broken
+decodes, and blind_slot_random fails when a clean DCI is not reported. This keeps a broken
 transmitter from passing on noise alone. Every other expectation comes from the model.
 
 The builder prints each slot's configuration and DCIs, and the traffic of every slot, in

@@ -48,8 +48,8 @@ class umt_tests;
 
   task automatic run();
     case (name)
-      "blind_slot": blind_slot();
-      "blind_slot_cases": blind_slot_cases();
+      "blind_slot": blind_slot_cases();
+      "blind_slot_random": blind_slot();
       "encoder_check": encoder_check();
       "decode_time": decode_time();
       "punct_sizes": case_test('{"punct_al1", "punct_al2", "punct_al4"});
