@@ -21,9 +21,9 @@ on, and a cycle watchdog fails a test that stops making progress.
 
 A protocol or response error seen by a driver or monitor (the AXI4 write port monitor,
 an AXI4-Lite access that must succeed, a refused CORESET commit, a slot counter that
-differs from the ticks) ends the run at once, and its message is the reason of the
-FAILED line. The run then stops every background process of the testbench before
-``$finish``. A design assertion stops the simulator itself, so that run has no TEST line.
+differs from the ticks) is written to the error log, and the watchdog process ends the
+run at the next clock with that message as the reason of the FAILED line. A design
+assertion stops the simulator itself, so that run has no TEST line.
 ``run_tests.sh`` counts a run without exactly one TEST line, or with a nonzero exit code,
 as failed, and gives the first error line of its log as the reason.
 
@@ -457,14 +457,10 @@ releases it, and calls the driver at once with ``max_valid_delay`` (AXI4-Lite) o
 ``max_gap`` and ``drop_percent`` (stream) at 0, so the first transfer is offered in the
 first cycle after reset.
 
-A run ends in one place in ``umt_tb``: when the test returns, the watchdog expires or the
-error log receives its first entry. The verdict is printed first. The environment's
-workers (memory model, slot collector, firmware and cycle counter) then leave their loops
-within a transfer, a worker still running after 2,000 cycles is killed and noted in the
-log, the remaining processes of the test are ended with ``disable fork``, and only then
-is ``$finish`` called. The reset is served by polling at each falling clock edge, so no
-process waits on a mailbox at the end. Verilator 5.052 can crash while it tears down a
-process that still waits, which is why the run ends this way.
+At the end of a run the testbench kills its background workers before ``$finish``.
+A variant that let the workers leave their loops, served the reset by polling and ended
+with ``disable fork`` made every run of the small build end with a segmentation fault
+after its verdict, so it was not kept.
 
 Directed top-level tests
 ------------------------
