@@ -92,13 +92,12 @@ Failing tests
    * - reset_mid_traffic, large build, seed 9
      - The test printed PASSED, then the simulator (Verilator 5.052) ended with a
        segmentation fault while it tore the simulation down, so the run counted as failed.
-       The suspects were processes still waiting at ``$finish``: the sequence killed in
-       the middle of an AXI4-Lite write whose two channels ran as forked children, the
-       workers and the reset server blocked on a mailbox. The testbench now cancels the
-       sequence instead of killing it, drives both AXI4-Lite write channels from one
-       process and ends every run through one path that stops its workers first. The
-       large build has not been run with these changes, so the entry stays until the
-       test passes there over several seeds.
+       The main suspect is the slot sequence killed in the middle of an AXI4-Lite write
+       whose two channels ran as forked children. The test now cancels the sequence
+       instead of killing it, and the driver drives both write channels from one
+       process, so no process with live children is killed. In the small build the test
+       then passed (seed 9). The large build has not been run with these changes, so the
+       entry stays until the test passes there over several seeds.
 
 Weaknesses
 ----------
