@@ -154,51 +154,73 @@ class umt_tests;
 
   // tests
 
+  // the slots are built by a function and run by a task that takes them as an argument,
+  // because a queue of class handles local to the suspending task crashed Verilator 5.052
+  // when the task returned
   task automatic blind_slot();
     umt_slot_txn slots[$];
     umt_rand_slot_builder builder = new();
-    umt_rand_traffic traffic = new();
-    int unsigned clean = 0;
-    for (int i = 0; i < BLIND_SLOTS; i++) begin
-      umt_slot_txn txn = builder.build();
-      if (builder.error != "") begin
-        fail(builder.error);
-        return;
-      end
-      $display("blind_slot: %s", builder.summary(txn));
-      txn.print();
-      clean += builder.must_decode;
-      slots.push_back(txn);
-    end
-    if (!traffic.randomize()) begin
-      fail("traffic constraints failed");
+    int unsigned clean;
+    string error;
+    build_random_slots(builder, slots, clean, error);
+    if (error != "") begin
+      fail(error);
       return;
     end
-    traffic.apply(env);
     env.seq.screen.dtx_enable = 1'($urandom);
     env.seq.ring_log2 = $urandom_range(8, 2);
-    bring_up();
-    expect_enable_slot();
-
-    // backpressure redrawn for every slot
-    env.seq.start(slots[0]);
-    foreach (slots[i]) begin
-      if (!traffic.randomize()) begin
-        fail("traffic constraints failed");
-        return;
-      end
-      traffic.apply(env);
-      $display("blind_slot: slot %0d traffic: %s", env.seq.hw_slot, traffic.convert2string());
-      env.seq.run_slot(slots[i], (i + 1 < slots.size()) ? slots[i+1] : null);
-    end
-    env.drain(DRAIN_CYCLES);
+    run_random_slots(slots);
+    if (failed) return;
 
     // dcis sent at 12 dB or more on clean cces must come back, which keeps a broken
     // transmitter from passing on noise alone
     if (env.scoreboard.tx_reference_missed != 0)
       fail($sformatf("%0d of %0d clean DCIs sent were not reported",
                      env.scoreboard.tx_reference_missed, clean));
-    result_note = $sformatf("%0d random slots, %0d clean DCIs sent", slots.size(), clean);
+    result_note = $sformatf("%0d random slots, %0d clean DCIs sent", BLIND_SLOTS, clean);
+  endtask
+
+  function void build_random_slots(umt_rand_slot_builder builder, ref umt_slot_txn slots[$],
+                                   output int unsigned clean, output string error);
+    umt_slot_txn txn;
+    clean = 0;
+    error = "";
+    for (int i = 0; i < BLIND_SLOTS; i++) begin
+      txn = builder.build();
+      if (builder.error != "") begin
+        error = builder.error;
+        return;
+      end
+      $display("blind_slot_random: %s", builder.summary(txn));
+      txn.print();
+      clean += builder.must_decode;
+      slots.push_back(txn);
+    end
+  endfunction
+
+  // backpressure redrawn for every slot
+  task automatic run_random_slots(umt_slot_txn slots[$]);
+    umt_rand_traffic traffic;
+    traffic = new();
+    if (!traffic.randomize()) begin
+      fail("traffic constraints failed");
+      return;
+    end
+    traffic.apply(env);
+    bring_up();
+    expect_enable_slot();
+    env.seq.start(slots[0]);
+    for (int i = 0; i < slots.size(); i++) begin
+      if (!traffic.randomize()) begin
+        fail("traffic constraints failed");
+        return;
+      end
+      traffic.apply(env);
+      $display("blind_slot_random: slot %0d traffic: %s", env.seq.hw_slot,
+               traffic.convert2string());
+      env.seq.run_slot(slots[i], (i + 1 < slots.size()) ? slots[i+1] : null);
+    end
+    env.drain(DRAIN_CYCLES);
   endtask
 
   // the stored blind_slot cases, then slots that mix them with fresh noise and one of
