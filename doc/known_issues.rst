@@ -83,24 +83,15 @@ Failing tests
 
    * - Test
      - Reason
-   * - blind_slot_random, small build, seed 11
-     - The run ended with a segmentation fault (exit code 139) after the drain, before the
-       verdict. The simulator crashed while the test task returned and destroyed its local
-       queue of slots, which it had iterated while suspended. The test now builds the slots
-       in a function and runs them from a task that takes the queue as an argument, as
-       the passing tests do. That version has been linted but not run, and the large
-       build has not been run. The slot builder, transmitter and reference model ran 72
-       such slots without the block and without a fault.
    * - reset_mid_traffic, large build, seed 9
      - The test printed PASSED, then the simulator (Verilator 5.052) ended with a
        segmentation fault while it tore the simulation down, so the run counted as failed.
        The main suspect is the slot sequence killed in the middle of an AXI4-Lite write
        whose two channels ran as forked children. The test now cancels the sequence
        instead of killing it, and the driver drives both write channels from one
-       process, so no process with live children is killed. In the small build (seed 9)
-       the test printed PASSED with these changes, in a run whose exit code was spoiled by
-       a teardown variant that was then removed. Neither build has been run with the final
-       testbench, so the entry stays until the test passes in both over several seeds.
+       process, so no process with live children is killed. With these changes the test
+       passes in the small build (seeds 9 to 11). The large build has not been run with
+       them, so the entry stays until the test passes there over several seeds.
 
 Weaknesses
 ----------

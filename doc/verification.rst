@@ -140,7 +140,7 @@ blind_slot_random   four random slots from ``umt_rand_slot_builder`` (see Random
                     with AXI4 backpressure, response latency and firmware pace redrawn
                     for every slot and a random ring size. Every DCI sent at 12 dB or
                     more on CCEs that are neither all zero nor saturated must be
-                    reported with its payload. It is a known failure in the small build
+                    reported with its payload
 blind_slot          the build's blind_slot cases, two slots that mix a case's DCIs with
                     fresh noise and extra descriptors, and one noise-only slot, with
                     random AXI4 backpressure, response latency, ring size and firmware
