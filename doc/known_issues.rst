@@ -109,10 +109,14 @@ Failing tests
    * - Test
      - Reason
    * - reset_mid_traffic, large build, seed 9
-     - The test prints PASSED, then the simulator (Verilator 5.052) ends with a
-       segmentation fault while it tears the simulation down, so the run counts as failed.
-       The cause lies in the simulator's shutdown of the testbench's background processes
-       and has not been isolated.
+     - The test printed PASSED, then the simulator (Verilator 5.052) ended with a
+       segmentation fault while it tore the simulation down, so the run counted as failed.
+       The main suspect is the slot sequence killed in the middle of an AXI4-Lite write
+       whose two channels ran as forked children. The test now cancels the sequence
+       instead of killing it, and the driver drives both write channels from one
+       process, so no process with live children is killed. With these changes the test
+       passes in the small build (seeds 9 to 11). The large build has not been run with
+       them, so the entry stays until the test passes there over several seeds.
    * - deadline_in_enum, both builds
      - A deadline that arrives while the slot's pairs are still being enumerated closes
        the slot with a SLOT_END that counts no pair, no decode and no abort, and the

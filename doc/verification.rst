@@ -21,9 +21,9 @@ on, and a cycle watchdog fails a test that stops making progress.
 
 A protocol or response error seen by a driver or monitor (the AXI4 write port monitor,
 an AXI4-Lite access that must succeed, a refused CORESET commit, a slot counter that
-differs from the ticks) ends the run at once, and its message is the reason of the
-FAILED line. The run then stops every background process of the testbench before
-``$finish``. A design assertion stops the simulator itself, so that run has no TEST line.
+differs from the ticks) is written to the error log, and the watchdog process ends the
+run at the next clock with that message as the reason of the FAILED line. A design
+assertion stops the simulator itself, so that run has no TEST line.
 ``run_tests.sh`` counts a run without exactly one TEST line, or with a nonzero exit code,
 as failed, and gives the first error line of its log as the reason.
 
@@ -168,12 +168,12 @@ it does not know is passed to ``umt_dir_tests``, then to ``umt_corner_tests`` an
 =================== ======================================================================
 Test                Stimulus
 =================== ======================================================================
-blind_slot          four random slots from ``umt_rand_slot_builder`` (see Random slots),
+blind_slot_random   four random slots from ``umt_rand_slot_builder`` (see Random slots),
                     with AXI4 backpressure, response latency and firmware pace redrawn
                     for every slot and a random ring size. Every DCI sent at 12 dB or
                     more on CCEs that are neither all zero nor saturated must be
                     reported with its payload
-blind_slot_cases    the build's blind_slot cases, two slots that mix a case's DCIs with
+blind_slot          the build's blind_slot cases, two slots that mix a case's DCIs with
                     fresh noise and extra descriptors, and one noise-only slot, with
                     random AXI4 backpressure, response latency, ring size and firmware
                     delays
@@ -323,7 +323,7 @@ noise on its REs. Special CCEs then overwrite whole CCEs, chosen among all strea
 of the cell, with one of: all zero, random +127, -127 or -128, all +127, all -127. A DCI
 is clean when its cell is at 12 dB or more and none of its CCEs is special. At 12 dB the
 raw bit error rate is below 1e-8, so even the uncoded worst case (AL1, K = E = 108)
-decodes, and blind_slot fails when a clean DCI is not reported. This keeps a broken
+decodes, and blind_slot_random fails when a clean DCI is not reported. This keeps a broken
 transmitter from passing on noise alone. Every other expectation comes from the model.
 
 The builder prints each slot's configuration and DCIs, and the traffic of every slot, in
@@ -561,14 +561,10 @@ releases it, and calls the driver at once with ``max_valid_delay`` (AXI4-Lite) o
 ``max_gap`` and ``drop_percent`` (stream) at 0, so the first transfer is offered in the
 first cycle after reset.
 
-A run ends in one place in ``umt_tb``: when the test returns, the watchdog expires or the
-error log receives its first entry. The verdict is printed first. The environment's
-workers (memory model, slot collector, firmware and cycle counter) then leave their loops
-within a transfer, a worker still running after 2,000 cycles is killed and noted in the
-log, the remaining processes of the test are ended with ``disable fork``, and only then
-is ``$finish`` called. The reset is served by polling at each falling clock edge, so no
-process waits on a mailbox at the end. Verilator 5.052 can crash while it tears down a
-process that still waits, which is why the run ends this way.
+At the end of a run the testbench kills its background workers before ``$finish``.
+A variant that let the workers leave their loops, served the reset by polling and ended
+with ``disable fork`` made every run of the small build end with a segmentation fault
+after its verdict, so it was not kept.
 
 Directed top-level tests
 ------------------------
