@@ -25,8 +25,8 @@ Plan review
      - CORESET registers per cell copied with the bank, REG-word banks, REG gather in
        mapping order, Gold descrambling from the descriptor's c_init, c_init in the merge
        key.
-     - ratercv unit test over every CORESET shape; top-level coreset_shapes and
-       css_uss
+     - ratercv unit test over every CORESET shape; top-level coreset_shapes, css_uss
+       and merge_cinit (same pair and size, different c_init, never merged)
    * - 2
      - Puncturing at AL4 with A = 140 left index 127 as an information bit, because the
        pre-freeze of TS 38.212 clause 5.4.1.1 was missing. AL2 A = 39 to 70 and AL1
@@ -41,7 +41,7 @@ Plan review
      - high
      - The commit names its slot and is judged against the slot counter. Records carry
        the hardware slot number.
-     - top-level commit_races
+     - top-level commit_races and tables_rewrite_drain
    * - 4
      - SKIP records of slot n overtook the SLOT_END of slot n-1 while an engine still held
        a slot n-1 DCI, so records went out of order or the block hung.
@@ -50,7 +50,9 @@ Plan review
        aborted. The record path admits a slot's engine records only while that slot is
        the oldest open one.
      - sched unit test (deadline mid-decode, two closing slots, record backpressure);
-       formal end_order (bounded); ordering checker on every top-level test
+       top-level deadline_mid_decode (deadline under output stall with the next slot's
+       SKIP records waiting) and merge_deadline; formal end_order (bounded); ordering
+       checker on every top-level test
    * - 5
      - The ring-full test used the write index, so a record in flight could overwrite an
        unread one.
@@ -63,14 +65,16 @@ Plan review
      - high
      - Saturation is reported, not rejected. A sign-balance test rejects all +127 and all
        -127 input, and saturated noise fails the metric test.
-     - top-level clipped; noise_only (outside the suite)
+     - top-level clipped and noise_only_short (all-zero, all +127, all -127 and
+       random-sign saturated input); noise_only at full length (outside the suite)
    * - 7
      - Decode time was measured on an isolated decode only. In a full slot the next job's
        channel bank was written a decode early and the time reached about 1,635 cycles.
      - high
      - The y buffer holds recovered LLRs, which are written into the channel bank only
        when the decode stage frees.
-     - top-level decode_time measures every decode; slot_throughput (planned)
+     - top-level decode_time times every decode of the slot_throughput slot as well as
+       the isolated cases; slot_throughput
    * - 8
      - Two compare levels per cycle on 16-bit metric keys do not fit 1.74 ns, and one level
        per cycle made a split cost about 12 cycles, about 1,815 cycles in all.
@@ -90,7 +94,8 @@ Plan review
      - medium
      - Setup stated as up to 4 x 96 contended REG reads. The y buffer is two 256-entry
        flop arrays.
-     - top-level slot_throughput (planned)
+     - top-level slot_throughput (first dispatch after the tick and the last verdict of
+       a full slot)
    * - 11
      - CRC tables built in setup were still needed two stages later and could be
        overwritten.
@@ -102,7 +107,9 @@ Plan review
      - A merged decode reported only the descriptor that created it.
      - medium
      - Per RNTI, the lowest descriptor that asked for it, with a flag for more than one.
-     - planned, merging not built
+     - top-level shared_candidate (overlapping and disjoint RNTI sets over several
+       slots, owner and FLAG checked), merge_sizes and merge_list_full; sched unit test
+       with random shared tables
    * - 13
      - A reset or disable in mid-block left llr_in unable to find the next block.
      - medium
