@@ -168,22 +168,22 @@ it does not know is passed to ``umt_dir_tests``, then to ``umt_corner_tests`` an
 =================== ======================================================================
 Test                Stimulus
 =================== ======================================================================
-blind_slot_random   four random slots from ``umt_rand_slot_builder`` (see Random slots),
+blind_slot          four random slots from ``umt_rand_slot_builder`` (see Random slots),
                     with AXI4 backpressure, response latency and firmware pace redrawn
                     for every slot and a random ring size. Every DCI sent at 12 dB or
                     more on CCEs that are neither all zero nor saturated must be
                     reported with its payload
-blind_slot          the build's blind_slot cases, two slots that mix a case's DCIs with
+blind_slot_cases    the build's blind_slot cases, two slots that mix a case's DCIs with
                     fresh noise and extra descriptors, and one noise-only slot, with
                     random AXI4 backpressure, response latency, ring size and firmware
                     delays
 encoder_check       the testbench transmitter against ``encoder_vectors.txt``: the
                     scrambled bits of every valid (A, AL) and the REG order of every
                     candidate of 16 CORESET shapes. The block is not driven
-decode_time         the decode_time cases (A = 140 at AL4, AL8 and AL16, N = 512), then
-                    every decode of the slot_throughput slot. Every time reported by the
-                    engines' probe must be within 1,400 cycles (large) or 1,700 cycles
-                    (small)
+decode_time         the decode_time cases (A = 140 at AL4, AL8 and AL16, N = 512), each
+                    decoded alone. Every time reported by the engines' probe must be
+                    within 1,400 cycles (large) or 1,700 cycles (small). Every decode of a
+                    full slot is timed by slot_throughput
 slot_throughput     a full slot of 192 (large) or 40 (small) decodes of N = 512 and
                     A = 140, see Slot throughput and decode time
 coreset_shapes      two and three-symbol and interleaved CORESETs
@@ -323,7 +323,7 @@ noise on its REs. Special CCEs then overwrite whole CCEs, chosen among all strea
 of the cell, with one of: all zero, random +127, -127 or -128, all +127, all -127. A DCI
 is clean when its cell is at 12 dB or more and none of its CCEs is special. At 12 dB the
 raw bit error rate is below 1e-8, so even the uncoded worst case (AL1, K = E = 108)
-decodes, and blind_slot_random fails when a clean DCI is not reported. This keeps a broken
+decodes, and blind_slot fails when a clean DCI is not reported. This keeps a broken
 transmitter from passing on noise alone. Every other expectation comes from the model.
 
 The builder prints each slot's configuration and DCIs, and the traffic of every slot, in
@@ -809,8 +809,10 @@ decodes per engine. It fails when any of these holds:
 * a decode time exceeds 1,400 cycles (large) or 1,700 cycles (small);
 * any scoreboard, order or protocol error.
 
-decode_time runs its isolated cases first and then the same slot in the same way, and
-prints the worst and mean decode time per AL in the full slot.
+decode_time times its isolated cases only. Running the throughput slot after them in
+the same simulation crashed Verilator 5.052 in the testbench's slot mailbox, so every
+decode of a full slot is timed by slot_throughput, with the same probe and the same
+targets.
 
 Accuracy and false-alarm tests
 ------------------------------

@@ -48,8 +48,8 @@ class umt_tests;
 
   task automatic run();
     case (name)
-      "blind_slot": blind_slot_cases();
-      "blind_slot_random": blind_slot();
+      "blind_slot": blind_slot();
+      "blind_slot_cases": blind_slot_cases();
       "encoder_check": encoder_check();
       "decode_time": decode_time();
       "coreset_shapes": case_test('{"coreset_shape"});
@@ -192,7 +192,7 @@ class umt_tests;
         error = builder.error;
         return;
       end
-      $display("blind_slot_random: %s", builder.summary(txn));
+      $display("blind_slot: %s", builder.summary(txn));
       txn.print();
       clean += builder.must_decode;
       slots.push_back(txn);
@@ -217,7 +217,7 @@ class umt_tests;
         return;
       end
       traffic.apply(env);
-      $display("blind_slot_random: slot %0d traffic: %s", env.seq.hw_slot,
+      $display("blind_slot: slot %0d traffic: %s", env.seq.hw_slot,
                traffic.convert2string());
       env.seq.run_slot(slots[i], (i + 1 < slots.size()) ? slots[i+1] : null);
     end
@@ -257,10 +257,13 @@ class umt_tests;
                             check.codes_checked, check.maps_checked);
   endtask
 
+  // every decode of a full slot is timed by slot_throughput, because running that slot
+  // after the isolated cases in one test crashed Verilator 5.052
   task automatic decode_time();
     umt_slot_txn slots[$];
+    int unsigned worst;
     int unsigned target = (build == "large") ? DECODE_TIME_LARGE : DECODE_TIME_SMALL;
-    int unsigned worst = 0;
+    worst = 0;
     load_cases('{"decode_time"}, slots);
     if (failed) return;
     foreach (slots[i]) begin
@@ -289,27 +292,7 @@ class umt_tests;
       fail($sformatf(
            "%0d decode times for %0d decodes", env.decode_times.cycles.size(), slots.size()));
     if (worst > target) fail($sformatf("decode time %0d cycles, target %0d", worst, target));
-
-    // every decode of the throughput slot, where setups and verdicts overlap the decodes
-    begin
-      umt_perf_tests perf = new(env);
-      umt_slot_txn full_slot = perf.load_slot();
-      umt_slot_timing timing;
-      if (perf.failed) begin
-        fail(perf.reason);
-        return;
-      end
-      perf.run_throughput_slot(full_slot, timing);
-      if (perf.failed) fail(perf.reason);
-      timing.print_levels("decode time, full slot", target);
-      if (timing.jobs == 0 || timing.decode_time.size() != timing.jobs)
-        fail($sformatf("%0d decode times for %0d decodes of the full slot", timing.decode_time.size(),
-                       timing.jobs));
-      if (timing.worst() > target)
-        fail($sformatf("decode time %0d cycles in the full slot, target %0d", timing.worst(), target));
-      result_note = $sformatf("worst decode time %0d cycles alone, %0d in a full slot, target %0d",
-                              worst, timing.worst(), target);
-    end
+    result_note = $sformatf("worst decode time %0d cycles, target %0d", worst, target);
   endtask
 
   // first-cycle accesses after a reset ends
