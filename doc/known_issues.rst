@@ -17,10 +17,10 @@ Features not yet built
    * - Coverage and mutation runs
      - ``make coverage`` does not exist yet. ``make mutants`` runs the planted faults of
        the verification chapter (section Mutants), where the result of every fault is
-       listed. The thirteen faults that a top-level test judges have not been run
-       yet, nor the three scheduler faults, because the scheduler unit test fails on the
-       unchanged RTL (small build, seed 1). Fault m24 survived and is not yet proved
-       equivalent. CI runs a reduced set,
+       listed. The thirteen faults that a top-level test judges and the three scheduler
+       faults have not been run yet. The scheduler faults waited for the scheduler unit
+       test, which now passes on the unchanged RTL in both builds. Fault m24 survived and
+       is not yet proved equivalent. CI runs a reduced set,
        one fault per unit testbench, because every fault needs its own testbench build.
    * - Layout
      - ``make pnr BUILD=small`` has not been run on the block, and the gate-level check of
@@ -35,25 +35,12 @@ Targets not measured in full
 
    * - Target
      - Status
-   * - Slot throughput (``make test BUILD=large TEST=slot_throughput``, and small)
-     - Not measured. The test and its suite entries are built from the specification's
-       figures (192 and 40 decodes of N = 512, A = 140 within 71,875 cycles) and have been
-       verilated, but the testbench has not yet been simulated with them, so neither the
-       last-verdict cycle nor the slot-start overhead has a figure.
-   * - Decode time in a full slot (``make test TEST=decode_time``)
-     - Not measured. decode_time now also times every decode of the throughput slot, and
-       that part has not yet been simulated. The figures of isolated decodes stand.
    * - Accuracy (``make test BUILD=large TEST=bler_awgn SHARDS=4``)
      - Not run through the block at full length, and the wall time of a sharded run with
        early ticks has not been measured. The reference model alone places the 1% BLER
        point within 0.05 dB of the floating-point reference at AL2, AL4 and AL8. A short
        run through the block matched the model on every record. The suite's
        bler_awgn_short has not yet been simulated.
-   * - False alarms (``make test BUILD=large TEST=noise_only SHARDS=4``)
-     - Not run through the block at full length, and the wall time of a sharded run has
-       not been measured. The reference model alone gave no false DCI in 20,061 noise
-       decodes, and 601 decodes through the block matched the model on every record. The
-       suites' noise_only_short has not yet been simulated.
    * - Decode time through the block, large build
      - ``make test BUILD=large TEST=decode_time`` has not been run since the node unit
        was shared by the paths. The SCL core unit testbench gives 1,154 cycles from the
@@ -109,14 +96,17 @@ Failing tests
    * - Test
      - Reason
    * - reset_mid_traffic, large build, seed 9
-     - The test printed PASSED, then the simulator (Verilator 5.052) ended with a
-       segmentation fault while it tore the simulation down, so the run counted as failed.
-       The main suspect is the slot sequence killed in the middle of an AXI4-Lite write
-       whose two channels ran as forked children. The test now cancels the sequence
-       instead of killing it, and the driver drives both write channels from one
-       process, so no process with live children is killed. With these changes the test
-       passes in the small build (seeds 9 to 11). The large build has not been run with
-       them, so the entry stays until the test passes there over several seeds.
+     - The simulator (Verilator 5.052) ends with a segmentation fault and the log has no
+       TEST line. The slot sequence is now cancelled rather than killed at the reset, and
+       the AXI4-Lite driver drives both write channels from one process, which made the
+       test pass in the small build (seeds 9 to 11) but not in the large build. The cause
+       has not been isolated.
+   * - reset_mid_traffic_regs, small build, seed 29
+     - The scoreboard sees a SLOT_END of slot 0 with the NO_TABLES flag for a slot that
+       the test did not issue, after a reset in the middle of a record burst. Seed 30 and
+       the large build with seed 29 pass. The failure appeared when ``slot_tick_i`` was
+       registered at the port, which moves the cycle from which a tick sees a register
+       write, and it has not been traced to the test's slot bookkeeping or the design.
    * - deadline_in_enum, both builds
      - A deadline that arrives while the slot's pairs are still being enumerated closes
        the slot with a SLOT_END that counts no pair, no decode and no abort, and the
@@ -126,12 +116,10 @@ Failing tests
        two ticks closer together than the enumeration of the slot (up to 2 x NUM_CAND
        cycles), which the specification's slot spacing of 71,875 cycles never gives.
    * - merge_deadline, both builds
-     - In the small build (seed 44) the simulator (Verilator 5.052) ends with a
-       segmentation fault within seconds, in the copy of the test's slot list that it
-       passes to its record check after the drain. Holding the list in the class and
-       running the slots without a forked process did not change it, and the cause has
-       not been isolated, so the test gives no verdict on the block. It has not been run
-       in the large build.
+     - The simulator (Verilator 5.052) ends with a segmentation fault before the test's
+       verdict, in the small build and in the large build. Holding the slot list in the
+       class and running the slots without a forked process did not change it, and the
+       cause has not been isolated, so the test gives no verdict on the block.
 
 Weaknesses
 ----------
@@ -142,10 +130,6 @@ Weaknesses
 
    * - Item
      - Reason
-   * - Merge tests in the large build
-     - shared_candidate, merge_cinit, merge_sizes, merge_deadline and merge_list_full,
-       and blind_slot with the regenerated cases, have not yet been run in the large
-       build.
    * - Read index ahead of the write index
      - The interface specification (section Ring) counts a read index ahead of the write
        index as a firmware error after which nothing is issued. umt_out stops only when
@@ -157,6 +141,13 @@ Weaknesses
        index entry held by a decode of the other cell. It is then decoded on its own and
        takes the entry over, so a later pair of the first cell with the same merge key is
        decoded a second time. Two cells are never merged.
+   * - Simulator crashes on class queues
+     - Verilator 5.052 crashed when a task that had suspended returned and freed a local
+       queue of slot handles, and when decode_time ran the throughput slot after its
+       isolated cases. The testbench avoids both patterns (blind_slot builds its slots in
+       a function and runs them in a task that takes them as an argument, and the full-slot
+       decode times are taken by slot_throughput alone), and the crashes listed under
+       failing tests may have the same cause.
    * - Sorter latency
      - A selection takes 14 cycles against the architecture's estimate of about 12. The
        decode-time targets are met with it.

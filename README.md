@@ -84,26 +84,23 @@ against py3gpp's encoder and Gold sequence where they apply.
 
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
-| Decode time, N = 512, A = 140, AL4 to AL16, large | 937 cycles worst | 1,400 | `make test BUILD=large TEST=decode_time` |
-| Decode time, same, small | 959 cycles worst | 1,700 | `make test BUILD=small TEST=decode_time` |
-| Simulation speed, small, whole test run | 217,000 cycles in 29.0 s wall, 12.5 s CPU (7,480 cycles/s wall, 17,400 per CPU second) on a heavily loaded shared machine | | `make test BUILD=small TEST=decode_time` |
-| Simulation speed, large, same | 217,000 cycles in 41.7 s wall, 41.5 s CPU (5,220 cycles/s wall, 5,240 per CPU second) | | `make test BUILD=large TEST=decode_time` |
-| SCL core alone, N = 512, K = 164, first LLR to done | 876 to 897 (large), 898 to 919 (small) | | `make unit UNIT=scl_core` |
-| Path-metric sorter, slow corner, 1.74 ns, before placement | +384 ps worst slack | met | `make synth-unit UNIT=umt_pm_sort` |
-| Elaboration, large | 775,923 cells, 70,691 flops, 24 RAM macros, no latch, loop, undriven or multiply driven net | clean | `make elab BUILD=large` |
-| Elaboration, small | 185,625 cells, 17,410 flops, 14 RAM macros, no latch, loop, undriven or multiply driven net | clean | `make elab BUILD=small` |
+| Slot throughput, large, 192 decodes of N = 512, A = 140 (96 AL4, 64 AL8, 32 AL16) | last verdict at cycle 55,700, 48 decodes per engine, none aborted | 71,875 | `make test BUILD=large TEST=slot_throughput` |
+| Slot throughput, small, 40 such decodes (20 AL4, 12 AL8, 8 AL16) | last verdict at cycle 46,852 | 71,875 | `make test BUILD=small TEST=slot_throughput` |
+| Decode time in that full slot, large | 1,194 cycles worst (AL4 1,166, AL8 and AL16 1,194) | 1,400 | `make test BUILD=large TEST=slot_throughput` |
+| Decode time in that full slot, small | 1,214 cycles worst (AL4 1,186, AL8 and AL16 1,214) | 1,700 | `make test BUILD=small TEST=slot_throughput` |
+| False DCIs in noise-only decodes against 16 RNTIs, large | 0 in 20,430 (Gaussian at eight levels, all-zero, random-sign saturated, all +127, all -127), 417 s wall time in 4 shards | at most 2, none from all-zero or saturated input | `make test BUILD=large TEST=noise_only SHARDS=4` |
+BLER_ROW
+| umt_nodes, slow corner, 1.74 ns, before placement | 52,765 cells, +156 ps worst slack | 80,000 cells, met | `make synth-unit UNIT=umt_nodes` |
+| Path-metric sorter, same | +384 ps worst slack | met | `make synth-unit UNIT=umt_pm_sort` |
+ELAB_ROWS
 
-| Slot throughput, 192 (large) and 40 (small) decodes of N = 512 | not measured | 71,875 cycles | `make test BUILD=large TEST=slot_throughput` |
-| Decode time in a full slot, per AL | not measured | 1,400 (large), 1,700 (small) | `make test TEST=decode_time` |
-| BLER at 1%, AL2, AL4, AL8, 2,000 frames per point | not measured through the block | within 0.25 dB of the reference | `make test BUILD=large TEST=bler_awgn SHARDS=4` |
-| False DCIs in 20,000 noise-only decodes, 16 RNTIs | not measured through the block | at most 2, none from all-zero or saturated input | `make test BUILD=large TEST=noise_only SHARDS=4` |
-
-Not measured yet: the four rows above, synthesis and timing of the whole block, and layout. The
-known-issues list gives the status of each.
+Not measured yet: synthesis and timing of the whole block, layout and CI on a two-core
+machine. The known-issues list gives the status of each.
 
 ## Status
 
-Every unit described in the specification is built except the merging of identical
-(candidate, size) pairs in the scheduler, so a candidate shared by two search spaces is
-decoded once per descriptor. `doc/known_issues.rst` lists this and every other open
-item. `doc/design_review.rst` maps each design-review finding to the test that covers it.
+Every unit of the specification is built, including the merging of identical
+(candidate, size) pairs in the scheduler. `doc/known_issues.rst` lists the failing tests
+(four tests, all in the known-failures list of the suite, three of them simulator crashes),
+the unfinished proofs and mutant runs, and the weaknesses found by reading.
+`doc/design_review.rst` maps each design-review finding to the test that covers it.
