@@ -41,10 +41,6 @@ Targets not measured in full
        point within 0.05 dB of the floating-point reference at AL2, AL4 and AL8. A short
        run through the block matched the model on every record. The suite's
        bler_awgn_short has not yet been simulated.
-   * - Decode time through the block, large build
-     - ``make test BUILD=large TEST=decode_time`` has not been run since the node unit
-       was shared by the paths. The SCL core unit testbench gives 1,154 cycles from the
-       first channel write to done (about 1,209 with the verdict) against 1,400.
    * - Timing of the whole block
      - ``make synth`` has not completed on either build (see the synthesis chapter), so
        only the units in the unit chapters have timing figures, and no path of the block

@@ -92,7 +92,12 @@ against py3gpp's encoder and Gold sequence where they apply.
 BLER_ROW
 | umt_nodes, slow corner, 1.74 ns, before placement | 52,765 cells, +156 ps worst slack | 80,000 cells, met | `make synth-unit UNIT=umt_nodes` |
 | Path-metric sorter, same | +384 ps worst slack | met | `make synth-unit UNIT=umt_pm_sort` |
-ELAB_ROWS
+| Decode time alone, N = 512, A = 140, AL4 to AL16, large | 1,194 cycles worst | 1,400 | `make test BUILD=large TEST=decode_time` |
+| Decode time alone, same, small | 1,214 cycles worst | 1,700 | `make test BUILD=small TEST=decode_time` |
+| Simulation speed, large | 217,241 cycles in 52.7 s of CPU time (4,120 cycles per CPU second) on a machine running eight other simulations | | `make test BUILD=large TEST=decode_time` |
+| Simulation speed, small | 217,241 cycles in 14.3 s of CPU time (15,150 cycles per CPU second), same machine load | | `make test BUILD=small TEST=decode_time` |
+| Elaboration, large | 562,202 cells, 63,522 flops, 40 RAM macros, no latch, loop, undriven or multiply driven net | clean | `make elab BUILD=large` |
+| Elaboration, small | 136,956 cells, 16,388 flops, 20 RAM macros, no latch, loop, undriven or multiply driven net | clean | `make elab BUILD=small` |
 
 Not measured yet: synthesis and timing of the whole block, layout and CI on a two-core
 machine. The known-issues list gives the status of each.
@@ -101,6 +106,6 @@ machine. The known-issues list gives the status of each.
 
 Every unit of the specification is built, including the merging of identical
 (candidate, size) pairs in the scheduler. `doc/known_issues.rst` lists the failing tests
-(four tests, all in the known-failures list of the suite, three of them simulator crashes),
+(four tests, all in the known-failures list of the suite, two of them simulator crashes),
 the unfinished proofs and mutant runs, and the weaknesses found by reading.
 `doc/design_review.rst` maps each design-review finding to the test that covers it.
