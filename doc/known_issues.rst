@@ -35,12 +35,16 @@ Targets not measured in full
 
    * - Target
      - Status
-   * - Accuracy (``make test BUILD=large TEST=bler_awgn SHARDS=4``)
-     - Not run through the block at full length, and the wall time of a sharded run with
-       early ticks has not been measured. The reference model alone places the 1% BLER
-       point within 0.05 dB of the floating-point reference at AL2, AL4 and AL8. A short
-       run through the block matched the model on every record. The suite's
-       bler_awgn_short has not yet been simulated.
+   * - Accuracy (``make test BUILD=large TEST=bler_awgn SHARDS=5``)
+     - Not measured in full. In the one full-length run, three of the five shards ended
+       in a Verilator 5.052 segmentation fault (in the testbench's slot mailbox, the same
+       place as the decode_time crash under Weaknesses), so the run failed and gives no
+       1% points. The two shards that finished (763 s wall time, 384 frames per point
+       each) matched the model on every record and are consistent with the reference,
+       for example 35 of 384 frames in error at AL8 and -5 dB against 200 of 2,000 for
+       the reference, and 52 of 384 at AL4 and -4 dB against 250 of 2,000. The
+       reference model alone places the 1% BLER point within 0.05 dB of the
+       floating-point reference at AL2, AL4 and AL8.
    * - Timing of the whole block
      - ``make synth`` has not completed on either build (see the synthesis chapter), so
        only the units in the unit chapters have timing figures, and no path of the block

@@ -972,11 +972,31 @@ bler_awgn_short reads frames that ``make test`` regenerates for those three poin
 Results
 ~~~~~~~
 
-Neither test has yet been run in full through the block, with or without shards, so no
-wall time has been measured. At the full tick spacing the block simulated at about 1,100
-cycles per second in the large build, which put noise_only at about 2.5 hours and
-bler_awgn at about 15 hours in one process. Early ticks and shards are meant to bring
-each under an hour on eight cores. The Makefile gives both tests a longer
+``make test BUILD=large TEST=noise_only SHARDS=4`` ran 20,430 noise-only decodes through
+the block in 417 s of wall time, on a machine that was also running other simulations.
+No decode gave a false DCI, none was aborted, and every record matched the model.
+
+=========================== ======= ===========
+Input                       Decodes False DCIs
+=========================== ======= ===========
+Gaussian, sigma 3           1,406   0
+Gaussian, sigma 6           1,530   0
+Gaussian, sigma 10          1,737   0
+Gaussian, sigma 16          1,511   0
+Gaussian, sigma 28          1,564   0
+Gaussian, sigma 51          1,559   0
+Gaussian, sigma 90          1,487   0
+Gaussian, sigma 160         1,338   0
+All zero                    2,208   0
+Saturated, random sign      2,250   0
+All +127                    1,921   0
+All -127                    1,919   0
+=========================== ======= ===========
+
+``make test BUILD=large TEST=bler_awgn SHARDS=5`` failed: three of its five shards ended
+in a Verilator 5.052 segmentation fault in the testbench's slot mailbox, so the run gives
+no 1% points (see the known issues). The two shards that finished took 763 s of wall time
+and matched the model on every record. The Makefile gives both tests a longer
 ``TEST_TIMEOUT`` and ``+UMT_MAX_CYCLES`` than the defaults.
 
 The full counts have been run through the reference model alone (``+UMT_MODEL_ONLY``,
