@@ -118,8 +118,12 @@ Failing tests
    * - merge_deadline, both builds
      - The simulator (Verilator 5.052) ends with a segmentation fault before the test's
        verdict, in the small build and in the large build. Holding the slot list in the
-       class and running the slots without a forked process did not change it, and the
-       cause has not been isolated, so the test gives no verdict on the block.
+       class and running the slots without a forked process did not change it. In a
+       probe on a copy of the testbench that held every issued slot to the end of the
+       run, the small build reached a verdict (seed 44): the fourth slot never closed.
+       Whether that is a scheduler hang under the deadline with merged decodes and a full
+       ring, or an expectation of the test, has not been traced, so it is listed as a
+       possible hang of the block.
 
 Weaknesses
 ----------
