@@ -17,11 +17,11 @@ Features not yet built
    * - Coverage and mutation runs
      - ``make coverage`` does not exist yet. ``make mutants`` runs the planted faults of
        the verification chapter (section Mutants), where the result of every fault is
-       listed. The thirteen faults that a top-level test judges and the three scheduler
-       faults have not been run yet. The scheduler faults waited for the scheduler unit
-       test, which now passes on the unchanged RTL in both builds. Fault m24 survived and
-       is not yet proved equivalent. CI runs a reduced set,
-       one fault per unit testbench, because every fault needs its own testbench build.
+       listed. The thirteen faults that a top-level test judges and the scheduler fault
+       m30 have not been run yet, so the table holds 29 rows with 15 results. The two
+       waivers are equivalence arguments (m01, m32) that eqy has not proved. CI runs a
+       reduced set, one fault per unit testbench, because every fault needs its own
+       testbench build.
    * - Layout
      - ``make pnr BUILD=small`` has not been run on the block, and the gate-level check of
        the synthesized netlist from X has not been run.

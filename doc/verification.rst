@@ -1237,14 +1237,12 @@ unchanged RTL within an hour, so that build was stopped and the ten rows judged 
 top-level test have not been run.
 
 The second draw was run for its nine rows judged by a unit testbench. The codecfg rows
-m29 and m31 and the nodes rows m22 and m26 were killed. The scheduler's unit testbench fails on
-the unchanged RTL in the small build with seed 1 (records and the LIST_FULL error of a
-slot with merged pairs and a full decode list differ from its expectation), so m23, m25
-and m30 could not be judged. m32 widens a cast whose extra bit is always 0 and is cut
-off by the assignment, so it is equivalent and is waived with that reason. m24 extends
-a loop past the end of its arrays like m01 and survived. With m01 and m32 waived it is
-the third equivalent candidate, so it stays open until eqy proves it or a test kills
-it. A row marked "not run" has no
+m29 and m31 and the scheduler row m25 were killed, and m26 of the node unit was killed
+before its unit was redesigned. m32 widens a cast whose extra bit is always 0 and is cut
+off by the assignment, so it is equivalent and is waived with that reason. Three rows
+left the table, as the rules allow: m22 and m24, whose lines were rewritten by the node
+unit's area redesign, and m23, which does not build (an enum stage set to all ones).
+m30 has not been run yet. A row marked "not run" has no
 result yet, which is neither a kill nor a survival.
 
 .. list-table::
@@ -1383,24 +1381,6 @@ result yet, which is neither a kill nor a survival.
      - control
      - regs_access, seed 21
      - not run (top-level testbench)
-   * - m22
-     - umt_nodes_pattern.sv:335
-     - stuck_1: ``pattern_flip[pattern] = '1;``
-     - control
-     - unit nodes
-     - killed: wrong proposal penalty
-   * - m23
-     - umt_sched_close.sv:145
-     - stuck_1: ``abort_rec.stage = '1;``
-     - control
-     - unit sched
-     - not run (unit sched fails on the unchanged RTL)
-   * - m24
-     - umt_nodes_sum.sv:90
-     - relation: ``for (int unsigned path = 0; path <= LIST_SIZE; path++) begin``
-     - control
-     - unit nodes
-     - survived, not yet resolved
    * - m25
      - umt_sched.sv:371
      - invert_cond: ``if (!(job_fire)) begin``
