@@ -1386,7 +1386,7 @@ result yet, which is neither a kill nor a survival.
      - invert_cond: ``if (!(job_fire)) begin``
      - control
      - unit sched
-     - not run (unit sched fails on the unchanged RTL)
+     - killed: assertion in umt_sched
    * - m26
      - umt_nodes_pattern.sv:202
      - invert_cond: ``if (!(stage_valid_i[1])) begin``
@@ -1416,7 +1416,7 @@ result yet, which is neither a kill nor a survival.
      - stuck_1: ``p1_addr_q <= '1;``
      - datapath
      - unit sched
-     - not run (unit sched fails on the unchanged RTL)
+     - not run
    * - m31
      - umt_codecfg.sv:429
      - stuck_1: ``limit_d = '1;``
