@@ -18,7 +18,7 @@ Features not yet built
      - ``make coverage`` does not exist yet. ``make mutants`` runs the planted faults of
        the verification chapter (section Mutants), where the result of every fault is
        listed. The thirteen faults that a top-level test judges and the scheduler fault
-       m30 have not been run yet, so the table holds 29 rows with 15 results. The two
+       m30 have not been run yet, so the table holds 30 rows with 16 results. The two
        waivers are equivalence arguments (m01, m32) that eqy has not proved. CI runs a
        reduced set, one fault per unit testbench, because every fault needs its own
        testbench build.
@@ -45,6 +45,12 @@ Targets not measured in full
        the reference, and 52 of 384 at AL4 and -4 dB against 250 of 2,000. The
        reference model alone places the 1% BLER point within 0.05 dB of the
        floating-point reference at AL2, AL4 and AL8.
+   * - CI time on a two-core machine
+     - Not measured. A clean-clone run of ``.ci/run`` on eight cores, on the commit before
+       the last mutant-table changes, took about 50 minutes, with the large suite the
+       longest step. The two-core time has not been measured with ``taskset``, so the
+       split between the CI suite and ``make test-full`` rests on per-test wall times
+       only.
    * - Timing of the whole block
      - ``make synth`` has not completed on either build (see the synthesis chapter), so
        only the units in the unit chapters have timing figures, and no path of the block

@@ -1237,12 +1237,12 @@ unchanged RTL within an hour, so that build was stopped and the ten rows judged 
 top-level test have not been run.
 
 The second draw was run for its nine rows judged by a unit testbench. The codecfg rows
-m29 and m31 and the scheduler row m25 were killed, and m26 of the node unit was killed
-before its unit was redesigned. m32 widens a cast whose extra bit is always 0 and is cut
-off by the assignment, so it is equivalent and is waived with that reason. Three rows
-left the table, as the rules allow: m22 and m24, whose lines were rewritten by the node
-unit's area redesign, and m23, which does not build (an enum stage set to all ones).
-m30 has not been run yet. A row marked "not run" has no
+m29 and m31 and the scheduler row m25 were killed. m32 widens a cast whose extra bit is always 0 and is cut
+off by the assignment, so it is equivalent and is waived with that reason. Four rows
+left the table, as the rules allow: m22, m24 and m26, whose lines were rewritten by the
+node unit's area redesign, and m23, which does not build (an enum stage set to all
+ones). A third draw (seed 3) added m33 and m34 in the redesigned node unit, and both
+were killed. m30 has not been run yet. A row marked "not run" has no
 result yet, which is neither a kill nor a survival.
 
 .. list-table::
@@ -1429,6 +1429,18 @@ result yet, which is neither a kill nor a survival.
      - datapath
      - unit codecfg
      - survived, equivalent (reason in the table)
+   * - m33
+     - umt_nodes_pattern.sv:101
+     - relation: ``for (int unsigned rank = 0; rank <= FLIP_POSITIONS; rank++) begin``
+     - control
+     - unit nodes
+     - killed: wrong proposal list
+   * - m34
+     - umt_nodes_pattern.sv:247
+     - stuck_1: ``rank_tail_q <= '1;``
+     - datapath
+     - unit nodes
+     - killed: assertion in umt_nodes
 
 Continuous integration
 ----------------------
