@@ -46,9 +46,11 @@ Targets not measured in full
        reference model alone places the 1% BLER point within 0.05 dB of the
        floating-point reference at AL2, AL4 and AL8.
    * - CI time on a two-core machine
-     - Not measured. A clean-clone run of ``.ci/run`` on eight cores, on the commit before
-       the last mutant-table changes, took about 50 minutes, with the large suite the
-       longest step. The two-core time has not been measured with ``taskset``, so the
+     - Not measured. A clean-clone run of ``.ci/run`` on eight cores took 44 minutes, with
+       the large suite the longest step. In that run every test passed apart from the
+       known failures, and the mutant step failed on rows whose lines the node redesign
+       had removed, which have since left the table (``make mutants MUTANT_SET=ci`` then
+       passed on its own). The two-core time has not been measured with ``taskset``, so the
        split between the CI suite and ``make test-full`` rests on per-test wall times
        only.
    * - Timing of the whole block
