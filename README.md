@@ -46,7 +46,7 @@ make test-full BUILD=large                 # the CI suite and the tests moved ou
 make mutants                               # planted faults, verification chapter
 make unit UNIT=pm_sort BUILD=large
 make synth-unit UNIT=umt_pm_sort
-make synth BUILD=small                     # whole block, figures per unit and worst paths
+make synth BUILD=small                     # whole block; has not completed yet (known issues)
 make synth-report BUILD=small              # the same figures from the last run's reports
 make formal                                # sorter and scheduler proofs, small build
 make test BUILD=large TEST=slot_throughput
