@@ -38,12 +38,11 @@ Targets not measured in full
    * - Accuracy (``make test BUILD=large TEST=bler_awgn SHARDS=5``)
      - Not measured in full. In the one full-length run, three of the five shards ended
        in a Verilator 5.052 segmentation fault (in the testbench's slot mailbox, the same
-       place as the decode_time crash under Weaknesses), so the run failed and gives no
-       1% points. The two shards that finished (763 s wall time, 384 frames per point
-       each) matched the model on every record and are consistent with the reference,
-       for example 35 of 384 frames in error at AL8 and -5 dB against 200 of 2,000 for
-       the reference, and 52 of 384 at AL4 and -4 dB against 250 of 2,000. The
-       reference model alone places the 1% BLER point within 0.05 dB of the
+       place as the decode_time crash under Weaknesses), so the run failed. The two
+       shards that finished (763 s wall time) matched the model on every record. Merged
+       alone, they give 800 to 848 frames per point, short of the 2,000 required, and 1%
+       points 0.08 dB behind the reference at AL2 and AL4 and 0.08 dB ahead of it at AL8.
+       The reference model alone places the 1% BLER point within 0.05 dB of the
        floating-point reference at AL2, AL4 and AL8.
    * - CI time on a two-core machine
      - Not measured. A clean-clone run of ``.ci/run`` on eight cores took 44 minutes, with

@@ -995,8 +995,10 @@ All -127                    1,919   0
 
 ``make test BUILD=large TEST=bler_awgn SHARDS=5`` failed: three of its five shards ended
 in a Verilator 5.052 segmentation fault in the testbench's slot mailbox, so the run gives
-no 1% points (see the known issues). The two shards that finished took 763 s of wall time
-and matched the model on every record. The Makefile gives both tests a longer
+no result (see the known issues). The two shards that finished took 763 s of wall time
+and matched the model on every record. Their counts merged alone (800 to 848 frames per
+point) put the 1% points 0.08 dB behind the reference at AL2 and AL4 and 0.08 dB ahead
+at AL8, and the merge fails them as a shortened run. The Makefile gives both tests a longer
 ``TEST_TIMEOUT`` and ``+UMT_MAX_CYCLES`` than the defaults.
 
 The full counts have been run through the reference model alone (``+UMT_MODEL_ONLY``,

@@ -839,6 +839,9 @@ class umt_acc_tests;
       int unsigned field[8];
       real esn0;
       umt_bler_point point;
+      // set on every line, because Verilator 5.052 keeps a loop-local handle from the
+      // previous pass, which summed every shard line into the first point
+      point = null;
       if ($fgets(text, file) == 0) break;
       if ($sscanf(text, "ACC bler point %d %d %f %d %d %d %d %d %d", field[0], field[1], esn0,
                   field[2], field[3], field[4], field[5], field[6], field[7]) != 9) begin
