@@ -225,7 +225,7 @@ class umt_acc_tests;
            (env.scoreboard.pending() != 0 || env.seq.issued.num() != 0))
       @(posedge env.sif.clk);
     env.seq.tick();
-    void'(env.seq.issued.try_put(txn));
+    env.seq.issue(txn);
   endtask
 
   // the ring holds 2^16 records and is never reused within a test, so every record the

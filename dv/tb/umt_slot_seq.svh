@@ -31,6 +31,9 @@ class umt_slot_seq;
 
   // every slot after its tick, for the model and the scoreboard
   mailbox #(umt_slot_txn) issued;
+  // every issued slot is held to the end of the run, because Verilator 5.052 freed slot
+  // handles that a mailbox still held once the task that built them returned
+  static umt_slot_txn keep_alive[$];
 
   // cancel makes a running sequence return after its current transfer; stop ends the
   // cycle counter
@@ -232,8 +235,13 @@ class umt_slot_seq;
     wait_slot_end();
     if (cancel) return;
     tick();
-    void'(issued.try_put(txn));
+    issue(txn);
   endtask
+
+  function void issue(umt_slot_txn txn);
+    keep_alive.push_back(txn);
+    void'(issued.try_put(txn));
+  endfunction
 
   task automatic run(umt_slot_txn slots[$]);
     if (slots.size() == 0) return;
