@@ -434,8 +434,13 @@ size. A record is issued only while (issue - read) mod 2 size is less than the r
 so a record in flight never counts as free space. The write index advances when a
 record's write response returns, in order. A response error still advances the index,
 sets AXI_WRITE and captures the first failing index, so firmware sees the gap through
-the sequence numbers. Firmware consumes records and writes the new read index. A read index that is ahead of
-the write index or more than one ring size behind the issue index is a firmware error.
-The writer then issues nothing until the read index is valid again. Bursts
+the sequence numbers. Firmware consumes records and writes the new read index. The
+writer uses a RING_RD_IDX write from the second cycle after the cycle of its AW and W
+handshakes, one cycle later than the register reads back the new value, so the space it
+frees can take a burst from that cycle on. A read index that is ahead of the write index
+((write - read) mod 2 size above the ring size) or more than one ring size behind the
+issue index ((issue - read) mod 2 size above the ring size) is a firmware error. The
+writer then issues nothing until the read index is valid again, and bursts already
+issued are still written and answered. Bursts
 carry one to four whole records and never cross the ring end or a 4 KB boundary.
 Backpressure on the AXI4 port stalls the record sources and never drops a record.

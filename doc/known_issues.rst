@@ -141,12 +141,6 @@ Weaknesses
 
    * - Item
      - Reason
-   * - Read index ahead of the write index
-     - The interface specification (section Ring) counts a read index ahead of the write
-       index as a firmware error after which nothing is issued. umt_out stops only when
-       the read index is more than one ring size behind the issue index, so a read index
-       between the write and issue indices lets it go on issuing. Found by reading the
-       RTL, not by a test.
    * - Overlapping cells in the merge index
      - Firmware must keep cells apart. When two cells overlap, a pair can find its merge
        index entry held by a decode of the other cell. It is then decoded on its own and

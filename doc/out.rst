@@ -49,12 +49,24 @@ read            records consumed by firmware, from RING_RD_IDX
 
 The indices are RING_IDX_W = 17 bits wide and count modulo twice the ring size
 (``idx_mask``), so the top bit used is a wrap bit. The ring size is
-2^RING_SIZE records. The writer computes the records held against the issue index,
-``used = (issue - read) mod 2 size``, and the free space as ``size - used``, or 0 when
-``used`` is at least the ring size. Because the issue index counts records that are
-still in flight, a record in flight is never taken as free space. A read index more
-than one ring size behind the issue index gives no free space, so the writer issues
-nothing until firmware corrects it.
+2^RING_SIZE records.
+
+``ring_rd_idx_i``, ``ring_log2_i`` and ``ring_base_i`` are registered at the ports, and
+the writer works from these copies. A new read index therefore frees ring space one cycle
+after it appears at the port. The read index copy is cleared with the other indices by
+``ring_reset_i``. The ring size and base change only together with ``ring_reset_i``,
+while the writer is idle, and no burst is started in that cycle.
+
+The writer computes the records held against the issue index,
+``used = (issue - read) mod 2 size``, and the records not yet consumed,
+``unread = (write - read) mod 2 size``. The read index is valid when both are at most the
+ring size. A read index ahead of the write index gives an ``unread`` above the ring size,
+and one more than a ring size behind the issue index a ``used`` above it. The free space
+is ``size - used``, or 0 when the read index is not valid or ``used`` is at least the
+ring size. Because the issue index counts records that are still in flight, a record in
+flight is never taken as free space. With an invalid read index the writer issues
+nothing until firmware corrects it. Records already in a burst are still written and
+answered.
 
 The ring place of the issue index is ``issue mod size``, and its address is the ring
 base with bits 4:0 cleared plus 32 bytes per place. ``ring_reset_i``, a pulse when the
@@ -111,9 +123,9 @@ Port                     Direction Description
 ``sched_rec_i``          in        256-bit SKIP, ABORT or SLOT_END record
 ``cur_slot_i``           in        Oldest slot whose SLOT_END is not yet queued
 ``cur_slot_valid_i``     in        ``cur_slot_i`` names an open slot
-``ring_base_i``          in        Ring base address, bits 4:0 ignored
-``ring_log2_i``          in        log2 of the ring size in records, 1 to 16
-``ring_rd_idx_i``        in        Firmware read index
+``ring_base_i``          in        Ring base address, bits 4:0 ignored, registered
+``ring_log2_i``          in        log2 of the ring size in records, 1 to 16, registered
+``ring_rd_idx_i``        in        Firmware read index, registered at the port
 ``ring_reset_i``         in        Pulse, sets the issue and write indices to 0
 ``m_axi_*``              out, in   AXI4 write address, data and response channels
 ``wr_idx_o``             out       Write index
@@ -130,14 +142,6 @@ Assertions
 The module asserts that AW and W hold their payload while stalled, that no burst
 crosses a 4 KB boundary, that every burst holds one to four records and fits the free
 space, that the records in bursts never exceed the records buffered, that no write
-response arrives without an outstanding burst, and that an engine and the scheduler
-are never taken in the same cycle.
-
-Limits
-------
-
-The interface specification (section Ring) also counts a read index ahead of the
-write index as a firmware error, after which nothing is issued. The writer does not
-detect that case while the read index is still at or behind the issue index, and it
-goes on issuing against the free space that the read index gives. The known-issues
-list carries this case.
+response arrives without an outstanding burst, that no burst starts while the read
+index is invalid, and that an engine and the scheduler are never taken in the same
+cycle.

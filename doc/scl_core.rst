@@ -24,10 +24,13 @@ umt_scl_core     Proposal register, survivor decode, metrics and offset
 ================ ======================================================================
 
 The controller holds the heap index of the node being produced, its stage (log2 of its
-size) and a chunk counter. A step reads the parent's LLRs through the crossbar, applies
-f (left child) or g (right child) on up to ``NUM_PE`` positions per path, and writes
-the child's stage memory at the end of the same cycle, so the next step can read it
-in the following cycle. The class of the child decides what follows its last chunk:
+size) and a chunk counter, and it issues at most one step per cycle. A step passes
+through two pipeline stages of umt_scl_pe. In the read stage the parent's LLRs are
+selected through the crossbar into operand registers, and umt_psum registers the left
+sibling's partial sums for a g step. In the calc stage f (left child) or g (right
+child) is applied on up to ``NUM_PE`` positions per path, and the result is written
+into the child's stage memory and into the output register. The class of the child
+decides what follows its last chunk:
 
 * split: an f step on the child;
 * rate-0: the partial sums are updated in the same cycle and the walk ascends, while
@@ -38,8 +41,16 @@ After a node completes, the walk climbs past every right-child ancestor (the tra
 ones of the heap index) and issues a g step for the right sibling of the first left
 ancestor. The decode ends when the completed node's index is all ones.
 
-The registered output of every step feeds the node units, and it holds until the next
-step. Rate-0 and repetition nodes send each chunk to the penalty sums, which read it in
+The read stage of a step overlaps the calc stage of the step before it. When a step
+reads the stage that the step before it writes, the chunks that are not yet in memory
+are forwarded from the calc stage: the whole stage when it holds at most ``NUM_PE``
+positions, and its upper half when it holds ``2 NUM_PE``. Larger stages are written at
+least one cycle before their chunks are read, and an assertion checks this. The
+pointers of a stage just written name their own paths, so the forwarded LLRs bypass the
+crossbar.
+
+The registered output of every step feeds the node units two cycles after the step is
+issued, and it holds until the output of the next step. Rate-0 and repetition nodes send each chunk to the penalty sums, which read it in
 blocks of ``SUM_LANES`` (16) lanes, and the controller issues no further step until the
 last block has been read. Rate-1 and SPC nodes (at most 32 positions, one chunk) send
 their LLRs to the pattern unit, which takes one path per cycle while the walk waits for
@@ -87,12 +98,12 @@ Class           Cycles to the next step
 =============== ======================================================================
 split           ceil(2^(s-1) / NUM_PE) for the f step, the same again for the g step
 rate-0          b per chunk, the sum itself hidden
-repetition      20 + 2b for one chunk: output register, both sums, proposal register,
-                sorter, survivor decode, update
-rate-1, SPC     35: output register, eight paths through the pattern unit, proposal
+repetition      21 + 2b for one chunk: calc stage, output register, both sums, proposal
                 register, sorter, survivor decode, update
-info leaf       18: output register, proposal register, sorter, survivor decode,
-                update
+rate-1, SPC     36: calc stage, output register, eight paths through the pattern unit,
+                proposal register, sorter, survivor decode, update
+info leaf       19: calc stage, output register, proposal register, sorter, survivor
+                decode, update
 =============== ======================================================================
 
 A repetition node of several chunks takes 2b cycles for each further chunk. Only
@@ -113,6 +124,8 @@ Stage pointers       8 stages x 8 paths x 3 bits                   reset to iden
 Partial sums         8 paths x 511 bits (stages 0 to 8)            copied at selection
 Information bits     8 paths x 164 bits                            cleared at start
 Proposal betas       8 x 8 x 32 bits                               one node at a time
+Step operands        2 x 8 paths x NUM_PE x 10 bits                calc stage of a step
+Step betas           8 paths x NUM_PE bits                         in umt_psum
 ==================== ============================================= ===================
 
 Channel writes

@@ -81,7 +81,7 @@ Command                                           Cells    Area (um2)  Flops  Wo
 ``make synth-unit UNIT=umt_crc BUILD=small``      39,187   5,114       4,653  +462 ps      +926 ps
 ``make synth-unit UNIT=umt_screen BUILD=small``   10,750   1,418       1,383  +798 ps      +1,047 ps
 ``make synth-unit UNIT=umt_llr_in BUILD=small``   13,536   28,659      2,130  +510 ps      +1,016 ps
-``make synth-unit UNIT=umt_out BUILD=small``      14,862   1,990       2,422  -104 ps      +789 ps
+``make synth-unit UNIT=umt_out BUILD=small``      15,416   2,069       2,491  +108 ps      +213 ps
 ``make synth-unit UNIT=umt_psum BUILD=small``     119,358  13,055      5,408  -165 ps      no path listed
 ``make synth-unit UNIT=umt_ratercv BUILD=small``  51,063   7,248       8,234  +607 ps      +642 ps
 ================================================  =======  ==========  =====  ===========  ================
@@ -96,9 +96,10 @@ make up most of its area. Every worst path of these runs starts or ends at a por
 * umt_llr_in: from ``rd_req_i`` through the read arbiter to ``rd_gnt_o``;
 * umt_ratercv: from ``start_i`` into the REG order state (its worst register path, +642
   ps, is the y buffer read-modify-write during the transfer);
-* umt_out: from ``ring_rd_idx_i`` through the ring-space check and the burst issue to the
-  write FIFO count (209 endpoints fail, -14,819 ps in total), and from ``eng_rec_i``
-  through the record arbiter to ``eng_rec_ready_o``;
+* umt_out: from ``eng_rec_i`` through the slot compare and the record arbiter to
+  ``eng_rec_ready_o``, a path with no register in the unit and 600 ps at each end (its
+  worst register path, +213 ps, runs from the registered ring size through the burst
+  size to the write FIFO count);
 * umt_psum: from ``rd_stage_i`` through the decision read to ``rd_beta_o``, a path
   with no register in the unit, which misses by 165 ps with 600 ps at each end (255
   endpoints fail, -16,474 ps in total). No register-to-register path was among its 6,984
@@ -107,6 +108,7 @@ make up most of its area. Every worst path of these runs starts or ends at a por
 In the block the umt_psum path lies between a umt_scl_ctrl register and the umt_scl_pe
 g step, so it belongs to the umt_scl_pe step path, which has not been timed.
 
-In the block ``ring_rd_idx_i`` comes from a umt_regs flop instead of a port with 600 ps
-of external delay, so the umt_out failure is expected to close there. That has not been
-measured, and umt_out was not changed.
+umt_out registers ``ring_rd_idx_i``, ``ring_log2_i`` and ``ring_base_i`` at its ports.
+Before that change the unit missed by 104 ps from ``ring_rd_idx_i`` through the
+ring-space check and the burst issue to the write FIFO count (209 endpoints failed,
+-14,819 ps in total).

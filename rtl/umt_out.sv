@@ -89,6 +89,11 @@ module umt_out
   // ring indices
   ring_idx_t issue_idx_q;
   ring_idx_t wr_idx_q;
+  ring_idx_t rd_idx_q;
+  ring_idx_t ring_size_q;
+  logic [AXI_ADDR_W-1:REC_ADDR_LSB] ring_base_q;
+  ring_idx_t unread;
+  logic rd_idx_valid;
   ring_idx_t idx_mask;
   ring_idx_t ring_size;
   ring_idx_t pos_mask;
@@ -242,15 +247,34 @@ module umt_out
     end
   end
 
+  // The read index and the ring geometry are registered at the ports to keep the
+  // free-space decision off the register block's paths, so a new read index frees space
+  // one cycle later. The geometry changes only with a ring reset, while the writer is idle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_idx_q <= '0;
+      ring_size_q <= '0;
+      ring_base_q <= '0;
+    end else begin
+      rd_idx_q <= ring_reset_i ? '0 : ring_rd_idx_i;
+      ring_size_q <= ring_idx_t'(1) << ring_log2_i;
+      ring_base_q <= ring_base_i[AXI_ADDR_W-1:REC_ADDR_LSB];
+    end
+  end
+
   // ring geometry
-  assign ring_size = ring_idx_t'(1) << ring_log2_i;
+  assign ring_size = ring_size_q;
   assign pos_mask = ring_size - 1'b1;
   assign idx_mask = (ring_size << 1) - 1'b1;
-  assign used = (issue_idx_q - ring_rd_idx_i) & idx_mask;
-  assign free_space = (used >= ring_size) ? '0 : ring_size - used;
+  assign used = (issue_idx_q - rd_idx_q) & idx_mask;
+
+  // a read index ahead of the write index is a firmware error and stops the writer
+  assign unread = (wr_idx_q - rd_idx_q) & idx_mask;
+  assign rd_idx_valid = (unread <= ring_size) && (used <= ring_size);
+  assign free_space = (!rd_idx_valid || used >= ring_size) ? '0 : ring_size - used;
   assign pos = issue_idx_q & pos_mask;
   assign to_end = ring_size - pos;
-  assign burst_addr = {ring_base_i[AXI_ADDR_W-1:REC_ADDR_LSB], REC_ADDR_LSB'(0)} +
+  assign burst_addr = {ring_base_q, REC_ADDR_LSB'(0)} +
                       (AXI_ADDR_W'(pos) << REC_ADDR_LSB);
   assign to_page = (PAGE_REC_W + 1)'(RECS_PER_4K) -
                    (PAGE_REC_W + 1)'(burst_addr[REC_ADDR_LSB+:PAGE_REC_W]);
@@ -417,7 +441,9 @@ module umt_out
   `UMT_ASSERT(one_source, !(take_engine && take_sched))
   `UMT_ASSERT_KNOWN(awvalid_known, m_axi_awvalid_o)
   `UMT_ASSERT_KNOWN(wvalid_known, m_axi_wvalid_o)
+  `UMT_ASSERT(no_issue_on_bad_read_index, aw_fire |-> rd_idx_valid)
   `UMT_COVER(ring_full_seen, used == ring_size)
+  `UMT_COVER(read_index_error_seen, !rd_idx_valid)
   `UMT_COVER(long_burst_seen, aw_fire && burst_records == BURST_W'(MAX_BURST_RECS))
 
 endmodule

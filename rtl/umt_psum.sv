@@ -10,6 +10,7 @@ module umt_psum
     input  logic                                  clk_i,
     input  logic                                  rst_ni,
     input  logic                                  start_i,
+    input  logic                                  rd_valid_i,
     input  logic [  STAGE_W-1:0]                  rd_stage_i,
     input  logic [  CHUNK_W-1:0]                  rd_chunk_i,
     output logic [LIST_SIZE-1:0][     NUM_PE-1:0] rd_beta_o,
@@ -44,9 +45,11 @@ module umt_psum
   logic [LIST_SIZE-1:0][MAX_K-1:0] info_d;
   logic [K_W-1:0] info_count_q;
 
-  // read port for g
+  // read port for g, registered so the beta meets its step in the calc stage
+  logic [LIST_SIZE-1:0][NUM_PE-1:0] rd_beta_d, rd_beta_q;
+
   always_comb begin
-    rd_beta_o = '0;
+    rd_beta_d = '0;
     for (int unsigned stage = 0; stage < NUM_STAGE; stage++) begin
       if (rd_stage_i == STAGE_W'(stage)) begin
         for (int unsigned chunk = 0; chunk < (32'd1 << CHUNK_W); chunk++) begin
@@ -54,7 +57,7 @@ module umt_psum
             for (int unsigned path = 0; path < LIST_SIZE; path++) begin
               for (int unsigned lane = 0; lane < NUM_PE; lane++) begin
                 if (chunk * NUM_PE + lane < (32'd1 << stage)) begin
-                  rd_beta_o[path][lane] = left_q[path][stage_base(stage)+chunk*NUM_PE+lane];
+                  rd_beta_d[path][lane] = left_q[path][stage_base(stage)+chunk*NUM_PE+lane];
                 end
               end
             end
@@ -63,6 +66,14 @@ module umt_psum
       end
     end
   end
+
+  always_ff @(posedge clk_i) begin
+    if (rd_valid_i) begin
+      rd_beta_q <= rd_beta_d;
+    end
+  end
+
+  assign rd_beta_o = rd_beta_q;
 
   // parent copy and combine up to the first left ancestor
   logic [LIST_SIZE-1:0][PSUM_W-1:0] source;

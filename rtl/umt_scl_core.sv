@@ -86,6 +86,7 @@ module umt_scl_core
 
   // f and g array with its stage memories
   logic [LIST_SIZE-1:0][NUM_PE-1:0] step_beta;
+  logic pe_calc_valid;
   logic pe_valid;
   int_llr_t [LIST_SIZE-1:0][NUM_PE-1:0] pe_llr;
   logic sv_valid_q;
@@ -96,6 +97,7 @@ module umt_scl_core
       .rst_ni       (rst_ni),
       .n_log2_i     (n_log2_i),
       .active_i     (active_q),
+      .flush_i      (abort_i),
       .ch_we_i      (ch_we_i && !busy_o),
       .ch_idx_i     (ch_idx_i),
       .ch_llr_i     (ch_llr_i),
@@ -107,11 +109,16 @@ module umt_scl_core
       .step_beta_i  (step_beta),
       .copy_valid_i (sv_valid_q),
       .copy_parent_i(sv_parent_q),
+      .calc_valid_o (pe_calc_valid),
       .out_valid_o  (pe_valid),
       .out_llr_o    (pe_llr)
   );
 
-  // tags of the step whose llrs leave the array this cycle
+  // tags of the step in the calc stage and of the step whose llrs leave the array
+  node_class_e calc_class_q;
+  logic [STAGE_W-1:0] calc_stage_q;
+  logic calc_first_q;
+  logic calc_last_q;
   node_class_e out_class_q;
   logic [STAGE_W-1:0] out_stage_q;
   logic out_first_q;
@@ -120,15 +127,29 @@ module umt_scl_core
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      calc_class_q <= NC_SPLIT;
+      calc_stage_q <= '0;
+      calc_first_q <= 1'b0;
+      calc_last_q  <= 1'b0;
+    end else if (step_valid) begin
+      calc_class_q <= step_class;
+      calc_stage_q <= step_stage;
+      calc_first_q <= step_first;
+      calc_last_q  <= step_last;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       out_class_q <= NC_SPLIT;
       out_stage_q <= '0;
       out_first_q <= 1'b0;
       out_last_q  <= 1'b0;
-    end else if (step_valid) begin
-      out_class_q <= step_class;
-      out_stage_q <= step_stage;
-      out_first_q <= step_first;
-      out_last_q  <= step_last;
+    end else if (pe_calc_valid) begin
+      out_class_q <= calc_class_q;
+      out_stage_q <= calc_stage_q;
+      out_first_q <= calc_first_q;
+      out_last_q  <= calc_last_q;
     end
   end
 
@@ -499,6 +520,7 @@ module umt_scl_core
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .start_i        (start_i && !busy_o),
+      .rd_valid_i     (step_valid),
       .rd_stage_i     (step_stage),
       .rd_chunk_i     (step_chunk),
       .rd_beta_o      (step_beta),
@@ -549,7 +571,7 @@ module umt_scl_core
     end
   end
 
-  assign pipes_idle = !pe_valid && rate0_pend_q == '0 && !rep_pend_q && !pat_pend_q
+  assign pipes_idle = !pe_calc_valid && !pe_valid && rate0_pend_q == '0 && !rep_pend_q && !pat_pend_q
       && !sort_pend_q && !prop_ready_q && !sv_valid_q;
 
   assign surv_active_o = active_q;

@@ -14,6 +14,7 @@ module umt_scl_pe
     input  logic                                 ch_we_i,
     input  logic     [  N_IDX_W-1:0]             ch_idx_i,
     input  llr_t     [ CH_LANES-1:0]             ch_llr_i,
+    input  logic                                 flush_i,
     input  logic                                 step_valid_i,
     input  logic                                 step_g_i,
     input  logic                                 step_root_i,
@@ -22,6 +23,7 @@ module umt_scl_pe
     input  logic     [LIST_SIZE-1:0][NUM_PE-1:0] step_beta_i,
     input  logic                                 copy_valid_i,
     input  logic     [LIST_SIZE-1:0][PATH_W-1:0] copy_parent_i,
+    output logic                                 calc_valid_o,
     output logic                                 out_valid_o,
     output int_llr_t [LIST_SIZE-1:0][NUM_PE-1:0] out_llr_o
 );
@@ -81,6 +83,14 @@ module umt_scl_pe
     end
   end
 
+  // step pipeline: the read stage selects the operands, the calc stage applies f or g
+  logic calc_valid_q;
+  logic calc_g_q;
+  logic [STAGE_W-1:0] calc_stage_q;
+  logic [CHUNK_W-1:0] calc_chunk_q;
+  int_llr_t [LIST_SIZE-1:0][NUM_PE-1:0] calc_a_q;
+  int_llr_t [LIST_SIZE-1:0][NUM_PE-1:0] calc_b_q;
+
   // stage memories, one per physical path and stage
   int_llr_t [LIST_SIZE-1:0][NUM_PE-1:0] pe_out;
   int_llr_t [NUM_PE-1:0] stage_a[NUM_STAGE][LIST_SIZE];
@@ -102,9 +112,9 @@ module umt_scl_pe
       int_llr_t [SIZE-1:0] mem_q;
 
       always_ff @(posedge clk_i) begin
-        if (step_valid_i && step_stage_i == STAGE_W'(unsigned'(stage))) begin
+        if (calc_valid_q && calc_stage_q == STAGE_W'(unsigned'(stage))) begin
           for (int unsigned pos = 0; pos < SIZE; pos++) begin
-            if (step_chunk_i == CHUNK_W'(pos / NUM_PE)) begin
+            if (calc_chunk_q == CHUNK_W'(pos / NUM_PE)) begin
               mem_q[pos] <= pe_out[phys][pos%NUM_PE];
             end
           end
@@ -114,14 +124,12 @@ module umt_scl_pe
       always_comb begin
         stage_a[stage][phys] = '0;
         stage_b[stage][phys] = '0;
-        if (step_valid_i) begin
-          for (int unsigned chunk = 0; chunk < READ_CHUNKS; chunk++) begin
-            if (step_chunk_i == CHUNK_W'(chunk)) begin
-              for (int unsigned lane = 0; lane < NUM_PE; lane++) begin
-                if (lane < HALF) begin
-                  stage_a[stage][phys][lane] = mem_q[chunk*NUM_PE+lane];
-                  stage_b[stage][phys][lane] = mem_q[HALF+chunk*NUM_PE+lane];
-                end
+        for (int unsigned chunk = 0; chunk < READ_CHUNKS; chunk++) begin
+          if (step_chunk_i == CHUNK_W'(chunk)) begin
+            for (int unsigned lane = 0; lane < NUM_PE; lane++) begin
+              if (lane < HALF) begin
+                stage_a[stage][phys][lane] = mem_q[chunk*NUM_PE+lane];
+                stage_b[stage][phys][lane] = mem_q[HALF+chunk*NUM_PE+lane];
               end
             end
           end
@@ -177,14 +185,45 @@ module umt_scl_pe
     phys_a   = '0;
     phys_b   = '0;
     read_ptr = ptr_q[0];
-    if (step_valid_i) begin
-      for (int unsigned stage = 1; stage < NUM_STAGE; stage++) begin
-        if (read_stage == STAGE_W'(unsigned'(stage))) begin
-          for (int unsigned phys = 0; phys < LIST_SIZE; phys++) begin
-            phys_a[phys] = stage_a[stage][phys];
-            phys_b[phys] = stage_b[stage][phys];
+    for (int unsigned stage = 1; stage < NUM_STAGE; stage++) begin
+      if (read_stage == STAGE_W'(unsigned'(stage))) begin
+        for (int unsigned phys = 0; phys < LIST_SIZE; phys++) begin
+          phys_a[phys] = stage_a[stage][phys];
+          phys_b[phys] = stage_b[stage][phys];
+        end
+        read_ptr = ptr_q[stage];
+      end
+    end
+  end
+
+  // The child step follows the step that writes its stage, and that write is still in
+  // the calc stage. Its output is forwarded for the chunks that are not yet in memory
+  // (the whole stage up to NUM_PE positions, the upper half at 2 NUM_PE). Pointers of a
+  // stage just written name their own path, so the forward needs no crossbar.
+  logic forward;
+  logic forward_a;
+  logic forward_b;
+  int_llr_t [LIST_SIZE-1:0][NUM_PE-1:0] fwd_a;
+  int_llr_t [LIST_SIZE-1:0][NUM_PE-1:0] fwd_b;
+
+  assign forward = calc_valid_q && !step_root_i && calc_stage_q == read_stage;
+  assign forward_a = forward && read_stage <= STAGE_W'(LOG_PE);
+  assign forward_b = forward && read_stage <= STAGE_W'(LOG_PE + 1);
+
+  always_comb begin
+    fwd_a = '0;
+    fwd_b = '0;
+    for (int unsigned stage = 1; stage <= LOG_PE + 1; stage++) begin
+      if (calc_stage_q == STAGE_W'(stage)) begin
+        for (int unsigned path = 0; path < LIST_SIZE; path++) begin
+          for (int unsigned lane = 0; lane < NUM_PE; lane++) begin
+            if (stage == LOG_PE + 1) begin
+              fwd_b[path][lane] = pe_out[path][lane];
+            end else if (lane < (32'd1 << (stage - 1))) begin
+              fwd_a[path][lane] = pe_out[path][lane];
+              fwd_b[path][lane] = pe_out[path][(32'd1<<(stage-1))+lane];
+            end
           end
-          read_ptr = ptr_q[stage];
         end
       end
     end
@@ -193,16 +232,33 @@ module umt_scl_pe
   always_comb begin
     in_a = '0;
     in_b = '0;
-    if (step_valid_i) begin
-      for (int unsigned path = 0; path < LIST_SIZE; path++) begin
-        if (step_root_i) begin
-          in_a[path] = ch_a;
-          in_b[path] = ch_b;
-        end else begin
-          in_a[path] = phys_a[read_ptr[path]];
-          in_b[path] = phys_b[read_ptr[path]];
-        end
+    for (int unsigned path = 0; path < LIST_SIZE; path++) begin
+      if (step_root_i) begin
+        in_a[path] = ch_a;
+        in_b[path] = ch_b;
+      end else begin
+        in_a[path] = forward_a ? fwd_a[path] : phys_a[read_ptr[path]];
+        in_b[path] = forward_b ? fwd_b[path] : phys_b[read_ptr[path]];
       end
+    end
+  end
+
+  // operand registers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      calc_valid_q <= 1'b0;
+    end else begin
+      calc_valid_q <= step_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (step_valid_i) begin
+      calc_g_q <= step_g_i;
+      calc_stage_q <= step_stage_i;
+      calc_chunk_q <= step_chunk_i;
+      calc_a_q <= in_a;
+      calc_b_q <= in_b;
     end
   end
 
@@ -218,33 +274,31 @@ module umt_scl_pe
     mag_b = '0;
     mag_min = '0;
     sum = '0;
-    if (step_valid_i) begin
-      for (int unsigned path = 0; path < LIST_SIZE; path++) begin
-        for (int unsigned lane = 0; lane < NUM_PE; lane++) begin
-          mag_a = ABS_W'($unsigned(
-              (in_a[path][lane] < 0) ? -in_a[path][lane] : in_a[path][lane]));
-          mag_b = ABS_W'($unsigned(
-              (in_b[path][lane] < 0) ? -in_b[path][lane] : in_b[path][lane]));
-          mag_min = (mag_b < mag_a) ? mag_b : mag_a;
-          if (step_beta_i[path][lane]) begin
-            sum = SUM_W'(in_b[path][lane]) - SUM_W'(in_a[path][lane]);
-          end else begin
-            sum = SUM_W'(in_b[path][lane]) + SUM_W'(in_a[path][lane]);
-          end
+    for (int unsigned path = 0; path < LIST_SIZE; path++) begin
+      for (int unsigned lane = 0; lane < NUM_PE; lane++) begin
+        mag_a = ABS_W'($unsigned(
+            (calc_a_q[path][lane] < 0) ? -calc_a_q[path][lane] : calc_a_q[path][lane]));
+        mag_b = ABS_W'($unsigned(
+            (calc_b_q[path][lane] < 0) ? -calc_b_q[path][lane] : calc_b_q[path][lane]));
+        mag_min = (mag_b < mag_a) ? mag_b : mag_a;
+        if (step_beta_i[path][lane]) begin
+          sum = SUM_W'(calc_b_q[path][lane]) - SUM_W'(calc_a_q[path][lane]);
+        end else begin
+          sum = SUM_W'(calc_b_q[path][lane]) + SUM_W'(calc_a_q[path][lane]);
+        end
 
-          if (step_g_i) begin
-            if (sum > SUM_W'(SAT_HI)) begin
-              pe_out[path][lane] = INT_LLR_W'(SAT_HI);
-            end else if (sum < SUM_W'(SAT_LO)) begin
-              pe_out[path][lane] = INT_LLR_W'(SAT_LO);
-            end else begin
-              pe_out[path][lane] = INT_LLR_W'(sum);
-            end
-          end else if (in_a[path][lane][INT_LLR_W-1] ^ in_b[path][lane][INT_LLR_W-1]) begin
-            pe_out[path][lane] = -$signed({1'b0, mag_min});
+        if (calc_g_q) begin
+          if (sum > SUM_W'(SAT_HI)) begin
+            pe_out[path][lane] = INT_LLR_W'(SAT_HI);
+          end else if (sum < SUM_W'(SAT_LO)) begin
+            pe_out[path][lane] = INT_LLR_W'(SAT_LO);
           end else begin
-            pe_out[path][lane] = $signed({1'b0, mag_min});
+            pe_out[path][lane] = INT_LLR_W'(sum);
           end
+        end else if (calc_a_q[path][lane][INT_LLR_W-1] ^ calc_b_q[path][lane][INT_LLR_W-1]) begin
+          pe_out[path][lane] = -$signed({1'b0, mag_min});
+        end else begin
+          pe_out[path][lane] = $signed({1'b0, mag_min});
         end
       end
     end
@@ -258,16 +312,17 @@ module umt_scl_pe
     if (!rst_ni) begin
       out_valid_q <= 1'b0;
     end else begin
-      out_valid_q <= step_valid_i;
+      out_valid_q <= calc_valid_q && !flush_i;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (step_valid_i) begin
+    if (calc_valid_q) begin
       out_llr_q <= pe_out;
     end
   end
 
+  assign calc_valid_o = calc_valid_q;
   assign out_valid_o = out_valid_q;
   assign out_llr_o   = out_llr_q;
 
@@ -308,7 +363,13 @@ module umt_scl_pe
   end
 
   `UMT_ASSERT(step_stage_range, step_valid_i |-> step_stage_i < STAGE_W'(NUM_STAGE))
-  `UMT_ASSERT(copy_not_in_step, !(copy_valid_i && step_valid_i))
+  `UMT_ASSERT(copy_not_in_step, !(copy_valid_i && (step_valid_i || calc_valid_q)))
+  `UMT_ASSERT(forward_after_last_chunk,
+              forward && read_stage == STAGE_W'(LOG_PE + 1) |-> calc_chunk_q == CHUNK_W'(1))
+  `UMT_ASSERT(forward_not_needed,
+              forward && read_stage > STAGE_W'(LOG_PE + 1)
+              |-> calc_chunk_q != step_chunk_i
+                  && calc_chunk_q != CHUNK_W'((32'd1 << (32'(read_stage) - 1 - LOG_PE)) + 32'(step_chunk_i)))
   `UMT_ASSERT(root_stage, step_valid_i |-> step_root_i == (read_stage == n_log2_i))
   `UMT_ASSERT(n_known_on_write,
               ch_we_i |-> n_log2_i >= STAGE_W'(LOG_MAX_N - 2) && n_log2_i <= STAGE_W'(LOG_MAX_N))
