@@ -145,3 +145,11 @@ space, that the records in bursts never exceed the records buffered, that no wri
 response arrives without an outstanding burst, that no burst starts while the read
 index is invalid, and that an engine and the scheduler are never taken in the same
 cycle.
+
+Timing
+------
+
+Synthesized alone at the slow corner (``make synth-unit UNIT=umt_out BUILD=small``), the
+unit has 15,416 cells (2,491 flops) and meets 1.74 ns with +108 ps of worst slack, on the
+combinational path from ``eng_rec_i`` to ``eng_rec_ready_o`` between two 600 ps port
+delays. Its worst register-to-register path has +213 ps.

@@ -155,11 +155,16 @@ the verdict.
 ===== ====== ========= ============ ========= ==========================================
 Build AL     To done   With verdict Target    Command
 ===== ====== ========= ============ ========= ==========================================
-large 4      1,126     1,181        1,400     ``make unit UNIT=scl_core BUILD=large``
-large 8, 16  1,154     1,209        1,400     ``make unit UNIT=scl_core BUILD=large``
-small 4      1,146     1,201        1,700     ``make unit UNIT=scl_core BUILD=small``
-small 8, 16  1,174     1,229        1,700     ``make unit UNIT=scl_core BUILD=small``
+small 4      1,179     1,234        1,700     ``make unit UNIT=scl_core BUILD=small``
+small 8, 16  1,208     1,263        1,700     ``make unit UNIT=scl_core BUILD=small``
 ===== ====== ========= ============ ========= ==========================================
+
+The unit testbench of the large build has not been run since the step pipeline was
+added. Before it, the large build gave 1,126 (AL4) and 1,154 (AL8, AL16) cycles to done,
+and the small build 1,146 and 1,174. The calc stage delays every node output by one
+cycle, which costs one cycle per selection (33 at AL4, 34 at AL8 and AL16), as the small
+build shows. The decode time of both builds through the whole block
+(``make test TEST=decode_time``) is given in the README.
 
 Before the node unit was shared by the paths the same counts were 876 and 897 (large)
 and 898 and 919 (small). The 22 rate-1 and SPC nodes account for most of the increase,

@@ -82,7 +82,7 @@ Command                                           Cells    Area (um2)  Flops  Wo
 ``make synth-unit UNIT=umt_screen BUILD=small``   10,750   1,418       1,383  +798 ps      +1,047 ps
 ``make synth-unit UNIT=umt_llr_in BUILD=small``   13,536   28,659      2,130  +510 ps      +1,016 ps
 ``make synth-unit UNIT=umt_out BUILD=small``      15,416   2,069       2,491  +108 ps      +213 ps
-``make synth-unit UNIT=umt_psum BUILD=small``     119,358  13,055      5,408  -165 ps      no path listed
+``make synth-unit UNIT=umt_psum BUILD=small``     119,716  13,089      5,664  +276 ps      no path listed
 ``make synth-unit UNIT=umt_ratercv BUILD=small``  51,063   7,248       8,234  +607 ps      +642 ps
 ================================================  =======  ==========  =====  ===========  ================
 
@@ -100,13 +100,14 @@ make up most of its area. Every worst path of these runs starts or ends at a por
   ``eng_rec_ready_o``, a path with no register in the unit and 600 ps at each end (its
   worst register path, +213 ps, runs from the registered ring size through the burst
   size to the write FIFO count);
-* umt_psum: from ``rd_stage_i`` through the decision read to ``rd_beta_o``, a path
-  with no register in the unit, which misses by 165 ps with 600 ps at each end (255
-  endpoints fail, -16,474 ps in total). No register-to-register path was among its 6,984
-  worst endpoints.
+* umt_psum: from ``upd_parent_i`` through the parent copy and the partial-sum combine
+  into the left-child partial sums. No register-to-register path was among its 7,240
+  worst endpoints, because every endpoint is also reached from a port.
 
-In the block the umt_psum path lies between a umt_scl_ctrl register and the umt_scl_pe
-g step, so it belongs to the umt_scl_pe step path, which has not been timed.
+umt_psum registers its decision read for the calc stage of the step (SCL core chapter,
+section Structure). Before that change the read from ``rd_stage_i`` to ``rd_beta_o`` had
+no register in the unit and missed by 165 ps with 600 ps at each end (255 endpoints
+failed, -16,474 ps in total).
 
 umt_out registers ``ring_rd_idx_i``, ``ring_log2_i`` and ``ring_base_i`` at its ports.
 Before that change the unit missed by 104 ps from ``ring_rd_idx_i`` through the
