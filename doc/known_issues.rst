@@ -52,6 +52,14 @@ Targets not measured in full
        passed on its own). The two-core time has not been measured with ``taskset``, so the
        split between the CI suite and ``make test-full`` rests on per-test wall times
        only.
+   * - Decode time and slot throughput, large build
+     - Not measured since the SCL core step pipeline was added, because the large
+       testbench could not be built on the shared machine. The pipeline adds one cycle
+       per selection, which the small build confirms (1,214 to 1,248 cycles worst,
+       ``make test BUILD=small TEST=decode_time``). Before it the large build gave 1,194
+       cycles worst (``make test BUILD=large TEST=decode_time``), so about 1,228 cycles
+       are expected against the target of 1,400. The SCL core unit testbench of the large
+       build has not been run either.
    * - Timing of the whole block
      - ``make synth`` has not completed on either build (see the synthesis chapter), so
        only the units in the unit chapters have timing figures, and no path of the block
