@@ -65,14 +65,14 @@ Targets not measured in full
        only the units in the unit chapters have timing figures, and no path of the block
        has been fixed from a timing report. ``slot_tick_i`` is now registered at the port,
        so the write enables of the about 17,000 table flops in umt_regs start at a flop.
-       That path, the umt_scl_pe step path (crossbar read, f or g and the stage write in
-       one cycle) and the per-unit cell counts have not been measured. Synthesized alone
-       (small build), umt_codecfg, umt_crc, umt_screen, umt_llr_in and umt_ratercv meet 1.74 ns, and
-       umt_out misses by 104 ps on the path from its ``ring_rd_idx_i`` port to the write
-       FIFO count under the 600 ps port delay. That port is driven by a umt_regs flop in
-       the block, where the path has not been timed. umt_psum alone misses by 165 ps on
-       its combinational decision read (``rd_stage_i`` to ``rd_beta_o``), which in the
-       block is part of the untimed umt_scl_pe step path.
+       That path and the per-unit cell counts of the block have not been measured.
+       Synthesized alone (small build), umt_codecfg, umt_crc, umt_screen, umt_llr_in,
+       umt_ratercv, umt_out (+108 ps, ``make synth-unit UNIT=umt_out BUILD=small``) and
+       umt_psum (+276 ps, ``make synth-unit UNIT=umt_psum BUILD=small``) meet 1.74 ns.
+       The umt_scl_pe step path (crossbar read, f or g and the stage write) now takes a
+       read stage and a calc stage, but ``make synth-unit UNIT=umt_scl_core BUILD=small``
+       did not complete on the shared machine, so the SCL core, and with it the step
+       path, has no timing figure.
 
 Formal
 ------

@@ -109,6 +109,16 @@ info leaf       19: calc stage, output register, proposal register, sorter, surv
 A repetition node of several chunks takes 2b cycles for each further chunk. Only
 one selection is in flight at any time.
 
+Timing
+------
+
+The step was split into the read and calc stages because the crossbar read, f or g and
+the stage write did not fit one cycle: synthesized alone, the decision read of umt_psum
+by itself missed 1.74 ns by 165 ps between 600 ps port delays. With its read registered,
+umt_psum meets 1.74 ns with +276 ps (``make synth-unit UNIT=umt_psum BUILD=small``,
+119,716 cells). The whole core (``make synth-unit UNIT=umt_scl_core BUILD=small``) has
+not completed a synthesis run, so the two stages of the step have no timing figure.
+
 Memories
 --------
 
