@@ -112,9 +112,11 @@ one selection is in flight at any time.
 Timing
 ------
 
-The step was split into the read and calc stages because the crossbar read, f or g and
-the stage write did not fit one cycle: synthesized alone, the decision read of umt_psum
-by itself missed 1.74 ns by 165 ps between 600 ps port delays. With its read registered,
+The step was split into the read and calc stages because the decision read alone, in
+umt_psum synthesized by itself, took about 700 ps (it missed 1.74 ns by 165 ps between
+two 600 ps port delays), which leaves too little of the cycle for the crossbar read, f or
+g and the stage write. That judgement rests on the unit figure, not on a timing run of
+the whole step. With its read registered,
 umt_psum meets 1.74 ns with +276 ps (``make synth-unit UNIT=umt_psum BUILD=small``,
 119,716 cells). The whole core (``make synth-unit UNIT=umt_scl_core BUILD=small``) has
 not completed a synthesis run, so the two stages of the step have no timing figure.
