@@ -71,8 +71,9 @@ Targets not measured in full
        umt_psum (+276 ps, ``make synth-unit UNIT=umt_psum BUILD=small``) meet 1.74 ns.
        The umt_scl_pe step path (crossbar read, f or g and the stage write) now takes a
        read stage and a calc stage, but ``make synth-unit UNIT=umt_scl_core BUILD=small``
-       did not complete on the shared machine, so the SCL core, and with it the step
-       path, has no timing figure.
+       was stopped in technology mapping after 75 minutes on the shared machine, so the
+       SCL core, and with it the step path, has no timing figure. Whether every step
+       path has 150 ps of slack is therefore open.
 
 Formal
 ------

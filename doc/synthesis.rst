@@ -73,9 +73,9 @@ and output delay), so its port paths are only indicative. Its register-to-regist
 paths do not depend on them. The sorter and umt_nodes figures are in the path-metric sorter
 chapter. A run of ``make synth-unit UNIT=umt_scl_pe BUILD=small`` was stopped in
 technology mapping for lack of time and gave no figures. A run of
-``make synth-unit UNIT=umt_scl_core BUILD=small`` with the step pipeline was still in
-technology mapping after more than 50 minutes on a shared machine with a load of about
-40 on 8 cores, and it gave no figures either.
+``make synth-unit UNIT=umt_scl_core BUILD=small`` with the step pipeline was stopped
+after 75 minutes on a shared machine with a load of about 40 on 8 cores, while
+technology mapping was still in the umt_nodes modules, and it gave no figures either.
 
 ================================================  =======  ==========  =====  ===========  ================
 Command                                           Cells    Area (um2)  Flops  Worst slack  Worst reg to reg
