@@ -72,8 +72,8 @@ Targets not measured in full
        The umt_scl_pe step path (crossbar read, f or g and the stage write) now takes a
        read stage and a calc stage, but ``make synth-unit UNIT=umt_scl_core BUILD=small``
        was stopped in technology mapping after 75 minutes on the shared machine, so the
-       SCL core, and with it the step path, has no timing figure. Whether every step
-       path has 150 ps of slack is therefore open.
+       SCL core, and with it the step path, has no timing figure. Whether the two stages
+       meet 1.74 ns is therefore open.
 
 Formal
 ------
