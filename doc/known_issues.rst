@@ -52,19 +52,28 @@ Targets not measured in full
        passed on its own). The two-core time has not been measured with ``taskset``, so the
        split between the CI suite and ``make test-full`` rests on per-test wall times
        only.
+   * - Decode time and slot throughput, large build
+     - Not measured since the SCL core step pipeline was added, because the large
+       testbench could not be built on the shared machine. The pipeline adds one cycle
+       per selection, which the small build confirms (1,214 to 1,248 cycles worst,
+       ``make test BUILD=small TEST=decode_time``). Before it the large build gave 1,194
+       cycles worst (``make test BUILD=large TEST=decode_time``), so about 1,228 cycles
+       are expected against the target of 1,400. The SCL core unit testbench of the large
+       build has not been run either.
    * - Timing of the whole block
      - ``make synth`` has not completed on either build (see the synthesis chapter), so
        only the units in the unit chapters have timing figures, and no path of the block
        has been fixed from a timing report. ``slot_tick_i`` is now registered at the port,
        so the write enables of the about 17,000 table flops in umt_regs start at a flop.
-       That path, the umt_scl_pe step path (crossbar read, f or g and the stage write in
-       one cycle) and the per-unit cell counts have not been measured. Synthesized alone
-       (small build), umt_codecfg, umt_crc, umt_screen, umt_llr_in and umt_ratercv meet 1.74 ns, and
-       umt_out misses by 104 ps on the path from its ``ring_rd_idx_i`` port to the write
-       FIFO count under the 600 ps port delay. That port is driven by a umt_regs flop in
-       the block, where the path has not been timed. umt_psum alone misses by 165 ps on
-       its combinational decision read (``rd_stage_i`` to ``rd_beta_o``), which in the
-       block is part of the untimed umt_scl_pe step path.
+       That path and the per-unit cell counts of the block have not been measured.
+       Synthesized alone (small build), umt_codecfg, umt_crc, umt_screen, umt_llr_in,
+       umt_ratercv, umt_out (+108 ps, ``make synth-unit UNIT=umt_out BUILD=small``) and
+       umt_psum (+276 ps, ``make synth-unit UNIT=umt_psum BUILD=small``) meet 1.74 ns.
+       The umt_scl_pe step path (crossbar read, f or g and the stage write) now takes a
+       read stage and a calc stage, but ``make synth-unit UNIT=umt_scl_core BUILD=small``
+       was stopped in technology mapping after 75 minutes on the shared machine, so the
+       SCL core, and with it the step path, has no timing figure. Whether the two stages
+       meet 1.74 ns is therefore open.
 
 Formal
 ------
@@ -141,12 +150,6 @@ Weaknesses
 
    * - Item
      - Reason
-   * - Read index ahead of the write index
-     - The interface specification (section Ring) counts a read index ahead of the write
-       index as a firmware error after which nothing is issued. umt_out stops only when
-       the read index is more than one ring size behind the issue index, so a read index
-       between the write and issue indices lets it go on issuing. Found by reading the
-       RTL, not by a test.
    * - Overlapping cells in the merge index
      - Firmware must keep cells apart. When two cells overlap, a pair can find its merge
        index entry held by a decode of the other cell. It is then decoded on its own and
