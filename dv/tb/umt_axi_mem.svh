@@ -108,7 +108,11 @@ class umt_axi_mem;
     return value;
   endfunction
 
+  // a nonblocking write from a class runs as a forked process in Verilator 5.052, so the
+  // ready and response outputs are written only when they change
   task automatic run();
+    logic aw_ready;
+    logic w_ready;
     vif.awready <= 1'b0;
     vif.wready  <= 1'b0;
     vif.bvalid  <= 1'b0;
@@ -129,8 +133,10 @@ class umt_axi_mem;
       monitor();
       accept();
       respond();
-      vif.awready <= !stall && ($urandom_range(99, 0) < aw_ready_percent);
-      vif.wready  <= !stall && ($urandom_range(99, 0) < w_ready_percent);
+      aw_ready = !stall && ($urandom_range(99, 0) < aw_ready_percent);
+      w_ready  = !stall && ($urandom_range(99, 0) < w_ready_percent);
+      if (vif.awready !== aw_ready) vif.awready <= aw_ready;
+      if (vif.wready !== w_ready) vif.wready <= w_ready;
     end
   endtask
 
@@ -254,9 +260,9 @@ class umt_axi_mem;
       end
     end
     if (b_queue.size() != 0 && b_queue[0].due <= cycle) begin
-      vif.bvalid <= 1'b1;
-      vif.bresp  <= b_queue[0].resp;
-    end else begin
+      if (vif.bvalid !== 1'b1) vif.bvalid <= 1'b1;
+      if (vif.bresp !== b_queue[0].resp) vif.bresp <= b_queue[0].resp;
+    end else if (vif.bvalid !== 1'b0) begin
       vif.bvalid <= 1'b0;
       vif.bresp  <= 'x;
     end
