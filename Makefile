@@ -28,8 +28,13 @@ export PATH := $(VENV)/bin:$(PATH)
 endif
 export TMPDIR := /tmp
 
+# the generated model is compiled at SIM_OPT and the Verilator runtime at -O2; -O2 on the
+# model simulates about a quarter faster but triples its compile time, so it pays only for
+# the long accuracy runs
+SIM_OPT ?= -O1
 VERILATOR_SIM := verilator --binary --timing --assert -Wno-fatal -x-assign unique -x-initial unique \
-  -j $(JOBS) --build-jobs $(JOBS) -MAKEFLAGS OPT_FAST=-O1 --timescale 1ns/1ps -Irtl
+  -j $(JOBS) --build-jobs $(JOBS) -MAKEFLAGS OPT_FAST=$(SIM_OPT) -MAKEFLAGS OPT_GLOBAL=-O2 \
+  --timescale 1ns/1ps -Irtl
 
 ORFS = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(ROOT)/syn/config_$(BUILD).mk \
   FLOW_HOME=$(FLOW_HOME) WORK_HOME=$(ORFS_WORK) UMT_ROOT=$(ROOT) UMT_BUILD=$(BUILD) \
