@@ -28,13 +28,15 @@ export PATH := $(VENV)/bin:$(PATH)
 endif
 export TMPDIR := /tmp
 
-# the generated model is compiled at SIM_OPT and the Verilator runtime at -O2; -O2 on the
-# model simulates about a quarter faster but triples its compile time, so it pays only for
-# the long accuracy runs
+# the generated model is compiled at SIM_OPT; -O2 on the model simulates about a quarter
+# faster but triples its compile time, so it pays only for the long accuracy runs. The
+# top-level testbench also compiles the Verilator runtime at -O2, which the short unit
+# runs would not repay.
 SIM_OPT ?= -O1
-VERILATOR_SIM := verilator --binary --timing --assert -Wno-fatal -x-assign unique -x-initial unique \
-  -j $(JOBS) --build-jobs $(JOBS) -MAKEFLAGS OPT_FAST=$(SIM_OPT) -MAKEFLAGS OPT_GLOBAL=-O2 \
-  --timescale 1ns/1ps -Irtl
+VERILATOR_OPTIONS := verilator --binary --timing --assert -Wno-fatal -x-assign unique -x-initial unique \
+  -j $(JOBS) --build-jobs $(JOBS) -MAKEFLAGS OPT_FAST=$(SIM_OPT)
+VERILATOR_SIM := $(VERILATOR_OPTIONS) --timescale 1ns/1ps -Irtl
+VERILATOR_TB := $(VERILATOR_OPTIONS) -MAKEFLAGS OPT_GLOBAL=-O2 --timescale 1ns/1ps -Irtl
 
 ORFS = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(ROOT)/syn/config_$(BUILD).mk \
   FLOW_HOME=$(FLOW_HOME) WORK_HOME=$(ORFS_WORK) UMT_ROOT=$(ROOT) UMT_BUILD=$(BUILD) \
@@ -103,7 +105,7 @@ TB_BIN := $(OUT)/tb/Vumt_tb
 tb-build:
 	@test -f dv/tb/umt_tb.f || { echo "test: dv/tb/umt_tb.f is missing"; exit 1; }
 	@mkdir -p $(OUT)/tb
-	$(VERILATOR_SIM) -f $(RTL_F) -f dv/tb/umt_tb.f --top-module umt_tb --Mdir $(OUT)/tb -o Vumt_tb
+	$(VERILATOR_TB) -f $(RTL_F) -f dv/tb/umt_tb.f --top-module umt_tb --Mdir $(OUT)/tb -o Vumt_tb
 
 unit-build:
 	@test -n "$(UNIT)" || { echo "unit: set UNIT"; exit 1; }
