@@ -1444,6 +1444,116 @@ result yet, which is neither a kill nor a survival.
      - unit nodes
      - killed: assertion in umt_nodes
 
+Simulation speed
+----------------
+
+The top-level testbench is built by Verilator 5.052 with the options of ``VERILATOR_SIM``
+in the Makefile: timing and assertions on, ``-x-assign unique`` and ``-x-initial unique``
+for the random initial state, the generated model compiled at ``SIM_OPT`` (``-O1`` by
+default) and the Verilator runtime library at ``-O2``. With ``JOBS=N`` Verilator groups
+the generated C++ into N compilation units and compiles them in parallel.
+
+The figures below were taken on the small build, on a machine shared with other builds
+and proofs (load average 25 to 45 on eight cores), so CPU time is the measure and wall
+times are given only as seen. Simulation speed is simulated cycles (``$finish`` time over
+the 1.74 ns clock) per second of CPU time as the simulator reports it. Runs of one
+binary differed by up to 5% from each other.
+
+Profile
+~~~~~~~
+
+``perf`` was run on decode_time and on blind_slot seed 11 of the unchanged testbench.
+
+======================================================= =========== =============
+Share of simulation CPU time                            decode_time blind_slot 11
+======================================================= =========== =============
+Design model (the RTL as generated C++)                 68%         66%
+Verilator scheduler (triggers, sampled values)          8%          7%
+Timing runtime (coroutines, forked processes, memory)   13%         11%
+Testbench classes (drivers, environment, sequencer)     7%          7%
+Reference model and scoreboard                          below 1%    2%
+Other (Verilated library, assertion control, kernel)    4%          7%
+======================================================= =========== =============
+
+No construct of the design stands out. A build with ``--prof-cfuncs``, which names every
+generated function after its source line, put the SCL core, code configuration, PE array
+and sorter first, and no single always block above 3% of its samples. The largest
+testbench cost was the AXI4 memory model. A nonblocking write from a class to an
+interface signal runs as a forked process in Verilator 5.052 (a coroutine, a process
+object and a wait on the NBA region), and the model wrote four such signals every cycle.
+It now writes a ready or response signal only when its value changes, which leaves every
+value on the port as it was.
+
+The build of the small testbench took 47 s of CPU time in Verilator and about 385 s in
+the C++ compiler. The generated C++ is 73 MB, and its largest functions hold up to
+51,000 lines, so the compiler dominates.
+
+Options tried
+~~~~~~~~~~~~~
+
+Each change was measured alone against the unchanged build, with decode_time for speed.
+
+=================================== ============================== ======== ============
+Change                              Build CPU time                 Speed    Result
+=================================== ============================== ======== ============
+Memory model writes on change       437 s against 431 s            +12%     adopted
+Runtime library at ``-O2``          +9 s                           +5%      adopted, top
+(``OPT_GLOBAL``), on top of the                                             level only
+memory model change
+Model at ``-O2`` (``OPT_FAST``)     the two model units took       +27%     ``SIM_OPT``
+                                    946 s against about 300 s               option
+``--output-split-cfuncs 2000``      Verilator 95 s against 47 s,   not      not adopted
+                                    largest function still         measured
+                                    24,000 lines
+=================================== ============================== ======== ============
+
+The compile of the split build was stopped unfinished when the machine ran short of
+memory, and ``--threads 2`` was not built for the same reason. It was not adopted either,
+because CI runs one build per core and a threaded model adds CPU time to save wall time.
+``-x-assign`` and ``-x-initial`` stay ``unique``, because the tests must start from a
+random state, and the RTL has no X assignment, so ``-x-assign`` only sets the values that
+the drivers write as X. ccache is not installed, and CI starts from a clean clone, where a
+cache would be empty.
+
+With every change, the logs of decode_time, blind_slot seed 11 and css_uss seed 6 are
+identical to those of the unchanged build apart from the run times.
+
+``SIM_OPT=-O2`` on the make command line rebuilds the testbench with the model at
+``-O2``. It triples the model compile and simulates about a quarter faster, so it pays
+for the long accuracy runs and not for CI. The runtime library is compiled at ``-O2``
+for the top-level testbench only, because the unit testbenches run for seconds and each
+of their builds would pay the 9 s.
+
+Results
+~~~~~~~
+
+The small build was measured with ``make test BUILD=small TEST=decode_time`` (217,241
+cycles) before and after the adopted changes, at ``JOBS=2``.
+
+================================= ========================= =========================
+Small build                       Before                    After
+================================= ========================= =========================
+Testbench build, CPU time         431 s user, 16 s system   415 s user, 347 s system
+Testbench build, wall time        7 min 19 s, load about 25 59 min, load 35 to 45
+decode_time, CPU time             10.4 s (two runs)         9.2 s
+Simulation speed                  20,850 cycles per CPU s   23,600 cycles per CPU s
+================================= ========================= =========================
+
+The build's user time is unchanged within the spread of runs, and the system time and
+wall time of the second build come from the load of the machine, which was short of
+memory during it. blind_slot seed 11 went from 15.6 s to 11.3 s of CPU time and css_uss
+seed 6 from 7.2 s to 5.6 s in single runs under changing load.
+
+The large build was not measured with the adopted settings. Its build with them was
+stopped unfinished after 58 minutes, of which Verilator alone took about 35, on the same
+loaded machine. The earlier figure of the large build (4,120 cycles per CPU second on
+``make test BUILD=large TEST=decode_time``) stands in the README until it is measured
+again.
+
+For CI the testbench builds keep their CPU time, and the top-level test runs take about
+an eighth less CPU time. The long runs gain the same share, and a quarter more with
+``SIM_OPT=-O2``.
+
 Continuous integration
 ----------------------
 

@@ -55,6 +55,8 @@ make test BUILD=large TEST=bler_awgn SHARDS=4    # long; outside the suite
 ```
 
 `SHARDS=N` splits a long accuracy run over N simulations and judges their merged counts.
+`SIM_OPT=-O2` rebuilds the testbench with the model at `-O2`, which triples its compile
+time and simulates about a quarter faster, so it pays for these long runs only.
 
 `.ci/run` installs what the checks need, apt packages included, and runs lint for both
 builds. It then runs elab and the CI suite of each build, the command
@@ -94,8 +96,8 @@ against py3gpp's encoder and Gold sequence where they apply.
 | Path-metric sorter, same | +384 ps worst slack | met | `make synth-unit UNIT=umt_pm_sort` |
 | Decode time alone, N = 512, A = 140, AL4 to AL16, large | 1,194 cycles worst | 1,400 | `make test BUILD=large TEST=decode_time` |
 | Decode time alone, same, small | 1,214 cycles worst | 1,700 | `make test BUILD=small TEST=decode_time` |
-| Simulation speed, large | 217,241 cycles in 52.7 s of CPU time (4,120 cycles per CPU second) on a machine running eight other simulations | | `make test BUILD=large TEST=decode_time` |
-| Simulation speed, small | 217,241 cycles in 14.3 s of CPU time (15,150 cycles per CPU second), same machine load | | `make test BUILD=small TEST=decode_time` |
+| Simulation speed, large | 217,241 cycles in 52.7 s of CPU time (4,120 cycles per CPU second) on a machine running eight other simulations, measured before the testbench and runtime changes of the verification chapter (section Simulation speed), which have not been measured on this build | | `make test BUILD=large TEST=decode_time` |
+| Simulation speed, small | 217,241 cycles in 9.2 s of CPU time (23,600 cycles per CPU second), against 10.4 s (20,850) before the testbench and runtime changes on the same loaded machine. Testbench build 415 s of user CPU time against 431 s at `JOBS=2` | | `make test BUILD=small TEST=decode_time` |
 | Elaboration, large | 562,202 cells, 63,522 flops, 40 RAM macros, no latch, loop, undriven or multiply driven net | clean | `make elab BUILD=large` |
 | Elaboration, small | 136,956 cells, 16,388 flops, 20 RAM macros, no latch, loop, undriven or multiply driven net | clean | `make elab BUILD=small` |
 
