@@ -1447,10 +1447,12 @@ result yet, which is neither a kill nor a survival.
 Simulation speed
 ----------------
 
-The top-level testbench is built by Verilator 5.052 with the options of ``VERILATOR_SIM``
+The top-level testbench is built by Verilator 5.052 with the options of ``VERILATOR_TB``
 in the Makefile: timing and assertions on, ``-x-assign unique`` and ``-x-initial unique``
 for the random initial state, the generated model compiled at ``SIM_OPT`` (``-O1`` by
-default) and the Verilator runtime library at ``-O2``. With ``JOBS=N`` Verilator groups
+default) and the Verilator runtime library at ``-O2``. The unit testbenches use
+``VERILATOR_SIM``, which leaves the runtime library at the Verilator default. With
+``JOBS=N`` Verilator groups
 the generated C++ into N compilation units and compiles them in parallel.
 
 The figures below were taken on the small build, on a machine shared with other builds
@@ -1491,7 +1493,7 @@ the C++ compiler. The generated C++ is 73 MB, and its largest functions hold up 
 Options tried
 ~~~~~~~~~~~~~
 
-Each change was measured alone against the unchanged build, with decode_time for speed.
+Speed was measured with decode_time.
 
 =================================== ============================== ======== ============
 Change                              Build CPU time                 Speed    Result
@@ -1501,7 +1503,9 @@ Runtime library at ``-O2``          +9 s                           +5%      adop
 (``OPT_GLOBAL``), on top of the                                             level only
 memory model change
 Model at ``-O2`` (``OPT_FAST``)     the two model units took       +27%     ``SIM_OPT``
-                                    946 s against about 300 s               option
+                                    946 s, against about 300 s              option
+                                    at ``-O1`` (the whole build
+                                    less its other units)
 ``--output-split-cfuncs 2000``      Verilator 95 s against 47 s,   not      not adopted
                                     largest function still         measured
                                     24,000 lines
@@ -1515,8 +1519,9 @@ random state, and the RTL has no X assignment, so ``-x-assign`` only sets the va
 the drivers write as X. ccache is not installed, and CI starts from a clean clone, where a
 cache would be empty.
 
-With every change, the logs of decode_time, blind_slot seed 11 and css_uss seed 6 are
-identical to those of the unchanged build apart from the run times.
+With the adopted changes, the logs of decode_time, blind_slot seed 11 and css_uss seed 6
+are identical to those of the unchanged build apart from the run times, and so is the
+decode_time log of the build with the model at ``-O2``.
 
 ``SIM_OPT=-O2`` on the make command line rebuilds the testbench with the model at
 ``-O2``. It triples the model compile and simulates about a quarter faster, so it pays
@@ -1551,8 +1556,9 @@ loaded machine. The earlier figure of the large build (4,120 cycles per CPU seco
 again.
 
 For CI the testbench builds keep their CPU time, and the top-level test runs take about
-an eighth less CPU time. The long runs gain the same share, and a quarter more with
-``SIM_OPT=-O2``.
+an eighth less CPU time. The accuracy and false-alarm runs are top-level runs, so the
+same share is expected there, and about a quarter more with ``SIM_OPT=-O2``, but neither
+was measured on them.
 
 Continuous integration
 ----------------------
