@@ -1550,8 +1550,8 @@ memory during it. blind_slot seed 11 went from 15.6 s to 11.3 s of CPU time and 
 seed 6 from 7.2 s to 5.6 s in single runs under changing load.
 
 The large build was not measured with the adopted settings. Its build with them was
-stopped unfinished after 58 minutes, of which Verilator alone took about 35, on the same
-loaded machine. The earlier figure of the large build (4,120 cycles per CPU second on
+stopped unfinished after about 55 minutes to free memory on the same loaded machine,
+when Verilator had taken about 35 minutes and the C++ compile had begun. The earlier figure of the large build (4,120 cycles per CPU second on
 ``make test BUILD=large TEST=decode_time``) stands in the README until it is measured
 again.
 
