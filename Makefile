@@ -31,12 +31,23 @@ export TMPDIR := /tmp
 VERILATOR_SIM := verilator --binary --timing --assert -Wno-fatal -x-assign unique -x-initial unique \
   -j $(JOBS) --build-jobs $(JOBS) -MAKEFLAGS OPT_FAST=-O1 --timescale 1ns/1ps -Irtl
 
+# coverage build: its own folder, line and branch points in the rtl, and the test plan's
+# cover points bound into the testbench
+COVERAGE ?= 0
+COV_OUT := $(abspath $(BUILD_DIR))/$(BUILD)/cov
+TB_EXTRA :=
+ifeq ($(COVERAGE),1)
+OUT := $(COV_OUT)
+VERILATOR_SIM += --coverage-line --coverage-user +define+UMT_COVERAGE dv/coverage/coverage.vlt
+TB_EXTRA := dv/tb/umt_coverage.svh
+endif
+
 ORFS = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(ROOT)/syn/config_$(BUILD).mk \
   FLOW_HOME=$(FLOW_HOME) WORK_HOME=$(ORFS_WORK) UMT_ROOT=$(ROOT) UMT_BUILD=$(BUILD) \
   UMT_VERILOG_FILES="$(SYNTH_FILES)" UMT_DEFINES="$(addprefix -D ,$(BUILD_DEFINES))"
 
 .PHONY: all lint lint-lib elab test test-full unit tb-build unit-build synth synth-report synth-unit pnr \
-  clean check-top check-flow formal mutants
+  clean check-top check-flow formal mutants coverage
 
 all: lint elab test
 
@@ -98,7 +109,7 @@ TB_BIN := $(OUT)/tb/Vumt_tb
 tb-build:
 	@test -f dv/tb/umt_tb.f || { echo "test: dv/tb/umt_tb.f is missing"; exit 1; }
 	@mkdir -p $(OUT)/tb
-	$(VERILATOR_SIM) -f $(RTL_F) -f dv/tb/umt_tb.f --top-module umt_tb --Mdir $(OUT)/tb -o Vumt_tb
+	$(VERILATOR_SIM) -f $(RTL_F) -f dv/tb/umt_tb.f $(TB_EXTRA) --top-module umt_tb --Mdir $(OUT)/tb -o Vumt_tb
 
 unit-build:
 	@test -n "$(UNIT)" || { echo "unit: set UNIT"; exit 1; }
@@ -150,6 +161,16 @@ unit:
 	@test -n "$(UNIT)" || { echo "unit: set UNIT"; exit 1; }
 	BUILD=$(BUILD) OUT=$(OUT) JOBS=$(JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT) MAKE="$(MAKE)" \
 	  BUILD_DIR=$(BUILD_DIR) dv/scripts/run_tests.sh unit $(UNIT) $(SEED)
+
+# coverage of the ci suite and the unit testbenches; make test judges their verdicts,
+# here a run only has to leave its coverage file
+coverage:
+	@rm -rf $(COV_OUT)/data
+	@mkdir -p $(COV_OUT)/data
+	@BUILD=$(BUILD) OUT=$(COV_OUT) JOBS=$(JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT) MAKE="$(MAKE) COVERAGE=1" \
+	  BUILD_DIR=$(BUILD_DIR) COV_DIR=$(COV_OUT)/data dv/scripts/run_tests.sh || \
+	  echo "coverage: some runs failed, make test BUILD=$(BUILD) judges them"
+	python3 dv/scripts/coverage.py --build $(BUILD) --data $(COV_OUT)/data --out $(COV_OUT)
 
 # planted faults, each on its own copy of the RTL, at most MUTANT_JOBS at a time;
 # MUTANT_SET=unit keeps the rows that a unit testbench judges, ci the first of them per unit

@@ -70,7 +70,8 @@ run_binary() {
   shift 4
   timed "run $(basename "$log" .log)" \
     timeout --kill-after=10 "$TEST_TIMEOUT" "$binary" +verilator+rand+reset+2 \
-    "+verilator+seed+$seed" "+UMT_SEED=$seed" +UMT_CASES=dv/tests/cases "$@" \
+    "+verilator+seed+$seed" "+UMT_SEED=$seed" +UMT_CASES=dv/tests/cases \
+    ${COV_DIR:+"+verilator+coverage+file+$COV_DIR/$(basename "$log" .log).dat"} "$@" \
     </dev/null >"$log" 2>&1
   rc=$?
   judge "$name" "$log" "$rc"
