@@ -167,7 +167,7 @@ unit:
 coverage:
 	@rm -rf $(COV_OUT)/data
 	@mkdir -p $(COV_OUT)/data
-	@BUILD=$(BUILD) OUT=$(COV_OUT) JOBS=$(JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT) MAKE="$(MAKE) COVERAGE=1" \
+	@BUILD=$(BUILD) OUT=$(COV_OUT) JOBS=$(JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT) MAKE="$(MAKE)" COVERAGE=1 \
 	  BUILD_DIR=$(BUILD_DIR) COV_DIR=$(COV_OUT)/data dv/scripts/run_tests.sh || \
 	  echo "coverage: some runs failed, make test BUILD=$(BUILD) judges them"
 	python3 dv/scripts/coverage.py --build $(BUILD) --data $(COV_OUT)/data --out $(COV_OUT)

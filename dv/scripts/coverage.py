@@ -8,7 +8,7 @@ import subprocess
 import sys
 from collections import defaultdict
 
-BRANCH_KINDS = {"if", "else", "elsif", "case"}
+BRANCH_KINDS = {"if", "else", "elsif", "case", "cond_then", "cond_else"}
 LINE_KINDS = {"block"} | BRANCH_KINDS
 POINT = re.compile(r"^C '(.*)' (\d+)$")
 SPAN = re.compile(r"^(\d+)(?:-(\d+))?$")
@@ -223,15 +223,15 @@ def main():
 
     # report
     total = [0, 0, 0, 0]
-    print(f"{'file':34} {'lines':>15} {'%':>6} {'branches':>15} {'%':>6}")
+    print(f"{'file':40} {'lines':>15} {'%':>6} {'branches':>15} {'%':>6}")
     for name in sorted(per_file):
         counts = per_file[name]
         total = [a + b for a, b in zip(total, counts)]
-        print(f"{name:34} {counts[0]:>7}/{counts[1]:<7} {percent(counts[0], counts[1]):6.1f} "
+        print(f"{name:40} {counts[0]:>7}/{counts[1]:<7} {percent(counts[0], counts[1]):6.1f} "
               f"{counts[2]:>7}/{counts[3]:<7} {percent(counts[2], counts[3]):6.1f}")
     line_pct = percent(total[0], total[1])
     branch_pct = percent(total[2], total[3])
-    print(f"{'total':34} {total[0]:>7}/{total[1]:<7} {line_pct:6.1f} "
+    print(f"{'total':40} {total[0]:>7}/{total[1]:<7} {line_pct:6.1f} "
           f"{total[2]:>7}/{total[3]:<7} {branch_pct:6.1f}")
 
     with open(os.path.join(args.out, "missed_lines.txt"), "w") as handle:

@@ -4,85 +4,94 @@ module umt_coverage (
 );
   import umt_pkg::*;
 
-  localparam int unsigned NUM_AL = 5;
-  localparam int unsigned NUM_SKIP = 10;
-  localparam int unsigned NUM_STAGES = 3;
-  localparam int unsigned NUM_FAIL = 4;
   localparam int unsigned NUM_MODES = 3;
   localparam int unsigned SMALL_DCI = 24;
 
-  // records taken by the writer
-  logic [NUM_ENGINES-1:0] eng_take;
-  rec_t [NUM_ENGINES-1:0] eng_rec;
-  logic sched_take;
-  rec_t sched_rec;
-
-  assign eng_take = umt_tb.dut.u_out.eng_rec_valid_i & umt_tb.dut.u_out.eng_rec_ready_o;
-  assign eng_rec = umt_tb.dut.u_out.eng_rec_i;
-  assign sched_take = umt_tb.dut.u_out.sched_rec_valid_i && umt_tb.dut.u_out.sched_rec_ready_o;
-  assign sched_rec = umt_tb.dut.u_out.sched_rec_i;
-
-  // engine records
-  logic [NUM_AL-1:0] dci_al;
-  logic dci_seen;
-  logic dci_multi;
-  logic dci_al16_small;
-  logic dtx_seen;
-  logic [NUM_FAIL-1:0] dtx_fail;
+  // the record the writer takes, at most one a cycle
+  logic record_valid;
+  rec_t record;
+  rec_dci_t dci;
+  rec_dtx_t dtx;
+  rec_skip_t skip;
+  rec_abort_t abort;
+  rec_slot_end_t slot_end;
+  logic [2:0] record_type;
 
   always_comb begin
-    rec_dci_t dci;
-    rec_dtx_t dtx;
-    dci_al = '0;
-    dci_seen = 1'b0;
-    dci_multi = 1'b0;
-    dci_al16_small = 1'b0;
-    dtx_seen = 1'b0;
-    dtx_fail = '0;
+    record_valid = umt_tb.dut.u_out.sched_rec_valid_i && umt_tb.dut.u_out.sched_rec_ready_o;
+    record = umt_tb.dut.u_out.sched_rec_i;
     for (int e = 0; e < NUM_ENGINES; e++) begin
-      dci = rec_dci_t'(eng_rec[e]);
-      dtx = rec_dtx_t'(eng_rec[e]);
-      if (eng_take[e] && dci.hdr.rec_type == REC_DCI) begin
-        dci_seen = 1'b1;
-        if (int'(dci.cand.al) < NUM_AL) dci_al[dci.cand.al] = 1'b1;
-        if (dci.hdr.flag) dci_multi = 1'b1;
-        if (dci.cand.al == AL16 && dci.cand.dci_size <= A_W'(SMALL_DCI)) dci_al16_small = 1'b1;
-      end
-      if (eng_take[e] && dtx.hdr.rec_type == REC_DTX) begin
-        dtx_seen = 1'b1;
-        dtx_fail |= dtx.fail;
+      if (umt_tb.dut.u_out.eng_rec_valid_i[e] && umt_tb.dut.u_out.eng_rec_ready_o[e]) begin
+        record_valid = 1'b1;
+        record = umt_tb.dut.u_out.eng_rec_i[e];
       end
     end
   end
 
-  // scheduler records
-  logic skip_seen;
-  logic [NUM_SKIP-1:0] skip_reason;
-  logic abort_seen;
-  logic [NUM_STAGES-1:0] abort_stage;
-  logic slot_end_seen;
-  logic slot_end_plain;
-  logic [7:0] slot_end_flag;
-  logic slot_end_overrun;
+  assign dci = rec_dci_t'(record);
+  assign dtx = rec_dtx_t'(record);
+  assign skip = rec_skip_t'(record);
+  assign abort = rec_abort_t'(record);
+  assign slot_end = rec_slot_end_t'(record);
+  assign record_type = dci.hdr.rec_type;
 
-  always_comb begin
-    rec_skip_t skip;
-    rec_abort_t abort;
-    rec_slot_end_t slot_end;
-    skip = rec_skip_t'(sched_rec);
-    abort = rec_abort_t'(sched_rec);
-    slot_end = rec_slot_end_t'(sched_rec);
-    skip_seen = sched_take && skip.hdr.rec_type == REC_SKIP;
-    abort_seen = sched_take && abort.hdr.rec_type == REC_ABORT;
-    slot_end_seen = sched_take && slot_end.hdr.rec_type == REC_SLOT_END;
-    skip_reason = '0;
-    if (skip_seen) skip_reason[skip.reason] = 1'b1;
-    abort_stage = '0;
-    if (abort_seen && int'(abort.stage) < NUM_STAGES) abort_stage[abort.stage] = 1'b1;
-    slot_end_flag = slot_end_seen ? slot_end.flags : '0;
-    slot_end_plain = slot_end_seen && slot_end.flags == '0 && slot_end.decodes != '0;
-    slot_end_overrun = slot_end_seen && slot_end.overrun != '0;
-  end
+  logic is_dci;
+  logic is_dtx;
+  logic is_skip;
+  logic is_abort;
+  logic is_slot_end;
+
+  assign is_dci = rst_n && record_valid && record_type == REC_DCI;
+  assign is_dtx = rst_n && record_valid && record_type == REC_DTX;
+  assign is_skip = rst_n && record_valid && record_type == REC_SKIP;
+  assign is_abort = rst_n && record_valid && record_type == REC_ABORT;
+  assign is_slot_end = rst_n && record_valid && record_type == REC_SLOT_END;
+
+  covergroup records_cg @(posedge clk);
+    record_type: coverpoint record_type iff (rst_n && record_valid) {
+      bins dci = {REC_DCI};
+      bins dtx = {REC_DTX};
+      bins skip = {REC_SKIP};
+      bins abort = {REC_ABORT};
+      bins slot_end = {REC_SLOT_END};
+    }
+    dci_al: coverpoint dci.cand.al iff (is_dci) {
+      bins al1 = {AL1};
+      bins al2 = {AL2};
+      bins al4 = {AL4};
+      bins al8 = {AL8};
+      bins al16 = {AL16};
+    }
+    skip_reason: coverpoint skip.reason iff (is_skip) {
+      bins cce_range = {SKIP_CCE_RANGE};
+      bins align = {SKIP_ALIGN};
+      bins cce_missing = {SKIP_CCE_MISSING};
+      bins a_range = {SKIP_A_RANGE};
+      bins k_gt_e = {SKIP_K_GT_E};
+      bins empty_set = {SKIP_EMPTY_SET};
+      bins list_full = {SKIP_LIST_FULL};
+      bins class_budget = {SKIP_CLASS_BUDGET};
+      bins al_invalid = {SKIP_AL_INVALID};
+    }
+    abort_stage: coverpoint abort.stage iff (is_abort) {
+      bins queued = {ABORT_QUEUED};
+      bins setup = {ABORT_SETUP};
+      bins decode = {ABORT_DECODE};
+    }
+  endgroup
+
+  records_cg records = new;
+
+  // pairs by descriptor size
+  covergroup pairs_cg @(posedge clk);
+    size: coverpoint umt_tb.dut.u_sched.u_merge.pair_i.size_sel
+        iff (rst_n && umt_tb.dut.u_sched.u_merge.take_i) {
+      bins first = {1'b0};
+      bins second = {1'b1};
+    }
+  endgroup
+
+  pairs_cg pairs = new;
 
   // rate matching mode of every job in setup
   logic [NUM_MODES-1:0] mode_seen;
@@ -102,6 +111,10 @@ module umt_coverage (
     for (int e = 0; e < NUM_ENGINES; e++) mode_seen |= engine_mode[e];
   end
 
+  logic [NUM_ERR-1:0] error;
+
+  assign error = umt_tb.dut.u_regs.err_new;
+
   // engine output held by the writer
   logic engine_held;
 
@@ -120,69 +133,62 @@ module umt_coverage (
                              32'(umt_tb.dut.u_out.to_page) < 32'(umt_tb.dut.u_out.unissued) &&
                              32'(umt_tb.dut.u_out.burst_records) == 32'(umt_tb.dut.u_out.to_page);
 
-  // record types
-  cover_dci: cover property (@(posedge clk) disable iff (!rst_n) dci_seen);
-  cover_dtx: cover property (@(posedge clk) disable iff (!rst_n) dtx_seen);
-  cover_skip: cover property (@(posedge clk) disable iff (!rst_n) skip_seen);
-  cover_abort: cover property (@(posedge clk) disable iff (!rst_n) abort_seen);
-  cover_slot_end: cover property (@(posedge clk) disable iff (!rst_n) slot_end_seen);
+  // dci, dtx and slot end details
+  cover_dci_more_descriptors: cover property (@(posedge clk) is_dci && dci.hdr.flag);
+  cover_dci_al16_small: cover property (@(posedge clk)
+      is_dci && dci.cand.al == AL16 && dci.cand.dci_size <= A_W'(SMALL_DCI));
+  cover_dtx_metric: cover property (@(posedge clk) is_dtx && dtx.fail[0]);
+  cover_dtx_mean: cover property (@(posedge clk) is_dtx && dtx.fail[1]);
+  cover_dtx_zero: cover property (@(posedge clk) is_dtx && dtx.fail[2]);
+  cover_dtx_balance: cover property (@(posedge clk) is_dtx && dtx.fail[3]);
+  cover_slot_end_plain: cover property (@(posedge clk)
+      is_slot_end && slot_end.flags == '0 && slot_end.decodes != '0);
+  cover_slot_end_no_tables: cover property (@(posedge clk)
+      is_slot_end && slot_end.flags[SE_NO_TABLES]);
+  cover_slot_end_late_commit: cover property (@(posedge clk)
+      is_slot_end && slot_end.flags[SE_LATE_COMMIT]);
+  cover_slot_end_enum_budget: cover property (@(posedge clk)
+      is_slot_end && slot_end.flags[SE_ENUM_BUDGET]);
+  cover_slot_end_deadline: cover property (@(posedge clk)
+      is_slot_end && slot_end.flags[SE_DEADLINE]);
+  cover_slot_end_overrun: cover property (@(posedge clk) is_slot_end && slot_end.overrun != '0);
 
-  // dci by aggregation level
-  for (genvar i = 0; i < NUM_AL; i++) begin : g_dci_al
-    cover_dci_al: cover property (@(posedge clk) disable iff (!rst_n) dci_al[i]);
-  end
-
-  cover_dci_more_descriptors: cover property (@(posedge clk) disable iff (!rst_n) dci_multi);
-  cover_dci_al16_small: cover property (@(posedge clk) disable iff (!rst_n) dci_al16_small);
-
-  // dtx by failed screen test
-  for (genvar i = 0; i < NUM_FAIL; i++) begin : g_dtx_fail
-    cover_dtx_fail: cover property (@(posedge clk) disable iff (!rst_n) dtx_fail[i]);
-  end
-
-  // both sizes of a descriptor, merge hit and miss
-  for (genvar i = 0; i < MAX_SIZES; i++) begin : g_size
-    cover_pair_size: cover property (@(posedge clk) disable iff (!rst_n)
-        umt_tb.dut.u_sched.u_merge.take_i && umt_tb.dut.u_sched.u_merge.pair_i.size_sel == i[0]);
-  end
-
+  // merge hit and miss
   cover_merge_miss: cover property (@(posedge clk) disable iff (!rst_n)
       umt_tb.dut.u_sched.u_merge.new_o);
   cover_merge_hit: cover property (@(posedge clk) disable iff (!rst_n)
       umt_tb.dut.u_sched.u_merge.merged_o);
 
-  // skip reasons, reason 0 is never written
-  for (genvar i = 1; i < NUM_SKIP; i++) begin : g_skip
-    cover_skip_reason: cover property (@(posedge clk) disable iff (!rst_n) skip_reason[i]);
-  end
-
-  // deadline by engine stage
-  for (genvar i = 0; i < NUM_STAGES; i++) begin : g_abort
-    cover_abort_stage: cover property (@(posedge clk) disable iff (!rst_n) abort_stage[i]);
-  end
-
-  // slot end flags
-  cover_slot_end_plain: cover property (@(posedge clk) disable iff (!rst_n) slot_end_plain);
-  cover_slot_end_no_tables: cover property (@(posedge clk) disable iff (!rst_n)
-      slot_end_flag[SE_NO_TABLES]);
-  cover_slot_end_late_commit: cover property (@(posedge clk) disable iff (!rst_n)
-      slot_end_flag[SE_LATE_COMMIT]);
-  cover_slot_end_enum_budget: cover property (@(posedge clk) disable iff (!rst_n)
-      slot_end_flag[SE_ENUM_BUDGET]);
-  cover_slot_end_deadline: cover property (@(posedge clk) disable iff (!rst_n)
-      slot_end_flag[SE_DEADLINE]);
-  cover_slot_end_overrun: cover property (@(posedge clk) disable iff (!rst_n) slot_end_overrun);
-
   // error codes
-  for (genvar i = 0; i < NUM_ERR; i++) begin : g_error
-    cover_error_code: cover property (@(posedge clk) disable iff (!rst_n)
-        umt_tb.dut.u_regs.err_new[i]);
-  end
+  cover_error_table_wr_armed: cover property (@(posedge clk) disable iff (!rst_n)
+      error[ERR_TABLE_WR_ARMED]);
+  cover_error_late_commit: cover property (@(posedge clk) disable iff (!rst_n)
+      error[ERR_LATE_COMMIT]);
+  cover_error_coreset_commit: cover property (@(posedge clk) disable iff (!rst_n)
+      error[ERR_CORESET_COMMIT]);
+  cover_error_coreset_wr_armed: cover property (@(posedge clk) disable iff (!rst_n)
+      error[ERR_CORESET_WR_ARMED]);
+  cover_error_stream_range: cover property (@(posedge clk) disable iff (!rst_n)
+      error[ERR_STREAM_RANGE]);
+  cover_error_stream_open_at_tick: cover property (@(posedge clk) disable iff (!rst_n)
+      error[ERR_STREAM_OPEN_AT_TICK]);
+  cover_error_stream_framing: cover property (@(posedge clk) disable iff (!rst_n)
+      error[ERR_STREAM_FRAMING]);
+  cover_error_desc_invalid: cover property (@(posedge clk) disable iff (!rst_n)
+      error[ERR_DESC_INVALID]);
+  cover_error_list_full: cover property (@(posedge clk) disable iff (!rst_n) error[ERR_LIST_FULL]);
+  cover_error_enum_budget: cover property (@(posedge clk) disable iff (!rst_n)
+      error[ERR_ENUM_BUDGET]);
+  cover_error_axi_write: cover property (@(posedge clk) disable iff (!rst_n) error[ERR_AXI_WRITE]);
+  cover_error_overrun: cover property (@(posedge clk) disable iff (!rst_n) error[ERR_OVERRUN]);
 
   // rate matching modes
-  for (genvar i = 0; i < NUM_MODES; i++) begin : g_mode
-    cover_rm_mode: cover property (@(posedge clk) disable iff (!rst_n) mode_seen[i]);
-  end
+  cover_mode_repetition: cover property (@(posedge clk) disable iff (!rst_n)
+      mode_seen[RM_REPETITION]);
+  cover_mode_puncturing: cover property (@(posedge clk) disable iff (!rst_n)
+      mode_seen[RM_PUNCTURING]);
+  cover_mode_shortening: cover property (@(posedge clk) disable iff (!rst_n)
+      mode_seen[RM_SHORTENING]);
 
   // backpressure and ring limits
   cover_stream_stall: cover property (@(posedge clk) disable iff (!rst_n)
