@@ -213,12 +213,22 @@ module umt_coverage (
       umt_tb.dut.u_regs.wr_ok && umt_tb.dut.u_regs.wr_table && umt_tb.dut.u_sched.u_close.active_o);
 
   // reset under traffic, sampled at the first clock in reset
+  // the reset before the first clock meets random state, so a reset counts only after a
+  // clock out of reset
+  int unsigned clocks_out_of_reset = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) clocks_out_of_reset <= 0;
+    else clocks_out_of_reset <= clocks_out_of_reset + 1;
+  end
+
   cover_reset_records_in_flight: cover property (@(posedge clk)
-      $fell(rst_n) && $past(umt_tb.dut.u_out.issue_idx_o != umt_tb.dut.u_out.wr_idx_o));
+      $fell(rst_n) && clocks_out_of_reset > 0 &&
+      $past(umt_tb.dut.u_out.issue_idx_o != umt_tb.dut.u_out.wr_idx_o));
   cover_reset_stream_beat: cover property (@(posedge clk)
-      $fell(rst_n) && $past(umt_tb.axis_bus.tvalid));
+      $fell(rst_n) && clocks_out_of_reset > 0 && $past(umt_tb.axis_bus.tvalid));
   cover_reset_slot_closing: cover property (@(posedge clk)
-      $fell(rst_n) && $past(umt_tb.dut.u_sched.u_close.active_o));
+      $fell(rst_n) && clocks_out_of_reset > 0 && $past(umt_tb.dut.u_sched.u_close.active_o));
 endmodule
 
 bind umt_tb umt_coverage u_coverage (
