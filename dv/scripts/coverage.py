@@ -203,8 +203,10 @@ def main():
     for name in sorted({key[0] for key in lines} | {key[0] for key in arms}):
         with open(name, errors="replace") as handle:
             excluded[name] = excluded_lines(rules, name, handle.read().split("\n"))
+    dropped = [0, 0]
     for (name, line), count in lines.items():
         if line in excluded[name]:
+            dropped[0] += 1
             continue
         per_file[name][1] += 1
         if count:
@@ -213,6 +215,7 @@ def main():
             missed[name].append(line)
     for (name, line, _, _), count in arms.items():
         if line in excluded[name]:
+            dropped[1] += 1
             continue
         per_file[name][3] += 1
         if count:
@@ -233,6 +236,8 @@ def main():
     branch_pct = percent(total[2], total[3])
     print(f"{'total':40} {total[0]:>7}/{total[1]:<7} {line_pct:6.1f} "
           f"{total[2]:>7}/{total[3]:<7} {branch_pct:6.1f}")
+
+    print(f"excluded by {len(rules)} rules of {args.exclusions}: {dropped[0]} lines, {dropped[1]} branches")
 
     with open(os.path.join(args.out, "missed_lines.txt"), "w") as handle:
         for name in sorted(missed):
