@@ -14,8 +14,8 @@ Features not yet built
 
    * - Item
      - Reason
-   * - Coverage and mutation runs
-     - ``make coverage`` does not exist yet. ``make mutants`` runs the planted faults of
+   * - Mutation runs
+     - ``make mutants`` runs the planted faults of
        the verification chapter (section Mutants), where the result of every fault is
        listed. The thirteen faults that a top-level test judges and the scheduler fault
        m30 have not been run yet, so the table holds 30 rows with 16 results. The two

@@ -1444,6 +1444,119 @@ result yet, which is neither a kill nor a survival.
      - unit nodes
      - killed: assertion in umt_nodes
 
+Coverage
+--------
+
+``make coverage BUILD=<build>`` builds the top-level testbench and the unit testbenches a
+second time, with Verilator's line and user coverage (``--coverage-line
+--coverage-user``), into ``build/<build>/cov``, apart from the plain testbench. It runs
+the build's CI suite and the unit testbenches through the test runner with the same
+seeds, and every run writes its own coverage file. ``dv/scripts/coverage.py`` merges the
+files with ``verilator_coverage``, prints the line and branch figures of every file in
+``rtl/`` and of the whole RTL, and lists every cover point of the test plan as hit or
+missed. The merged database (``merged.dat``), an lcov copy of it (``merged.info``) and
+the missed lines of every file (``missed_lines.txt``) are left in the same folder.
+Testbench and model code carries no line points (``dv/coverage/coverage.vlt``).
+
+The target fails when the line or the branch figure of the whole RTL is below 90%, when
+a run leaves no coverage file (a crash or a time-out), when a line of the database or
+of the exclusion list cannot be parsed, when an exclusion matches no line, or when the
+database holds no cover point of the test plan. A run that leaves no file is excused
+only when its test is a known failure of the build. Test verdicts are judged by
+``make test``: the runner's verdicts are printed, but a failing test that still writes
+its coverage file does not fail the target.
+
+Counting
+~~~~~~~~
+
+=========== ==========================================================================
+Figure      Counted from the merged database
+=========== ==========================================================================
+line        every source line of ``rtl/`` that a line or branch point lists as part
+            of its block, once over all instances and runs. A line is hit when a
+            point that lists it has a nonzero count.
+branch      every arm of an ``if`` (an absent ``else`` is an arm), every case item
+            including ``default``, and each side of a conditional operator. Arms at
+            the same place in the source are merged over instances.
+cover point every bin of the covergroups and every cover property in
+            ``dv/tb/umt_coverage.svh``, hit when its count is nonzero. The cover
+            properties in the RTL (``UMT_COVER``) are listed beside them as design
+            cover points and do not count toward the test plan.
+=========== ==========================================================================
+
+Verilator instruments only the code that a build elaborates, so a generate branch that
+the build does not build has no point and is neither counted nor missed. Toggle
+coverage is not measured.
+
+Exclusions
+~~~~~~~~~~
+
+``dv/coverage/exclusions.txt`` lists the RTL lines left out of both figures, by file
+pattern and a line, a line range, a pattern or a block between two patterns, each with
+its reason. The script applies it. The RTL carries no coverage pragma.
+
+===================== =============================================================
+Exclusion             Reason
+===================== =============================================================
+assertion blocks      the ``ifndef UMT_ASSERT_OFF`` blocks of umt_nodes, umt_pm_sort
+                      and umt_scl_pe hold checker state that feeds assertions only
+                      and is left out of synthesis
+parameter checks      the ``UMT_ASSERT_INIT`` checks run at elaboration, and their
+                      failing arm stops the simulator
+sorter check flags    the request and survivor check flags of umt_pm_sort are read
+                      by assertions only, and their failing arms are never taken
+                      while the assertions hold
+===================== =============================================================
+
+Cover points of the test plan
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The test plan's cover points are written in ``dv/tb/umt_coverage.svh``, a module that
+is bound into the top-level testbench in the coverage build only, so the plain
+testbench is unchanged. It watches the records taken by the writer, the scheduler's
+merge stage, the error inputs of the status registers, the engines' code configuration
+and the bus interfaces, all through hierarchical references. Bins of one covergroup
+share a name prefix (``records_cg``, ``pairs_cg``). Verilator merges the counts of
+cover properties that come from one line of a generate loop, so every cover property is
+written on a line of its own.
+
+=============================== ===========================================================
+Point                           Hit when
+=============================== ===========================================================
+records_cg.record_type          the writer takes a DCI, DTX, SKIP, ABORT and SLOT_END
+                                record (five bins)
+records_cg.dci_al               a DCI record at AL1, AL2, AL4, AL8 and AL16
+records_cg.skip_reason          a SKIP record with each reason 1 to 9
+records_cg.abort_stage          an ABORT record of a decode still queued, in setup and in
+                                decode, so the deadline meets each engine stage
+pairs_cg.size                   a pair of the first and of the second DCI size of a
+                                descriptor enters the merge stage
+cover_merge_miss, _hit          a pair opens a new decode, and a pair joins an existing one
+cover_dci_more_descriptors      a DCI record whose RNTI was also asked for by another
+                                descriptor's pair
+cover_dci_al16_small            a DCI record at AL16 with at most 24 payload bits
+cover_dtx_metric, _mean,        a DTX record failing the metric, mean magnitude, zero
+_zero, _balance                 fraction and sign balance tests
+cover_slot_end_plain            a SLOT_END record with decodes and no flag
+cover_slot_end_no_tables,       a SLOT_END record with the NO_TABLES, LATE_COMMIT,
+_late_commit, _enum_budget,     ENUM_BUDGET and DEADLINE flags, and one with an overrun
+_deadline, _overrun             count
+cover_error_<code>              each of the twelve error codes is raised
+cover_mode_repetition,          a job is configured for repetition, puncturing and
+_puncturing, _shortening        shortening
+cover_stream_stall              a stream beat waits for ``tready``
+cover_aw_stall, cover_w_stall   the AXI4 address or data channel waits for its ready
+cover_engine_held               an engine's record waits for the writer
+cover_ring_full                 records wait with no free space in the ring
+cover_burst_ring_end, _page_end a burst is cut at the ring end and at a 4 KB boundary
+cover_write_error               an AXI4 write response with an error
+cover_axil_write_error,         an AXI4-Lite write or read answered with an error
+cover_axil_read_error
+cover_table_write_closing       a table is written while the previous slot is closing
+cover_reset_records_in_flight,  a reset arrives with records issued but not answered,
+_stream_beat, _slot_closing     with a stream beat offered, and while a slot closes
+=============================== ===========================================================
+
 Continuous integration
 ----------------------
 

@@ -44,6 +44,7 @@ make test BUILD=small SEED=11 TEST=blind_slot
 make test BUILD=large                      # the CI suite of the build
 make test-full BUILD=large                 # the CI suite and the tests moved out of it
 make mutants                               # planted faults, verification chapter
+make coverage BUILD=small                  # line, branch and cover-point coverage of the CI suite
 make unit UNIT=pm_sort BUILD=large
 make synth-unit UNIT=umt_pm_sort
 make synth BUILD=small                     # whole block; has not completed yet (known issues)
