@@ -250,6 +250,9 @@ def main():
             print(f"  {'hit   ' if points[name] else 'missed'} {name} {points[name]}")
     if not plan:
         errors.append("the database holds no cover point of the test plan")
+    missed_points = sum(1 for count in plan.values() if not count)
+    if missed_points:
+        errors.append(f"{missed_points} cover points of the test plan were not hit")
 
     if total[1] == 0 or total[3] == 0:
         errors.append("no rtl line or branch in the database")
