@@ -44,6 +44,14 @@ Targets not measured in full
        points 0.08 dB behind the reference at AL2 and AL4 and 0.08 dB ahead of it at AL8.
        The reference model alone places the 1% BLER point within 0.05 dB of the
        floating-point reference at AL2, AL4 and AL8.
+   * - Coverage (``make coverage BUILD=small``)
+     - Measured in part. Lines 98.0% and branches 96.9% of ``rtl/``, from the whole
+       small CI suite and five of the seven unit testbenches, because the coverage
+       builds of the nodes and scl_core unit testbenches had not finished. 64 of the
+       67 cover points of the test plan were hit. The three reset points were run only
+       in a version that also counted the reset before the first clock, so they are
+       not measured (verification chapter, section Coverage). The large build's
+       coverage has not been run.
    * - CI time on a two-core machine
      - Not measured. A clean-clone run of ``.ci/run`` on eight cores took 44 minutes, with
        the large suite the longest step. In that run every test passed apart from the

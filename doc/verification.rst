@@ -1557,6 +1557,75 @@ cover_reset_records_in_flight,  a reset arrives with records issued but not answ
 _stream_beat, _slot_closing     with a stream beat offered, and while a slot closes
 =============================== ===========================================================
 
+Results
+~~~~~~~
+
+``make coverage BUILD=small`` was run once at ``JOBS=2`` on a machine shared with
+several other builds, with an earlier version of the three reset cover points. The
+figures below come from that run's coverage files, merged by
+``dv/scripts/coverage.py``, with every top-level test of the small CI suite and five of
+the seven unit testbenches (fifo, ratercv, codecfg, sched and pm_sort). The coverage
+builds of the nodes and scl_core unit testbenches had not finished when the figures were
+taken, so their runs are not included. The large build's coverage has not been run, and
+its instrumented testbench has not been built.
+
+========================================== ========================= ==========
+Figure                                     Result                    Target
+========================================== ========================= ==========
+lines of ``rtl/``, small build             3,478 of 3,550 (98.0%)    90%
+branches of ``rtl/``, small build          1,322 of 1,364 (96.9%)    90%
+test plan cover points, small build        64 of 67 hit, 3 not       all
+                                           measured
+design cover points (``UMT_COVER``)        19 of 22 hit
+lines and branches excluded                138 lines, 82 branches
+========================================== ========================= ==========
+
+The three reset cover points (``cover_reset_records_in_flight``, ``_stream_beat`` and
+``_slot_closing``) counted, in that run, the reset before the first clock as well,
+which meets random state. Every test that hit them hit them exactly once, so the hits
+may all come from that first reset. They now count only a reset after a clock out of
+reset, and this version has not been run, so the three points are counted as not
+measured. The design cover points that were not hit are ``read_contention`` in
+umt_llr_in (needs two engines) and ``count_with_clear`` and ``error_with_clear`` in
+umt_regs_status. Every other cover point was hit.
+
+These lines and branches were not hit:
+
+======================= ================================================================
+File                    Not hit
+======================= ================================================================
+umt_ratercv_scram       the Gold-sequence step functions, which only compute
+                        localparams at elaboration (24 lines)
+umt_engine              the arms of ``code_log2`` and ``code_mode``, which end in
+                        ``return``
+umt_codecfg             the arms of ``classify`` and of the mode case in the frozen-bit
+                        function, which end in ``return``; the second pre-freeze rule of
+                        puncturing (E below 3N/4); the lower clamp of the code size;
+                        the sub-block check function
+umt_nodes_pattern       the arms of ``pattern_mask``, which end in ``return``
+umt_crc                 ``pattern_entry``, which only computes localparams
+umt_scl_core            the proposals of a single information-bit leaf, the saturation
+                        of the metric offset and of a path metric after a rate-0 node
+umt_scl_ctrl            the ``default`` arms of the state case and of the node class
+                        case
+six other files         one ``default`` arm each, of a case on a state or a register
+                        word, in umt_llr_in, umt_ratercv, umt_regs_tables,
+                        umt_sched_close, umt_sched_dispatch and umt_screen
+======================= ================================================================
+
+Verilator 5.052 does not count an arm whose only statement is ``return``: in a small
+module whose function returns from each case item, every item stayed at zero while the
+function's results were used, so those lines are counted as missed although they run.
+The counts also include the evaluation of combinational logic from the random initial
+state before the first reset, so a point can be hit once by that alone. Neither the
+``default`` arms nor the elaboration-only functions are excluded.
+
+The instrumented top-level runs took 1,263 s of wall time one after another, and the
+unit testbench builds 34 s to 819 s each, on a machine with a load average of 25 to 40
+on eight cores. decode_time used 24.5 s of CPU time instrumented, against the 14.3 s of
+the plain testbench given in the README under a different load. The instrumented small
+testbench took 766 s of wall time to build.
+
 Continuous integration
 ----------------------
 
