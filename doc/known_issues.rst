@@ -46,8 +46,8 @@ Targets not measured in full
        floating-point reference at AL2, AL4 and AL8.
    * - Coverage (``make coverage BUILD=small``)
      - Measured in part. Lines 98.0% and branches 96.9% of ``rtl/``, from the whole
-       small CI suite and five of the seven unit testbenches, because the coverage
-       builds of the nodes and scl_core unit testbenches had not finished. 64 of the
+       small CI suite and six of the seven unit testbenches, because the coverage
+       build of the scl_core unit testbench had not finished. 64 of the
        67 cover points of the test plan were hit. The three reset points were run only
        in a version that also counted the reset before the first clock, so they are
        not measured (verification chapter, section Coverage). The large build's

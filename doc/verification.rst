@@ -1563,10 +1563,10 @@ Results
 ``make coverage BUILD=small`` was run once at ``JOBS=2`` on a machine shared with
 several other builds, with an earlier version of the three reset cover points. The
 figures below come from that run's coverage files, merged by
-``dv/scripts/coverage.py``, with every top-level test of the small CI suite and five of
-the seven unit testbenches (fifo, ratercv, codecfg, sched and pm_sort). The coverage
-builds of the nodes and scl_core unit testbenches had not finished when the figures were
-taken, so their runs are not included. The large build's coverage has not been run, and
+``dv/scripts/coverage.py``, with every top-level test of the small CI suite and six of
+the seven unit testbenches (fifo, ratercv, codecfg, sched, pm_sort and nodes). The
+coverage build of the scl_core unit testbench had not finished when the figures were
+taken, so its run is not included. The large build's coverage has not been run, and
 its instrumented testbench has not been built.
 
 ========================================== ========================= ==========
@@ -1621,7 +1621,7 @@ state before the first reset, so a point can be hit once by that alone. Neither 
 ``default`` arms nor the elaboration-only functions are excluded.
 
 The instrumented top-level runs took 1,263 s of wall time one after another, and the
-unit testbench builds 34 s to 819 s each, on a machine with a load average of 25 to 40
+unit testbench builds 34 s to 2,356 s each, on a machine with a load average of 25 to 40
 on eight cores. decode_time used 24.5 s of CPU time instrumented, against the 14.3 s of
 the plain testbench given in the README under a different load. The instrumented small
 testbench took 766 s of wall time to build.
