@@ -1460,8 +1460,8 @@ Testbench and model code carries no line points (``dv/coverage/coverage.vlt``).
 
 The target fails when the line or the branch figure of the whole RTL is below 90%, when
 a run leaves no coverage file (a crash or a time-out), when a line of the database or
-of the exclusion list cannot be parsed, when an exclusion matches no line, or when the
-database holds no cover point of the test plan. A run that leaves no file is excused
+of the exclusion list cannot be parsed, when an exclusion matches no line, or when a
+cover point of the test plan was not hit or the database holds none. A run that leaves no file is excused
 only when its test is a known failure of the build. Test verdicts are judged by
 ``make test``: the runner's verdicts are printed, but a failing test that still writes
 its coverage file does not fail the target.
