@@ -45,13 +45,11 @@ Targets not measured in full
        The reference model alone places the 1% BLER point within 0.05 dB of the
        floating-point reference at AL2, AL4 and AL8.
    * - Coverage (``make coverage BUILD=small``)
-     - Measured in part. Lines 98.0% and branches 96.9% of ``rtl/``, from the whole
-       small CI suite and six of the seven unit testbenches, because the coverage
-       build of the scl_core unit testbench had not finished. 64 of the
-       67 cover points of the test plan were hit. The three reset points were run only
-       in a version that also counted the reset before the first clock, so they are
-       not measured (verification chapter, section Coverage). The large build's
-       coverage has not been run.
+     - Measured in the small build only: lines 98.1% and branches 97.0% of ``rtl/``,
+       and 64 of the 67 cover points of the test plan hit. The three reset points were
+       run only in a version that also counted the reset before the first clock, so
+       they are not measured (verification chapter, section Coverage). The large
+       build's coverage has not been run.
    * - CI time on a two-core machine
      - Not measured. A clean-clone run of ``.ci/run`` on eight cores took 44 minutes, with
        the large suite the longest step. In that run every test passed apart from the

@@ -1561,19 +1561,17 @@ Results
 ~~~~~~~
 
 ``make coverage BUILD=small`` was run once at ``JOBS=2`` on a machine shared with
-several other builds, with an earlier version of the three reset cover points. The
-figures below come from that run's coverage files, merged by
-``dv/scripts/coverage.py``, with every top-level test of the small CI suite and six of
-the seven unit testbenches (fifo, ratercv, codecfg, sched, pm_sort and nodes). The
-coverage build of the scl_core unit testbench had not finished when the figures were
-taken, so its run is not included. The large build's coverage has not been run, and
-its instrumented testbench has not been built.
+several other builds, with an earlier version of the three reset cover points, and
+passed. Every top-level test of the small CI suite and all seven unit testbenches left
+a coverage file (the three known failures of the small build ran to their verdicts).
+The large build's coverage has not been run, and its instrumented testbench has not
+been built.
 
 ========================================== ========================= ==========
 Figure                                     Result                    Target
 ========================================== ========================= ==========
-lines of ``rtl/``, small build             3,478 of 3,550 (98.0%)    90%
-branches of ``rtl/``, small build          1,322 of 1,364 (96.9%)    90%
+lines of ``rtl/``, small build             3,484 of 3,550 (98.1%)    90%
+branches of ``rtl/``, small build          1,323 of 1,364 (97.0%)    90%
 test plan cover points, small build        64 of 67 hit, 3 not       all
                                            measured
 design cover points (``UMT_COVER``)        19 of 22 hit
@@ -1604,8 +1602,8 @@ umt_codecfg             the arms of ``classify`` and of the mode case in the fro
                         the sub-block check function
 umt_nodes_pattern       the arms of ``pattern_mask``, which end in ``return``
 umt_crc                 ``pattern_entry``, which only computes localparams
-umt_scl_core            the proposals of a single information-bit leaf, the saturation
-                        of the metric offset and of a path metric after a rate-0 node
+umt_scl_core            the saturation of the metric offset and of a path metric after
+                        a rate-0 node
 umt_scl_ctrl            the ``default`` arms of the state case and of the node class
                         case
 six other files         one ``default`` arm each, of a case on a state or a register
@@ -1620,9 +1618,10 @@ The counts also include the evaluation of combinational logic from the random in
 state before the first reset, so a point can be hit once by that alone. Neither the
 ``default`` arms nor the elaboration-only functions are excluded.
 
-The instrumented top-level runs took 1,263 s of wall time one after another, and the
-unit testbench builds 34 s to 2,356 s each, on a machine with a load average of 25 to 40
-on eight cores. decode_time used 24.5 s of CPU time instrumented, against the 14.3 s of
+The run took 6,312 s of wall time with the instrumented top-level testbench already
+built, on a machine with a load average of 25 to 40 on eight cores. Of that, the
+top-level runs took 1,263 s one after another, and the unit testbench builds took most
+of the rest (34 s to 2,356 s each, nodes and scl_core the longest). decode_time used 24.5 s of CPU time instrumented, against the 14.3 s of
 the plain testbench given in the README under a different load. The instrumented small
 testbench took 766 s of wall time to build.
 
