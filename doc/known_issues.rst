@@ -14,8 +14,8 @@ Features not yet built
 
    * - Item
      - Reason
-   * - Coverage and mutation runs
-     - ``make coverage`` does not exist yet. ``make mutants`` runs the planted faults of
+   * - Mutation runs
+     - ``make mutants`` runs the planted faults of
        the verification chapter (section Mutants), where the result of every fault is
        listed. The thirteen faults that a top-level test judges and the scheduler fault
        m30 have not been run yet, so the table holds 30 rows with 16 results. The two
@@ -44,6 +44,12 @@ Targets not measured in full
        points 0.08 dB behind the reference at AL2 and AL4 and 0.08 dB ahead of it at AL8.
        The reference model alone places the 1% BLER point within 0.05 dB of the
        floating-point reference at AL2, AL4 and AL8.
+   * - Coverage (``make coverage BUILD=small``)
+     - Measured in the small build only: lines 98.1% and branches 97.0% of ``rtl/``,
+       and 64 of the 67 cover points of the test plan hit. The three reset points were
+       run only in a version that also counted the reset before the first clock, so
+       they are not measured (verification chapter, section Coverage). The large
+       build's coverage has not been run.
    * - CI time on a two-core machine
      - Not measured. A clean-clone run of ``.ci/run`` on eight cores took 44 minutes, with
        the large suite the longest step. In that run every test passed apart from the
