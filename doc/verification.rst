@@ -1529,6 +1529,37 @@ for the long accuracy runs and not for CI. The runtime library is compiled at ``
 for the top-level testbench only, because the unit testbenches run for seconds and each
 of their builds would pay the 9 s.
 
+Results
+~~~~~~~
+
+The small build was measured with ``make test BUILD=small TEST=decode_time`` (217,241
+cycles) before and after the adopted changes, at ``JOBS=2``.
+
+================================= ========================= =========================
+Small build                       Before                    After
+================================= ========================= =========================
+Testbench build, CPU time         431 s user, 16 s system   415 s user, 347 s system
+Testbench build, wall time        7 min 19 s, load about 25 59 min, load 35 to 45
+decode_time, CPU time             10.4 s (two runs)         9.2 s
+Simulation speed                  20,850 cycles per CPU s   23,600 cycles per CPU s
+================================= ========================= =========================
+
+The build's user time is unchanged within the spread of runs, and the system time and
+wall time of the second build come from the load of the machine, which was short of
+memory during it. blind_slot seed 11 went from 15.6 s to 11.3 s of CPU time and css_uss
+seed 6 from 7.2 s to 5.6 s in single runs under changing load.
+
+The large build was not measured with the adopted settings. Its build with them was
+stopped unfinished after about 55 minutes to free memory on the same loaded machine,
+when Verilator had taken about 35 minutes and the C++ compile had begun. The earlier figure of the large build (4,120 cycles per CPU second on
+``make test BUILD=large TEST=decode_time``) stands in the README until it is measured
+again.
+
+For CI the testbench builds keep their CPU time, and the top-level test runs take about
+an eighth less CPU time. The accuracy and false-alarm runs are top-level runs, so the
+same share is expected there, and about a quarter more with ``SIM_OPT=-O2``, but neither
+was measured on them.
+
 Coverage
 --------
 
@@ -1645,35 +1676,6 @@ _stream_beat, _slot_closing     with a stream beat offered, and while a slot clo
 Results
 ~~~~~~~
 
-<<<<<<< HEAD
-The small build was measured with ``make test BUILD=small TEST=decode_time`` (217,241
-cycles) before and after the adopted changes, at ``JOBS=2``.
-
-================================= ========================= =========================
-Small build                       Before                    After
-================================= ========================= =========================
-Testbench build, CPU time         431 s user, 16 s system   415 s user, 347 s system
-Testbench build, wall time        7 min 19 s, load about 25 59 min, load 35 to 45
-decode_time, CPU time             10.4 s (two runs)         9.2 s
-Simulation speed                  20,850 cycles per CPU s   23,600 cycles per CPU s
-================================= ========================= =========================
-
-The build's user time is unchanged within the spread of runs, and the system time and
-wall time of the second build come from the load of the machine, which was short of
-memory during it. blind_slot seed 11 went from 15.6 s to 11.3 s of CPU time and css_uss
-seed 6 from 7.2 s to 5.6 s in single runs under changing load.
-
-The large build was not measured with the adopted settings. Its build with them was
-stopped unfinished after about 55 minutes to free memory on the same loaded machine,
-when Verilator had taken about 35 minutes and the C++ compile had begun. The earlier figure of the large build (4,120 cycles per CPU second on
-``make test BUILD=large TEST=decode_time``) stands in the README until it is measured
-again.
-
-For CI the testbench builds keep their CPU time, and the top-level test runs take about
-an eighth less CPU time. The accuracy and false-alarm runs are top-level runs, so the
-same share is expected there, and about a quarter more with ``SIM_OPT=-O2``, but neither
-was measured on them.
-=======
 ``make coverage BUILD=small`` was run once at ``JOBS=2`` on a machine shared with
 several other builds, with an earlier version of the three reset cover points, and
 passed. Every top-level test of the small CI suite and all seven unit testbenches left
@@ -1738,7 +1740,6 @@ top-level runs took 1,263 s one after another, and the unit testbench builds too
 of the rest (34 s to 2,356 s each, nodes and scl_core the longest). decode_time used 24.5 s of CPU time instrumented, against the 14.3 s of
 the plain testbench given in the README under a different load. The instrumented small
 testbench took 766 s of wall time to build.
->>>>>>> coverage
 
 Continuous integration
 ----------------------
