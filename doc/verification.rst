@@ -430,7 +430,7 @@ repetition_al16    AL16 with A = 1, 5, 11, 12 and 13, -4 dB
 punct_bound        the rate-matching boundary sizes of every AL (section Rate-matching
                    boundaries), one candidate and one size per descriptor, a DCI on
                    every pair with K <= E, 12 dB, one slot (large) or three (small)
-repetition_al16_   AL16 with A = 1, 2, 139 and 140, -4 dB
+repetition_al16\_  AL16 with A = 1, 2, 139 and 140, -4 dB
 edges
 coreset_shape0-7   five DCIs (AL16 to AL1) in CORESETs of 2 and 3 symbols, and
                    interleaved with (L, R) of (2, 2), (6, 3), (2, 6), (3, 2), (6, 2)
