@@ -103,34 +103,31 @@ Failing tests
    * - Test
      - Reason
    * - reset_mid_traffic, large build, seed 9
-     - The simulator (Verilator 5.052) ends with a segmentation fault and the log has no
-       TEST line. The slot sequence is now cancelled rather than killed at the reset, and
-       the AXI4-Lite driver drives both write channels from one process, which made the
-       test pass in the small build (seeds 9 to 11) but not in the large build. The cause
-       has not been isolated.
-   * - reset_mid_traffic_regs, small build, seed 29
-     - The scoreboard sees a SLOT_END of slot 0 with the NO_TABLES flag for a slot that
-       the test did not issue, after a reset in the middle of a record burst. Seed 30 and
-       the large build with seed 29 pass. The failure appeared when ``slot_tick_i`` was
-       registered at the port, which moves the cycle from which a tick sees a register
-       write, and it has not been traced to the test's slot bookkeeping or the design.
-   * - deadline_in_enum, both builds
-     - A deadline that arrives while the slot's pairs are still being enumerated closes
-       the slot with a SLOT_END that counts no pair, no decode and no abort, and the
-       slot's pairs get no SKIP or ABORT record. The interface specification does not
-       give this case a separate outcome, so the test expects every pair to be accounted
-       for by an ABORT record of stage 0, as for a decode never dispatched. The case needs
-       two ticks closer together than the enumeration of the slot (up to 2 x NUM_CAND
-       cycles), which the specification's slot spacing of 71,875 cycles never gives.
+     - The simulator (Verilator 5.052) ended with a segmentation fault and no TEST line.
+       A backtrace put it in the destruction of a local queue of slot handles when the
+       test task returned after its last slot, a queue that a forked process had used.
+       The queues and the flag that the forked sequence uses are now class members. The
+       large build has not yet run the test with that change.
    * - merge_deadline, both builds
-     - The simulator (Verilator 5.052) ends with a segmentation fault before the test's
-       verdict, in the small build and in the large build. Holding the slot list in the
-       class and running the slots without a forked process did not change it. In a
-       probe on a copy of the testbench that held every issued slot to the end of the
-       run, the small build reached a verdict (seed 44): the fourth slot never closed.
-       Whether that is a scheduler hang under the deadline with merged decodes and a full
-       ring, or an expectation of the test, has not been traced, so it is listed as a
-       possible hang of the block.
+     - With every issued slot held, the small build reached a verdict (seed 44): the last
+       slot never closed. The test held the firmware through the filling of that slot,
+       so the slot two back, past its deadline, was still closing at its tick, and the
+       interface specification (section Record order) makes the new slot an overrun,
+       which the block reported. The test now lets the firmware drain that slot before
+       each tick. It also read a foreach index after the loop body had waited, which
+       Verilator 5.052 lost (segmentation fault), and now keeps the index in a member.
+       Neither build has run the changed test yet.
+   * - deadline_in_enum, both builds
+     - The test follows the interface specification's rule for a deadline that comes
+       before the end of the slot's enumeration (section Scheduling): the walk stops,
+       every decode of the pairs enumerated so far gets an ABORT record of stage 0,
+       SLOT_END has the ENUM_DEADLINE flag and the ENUM_DEADLINE error is raised. The
+       scheduler of this revision does not implement that rule.
+   * - ring_read_ahead, both builds
+     - New test of the interface specification's rule that nothing is issued while the
+       read index is ahead of the write index (section Ring), with the read index between
+       the write and issue indices. umt_out of this revision goes on issuing there (see
+       Weaknesses).
 
 Weaknesses
 ----------
@@ -153,12 +150,13 @@ Weaknesses
        takes the entry over, so a later pair of the first cell with the same merge key is
        decoded a second time. Two cells are never merged.
    * - Simulator crashes on class queues
-     - Verilator 5.052 crashed when a task that had suspended returned and freed a local
-       queue of slot handles, and when decode_time ran the throughput slot after its
-       isolated cases. The testbench avoids both patterns (blind_slot builds its slots in
-       a function and runs them in a task that takes them as an argument, and the full-slot
-       decode times are taken by slot_throughput alone), and the crashes listed under
-       failing tests may have the same cause.
+     - Verilator 5.052 crashed on three testbench patterns: a slot handle freed while a
+       mailbox still held it, a local queue of slot handles destroyed a second time when
+       its task returned after a forked process had used it, and a foreach index read
+       after the loop body had waited. The testbench holds every issued slot to the end
+       of the run and keeps such queues, flags and indices in class members. With that,
+       decode_time runs the throughput slot after its isolated cases again. The bler_awgn
+       shard crashes listed under targets have not been run since.
    * - Sorter latency
      - A selection takes 14 cycles against the architecture's estimate of about 12. The
        decode-time targets are met with it.

@@ -142,9 +142,10 @@ never closes.
 The job monitor ``umt_job_monitor`` is instantiated in ``umt_tb`` and watches the job
 handshake between the scheduler and the engines (``job_valid``, ``job_ready`` and
 ``job`` of umt_top, at the hierarchy given by the ``UMT_SCHED_JOB_PATH`` macro). It logs
-every accepted job with its cycle and engine, and clears the log while the block is in
-reset. When a slot closes, the scoreboard takes that slot's jobs from the log and checks
-the following against the model.
+every accepted job in ``umt_job_log`` with the testbench cycle and the engine, and
+clears the log while the block is in reset. When a slot closes, the scoreboard takes
+that slot's jobs from the log, which marks them as checked, and checks the following
+against the model. The throughput timing reads the same log.
 
 * Every job belongs to a decode of the model, found by cell, first CCE, AL, size and
   scrambling init, and no decode is dispatched twice.
@@ -181,9 +182,9 @@ encoder_check       the testbench transmitter against ``encoder_vectors.txt``: t
                     scrambled bits of every valid (A, AL) and the REG order of every
                     candidate of 16 CORESET shapes. The block is not driven
 decode_time         the decode_time cases (A = 140 at AL4, AL8 and AL16, N = 512), each
-                    decoded alone. Every time reported by the engines' probe must be
-                    within 1,400 cycles (large) or 1,700 cycles (small). Every decode of a
-                    full slot is timed by slot_throughput
+                    decoded alone, then the slot of slot_throughput. Every time reported
+                    by the engines' probe, alone and in the full slot, must be within
+                    1,400 cycles (large) or 1,700 cycles (small)
 slot_throughput     a full slot of 192 (large) or 40 (small) decodes of N = 512 and
                     A = 140, see Slot throughput and decode time
 coreset_shapes      two and three-symbol and interleaved CORESETs
@@ -231,8 +232,10 @@ merge_deadline    four noise slots of 98 pairs and 56 decodes (28 candidates at 
                   AL4, four descriptors, merges of two and three descriptors) on slots
                   of 3,000 cycles, so the deadline aborts merged decodes in every stage,
                   with a ring of 16 records and the firmware not reading through every
-                  other slot, so the engines stall on their output. The last slot is not
-                  cut and decodes in full
+                  other slot, so the engines stall on their output. Before each tick the
+                  firmware reads until the slot whose deadline was the previous tick has
+                  closed, because a tick while that slot is still closing makes the new
+                  slot an overrun. The last slot is not cut and decodes in full
 merge_list_full   a noise slot of three descriptors on the same 100 (large) or 30
                   (small) AL1 candidates, more pairs than NUM_DECODES that merge into
                   fewer decodes, then a slot of NUM_DECODES - 8 decodes in which eight
@@ -533,8 +536,9 @@ umt_encoder           ``encode(payload, rnti, al, cinit, bits)``, ``candidate_sl
 umt_encoder_check     ``run(path)`` checks the transmitter against a vector file
 umt_error_log         ``add(source, text)``, ``count`` and ``first``, shared by the
                       drivers, the memory monitor and the sequencer
-umt_slot_seq          ``configure``, ``start(first)``, ``run_slot(txn, next)``,
-                      ``run(slots)``, and the steps ``write_coresets``,
+umt_slot_seq          ``configure``, ``start(first)``, ``run_slot(txn, next)`` (or
+                      ``fill_slot`` and ``end_slot`` for a test that acts before the
+                      tick), ``run(slots)``, and the steps ``write_coresets``,
                       ``commit_coresets``, ``write_tables``, ``commit``, ``stream`` and
                       ``tick`` for directed tests. Setting ``cancel`` makes a running
                       sequence return after the transfer it has in flight
@@ -615,6 +619,10 @@ stream_framing         beats with no start-of-block, a start-of-block inside an 
 ring_full              rings of 2 and 4 records placed across a 4 KB boundary, slow write
                        responses and slow firmware, RING_WR_IDX, RING_ISSUE_IDX and the wrap
                        bit at empty and full, the fill interrupt bit
+ring_read_ahead        ring of 8 records with the write responses held, the read index
+                       written one past the write index and below the issue index, then
+                       a slot of five records: no burst may be issued until the read index
+                       is valid again, after which every record is written and read once
 write_error            SLVERR and DECERR responses on chosen bursts, EXOKAY as success,
                        AXI_WRITE, RING_ERR_IDX, the index advancing, the sequence gap in the
                        ring
@@ -659,10 +667,9 @@ punct_sizes            the punct_bound, punct_al1, punct_al2 and punct_al4 cases
                        back, and the scoreboard checks its payload
 repetition_al16        the repetition_al16 and repetition_al16_edges cases (A = 1 to 13,
                        139 and 140 at AL16), with the same payload check
-deadline_in_enum       the same slot with its deadline 1 to 30 cycles after its start.
-                       Every pair must be accounted for, and below the number of pairs
-                       (enumeration takes one pair per cycle and dispatch follows it)
-                       every decode must be reported as an ABORT of stage QUEUED
+deadline_in_enum       the same slot with its deadline every third cycle from 2 cycles
+                       after its start, then at every cycle from 6 before to 8 after the
+                       end of its enumeration, see Deadline in enumeration
 deadline_mid_decode    a slot of ten decodes (the CSS case and a descriptor of A = 100
                        and 140 on three more candidates) with its deadline swept over
                        the slot, then a deadline under output stall with the next
@@ -728,6 +735,23 @@ cycles after the deadline, which is taken as a deadline in its verdict stage. It
 needs an offset with a decode queued behind busy engines. Both ticks are moved alike when the tick is registered at the port, so the
 offsets keep their meaning.
 
+Deadline in enumeration
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The slot of deadline_mid_decode is run with its deadline D cycles after the tick's cycle
+T of its start. Its walk takes W cycles (two per descriptor of the table and one per
+pair), so the interface specification ends its enumeration in cycle T + W + 3. For D
+below W + 3 the test expects the ENUM_DEADLINE flag in SLOT_END and the ENUM_DEADLINE
+error with the slot counter of the deadline's cycle in ERR_FIRST, and otherwise neither.
+The specification fixes only that the enumerated pairs are the first PAIRS of the walk,
+so the number is taken from SLOT_END and must lie in a window derived from the scheduler
+chapter's walk timing: every pair walked by cycle T + D - 3 and none walked from T + D
+on. The scoreboard then predicts the slot with the model cut after that many pairs and
+compares every record, and every decode of the slot must be aborted as never
+dispatched. ABORT_COUNT must equal the ABORT records. The test fails unless one deadline
+cut the walk between two pairs, one fell after the last pair but before the end of the
+enumeration and one fell after the end.
+
 Error codes
 ~~~~~~~~~~~
 
@@ -736,7 +760,8 @@ other bit set, ERR_FIRST, IRQ_STATUS bit 2 and ``irq_o`` with only the error int
 enabled, and that both clear again with ERR_STATUS. The slot in ERR_FIRST is checked
 where the rule fixes it: the counter value of the register write for codes 0 to 4 and 6,
 and the slot number plus one for codes 7 to 9, which enumeration raises after the tick
-that starts the slot's decode. Codes 5, 10 and 11 are checked without the slot.
+that starts the slot's decode, and for code 12, which the deadline raises in its tick's
+cycle, before the counter moves on. Codes 5, 10 and 11 are checked without the slot.
 
 ==== ==================== ======================= =======================================
 Code Name                 Tests                   Response or record also checked
@@ -766,6 +791,8 @@ Code Name                 Tests                   Response or record also checke
                           write_error             bit, a record lost to firmware
 11   OVERRUN              error_codes, overrun    OVERRUN_COUNT, SLOT_END overrun fields
                                                   against the missing slot numbers
+12   ENUM_DEADLINE        deadline_in_enum        SLOT_END with the ENUM_DEADLINE flag, the
+                                                  pairs cut off give no record
 ==== ==================== ======================= =======================================
 
 commit_races, coreset_commit, stream_framing, write_error and overrun check the bit and
@@ -795,10 +822,10 @@ always ready and the firmware model reads often, so only the engines set the pac
 reporting is on, so every decode writes a record that the scoreboard compares with the
 model.
 
-The ``UMT_PERF_PROBE`` macro, placed once in ``umt_tb``, logs the cycle of every tick,
-every job an engine accepts (``job_valid_i`` and ``job_ready_o`` of the engine, with
-``job_i``) and every report of the decode-time probe, taken as the cycle before its
-pulse. The reports of an engine are matched to its jobs in acceptance order. The test
+The ``UMT_PERF_PROBE`` macro, placed once in ``umt_tb``, logs the cycle of every tick
+and every report of the decode-time probe, taken as the cycle before its pulse. The jobs
+and their cycles come from the job monitor's log. The reports of an engine are matched to
+its jobs in acceptance order. The test
 prints the first dispatch after the slot's tick, the cycle of the last verdict counted
 from that tick, the worst decode time, the worst and mean decode time per AL, and the
 decodes per engine. It fails when any of these holds:
@@ -809,10 +836,13 @@ decodes per engine. It fails when any of these holds:
 * a decode time exceeds 1,400 cycles (large) or 1,700 cycles (small);
 * any scoreboard, order or protocol error.
 
-decode_time times its isolated cases only. Running the throughput slot after them in
-the same simulation crashed Verilator 5.052 in the testbench's slot mailbox, so every
-decode of a full slot is timed by slot_throughput, with the same probe and the same
-targets.
+decode_time times its isolated cases and then runs the throughput slot in the same
+simulation, timing every decode of it with the same probe and the same target, because a
+decode in a full slot waits for the decode stage with its recovered LLRs held back. It
+prints each isolated time, the worst and mean full-slot time per AL and the worst of each.
+``make test BUILD=small TEST=decode_time`` gave 1,214 cycles worst alone and 1,214 cycles
+worst over the 40 decodes of the full slot (AL4 1,186, AL8 and AL16 1,214), against
+1,700.
 
 Accuracy and false-alarm tests
 ------------------------------
@@ -949,7 +979,9 @@ with ``+UMT_MERGE=<file>``, which sums the counts and judges them with the same 
 an unsharded run. The run fails when a shard fails, times out, crashes or prints no
 count line, when the merge finds an unparsed line or fewer shard results than shards, or
 when the merged counts miss a target. ``make test`` prints each shard's verdict, the
-merged result and the wall time. ``TEST_TIMEOUT`` applies to each shard.
+merged result and the wall time. When a shard has failed, the merged table holds the
+other shards' counts only, so it is printed after a line saying so and with every line
+marked ``partial``, and the run still fails. ``TEST_TIMEOUT`` applies to each shard.
 
 Short runs in the suite
 ~~~~~~~~~~~~~~~~~~~~~~~

@@ -72,6 +72,7 @@ class umt_model_slot;
   int unsigned pairs;
   int unsigned merged;
   logic [7:0] flags;
+  bit enum_cut;
 
   // decode indices in dispatch order, highest aggregation level first
   function void dispatch_order(ref int unsigned order[$]);
@@ -191,6 +192,12 @@ class umt_model;
     outcome.merged = 0;
     if (!txn.tables_applied) return outcome;
 
+    // a deadline inside the walk flags the slot even when only empty descriptors were left
+    if (txn.enum_pairs >= 0) begin
+      outcome.enum_cut = 1'b1;
+      outcome.flags[UMT_SE_ENUM_DEADLINE] = 1'b1;
+    end
+
     for (int unsigned d = 0; d < umt_pkg::NUM_DESC && !stop; d++) begin
       umt_pkg::desc_t desc = txn.desc[d];
       if (!desc.valid) continue;
@@ -207,6 +214,10 @@ class umt_model;
           logic [umt_pkg::A_W+umt_pkg::CINIT_W-1:0] class_key;
           int found = -1;
 
+          if (outcome.enum_cut && outcome.pairs == txn.enum_pairs) begin
+            stop = 1'b1;
+            break;
+          end
           if (outcome.pairs == 2 * umt_pkg::NUM_CAND) begin
             outcome.flags[umt_pkg::SE_ENUM_BUDGET] = 1'b1;
             stop = 1'b1;

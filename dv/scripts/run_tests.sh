@@ -126,7 +126,14 @@ run_sharded() {
   done
   merge_log=$log_dir/${test}_${seed}_merge.log
   reason=$(run_test "$test" "$seed" "$merge_log" "+UMT_SHARDS=$shards" "+UMT_MERGE=$merged")
-  show_results "$merge_log" >&2
+
+  # a failed shard leaves its counts out, so the merged table is no result
+  if [[ -n $first ]]; then
+    echo "partial table: the shards that failed are left out, so these figures are no result" >&2
+    show_results "$merge_log" | sed 's/^/partial /' >&2
+  else
+    show_results "$merge_log" >&2
+  fi
   [[ -n $reason && -z $first ]] && first="merge: $reason"
   echo "$first"
 }

@@ -922,19 +922,107 @@ class umt_corner_tests extends umt_dir_tests;
     end
   endtask
 
-  // deadlines inside the slot's enumeration; the pairs not yet dispatched are reported
-  // as aborted
+  // walk cycle of every pair after the tick's cycle that starts the slot, and the walk's
+  // length W: each descriptor takes a cycle to load, one per pair and one to move on
+  static function void walk_timing(umt_slot_txn txn, ref int unsigned pair_cycles[$],
+                                   output int unsigned walk);
+    int unsigned next = 1;
+    pair_cycles.delete();
+    foreach (txn.desc[d]) begin
+      int unsigned pairs = 0;
+      if (txn.desc[d].valid && int'(txn.desc[d].cand_first) < umt_pkg::NUM_CAND) begin
+        int unsigned count = txn.desc[d].cand_count;
+        if (int'(txn.desc[d].cand_first) + count > umt_pkg::NUM_CAND)
+          count = umt_pkg::NUM_CAND - int'(txn.desc[d].cand_first);
+        pairs = count * (txn.desc[d].two_sizes ? 2 : 1);
+      end
+      for (int unsigned p = 0; p < pairs; p++) pair_cycles.push_back(next + 1 + p);
+      next += 2 + pairs;
+    end
+    walk = next - 1;
+  endfunction
+
+  // one slot of the tables with its deadline about offset cycles after its start; a
+  // deadline before the end of the enumeration cuts the walk
+  task automatic enum_deadline_slot(umt_slot_txn tables, umt_slot_txn base, longint unsigned offset,
+                                    int unsigned pair_cycles[$], int unsigned walk,
+                                    output longint unsigned measured, output bit cut,
+                                    output int unsigned pairs_seen);
+    int unsigned victim;
+    longint unsigned start;
+    logic [31:0] aborts;
+    int unsigned abort_records = 0;
+    int unsigned min_pairs = 0;
+    int unsigned max_pairs = 0;
+    settle();
+    port_rec.delete();
+    port_rec_cycle.delete();
+    late_tables(tables, 1'b0);
+    send_case(base);
+    wait_ticks_apart(300);
+    victim = filling.slot;
+    tick_slot();
+    start = port_tick;
+    wait_ticks_apart(int'(offset));
+    tick_slot();
+    measured = port_tick - start;
+
+    // the enumeration ends in cycle T + W + 3; the scheduler chapter's walk timing puts a
+    // pair walked by D - 3 into the slot and one walked from D on out of it, and the two
+    // cycles between are left open
+    cut = measured < longint'(walk) + 3;
+    if (cut) begin
+      foreach (pair_cycles[p]) begin
+        if (longint'(pair_cycles[p]) + 3 <= measured) min_pairs++;
+        if (longint'(pair_cycles[p]) + 1 <= measured) max_pairs++;
+      end
+      env.scoreboard.cut_enumeration(victim, min_pairs, max_pairs);
+    end
+    settle();
+
+    pairs_seen = 0;
+    foreach (port_rec[i]) begin
+      umt_pkg::rec_hdr_t hdr = header(port_rec[i]);
+      if (int'(hdr.slot) != victim) continue;
+      if (hdr.rec_type == umt_pkg::REC_ABORT) abort_records++;
+      if (hdr.rec_type == umt_pkg::REC_SLOT_END) begin
+        umt_pkg::rec_slot_end_t slot_end = umt_pkg::rec_slot_end_t'(port_rec[i]);
+        pairs_seen = slot_end.pairs;
+        if (slot_end.flags[UMT_SE_ENUM_DEADLINE] != cut)
+          fail($sformatf("deadline %0d cycles after the start, walk of %0d cycles: ENUM_DEADLINE flag %0b",
+                         measured, walk, slot_end.flags[UMT_SE_ENUM_DEADLINE]));
+      end
+    end
+    rd(umt_pkg::REG_ABORT_COUNT, aborts);
+    if (aborts != abort_records)
+      fail($sformatf("deadline %0d cycles after the start: ABORT_COUNT %0d, %0d ABORT records",
+                     measured, aborts, abort_records));
+    wr_expect(umt_pkg::REG_ABORT_COUNT, 0, 0, "ABORT_COUNT clear");
+    if (cut)
+      expect_error(UMT_ERR_ENUM_DEADLINE, $sformatf("deadline %0d cycles after the start", measured),
+                   int'((victim + 1) % 65536));
+    else expect_error(-1, $sformatf("deadline %0d cycles after the start", measured));
+  endtask
+
+  // deadlines from the slot's start to past the end of its enumeration, densely around
+  // that end; the scoreboard predicts a cut slot from the pairs it reports
   task automatic deadline_in_enum();
     umt_slot_txn base;
     umt_slot_txn tables;
-    logic [31:0] keys[$];
-    int unsigned pairs;
+    int unsigned pair_cycles[$];
+    int unsigned walk;
+    longint unsigned offsets[$];
+    int unsigned partial = 0;
+    int unsigned whole_cut = 0;
+    int unsigned after = 0;
+    longint unsigned measured;
+    bit cut;
+    int unsigned pairs_seen;
 
     base = load_case("css_uss_css");
     if (base == null) return;
     tables = deadline_tables(base);
-    dispatch_order(tables, keys);
-    pairs = keys.size();
+    walk_timing(tables, pair_cycles, walk);
     env.seq.irq_enable = 3'b100;
     env.mem.aw_ready_percent = 100;
     env.mem.w_ready_percent = 100;
@@ -946,16 +1034,21 @@ class umt_corner_tests extends umt_dir_tests;
     commit_coresets(base.coreset, env.seq.hw_slot + 1);
     wait_ticks_apart(300);
     tick_slot();
-    for (longint unsigned offset = 1; offset < pairs + 24; offset += 3) begin
-      umt_deadline_point point;
-      deadline_slot(tables, base, offset, keys, point);
-      if (point.offset < pairs)
-        foreach (point.state[k])
-          if (point.state[k] != umt_pkg::ABORT_QUEUED)
-            fail($sformatf("deadline %0d cycles after the start of %0d pairs: decode %0d stage %0d",
-                           point.offset, pairs, k, point.state[k]));
+
+    for (longint unsigned offset = 2; offset + 6 < walk; offset += 3) offsets.push_back(offset);
+    for (longint unsigned offset = walk - 6; offset <= walk + 8; offset++) offsets.push_back(offset);
+    while (offsets.size() != 0) begin
+      enum_deadline_slot(tables, base, offsets.pop_front(), pair_cycles, walk, measured, cut, pairs_seen);
+      $display("deadline_in_enum: deadline %0d cycles after the start, walk %0d cycles: %s, %0d of %0d pairs",
+               measured, walk, cut ? "cut" : "not cut", pairs_seen, pair_cycles.size());
+      if (cut && pairs_seen > 0 && pairs_seen < pair_cycles.size()) partial++;
+      if (cut && pairs_seen == pair_cycles.size()) whole_cut++;
+      if (!cut) after++;
       if (failed) return;
     end
+    if (partial == 0) fail("no deadline cut the walk between two pairs");
+    if (whole_cut == 0) fail("no deadline fell after the last pair and before the end of the enumeration");
+    if (after == 0) fail("no deadline fell after the end of the enumeration");
   endtask
 
   // tables rewritten while the last slot drains

@@ -13,7 +13,7 @@ class umt_dir_tests;
   string reason;
   string build;
 
-  localparam int unsigned ERR_ALL = (1 << umt_pkg::NUM_ERR) - 1;
+  localparam int unsigned ERR_ALL = (1 << UMT_NUM_ERR) - 1;
   localparam int unsigned WAIT_LIMIT = 2000;
 
   // handshake stamps from the monitor, in cycles
@@ -91,6 +91,7 @@ class umt_dir_tests;
       "overrun": overrun();
       "reset_alone_regs": reset_alone_regs();
       "reset_mid_traffic_regs": reset_mid_traffic_regs();
+      "ring_read_ahead": ring_read_ahead();
       "irq": irq();
       default: known = 1'b0;
     endcase
@@ -300,7 +301,7 @@ class umt_dir_tests;
     wait_cycles(6);
     rd(umt_pkg::REG_ERR_STATUS, status);
     rd(umt_pkg::REG_ERR_FIRST, first);
-    if (status[umt_pkg::NUM_ERR-1:0] != umt_pkg::NUM_ERR'(expected))
+    if (status[UMT_NUM_ERR-1:0] != UMT_NUM_ERR'(expected))
       fail($sformatf("%s: ERR_STATUS %03h, expected %03h", what, status, expected));
     if (expected != 0) begin
       lowest = 0;
@@ -1399,6 +1400,98 @@ class umt_dir_tests;
     end
   endtask
 
+  // A read index ahead of the write index is a firmware error, after which the writer
+  // issues nothing until it is valid again. The write responses are held back, so the
+  // read index can be put between the write and issue indices.
+  task automatic ring_read_ahead();
+    umt_slot_txn tables;
+    umt_pkg::coreset_t cells[umt_pkg::NUM_CELLS];
+    logic [31:0] value;
+    int unsigned span;
+    int unsigned ahead;
+    int unsigned answered_at_write;
+    int unsigned issued_at_write;
+    int unsigned issued_ahead = 0;
+    int unsigned slot_ends;
+    int unsigned overruns;
+    int first;
+
+    env.fw_hold = 1'b1;
+    env.mem.aw_ready_percent = 100;
+    env.mem.w_ready_percent = 100;
+    env.mem.min_resp_delay = 2;
+    env.mem.max_resp_delay = 6;
+    bring_up(3);
+    issue_slots = 1'b0;
+    ring_check = 1'b1;
+    span = 2 * ring_records;
+    tables = skip_tables(4);
+    cells = working;
+    cells[0] = plain_coreset(0, 16);
+    write_coresets(cells);
+    commit_coresets(cells, env.seq.hw_slot + 1);
+
+    // the enable slot's SLOT_END, read at once
+    wait_ticks_apart(300);
+    tick_slot();
+    wait_cycles(400);
+    fw_consume();
+    got.delete();
+    got_resp.delete();
+    first = int'(env.seq.hw_slot);
+
+    // five records whose responses are held
+    env.mem.min_resp_delay = 4000;
+    env.mem.max_resp_delay = 4000;
+    late_tables(tables, 1'b0);
+    wait_ticks_apart(300);
+    tick_slot();
+    wait_cycles(300);
+    if (answered == issued || (issued + span - answered) % span < 2) begin
+      fail($sformatf("write index %0d and issue index %0d leave no room between them", answered,
+                     issued));
+      return;
+    end
+
+    // read index one past the write index, below the issue index, then five more records
+    ahead = (answered + 1) % span;
+    answered_at_write = answered;
+    env.firmware_axil.write_ok(umt_pkg::REG_RING_RD_IDX, 32'(ahead));
+    issued_at_write = issued;
+    late_tables(tables, 1'b0);
+    wait_ticks_apart(300);
+    tick_slot();
+    while (answered == answered_at_write && env.seq.cycles_since_tick < 3000) begin
+      @(posedge sif.clk);
+      if (issued != issued_at_write) issued_ahead = (issued + span - issued_at_write) % span;
+    end
+    if (answered != answered_at_write)
+      fail("a write response returned before the end of the window");
+    if (issued_ahead != 0)
+      fail($sformatf("%0d records issued while the read index %0d was ahead of the write index %0d",
+                     issued_ahead, ahead, answered_at_write));
+    rd(umt_pkg::REG_RING_ISSUE_IDX, value);
+    if (value != 32'(issued_at_write) && issued_ahead == 0)
+      fail($sformatf("RING_ISSUE_IDX %0d, expected %0d", value, issued_at_write));
+
+    // valid again: everything written and read, nothing lost or doubled
+    env.mem.min_resp_delay = 2;
+    env.mem.max_resp_delay = 6;
+    env.firmware_axil.write_ok(umt_pkg::REG_RING_RD_IDX, 32'(fw_index));
+    wait_cycles(4500);
+    fw_consume();
+    wait_cycles(600);
+    fw_consume();
+    wait_cycles(600);
+    fw_consume();
+    check_indices(0, "after the read index was valid again");
+    check_got(4, 1'b1, first, slot_ends, overruns);
+    if (slot_ends != 2 || overruns != 0)
+      fail($sformatf("%0d slot ends and %0d overruns, expected 2 and 0", slot_ends, overruns));
+    check_errors(0, "ring_read_ahead");
+    ring_check = 1'b0;
+  endtask
+
   task automatic write_error();
     umt_slot_txn tables;
     umt_pkg::coreset_t cells[umt_pkg::NUM_CELLS];
@@ -1632,8 +1725,10 @@ class umt_dir_tests;
     env.axil.max_valid_delay = 3;
     check_reset_values("after a reset in a register write");
 
-    // in a stream block
+    // in a stream block; the firmware runs, so the slot closed by the first tick is issued
+    // and the reset drops it if its SLOT_END is not read by then
     bring_up();
+    issue_slots = 1'b1;
     write_coresets(base.coreset);
     commit_coresets(base.coreset, env.seq.hw_slot + 1);
     wait_ticks_apart(300);

@@ -153,6 +153,18 @@ class umt_merge_tests;
   endfunction
 
   umt_slot_txn deadline_slots[$];
+  int unsigned closed_before[$];
+  umt_slot_txn current_slot;
+  umt_slot_txn next_slot;
+  int unsigned slot_index;
+
+  task automatic wait_closed(int unsigned slot);
+    for (int unsigned waited = 0; waited < DEADLINE_SLOT_CYCLES * 40; waited++) begin
+      if (env.scoreboard.kept.exists(slot)) return;
+      @(posedge env.sif.clk);
+    end
+    fail($sformatf("slot %0d did not close with the firmware reading", slot));
+  endtask
 
   // deadline aborts of merged decodes while records are held back
   task automatic merge_deadline();
@@ -170,14 +182,29 @@ class umt_merge_tests;
     env.scoreboard.keep_records = 1'b1;
     tests.bring_up();
     tests.expect_enable_slot();
+    closed_before.delete();
+    closed_before.push_back(env.seq.hw_slot - 1);
+    closed_before.push_back(env.seq.hw_slot);
 
     // firmware stops reading through every other slot, so the ring fills and the engines
     // stall on their output while the previous slot decodes. The slots run one by one
     // because Verilator 5.052 crashed on a forked process here.
+    // The loop index lives in the task, because Verilator 5.052 lost a foreach index that
+    // was read again after the loop body had waited.
     env.seq.start(deadline_slots[0]);
-    foreach (deadline_slots[i]) begin
-      env.fw_hold = (i % 2) == 1;
-      env.seq.run_slot(deadline_slots[i], (i + 1 < deadline_slots.size()) ? deadline_slots[i+1] : null);
+    for (slot_index = 0; slot_index < deadline_slots.size(); slot_index++) begin
+      current_slot = deadline_slots[slot_index];
+      next_slot = (slot_index + 1 < deadline_slots.size()) ? deadline_slots[slot_index+1] : null;
+      env.fw_hold = (slot_index % 2) == 1;
+      env.seq.fill_slot(current_slot, next_slot);
+
+      // a tick while the slot two back is still closing would make this slot an overrun,
+      // so the firmware drains that slot first
+      env.fw_hold = 1'b0;
+      if (slot_index >= 1) wait_closed(closed_before[slot_index]);
+      if (failed) break;
+      env.seq.end_slot(current_slot);
+      closed_before.push_back(current_slot.slot);
     end
     env.fw_hold = 1'b0;
     env.drain(DRAIN_CYCLES);

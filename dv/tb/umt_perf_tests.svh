@@ -1,24 +1,16 @@
 `ifndef UMT_PERF_TESTS_SVH
 `define UMT_PERF_TESTS_SVH
 
-// jobs accepted by the engines, verdicts of the decode-time probe and ticks, with cycles
+// verdicts of the decode-time probe and ticks, with cycles; the jobs come from the job
+// monitor's log
 class umt_perf_log;
   static longint unsigned tick_cycle[$];
-  static longint unsigned job_cycle[$];
-  static int unsigned job_engine[$];
-  static umt_pkg::job_t job[$];
   static longint unsigned verdict_cycle[$];
   static int unsigned verdict_engine[$];
   static int unsigned verdict_time[$];
 
   static function void add_tick(longint unsigned cycle);
     tick_cycle.push_back(cycle);
-  endfunction
-
-  static function void add_job(int unsigned engine, longint unsigned cycle, umt_pkg::job_t accepted);
-    job_cycle.push_back(cycle);
-    job_engine.push_back(engine);
-    job.push_back(accepted);
   endfunction
 
   // the probe pulses one cycle after the verdict report
@@ -30,9 +22,6 @@ class umt_perf_log;
 
   static function void clear();
     tick_cycle.delete();
-    job_cycle.delete();
-    job_engine.delete();
-    job.delete();
     verdict_cycle.delete();
     verdict_engine.delete();
     verdict_time.delete();
@@ -43,8 +32,6 @@ endclass
 `define UMT_PERF_PROBE \
   for (genvar e = 0; e < NUM_ENGINES; e++) begin : g_job_probe \
     always @(posedge clk) begin \
-      if (rst_n && `UMT_ENGINE_PATH(e).job_valid_i && `UMT_ENGINE_PATH(e).job_ready_o) \
-        umt_perf_log::add_job(e, cycle, `UMT_ENGINE_PATH(e).job_i); \
       if (rst_n && `UMT_ENGINE_PATH(e).decode_cycles_valid_q) \
         umt_perf_log::add_verdict(e, cycle, int'(`UMT_ENGINE_PATH(e).decode_cycles_q)); \
     end \
@@ -65,18 +52,19 @@ class umt_slot_timing;
 
   // the slot is decoded from the tick that follows its llrs
   function void collect(int unsigned slot_number);
+    umt_job_entry_t accepted[$];
     int unsigned pending[int unsigned][$];
     slot = slot_number;
     jobs = 0;
     unmatched = 0;
     start_cycle = 0;
-    foreach (umt_perf_log::job[i]) begin
-      if (int'(umt_perf_log::job[i].slot) != slot) continue;
+    umt_job_log::select(slot, accepted);
+    foreach (accepted[i]) begin
       if (jobs == 0) begin
         foreach (umt_perf_log::tick_cycle[t])
-          if (umt_perf_log::tick_cycle[t] < umt_perf_log::job_cycle[i]) start_cycle = umt_perf_log::tick_cycle[t];
+          if (umt_perf_log::tick_cycle[t] < accepted[i].cycle) start_cycle = umt_perf_log::tick_cycle[t];
       end
-      pending[umt_perf_log::job_engine[i]].push_back(i);
+      pending[accepted[i].engine].push_back(i);
       jobs++;
     end
     foreach (umt_perf_log::verdict_cycle[v]) begin
@@ -85,9 +73,9 @@ class umt_slot_timing;
       if (umt_perf_log::verdict_cycle[v] < start_cycle) continue;
       if (!pending.exists(e) || pending[e].size() == 0) continue;
       index = pending[e].pop_front();
-      al.push_back(1 << int'(umt_perf_log::job[index].al));
+      al.push_back(1 << int'(accepted[index].job.al));
       engine.push_back(e);
-      accept_cycle.push_back(umt_perf_log::job_cycle[index]);
+      accept_cycle.push_back(accepted[index].cycle);
       verdict_cycle.push_back(umt_perf_log::verdict_cycle[v]);
       decode_time.push_back(umt_perf_log::verdict_time[v]);
     end

@@ -1,25 +1,45 @@
 `ifndef UMT_SCOREBOARD_SVH
 `define UMT_SCOREBOARD_SVH
 
-// scheduler-to-engine job handshakes as the monitor saw them, cleared at every reset
+// scheduler-to-engine job handshakes as the monitor saw them, stamped with the testbench
+// cycle and cleared at every reset; the scoreboard checks each slot's jobs once, and the
+// throughput test reads them again for its timing
 typedef struct {
   longint unsigned cycle;
   int unsigned engine;
   umt_pkg::job_t job;
+  bit checked;
 } umt_job_entry_t;
 
 class umt_job_log;
   static umt_job_entry_t entries[$];
-  static longint unsigned cycle;
+  // entries before it are all checked
+  static int unsigned first_open;
 
+  static function void clear();
+    entries.delete();
+    first_open = 0;
+  endfunction
+
+  static function void add(longint unsigned cycle, int unsigned engine, umt_pkg::job_t job);
+    entries.push_back('{cycle, engine, job, 1'b0});
+  endfunction
+
+  // the slot's jobs that were not checked yet, marked as checked
   static function void take(int unsigned slot, ref umt_job_entry_t jobs[$]);
-    umt_job_entry_t kept[$];
     jobs.delete();
-    foreach (entries[i]) begin
-      if (entries[i].job.slot == umt_pkg::SLOT_W'(slot)) jobs.push_back(entries[i]);
-      else kept.push_back(entries[i]);
+    for (int unsigned i = first_open; i < entries.size(); i++) begin
+      if (entries[i].checked || entries[i].job.slot != umt_pkg::SLOT_W'(slot)) continue;
+      entries[i].checked = 1'b1;
+      jobs.push_back(entries[i]);
     end
-    entries = kept;
+    while (first_open < entries.size() && entries[first_open].checked) first_open++;
+  endfunction
+
+  // every job of the slot since the last reset
+  static function void select(int unsigned slot, ref umt_job_entry_t jobs[$]);
+    jobs.delete();
+    foreach (entries[i]) if (entries[i].job.slot == umt_pkg::SLOT_W'(slot)) jobs.push_back(entries[i]);
   endfunction
 endclass
 
@@ -54,6 +74,10 @@ class umt_scoreboard;
   local umt_model_slot expected[int unsigned];
   local umt_slot_txn transmitted[int unsigned];
   local umt_pkg::rec_t actual[int unsigned][$];
+
+  // slots whose deadline came inside the walk, with the pair counts it allows
+  local int unsigned cut_min_pairs[int unsigned];
+  local int unsigned cut_max_pairs[int unsigned];
 
   function new();
     model = new();
@@ -163,6 +187,32 @@ class umt_scoreboard;
       );
   endfunction
 
+  // the deadline of an issued slot came before the end of its enumeration; the slot is
+  // predicted again at its SLOT_END with the PAIRS it reports, which must lie in the window
+  function void cut_enumeration(int unsigned slot, int unsigned min_pairs, int unsigned max_pairs);
+    if (!expected.exists(slot)) begin
+      fail($sformatf("enumeration cut in slot %0d, which was not issued", slot));
+      return;
+    end
+    cut_min_pairs[slot] = min_pairs;
+    cut_max_pairs[slot] = max_pairs;
+  endfunction
+
+  local function void predict_cut(int unsigned slot, umt_pkg::rec_t slot_end);
+    umt_pkg::rec_slot_end_t fields = umt_pkg::rec_slot_end_t'(slot_end);
+    int unsigned pairs = int'(fields.pairs);
+    umt_slot_txn txn = transmitted[slot];
+    if (pairs < cut_min_pairs[slot] || pairs > cut_max_pairs[slot])
+      fail($sformatf("slot %0d: deadline inside the walk after %0d pairs, the walk timing allows %0d to %0d",
+                     slot, pairs, cut_min_pairs[slot], cut_max_pairs[slot]));
+    if (pairs > cut_max_pairs[slot]) pairs = cut_max_pairs[slot];
+    if (pairs < cut_min_pairs[slot]) pairs = cut_min_pairs[slot];
+    txn.enum_pairs = int'(pairs);
+    expected[slot] = model.predict(txn);
+    cut_min_pairs.delete(slot);
+    cut_max_pairs.delete(slot);
+  endfunction
+
   function int unsigned pending();
     return expected.num();
   endfunction
@@ -172,7 +222,9 @@ class umt_scoreboard;
     expected.delete();
     transmitted.delete();
     actual.delete();
-    umt_job_log::entries.delete();
+    cut_min_pairs.delete();
+    cut_max_pairs.delete();
+    umt_job_log::clear();
   endfunction
 
   function void add_record(umt_pkg::rec_t rec);
@@ -187,7 +239,7 @@ class umt_scoreboard;
   endfunction
 
   local function void close_slot(int unsigned slot);
-    umt_model_slot outcome = expected[slot];
+    umt_model_slot outcome;
     umt_slot_txn txn = transmitted[slot];
     umt_pkg::rec_t records[$] = actual[slot];
     umt_pkg::rec_t slot_end = records[records.size()-1];
@@ -197,6 +249,9 @@ class umt_scoreboard;
     int unsigned aborted[$];
     umt_pkg::abort_stage_e abort_stage[int unsigned];
     bit verdict_seen[int unsigned];
+
+    if (cut_min_pairs.exists(slot)) predict_cut(slot, slot_end);
+    outcome = expected[slot];
 
     for (int i = 0; i + 1 < records.size(); i++) begin
       umt_pkg::rec_hdr_t hdr = records[i][$bits(umt_pkg::rec_hdr_t)-1:0];
@@ -249,11 +304,21 @@ class umt_scoreboard;
         found = 1'b1;
         break;
       end
+      if (outcome.enum_cut && abort_rec.stage != umt_pkg::ABORT_QUEUED)
+        fail($sformatf("slot %0d: enumeration cut by the deadline, yet a decode was dispatched: %s",
+                       slot, describe(aborts[i])));
       if (!found && twice)
         fail($sformatf("slot %0d: decode aborted twice: %s", slot, describe(aborts[i])));
       else if (!found)
         fail($sformatf("slot %0d: abort_rec of no decode in the model: %s", slot, describe(aborts[i])));
     end
+
+    // nothing of a slot cut inside its walk was dispatched
+    if (outcome.enum_cut)
+      foreach (outcome.decodes[k])
+        if (!(outcome.decodes[k].index inside {aborted}))
+          fail($sformatf("slot %0d: enumeration cut by the deadline, yet %s was not aborted", slot,
+                         outcome.decodes[k].convert2string()));
 
     // verdict records, order among decodes free
     foreach (outcome.decodes[k]) begin
@@ -497,15 +562,15 @@ endclass
 
 module umt_job_monitor (
     input logic clk,
-    input logic rst_n
+    input logic rst_n,
+    input longint unsigned cycle
 );
   always @(posedge clk) begin
-    umt_job_log::cycle++;
-    if (!rst_n) umt_job_log::entries.delete();
+    if (!rst_n) umt_job_log::clear();
     else begin
       for (int e = 0; e < umt_pkg::NUM_ENGINES; e++) begin
         if (`UMT_SCHED_JOB_PATH.job_valid[e] && `UMT_SCHED_JOB_PATH.job_ready[e])
-          umt_job_log::entries.push_back('{umt_job_log::cycle, e, `UMT_SCHED_JOB_PATH.job});
+          umt_job_log::add(cycle, e, `UMT_SCHED_JOB_PATH.job);
       end
     end
   end

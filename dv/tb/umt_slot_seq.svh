@@ -10,6 +10,9 @@ localparam int unsigned UMT_RESET_THRESH = 48;
 localparam int unsigned UMT_RESET_MIN_MEAN = 8;
 localparam int unsigned UMT_RESET_ZERO_MAX = 64;
 localparam int unsigned UMT_RESET_BAL_BAND = 128;
+localparam int unsigned UMT_NUM_ERR = 13;
+localparam int unsigned UMT_ERR_ENUM_DEADLINE = 12;
+localparam int unsigned UMT_SE_ENUM_DEADLINE = 2;
 
 class umt_slot_seq;
   umt_axil_driver axil;
@@ -214,6 +217,13 @@ class umt_slot_seq;
   // one slot: tables and a late commit for the filling slot, the llrs, then the tick; the
   // next slot's coresets are committed during this one when they differ
   task automatic run_slot(umt_slot_txn txn, umt_slot_txn next = null);
+    fill_slot(txn, next);
+    if (cancel) return;
+    end_slot(txn);
+  endtask
+
+  // a slot up to its tick
+  task automatic fill_slot(umt_slot_txn txn, umt_slot_txn next = null);
     logic [1:0] resp;
     if (cancel) return;
     check_slot();
@@ -233,6 +243,9 @@ class umt_slot_seq;
     txn.late_commit = !txn.tables_applied;
     stream(txn);
     wait_slot_end();
+  endtask
+
+  task automatic end_slot(umt_slot_txn txn);
     if (cancel) return;
     tick();
     issue(txn);

@@ -59,6 +59,8 @@ class umt_slot_txn;
   umt_pkg::screen_cfg_t screen;
   bit tables_applied;
   bit late_commit;
+  // pairs enumerated before the deadline cut the walk short, -1 when the walk ended
+  int enum_pairs;
   int unsigned cces_sent[umt_pkg::NUM_CELLS];
   byte llr[umt_pkg::NUM_CELLS][$];
   umt_dci_tx tx[$];
@@ -82,6 +84,7 @@ class umt_slot_txn;
     screen = '0;
     tables_applied = 1'b0;
     late_commit = 1'b0;
+    enum_pairs = -1;
     foreach (cces_sent[c]) begin
       cces_sent[c] = 0;
       llr[c].delete();

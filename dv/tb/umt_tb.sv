@@ -244,7 +244,8 @@ module umt_tb;
 
   umt_job_monitor job_monitor (
       .clk  (clk),
-      .rst_n(rst_n)
+      .rst_n(rst_n),
+      .cycle(cycle)
   );
 
   // test

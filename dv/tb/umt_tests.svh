@@ -257,28 +257,30 @@ class umt_tests;
                             check.codes_checked, check.maps_checked);
   endtask
 
-  // every decode of a full slot is timed by slot_throughput, because running that slot
-  // after the isolated cases in one test crashed Verilator 5.052
+  // the isolated cases, then every decode of the throughput slot; the cases are held in a
+  // member for the reason given at reset_mid_traffic
+  umt_slot_txn decode_slots[$];
+
   task automatic decode_time();
-    umt_slot_txn slots[$];
     int unsigned worst;
+    int unsigned full_worst;
     int unsigned target = (build == "large") ? DECODE_TIME_LARGE : DECODE_TIME_SMALL;
     worst = 0;
-    load_cases('{"decode_time"}, slots);
+    load_cases('{"decode_time"}, decode_slots);
     if (failed) return;
-    foreach (slots[i]) begin
-      foreach (slots[i].desc[d]) begin
-        if (!slots[i].desc[d].valid) continue;
-        if (slots[i].desc[d].dci_size0 != umt_pkg::MAX_A ||
-            (slots[i].desc[d].two_sizes && slots[i].desc[d].dci_size1 != umt_pkg::MAX_A))
+    foreach (decode_slots[i]) begin
+      foreach (decode_slots[i].desc[d]) begin
+        if (!decode_slots[i].desc[d].valid) continue;
+        if (decode_slots[i].desc[d].dci_size0 != umt_pkg::MAX_A ||
+            (decode_slots[i].desc[d].two_sizes && decode_slots[i].desc[d].dci_size1 != umt_pkg::MAX_A))
           fail($sformatf(
-               "decode_time case %s has a size other than %0d", slots[i].name, umt_pkg::MAX_A));
+               "decode_time case %s has a size other than %0d", decode_slots[i].name, umt_pkg::MAX_A));
       end
     end
     randomize_traffic(1'b0);
     bring_up();
     env.decode_times.clear();
-    run_slots(slots);
+    run_slots(decode_slots);
     if (env.decode_times.cycles.size() == 0) begin
       fail("the decode-time probe reported no decode");
       return;
@@ -288,11 +290,39 @@ class umt_tests;
                env.decode_times.cycles[i], target);
       if (env.decode_times.cycles[i] > worst) worst = env.decode_times.cycles[i];
     end
-    if (env.decode_times.cycles.size() < slots.size())
+    if (env.decode_times.cycles.size() < decode_slots.size())
       fail($sformatf(
-           "%0d decode times for %0d decodes", env.decode_times.cycles.size(), slots.size()));
+           "%0d decode times for %0d decodes", env.decode_times.cycles.size(), decode_slots.size()));
     if (worst > target) fail($sformatf("decode time %0d cycles, target %0d", worst, target));
-    result_note = $sformatf("worst decode time %0d cycles, target %0d", worst, target);
+    full_slot_decode_times(target, full_worst);
+    result_note = $sformatf("worst decode time %0d cycles alone and %0d cycles in a full slot, target %0d",
+                            worst, full_worst, target);
+  endtask
+
+  // a decode in a full slot waits for the decode stage with its llrs held back, so it is
+  // timed again there
+  task automatic full_slot_decode_times(input int unsigned target, output int unsigned worst);
+    umt_perf_tests perf = new(env);
+    umt_slot_txn txn = perf.load_slot();
+    umt_slot_timing timing;
+    worst = 0;
+    if (perf.failed) begin
+      fail(perf.reason);
+      return;
+    end
+    perf.run_throughput_slot(txn, timing);
+    if (perf.failed) fail(perf.reason);
+    worst = timing.worst();
+    timing.print_levels("decode time in a full slot", target);
+    $display("decode time in a full slot: %0d decodes, worst %0d cycles (target %0d)",
+             timing.decode_time.size(), worst, target);
+    if (timing.jobs != perf.slot_decodes())
+      fail($sformatf("%0d jobs dispatched in the full slot of %0d decodes", timing.jobs,
+                     perf.slot_decodes()));
+    if (timing.unmatched != 0 || timing.decode_time.size() != timing.jobs)
+      fail($sformatf("%0d of %0d decodes of the full slot reported no decode time",
+                     timing.jobs - timing.decode_time.size(), timing.jobs));
+    if (worst > target) fail($sformatf("decode time %0d cycles in a full slot, target %0d", worst, target));
   endtask
 
   // first-cycle accesses after a reset ends
@@ -341,11 +371,14 @@ class umt_tests;
     run_slots(slots);
   endtask
 
+  // the forked sequence works on members, because Verilator 5.052 destroyed a local queue
+  // of slot handles that a forked process had used a second time when the task returned
+  umt_slot_txn reset_first[$];
+  umt_slot_txn reset_again[$];
+  bit runner_done;
+
   task automatic reset_mid_traffic();
-    umt_slot_txn first[$];
-    umt_slot_txn again[$];
-    bit runner_done;
-    load_cases('{"css_uss_uss", "css_uss_css"}, first);
+    load_cases('{"css_uss_uss", "css_uss_css"}, reset_first);
     if (failed) return;
     randomize_traffic(1'b1);
     env.seq.screen.dtx_enable = 1'b1;
@@ -354,7 +387,7 @@ class umt_tests;
     runner_done = 1'b0;
     fork
       begin
-        env.seq.run(first);
+        env.seq.run(reset_first);
         runner_done = 1'b1;
       end
     join_none
@@ -376,10 +409,10 @@ class umt_tests;
     env.seq.sif.slot_tick <= 1'b0;
     first_access();
 
-    load_cases('{"css_uss_css"}, again);
+    load_cases('{"css_uss_css"}, reset_again);
     env.seq.configure();
     env.ring_configured();
-    run_slots(again);
+    run_slots(reset_again);
   endtask
 
   // verdict, one line
