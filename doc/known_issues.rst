@@ -103,31 +103,33 @@ Failing tests
    * - Test
      - Reason
    * - reset_mid_traffic, large build, seed 9
-     - The simulator (Verilator 5.052) ended with a segmentation fault and no TEST line.
-       A backtrace put it in the destruction of a local queue of slot handles when the
-       test task returned after its last slot, a queue that a forked process had used.
-       The queues and the flag that the forked sequence uses are now class members. The
-       large build has not yet run the test with that change.
+     - The simulator (Verilator 5.052) ended with a segmentation fault and no TEST line,
+       also with every issued slot held. A backtrace put it in the destruction of a local
+       queue of slot handles when the test task returned after its last slot, a queue that
+       a forked process had used. The queues and the flag that the forked sequence uses
+       are now class members. Neither build has run the test with that change yet.
    * - merge_deadline, both builds
      - With every issued slot held, the small build reached a verdict (seed 44): the last
        slot never closed. The test held the firmware through the filling of that slot,
        so the slot two back, past its deadline, was still closing at its tick, and the
        interface specification (section Record order) makes the new slot an overrun,
        which the block reported. The test now lets the firmware drain that slot before
-       each tick. It also read a foreach index after the loop body had waited, which
-       Verilator 5.052 lost (segmentation fault), and now keeps the index in a member.
-       Neither build has run the changed test yet.
+       each tick. That form then ended in a segmentation fault in the test task just
+       after a tick, in a foreach loop that read its index and queue entries after the
+       body had waited, so the index and slot handles are now class members.
+       Neither build has run the test in its present form yet.
    * - deadline_in_enum, both builds
      - The test follows the interface specification's rule for a deadline that comes
        before the end of the slot's enumeration (section Scheduling): the walk stops,
        every decode of the pairs enumerated so far gets an ABORT record of stage 0,
        SLOT_END has the ENUM_DEADLINE flag and the ENUM_DEADLINE error is raised. The
-       scheduler of this revision does not implement that rule.
+       scheduler of this revision does not implement that rule. The test has not been run
+       against a scheduler that does.
    * - ring_read_ahead, both builds
      - New test of the interface specification's rule that nothing is issued while the
        read index is ahead of the write index (section Ring), with the read index between
        the write and issue indices. umt_out of this revision goes on issuing there (see
-       Weaknesses).
+       Weaknesses). The test has not been run yet.
 
 Weaknesses
 ----------
@@ -152,8 +154,8 @@ Weaknesses
    * - Simulator crashes on class queues
      - Verilator 5.052 crashed on three testbench patterns: a slot handle freed while a
        mailbox still held it, a local queue of slot handles destroyed a second time when
-       its task returned after a forked process had used it, and a foreach index read
-       after the loop body had waited. The testbench holds every issued slot to the end
+       its task returned after a forked process had used it, and a foreach loop that
+       read its index and queue entries after the body had waited. The testbench holds every issued slot to the end
        of the run and keeps such queues, flags and indices in class members. With that,
        decode_time runs the throughput slot after its isolated cases again. The bler_awgn
        shard crashes listed under targets have not been run since.

@@ -568,7 +568,9 @@ first cycle after reset.
 At the end of a run the testbench kills its background workers before ``$finish``.
 A variant that let the workers leave their loops, served the reset by polling and ended
 with ``disable fork`` made every run of the small build end with a segmentation fault
-after its verdict, so it was not kept.
+after its verdict, so it was not kept. Every issued slot is held to the end of the run,
+and queues of slot handles and loop indices that are used across a wait or by a forked
+process are class members, because Verilator 5.052 crashed on such locals.
 
 Directed top-level tests
 ------------------------

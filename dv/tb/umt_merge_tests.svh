@@ -189,8 +189,9 @@ class umt_merge_tests;
     // firmware stops reading through every other slot, so the ring fills and the engines
     // stall on their output while the previous slot decodes. The slots run one by one
     // because Verilator 5.052 crashed on a forked process here.
-    // The loop index lives in the task, because Verilator 5.052 lost a foreach index that
-    // was read again after the loop body had waited.
+    // The loop index and the slot handles live in the class, because Verilator 5.052
+    // crashed when this loop read its foreach index and queue entries after the body had
+    // waited.
     env.seq.start(deadline_slots[0]);
     for (slot_index = 0; slot_index < deadline_slots.size(); slot_index++) begin
       current_slot = deadline_slots[slot_index];
