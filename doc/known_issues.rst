@@ -123,8 +123,11 @@ Failing tests
        before the end of the slot's enumeration (section Scheduling): the walk stops,
        every decode of the pairs enumerated so far gets an ABORT record of stage 0,
        SLOT_END has the ENUM_DEADLINE flag and the ENUM_DEADLINE error is raised. The
-       scheduler of this revision does not implement that rule. The test has not been run
-       against a scheduler that does.
+       scheduler of this revision does not implement that rule. In the small build (seed
+       47, a build of the test whose offset loop differed in form only) the first
+       deadline, 4 cycles after the start of a 26-cycle walk, gave a SLOT_END with no pair
+       and without the flag, and no error. The test has not been run against a scheduler
+       that implements the rule, nor in the large build.
    * - ring_read_ahead, both builds
      - New test of the interface specification's rule that nothing is issued while the
        read index is ahead of the write index (section Ring), with the read index between
