@@ -107,32 +107,33 @@ Failing tests
        also with every issued slot held. A backtrace put it in the destruction of a local
        queue of slot handles when the test task returned after its last slot, a queue that
        a forked process had used. The queues and the flag that the forked sequence uses
-       are now class members. Neither build has run the test with that change yet.
-   * - merge_deadline, both builds
+       are now class members. With that change the small build passes (seed 9), and the
+       large build has not run the test yet.
+   * - merge_deadline, large build
      - With every issued slot held, the small build reached a verdict (seed 44): the last
        slot never closed. The test held the firmware through the filling of that slot,
        so the slot two back, past its deadline, was still closing at its tick, and the
        interface specification (section Record order) makes the new slot an overrun,
        which the block reported. The test now lets the firmware drain that slot before
-       each tick. That form then ended in a segmentation fault in the test task just
-       after a tick, in a foreach loop that read its index and queue entries after the
-       body had waited, so the index and slot handles are now class members.
-       Neither build has run the test in its present form yet.
+       each tick, and keeps its loop index and slot handles in class members (a form
+       with a foreach loop that read them after waiting ended in a segmentation fault).
+       The small build passes with seeds 44 to 48. The large build has not run the test
+       in this form, and its earlier runs ended in a segmentation fault.
    * - deadline_in_enum, both builds
      - The test follows the interface specification's rule for a deadline that comes
        before the end of the slot's enumeration (section Scheduling): the walk stops,
        every decode of the pairs enumerated so far gets an ABORT record of stage 0,
        SLOT_END has the ENUM_DEADLINE flag and the ENUM_DEADLINE error is raised. The
        scheduler of this revision does not implement that rule. In the small build (seed
-       47, a build of the test whose offset loop differed in form only) the first
-       deadline, 4 cycles after the start of a 26-cycle walk, gave a SLOT_END with no pair
+       47) the first deadline, 4 cycles after the start of a 26-cycle walk, gave a SLOT_END with no pair
        and without the flag, and no error. The test has not been run against a scheduler
        that implements the rule, nor in the large build.
    * - ring_read_ahead, both builds
      - New test of the interface specification's rule that nothing is issued while the
        read index is ahead of the write index (section Ring), with the read index between
        the write and issue indices. umt_out of this revision goes on issuing there (see
-       Weaknesses). The test has not been run yet.
+       Weaknesses). In the small build (seed 35) it issued 3 records with the read index
+       at 2 and the write index at 1. The large build has not run the test.
 
 Weaknesses
 ----------
