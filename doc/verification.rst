@@ -258,7 +258,8 @@ merged decode was written, and merge_list_full checks the SLOT_END counts above 
 the LIST_FULL error bit stays clear after the first slot and is set after the second.
 
 In the small build, shared_candidate, merge_cinit, merge_sizes and merge_list_full pass
-with their suite seeds, as do blind_slot (seeds 11 and 12) and css_uss (seed 6). The
+with their suite seeds, as do blind_slot (seeds 11 and 12) and css_uss (seed 6), and
+merge_deadline passes with seeds 44 to 48. The
 known-issues list gives the status of merge_deadline and of the large build.
 
 Stimulus
