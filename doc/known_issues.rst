@@ -156,12 +156,17 @@ Weaknesses
        takes the entry over, so a later pair of the first cell with the same merge key is
        decoded a second time. Two cells are never merged.
    * - Simulator crashes on class queues
-     - Verilator 5.052 crashed on three testbench patterns: a slot handle freed while a
+     - Verilator 5.052 crashed on four testbench patterns: a slot handle freed while a
        mailbox still held it, a local queue of slot handles destroyed a second time when
-       its task returned after a forked process had used it, and a foreach loop that
-       read its index and queue entries after the body had waited. The testbench holds every issued slot to the end
-       of the run and keeps such queues, flags and indices in class members. With that,
-       decode_time runs the throughput slot after its isolated cases again. The bler_awgn
+       its task returned after a forked process had used it, a foreach loop that read its
+       index and queue entries after the body had waited, and a member queue of slot
+       handles destroyed at the end of the run (decode_time passed, then exited with code
+       139). The testbench holds every issued slot to the end of the run, keeps the
+       queues, flags and indices of the second and third pattern in class members, and
+       keeps decode_time's cases in a local queue. With that, decode_time runs the
+       throughput slot after its isolated cases again. The form of decode_time with a
+       local queue passed and exited cleanly in the small build (seed 1), and the final
+       revision of the testbench has not been rebuilt to run it again. The bler_awgn
        shard crashes listed under targets have not been run since.
    * - Sorter latency
      - A selection takes 14 cycles against the architecture's estimate of about 12. The

@@ -257,11 +257,9 @@ class umt_tests;
                             check.codes_checked, check.maps_checked);
   endtask
 
-  // the isolated cases, then every decode of the throughput slot; the cases are held in a
-  // member for the reason given at reset_mid_traffic
-  umt_slot_txn decode_slots[$];
-
+  // the isolated cases, then every decode of the throughput slot
   task automatic decode_time();
+    umt_slot_txn decode_slots[$];
     int unsigned worst;
     int unsigned full_worst;
     int unsigned target = (build == "large") ? DECODE_TIME_LARGE : DECODE_TIME_SMALL;
