@@ -245,6 +245,7 @@ Code Name                 Set by
 9    ENUM_BUDGET          a slot had more than 2 x NUM_CAND (candidate, size) pairs
 10   AXI_WRITE            a record write response was SLVERR or DECERR
 11   OVERRUN              a slot was not decoded because the previous one was still closing
+12   ENUM_DEADLINE        a slot's deadline arrived before its enumeration had ended
 ==== ==================== ============================================================
 
 LLR stream
@@ -341,12 +342,32 @@ Every (descriptor, candidate, size) pair enumerated is accounted for by exactly 
   in CINIT alone);
 * no record, for a decode that gave no DCI while DTX_EN was 0.
 
-The SLOT_END counts satisfy PAIRS = DECODES + SKIPS + MERGED.
+The SLOT_END counts satisfy PAIRS = DECODES + SKIPS + MERGED, including a slot whose
+enumeration was cut short.
 
 Pairs past 2 x NUM_CAND in one slot are not enumerated. The slot's SLOT_END then has the
 ENUM_BUDGET flag. Decodes are dispatched once enumeration ends, from the highest
 aggregation level down, in enumeration order within a level, each to the lowest-numbered
 engine whose setup stage is free. Screen settings are sampled per decode at dispatch.
+
+Enumeration of a slot ends in cycle T + W + 3, where T is the tick's cycle of the tick
+that started the slot and W is the number of walk cycles. Every descriptor walked takes
+2 + n walk cycles, where n is the number of its pairs that are walked (0 when VALID is 0
+or CAND_FIRST is past the table's end). The walk stops after the last descriptor, or at
+the descriptor whose next pair would exceed 2 x NUM_CAND. Cycles in which the scheduler
+holds back a pair for want of SKIP record space (scheduler chapter, section Closing and
+records) come on top.
+
+A deadline whose cycle comes before the end of the slot's enumeration stops the
+enumeration there, because the tick replaces the tables that it reads. The pairs
+enumerated up to then are exactly the first PAIRS pairs of the walk order, and each has
+its usual outcome. Since no decode of the slot has been dispatched yet, every decode gets
+an ABORT record of stage 0. The remaining pairs of the walk are not enumerated and get no
+record. The slot's SLOT_END has the ENUM_DEADLINE flag, and the ENUM_DEADLINE error is
+raised in the deadline's cycle. Firmware therefore accounts for the pairs of such a slot
+from the records and PAIRS, as for a slot cut short by ENUM_BUDGET. The flag is also set
+when the walk had only empty descriptors left, so PAIRS can then equal every pair of the
+tables. A slot without tables is not enumerated and never has the flag.
 
 Records
 -------
@@ -400,7 +421,8 @@ SLOT_END     79:70     SKIPS, SKIP records
 SLOT_END     89:80     ABORTS, ABORT records
 SLOT_END     99:90     PAIRS, (candidate, size) pairs enumerated
 SLOT_END     107:100   slots not decoded since the previous SLOT_END was written, saturating
-SLOT_END     115:108   flags: [0] NO_TABLES, [1] LATE_COMMIT, [3] ENUM_BUDGET, [4] DEADLINE
+SLOT_END     115:108   flags: [0] NO_TABLES, [1] LATE_COMMIT, [2] ENUM_DEADLINE,
+                       [3] ENUM_BUDGET, [4] DEADLINE
 SLOT_END     125:116   MERGED, pairs merged into an earlier decode of the slot
 ============ ========= =====================================================================
 

@@ -48,7 +48,10 @@ EMIT         closing records being queued
 
 At a tick the running context moves to CLOSE and is marked as past its deadline, and
 a new slot starts in the other context unless ENABLE is low or a context that is
-already past its deadline is still closing (an overrun). In the cycle after the tick
+already past its deadline is still closing (an overrun). When the running context is in
+START with tables, or in ENUM while the walk has not ended, the tick also marks it as
+cut short (the ENUM_DEADLINE flag) and raises the ENUM_DEADLINE error. A tick in the
+START cycle wins over the move to ENUM or RUN that the cycle would otherwise make. In the cycle after the tick
 the slot number and the tables' valid flag are sampled. Without tables the context
 goes straight to RUN with no decodes and the NO_TABLES flag. A context in RUN closes
 early once every listed decode has been dispatched and reported.
@@ -71,6 +74,13 @@ the bank's CCE flags, one per aggregation level, so a candidate's CCEs are never
 scanned. The walk spends one cycle loading a descriptor and one moving to the next,
 so a descriptor with n pairs takes n + 2 cycles and an invalid one takes 2. It
 counts pairs and stops at 2 x NUM_CAND with the ENUM_BUDGET flag.
+
+After the last descriptor the walker spends one cycle in DRAIN and then waits in FLUSH
+until both pipeline stages are empty. Without a stall the pipeline is empty after that
+one cycle, whatever the last descriptor held, so the enumeration always ends three
+cycles after the walk (the cycle counts of the interface specification, section
+Scheduling). A tick clears the walker and both stages, so the pairs still in them are
+not enumerated. The pairs that have entered merging complete in their own context.
 
 Class table
 -----------
@@ -200,7 +210,9 @@ the engine reported it aborted in the decode stage and 1 otherwise. ABORT record
 leave in decode index order, which is the order of creation.
 
 SLOT_END carries DECODES, SKIPS, PAIRS and MERGED from the context counters, ABORTS
-from the records just queued, the overrun count, and the flags. While SLOT_END is
+from the records just queued, the overrun count, and the flags. A slot whose
+enumeration was cut by its deadline closes like any other. Its decodes were never
+dispatched, so each gets an ABORT record of stage 0. While SLOT_END is
 queued the context becomes FREE and ``cur_slot_o`` moves to the next slot.
 
 Timing
@@ -215,6 +227,7 @@ Step                                                Cycles
 tables sampled, walk started                        T + 1
 first descriptor loaded                             T + 2
 walk, per descriptor                                2 + pairs
+walk of W cycles to the end of enumeration          T + W + 3
 pair from its walk cycle to P0                      2
 P0 to P2                                            2
 last pair's walk cycle to RUN                       6
