@@ -179,9 +179,10 @@ package umt_pkg;
     ERR_LIST_FULL = 4'd8,
     ERR_ENUM_BUDGET = 4'd9,
     ERR_AXI_WRITE = 4'd10,
-    ERR_OVERRUN = 4'd11
+    ERR_OVERRUN = 4'd11,
+    ERR_ENUM_DEADLINE = 4'd12
   } err_e;
-  localparam int unsigned NUM_ERR = 12;
+  localparam int unsigned NUM_ERR = 13;
 
   // register and table map (byte addresses)
   localparam logic [AXIL_ADDR_W-1:0] REG_ID = 16'h0000;
@@ -382,6 +383,7 @@ package umt_pkg;
   // slot-end flag bits
   localparam int unsigned SE_NO_TABLES = 0;
   localparam int unsigned SE_LATE_COMMIT = 1;
+  localparam int unsigned SE_ENUM_DEADLINE = 2;
   localparam int unsigned SE_ENUM_BUDGET = 3;
   localparam int unsigned SE_DEADLINE = 4;
 

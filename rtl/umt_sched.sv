@@ -48,6 +48,7 @@ module umt_sched
   ctx_state_e [NUM_CTX-1:0] ctx_state_q;
   slot_t [NUM_CTX-1:0] ctx_slot_q;
   logic [NUM_CTX-1:0] ctx_no_tables_q;
+  logic [NUM_CTX-1:0] ctx_enum_cut_q;
   logic [NUM_CTX-1:0] ctx_budget_q;
   logic [NUM_CTX-1:0] ctx_deadline_q;
   logic [NUM_CTX-1:0][DEC_CNT_W-1:0] ctx_decodes_q;
@@ -83,6 +84,7 @@ module umt_sched
   logic enum_done;
   logic [1:0] enum_done_q;
   logic enum_budget;
+  logic enum_cut;
   logic pair_valid;
   sched_pair_t pair;
   logic pair_stall;
@@ -152,6 +154,7 @@ module umt_sched
 
       ctx_counts[b].slot = ctx_slot_q[b];
       ctx_counts[b].no_tables = ctx_no_tables_q[b];
+      ctx_counts[b].enum_cut = ctx_enum_cut_q[b];
       ctx_counts[b].budget = ctx_budget_q[b];
       ctx_counts[b].deadline = ctx_deadline_q[b];
       ctx_counts[b].decodes = ctx_decodes_q[b];
@@ -173,6 +176,9 @@ module umt_sched
   // enumeration
   assign enum_start = start_pending_q && act_valid_i;
   assign enum_kill = slot_tick_i;
+
+  // a deadline before the walk has ended leaves pairs of the slot unenumerated
+  assign enum_cut = slot_tick_i && (enum_start || (enum_busy && !enum_done));
 
   umt_sched_enum u_enum (
     .clk_i        (clk_i),
@@ -266,6 +272,7 @@ module umt_sched
       end
       ctx_slot_q <= '0;
       ctx_no_tables_q <= '0;
+      ctx_enum_cut_q <= '0;
       ctx_budget_q <= '0;
       ctx_deadline_q <= '0;
       ctx_decodes_q <= '0;
@@ -296,10 +303,14 @@ module umt_sched
           if (ctx_running[b] || ctx_closing[b]) begin
             ctx_deadline_q[b] <= 1'b1;
           end
+          if (ctx_running[b] && enum_cut) begin
+            ctx_enum_cut_q[b] <= 1'b1;
+          end
         end
         if (enable_i && !closing_any) begin
           ctx_state_q[start_buf] <= CTX_START;
           ctx_no_tables_q[start_buf] <= 1'b0;
+          ctx_enum_cut_q[start_buf] <= 1'b0;
           ctx_budget_q[start_buf] <= 1'b0;
           ctx_deadline_q[start_buf] <= 1'b0;
           ctx_decodes_q[start_buf] <= '0;
@@ -317,15 +328,16 @@ module umt_sched
         end
       end
 
-      // first cycle after the tick: the active tables are visible
+      // first cycle after the tick: the active tables are visible; a second tick in this
+      // cycle has already closed the slot
       if (start_pending_q) begin
         ctx_slot_q[start_buf_q] <= act_slot_i;
+        ctx_no_tables_q[start_buf_q] <= !act_valid_i;
+        if (!slot_tick_i) begin
+          ctx_state_q[start_buf_q] <= act_valid_i ? CTX_ENUM : CTX_RUN;
+        end
         if (act_valid_i) begin
-          ctx_state_q[start_buf_q] <= CTX_ENUM;
           enum_buf_q <= start_buf_q;
-        end else begin
-          ctx_state_q[start_buf_q] <= CTX_RUN;
-          ctx_no_tables_q[start_buf_q] <= 1'b1;
         end
       end
 
@@ -468,6 +480,7 @@ module umt_sched
     err_set_o[ERR_DESC_INVALID] = merge_invalid;
     err_set_o[ERR_ENUM_BUDGET] = enum_done && enum_budget;
     err_set_o[ERR_OVERRUN] = overrun_now;
+    err_set_o[ERR_ENUM_DEADLINE] = enum_cut;
   end
 
   assign overrun_o = overrun_now;

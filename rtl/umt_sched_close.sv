@@ -160,6 +160,7 @@ module umt_sched_close
     end_rec.overrun = overrun_i;
     end_rec.flags[SE_NO_TABLES] = counts.no_tables;
     end_rec.flags[SE_LATE_COMMIT] = late_valid_i && (late_slot_i == counts.slot);
+    end_rec.flags[SE_ENUM_DEADLINE] = counts.enum_cut;
     end_rec.flags[SE_ENUM_BUDGET] = counts.budget;
     end_rec.flags[SE_DEADLINE] = counts.deadline && (aborts_q != '0);
 

@@ -38,7 +38,8 @@ module umt_sched_enum
     WALK_LOAD,
     WALK_PAIRS,
     WALK_NEXT,
-    WALK_DRAIN
+    WALK_DRAIN,
+    WALK_FLUSH
   } walk_state_e;
 
   typedef struct packed {
@@ -159,7 +160,12 @@ module umt_sched_enum
           state_d = WALK_LOAD;
         end
       end
+      // a fixed cycle here ends every enumeration three cycles after its walk, whatever
+      // the last descriptor held
       WALK_DRAIN: begin
+        state_d = WALK_FLUSH;
+      end
+      WALK_FLUSH: begin
         if (!s1_valid_q && !s2_valid_q) begin
           state_d = WALK_IDLE;
         end
@@ -192,7 +198,7 @@ module umt_sched_enum
     end
   end
 
-  assign done_o = (state_q == WALK_DRAIN) && (state_d == WALK_IDLE);
+  assign done_o = (state_q == WALK_FLUSH) && (state_d == WALK_IDLE);
   assign budget_o = budget_q;
   assign busy_o = (state_q != WALK_IDLE);
 

@@ -57,6 +57,7 @@ package umt_sched_pkg;
   typedef struct packed {
     slot_t slot;
     logic no_tables;
+    logic enum_cut;
     logic budget;
     logic deadline;
     logic [DEC_CNT_W-1:0] decodes;

@@ -101,7 +101,8 @@
 #define UMT_ERR_ENUM_BUDGET             9u
 #define UMT_ERR_AXI_WRITE               10u
 #define UMT_ERR_OVERRUN                 11u
-#define UMT_NUM_ERR                     12u
+#define UMT_ERR_ENUM_DEADLINE           12u
+#define UMT_NUM_ERR                     13u
 #define UMT_ERR_BIT(code)               (1u << (code))
 
 /* ERR_FIRST */
@@ -325,6 +326,7 @@
 
 #define UMT_SLOT_END_NO_TABLES          0x01u
 #define UMT_SLOT_END_LATE_COMMIT        0x02u
+#define UMT_SLOT_END_ENUM_DEADLINE      0x04u
 #define UMT_SLOT_END_ENUM_BUDGET        0x08u
 #define UMT_SLOT_END_DEADLINE           0x10u
 
