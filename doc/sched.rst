@@ -113,8 +113,9 @@ decode      log2 decodes index of the decode in the context's list
 The word address is the level's first word (0, 256, 384, 448 and 480 for AL1 to AL16)
 plus the global first CCE divided by the AL. A hit needs a set valid bit and an equal
 cell. Firmware must keep cells apart, but the cell is stored and compared so that two
-cells with overlapping CCE ranges are never merged. Such a pair is treated as a miss
-and takes the entry over.
+cells with overlapping CCE ranges are never merged. A pair that finds its entry held by
+a decode of another cell becomes a new decode of its own and leaves the entry as it
+is, so later pairs of the cell that created the entry still merge with it.
 
 Merging
 -------

@@ -176,8 +176,10 @@ module umt_sched_merge
   assign p1_full = (decodes_i == DEC_CNT_W'(NUM_DECODES));
   assign p1_new = p1_candidate && !p1_hit && !p1_full;
 
+  // an entry held by a decode of another cell stays with it, and the pair is decoded on
+  // its own, so the cell that created the entry keeps merging
   always_comb begin
-    index_we = p1_new;
+    index_we = p1_new && !p1_word_valid[p1_class_q];
     index_wdata = p1_word;
     index_wdata[p1_class_q].cell_id = p1_pair_q.entry.cell_id[CELL_IDX_W-1:0];
     index_wdata[p1_class_q].dec_idx = DEC_IDX_W'(decodes_i);
