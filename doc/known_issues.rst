@@ -115,22 +115,25 @@ Failing tests
        registered at the port, which moves the cycle from which a tick sees a register
        write, and it has not been traced to the test's slot bookkeeping or the design.
    * - deadline_in_enum, both builds
-     - A deadline that arrives while the slot's pairs are still being enumerated closes
-       the slot with a SLOT_END that counts no pair, no decode and no abort, and the
-       slot's pairs get no SKIP or ABORT record. The interface specification does not
-       give this case a separate outcome, so the test expects every pair to be accounted
-       for by an ABORT record of stage 0, as for a decode never dispatched. The case needs
-       two ticks closer together than the enumeration of the slot (up to 2 x NUM_CAND
-       cycles), which the specification's slot spacing of 71,875 cycles never gives.
+     - The interface specification (section Scheduling) now stops the enumeration at a
+       deadline that comes before its end: the pairs enumerated keep their outcome (every
+       decode of the slot is aborted at stage 0), the rest get no record, and SLOT_END
+       and ERR_STATUS carry ENUM_DEADLINE. The block does this, but the test and the
+       reference model still expect an ABORT record for every pair of the slot, so the
+       test fails at the first deadline (one cycle after the start). The case needs two
+       ticks closer together than the enumeration of the slot, or the enumeration held
+       back by a full SKIP store.
    * - merge_deadline, both builds
-     - The simulator (Verilator 5.052) ends with a segmentation fault before the test's
-       verdict, in the small build and in the large build. Holding the slot list in the
-       class and running the slots without a forked process did not change it. In a
-       probe on a copy of the testbench that held every issued slot to the end of the
-       run, the small build reached a verdict (seed 44): the fourth slot never closed.
-       Whether that is a scheduler hang under the deadline with merged decodes and a full
-       ring, or an expectation of the test, has not been traced, so it is listed as a
-       possible hang of the block.
+     - The test expects a SLOT_END for each of its four slots, but the firmware hold
+       during the last slot's period keeps the second slot writing its ABORT records at
+       the last slot's tick. The interface specification (section Record order) makes
+       the last slot an overrun, with no records and the overrun counted in the second
+       slot's SLOT_END, and the block does exactly that in the small build with seeds 44
+       to 48. The scoreboard's model expects no overrun there and the test reports the
+       last slot as never closed. Register reads added after the drain, on a copy of the
+       testbench, found the block idle (TABLE_STATUS busy 0, OVERRUN_COUNT 1, the ring
+       empty), so the block does not hang. The run also ends with a simulator segmentation fault after its TEST line.
+       The large build has not been run.
 
 Weaknesses
 ----------
@@ -150,8 +153,9 @@ Weaknesses
    * - Overlapping cells in the merge index
      - Firmware must keep cells apart. When two cells overlap, a pair can find its merge
        index entry held by a decode of the other cell. It is then decoded on its own and
-       takes the entry over, so a later pair of the first cell with the same merge key is
-       decoded a second time. Two cells are never merged.
+       the entry stays with the first cell, so each later pair of the second cell with the
+       same merge key is decoded again instead of merged. Two cells are never merged.
+       Found by reading the RTL. No test has overlapping cells.
    * - Simulator crashes on class queues
      - Verilator 5.052 crashed when a task that had suspended returned and freed a local
        queue of slot handles, and when decode_time ran the throughput slot after its

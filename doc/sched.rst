@@ -22,12 +22,12 @@ context.
 =================== ===== ==============================================================
 Module              Lines Contents
 =================== ===== ==============================================================
-umt_sched           419   slot contexts, decode list RAMs, engine reports, errors, busy
-umt_sched_enum      274   descriptor and candidate walk, validation
+umt_sched           429   slot contexts, decode list RAMs, engine reports, errors, busy
+umt_sched_enum      278   descriptor and candidate walk, validation
 umt_sched_merge     269   class table, merge index, decode list updates
 umt_sched_dispatch  183   per-level lists, dispatch and job assembly
-umt_sched_close     232   skip store, SKIP, ABORT and SLOT_END records, record FIFO
-umt_sched_pkg       76    context and list types, merge index layout
+umt_sched_close     233   skip store, SKIP, ABORT and SLOT_END records, record FIFO
+umt_sched_pkg       77    context and list types, merge index layout
 =================== ===== ==============================================================
 
 The line counts are lines of logic, which excludes blank lines and comments.
