@@ -1,7 +1,13 @@
 module umt_sched
   import umt_pkg::*;
   import umt_sched_pkg::*;
-(
+#(
+  parameter int unsigned DESC_COUNT = NUM_DESC,
+  parameter int unsigned CAND_COUNT = NUM_CAND,
+  parameter int unsigned DECODE_COUNT = NUM_DECODES,
+  parameter int unsigned CCE_COUNT = BANK_CCES,
+  parameter int unsigned CLASS_COUNT = NUM_CLASSES
+) (
   input logic clk_i,
   input logic rst_ni,
   input logic slot_tick_i,
@@ -20,9 +26,9 @@ module umt_sched
   input screen_cfg_t screen_i,
 
   input coreset_t [NUM_CELLS-1:0] dec_coreset_i,
-  input logic [BANK_CCES-1:0] cce_valid_i,
-  input logic [BANK_CCES-1:0] cce_zero_i,
-  input logic [BANK_CCES-1:0] cce_sat_i,
+  input logic [CCE_COUNT-1:0] cce_valid_i,
+  input logic [CCE_COUNT-1:0] cce_zero_i,
+  input logic [CCE_COUNT-1:0] cce_sat_i,
 
   output logic [NUM_ENGINES-1:0] job_valid_o,
   output job_t job_o,
@@ -44,6 +50,9 @@ module umt_sched
 );
   `include "umt_assert.svh"
 
+  localparam int unsigned DEC_IDX_W = $clog2(DECODE_COUNT);
+  localparam int unsigned DEC_CNT_W = $clog2(DECODE_COUNT + 1);
+
   // slot contexts
   ctx_state_e [NUM_CTX-1:0] ctx_state_q;
   slot_t [NUM_CTX-1:0] ctx_slot_q;
@@ -57,12 +66,12 @@ module umt_sched
   logic [NUM_CTX-1:0][FIELD_W-1:0] ctx_pairs_q;
   logic [NUM_CTX-1:0][FIELD_W-1:0] ctx_merged_q;
   ctx_counts_t [NUM_CTX-1:0] ctx_counts;
-  logic [NUM_CTX-1:0][NUM_DECODES-1:0] listed;
-  logic [NUM_CTX-1:0][NUM_DECODES-1:0] abort_todo;
-  logic [NUM_CTX-1:0][NUM_DECODES-1:0] sent_q;
-  logic [NUM_CTX-1:0][NUM_DECODES-1:0] done_q;
-  logic [NUM_CTX-1:0][NUM_DECODES-1:0] aborted_q;
-  logic [NUM_CTX-1:0][NUM_DECODES-1:0] in_decode_q;
+  logic [NUM_CTX-1:0][DECODE_COUNT-1:0] listed;
+  logic [NUM_CTX-1:0][DECODE_COUNT-1:0] abort_todo;
+  logic [NUM_CTX-1:0][DECODE_COUNT-1:0] sent_q;
+  logic [NUM_CTX-1:0][DECODE_COUNT-1:0] done_q;
+  logic [NUM_CTX-1:0][DECODE_COUNT-1:0] aborted_q;
+  logic [NUM_CTX-1:0][DECODE_COUNT-1:0] in_decode_q;
   logic newest_q;
   logic oldest;
   logic [NUM_CTX-1:0] ctx_live;
@@ -138,7 +147,7 @@ module umt_sched
   // the count
   always_comb begin
     for (int b = 0; b < NUM_CTX; b++) begin
-      for (int i = 0; i < NUM_DECODES; i++) begin
+      for (int i = 0; i < DECODE_COUNT; i++) begin
         listed[b][i] = (DEC_CNT_W'(i) < ctx_decodes_q[b]);
       end
       abort_todo[b] = listed[b] & ~done_q[b];
@@ -157,7 +166,7 @@ module umt_sched
       ctx_counts[b].enum_cut = ctx_enum_cut_q[b];
       ctx_counts[b].budget = ctx_budget_q[b];
       ctx_counts[b].deadline = ctx_deadline_q[b];
-      ctx_counts[b].decodes = ctx_decodes_q[b];
+      ctx_counts[b].decodes = FIELD_W'(ctx_decodes_q[b]);
       ctx_counts[b].skips = ctx_skips_q[b];
       ctx_counts[b].pairs = ctx_pairs_q[b];
       ctx_counts[b].merged = ctx_merged_q[b];
@@ -180,7 +189,11 @@ module umt_sched
   // a deadline before the walk has ended leaves pairs of the slot unenumerated
   assign enum_cut = slot_tick_i && (enum_start || (enum_busy && !enum_done));
 
-  umt_sched_enum u_enum (
+  umt_sched_enum #(
+    .DESC_COUNT(DESC_COUNT),
+    .CAND_COUNT(CAND_COUNT),
+    .CCE_COUNT (CCE_COUNT)
+  ) u_enum (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
     .start_i      (enum_start),
@@ -207,7 +220,11 @@ module umt_sched
   assign pair_take = pair_valid && !pair_stall && !enum_kill;
 
   // class table and merge index
-  umt_sched_merge u_merge (
+  umt_sched_merge #(
+    .DECODE_COUNT(DECODE_COUNT),
+    .CCE_COUNT   (CCE_COUNT),
+    .CLASS_COUNT (CLASS_COUNT)
+  ) u_merge (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
     .clear_i     (start_pending_q),
@@ -252,7 +269,7 @@ module umt_sched
 
     umt_ram_1r1w #(
       .WIDTH($bits(decode_t)),
-      .DEPTH(NUM_DECODES)
+      .DEPTH(DECODE_COUNT)
     ) u_dec_ram (
       .clk_i  (clk_i),
       .re_i   (dec_re[b]),
@@ -409,7 +426,9 @@ module umt_sched
   end
 
   // dispatch, highest aggregation level first
-  umt_sched_dispatch u_dispatch (
+  umt_sched_dispatch #(
+    .DECODE_COUNT(DECODE_COUNT)
+  ) u_dispatch (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
     .slot_tick_i  (slot_tick_i),
@@ -440,7 +459,10 @@ module umt_sched
   // closing: skips, aborts, slot end
   assign close_start = (ctx_state_q[oldest] == CTX_CLOSE) && ctx_finished[oldest] && !close_active;
 
-  umt_sched_close u_close (
+  umt_sched_close #(
+    .CAND_COUNT  (CAND_COUNT),
+    .DECODE_COUNT(DECODE_COUNT)
+  ) u_close (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
     .skip_we_i   (merge_skip),

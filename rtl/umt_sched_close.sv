@@ -1,7 +1,11 @@
 module umt_sched_close
   import umt_pkg::*;
   import umt_sched_pkg::*;
-(
+#(
+  parameter int unsigned CAND_COUNT = NUM_CAND,
+  parameter int unsigned DECODE_COUNT = NUM_DECODES,
+  localparam int unsigned DEC_IDX_W = $clog2(DECODE_COUNT)
+) (
   input logic clk_i,
   input logic rst_ni,
 
@@ -12,9 +16,9 @@ module umt_sched_close
   input logic start_i,
   input logic start_ctx_i,
   input ctx_counts_t [NUM_CTX-1:0] counts_i,
-  input logic [NUM_CTX-1:0][NUM_DECODES-1:0] abort_todo_i,
-  input logic [NUM_CTX-1:0][NUM_DECODES-1:0] aborted_i,
-  input logic [NUM_CTX-1:0][NUM_DECODES-1:0] in_decode_i,
+  input logic [NUM_CTX-1:0][DECODE_COUNT-1:0] abort_todo_i,
+  input logic [NUM_CTX-1:0][DECODE_COUNT-1:0] aborted_i,
+  input logic [NUM_CTX-1:0][DECODE_COUNT-1:0] in_decode_i,
   input logic late_valid_i,
   input slot_t late_slot_i,
   input logic [7:0] overrun_i,
@@ -34,6 +38,8 @@ module umt_sched_close
 );
   `include "umt_assert.svh"
 
+  localparam int unsigned SKIP_DEPTH = 4 * CAND_COUNT;
+  localparam int unsigned SKIP_CNT_W = $clog2(SKIP_DEPTH + 1);
   localparam int unsigned SKIP_PTR_W = $clog2(SKIP_DEPTH);
 
   typedef enum logic [2:0] {
@@ -58,7 +64,7 @@ module umt_sched_close
   logic ctx_q;
   logic [FIELD_W-1:0] left_q;
   logic [FIELD_W-1:0] aborts_q;
-  logic [NUM_DECODES-1:0] todo_q;
+  logic [DECODE_COUNT-1:0] todo_q;
   logic [DEC_IDX_W-1:0] abort_idx_q;
   logic abort_found;
   logic [DEC_IDX_W-1:0] abort_first;
@@ -104,7 +110,7 @@ module umt_sched_close
   always_comb begin
     abort_found = 1'b0;
     abort_first = '0;
-    for (int i = NUM_DECODES - 1; i >= 0; i--) begin
+    for (int i = DECODE_COUNT - 1; i >= 0; i--) begin
       if (todo_q[i]) begin
         abort_found = 1'b1;
         abort_first = DEC_IDX_W'(i);
@@ -152,7 +158,7 @@ module umt_sched_close
     end_rec = '0;
     end_rec.hdr.rec_type = REC_SLOT_END;
     end_rec.hdr.slot = counts.slot;
-    end_rec.decodes = FIELD_W'(counts.decodes);
+    end_rec.decodes = counts.decodes;
     end_rec.skips = counts.skips;
     end_rec.aborts = aborts_q;
     end_rec.pairs = counts.pairs;

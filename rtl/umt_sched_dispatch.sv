@@ -1,7 +1,10 @@
 module umt_sched_dispatch
   import umt_pkg::*;
   import umt_sched_pkg::*;
-(
+#(
+  parameter int unsigned DECODE_COUNT = NUM_DECODES,
+  localparam int unsigned DEC_IDX_W = $clog2(DECODE_COUNT)
+) (
   input logic clk_i,
   input logic rst_ni,
   input logic slot_tick_i,
@@ -47,7 +50,7 @@ module umt_sched_dispatch
   logic [NUM_CTX-1:0][NUM_AL-1:0][DEC_IDX_W-1:0] head_q;
   logic [NUM_CTX-1:0][NUM_AL-1:0][DEC_IDX_W-1:0] tail_q;
   logic [NUM_CTX-1:0][NUM_AL-1:0] list_used_q;
-  logic [NUM_CTX-1:0][NUM_DECODES-1:0][DEC_IDX_W-1:0] next_q;
+  logic [NUM_CTX-1:0][DECODE_COUNT-1:0][DEC_IDX_W-1:0] next_q;
 
   disp_state_e state_q;
   logic ctx_q;

@@ -1,6 +1,10 @@
 module umt_sched_enum
   import umt_pkg::*;
-(
+#(
+  parameter int unsigned DESC_COUNT = NUM_DESC,
+  parameter int unsigned CAND_COUNT = NUM_CAND,
+  parameter int unsigned CCE_COUNT = BANK_CCES
+) (
   input logic clk_i,
   input logic rst_ni,
 
@@ -17,9 +21,9 @@ module umt_sched_enum
   input logic [NUM_RNTI_SETS-1:0][NUM_RNTI-1:0] rnti_set_i,
   input rnti_entry_t [NUM_RNTI-1:0] rnti_pool_i,
   input coreset_t [NUM_CELLS-1:0] dec_coreset_i,
-  input logic [BANK_CCES-1:0] cce_valid_i,
-  input logic [BANK_CCES-1:0] cce_zero_i,
-  input logic [BANK_CCES-1:0] cce_sat_i,
+  input logic [CCE_COUNT-1:0] cce_valid_i,
+  input logic [CCE_COUNT-1:0] cce_zero_i,
+  input logic [CCE_COUNT-1:0] cce_sat_i,
 
   output logic pair_valid_o,
   output sched_pair_t pair_o,
@@ -27,11 +31,12 @@ module umt_sched_enum
 );
   `include "umt_assert.svh"
 
-  localparam int unsigned PAIR_BUDGET = 2 * NUM_CAND;
+  localparam int unsigned PAIR_BUDGET = 2 * CAND_COUNT;
   localparam int unsigned PAIR_W = $clog2(PAIR_BUDGET + 1);
   localparam int unsigned NUM_AL = 5;
   localparam int unsigned GLOBAL_W = CCE_W + 1;
   localparam int unsigned CELL_IDX_W = (NUM_CELLS > 1) ? $clog2(NUM_CELLS) : 1;
+  localparam int unsigned GROUP_W = $clog2(CCE_COUNT);
 
   typedef enum logic [2:0] {
     WALK_IDLE,
@@ -70,9 +75,9 @@ module umt_sched_enum
   sched_pair_t s2_q;
 
   // aligned and/or reductions of the cce flags, one vector per aggregation level
-  logic [NUM_AL-1:0][BANK_CCES-1:0] valid_red;
-  logic [NUM_AL-1:0][BANK_CCES-1:0] zero_red;
-  logic [NUM_AL-1:0][BANK_CCES-1:0] sat_red;
+  logic [NUM_AL-1:0][CCE_COUNT-1:0] valid_red;
+  logic [NUM_AL-1:0][CCE_COUNT-1:0] zero_red;
+  logic [NUM_AL-1:0][CCE_COUNT-1:0] sat_red;
 
   always_comb begin
     valid_red = '0;
@@ -82,7 +87,7 @@ module umt_sched_enum
     zero_red[0] = cce_zero_i;
     sat_red[0] = cce_sat_i;
     for (int level = 1; level < NUM_AL; level++) begin
-      for (int i = 0; i < (BANK_CCES >> level); i++) begin
+      for (int i = 0; i < (CCE_COUNT >> level); i++) begin
         valid_red[level][i] = valid_red[level-1][2*i] & valid_red[level-1][2*i+1];
         zero_red[level][i] = zero_red[level-1][2*i] | zero_red[level-1][2*i+1];
         sat_red[level][i] = sat_red[level-1][2*i] | sat_red[level-1][2*i+1];
@@ -96,7 +101,7 @@ module umt_sched_enum
   // walker
   assign cand_pos = (CAND_CNT_W + 1)'(desc_q.cand_first) + (CAND_CNT_W + 1)'(cand_off_q);
   assign last_cand = (cand_off_q + 1'b1 == desc_q.cand_count) ||
-                     (cand_pos + 1'b1 == (CAND_CNT_W + 1)'(NUM_CAND));
+                     (cand_pos + 1'b1 == (CAND_CNT_W + 1)'(CAND_COUNT));
   assign last_size = !desc_q.two_sizes || size_sel_q;
   assign at_budget = (pairs_q == PAIR_W'(PAIR_BUDGET));
   assign pick_valid = (state_q == WALK_PAIRS) && advance && !at_budget && !kill_i;
@@ -127,7 +132,7 @@ module umt_sched_enum
         cand_off_d = '0;
         size_sel_d = 1'b0;
         if (desc_i.valid && (desc_i.cand_count != '0) &&
-            ((CAND_CNT_W)'(desc_i.cand_first) < (CAND_CNT_W)'(NUM_CAND))) begin
+            ((CAND_CNT_W)'(desc_i.cand_first) < (CAND_CNT_W)'(CAND_COUNT))) begin
           state_d = WALK_PAIRS;
         end else begin
           state_d = WALK_NEXT;
@@ -153,7 +158,7 @@ module umt_sched_enum
         end
       end
       WALK_NEXT: begin
-        if (desc_ptr_q == DESC_W'(NUM_DESC - 1)) begin
+        if (desc_ptr_q == DESC_W'(DESC_COUNT - 1)) begin
           state_d = WALK_DRAIN;
         end else begin
           desc_ptr_d = desc_ptr_q + 1'b1;
@@ -237,7 +242,7 @@ module umt_sched_enum
     logic [K_W:0] k_bits;
     logic [E_W-1:0] e_bits;
     logic [NUM_RNTI-1:0] pool_valid;
-    logic [CCE_W-1:0] group;
+    logic [GROUP_W-1:0] group;
     logic all_valid;
 
     cell_ok = (32'(s1_q.desc.cell_id) < NUM_CELLS);
@@ -254,7 +259,7 @@ module umt_sched_enum
     for (int r = 0; r < NUM_RNTI; r++) begin
       pool_valid[r] = rnti_pool_i[r].valid;
     end
-    group = CCE_W'(global_cce >> s1_q.cand.al);
+    group = GROUP_W'(global_cce >> s1_q.cand.al);
     all_valid = al_ok && valid_red[al_ok ? s1_q.cand.al : AL1][group];
 
     check.entry.cell_id = s1_q.desc.cell_id;
@@ -273,7 +278,7 @@ module umt_sched_enum
     if (!al_ok) begin
       check.reason = SKIP_AL_INVALID;
     end else if (!cell_ok || (cs_num_cce == '0) || (cce_end > (GLOBAL_W + 1)'(cs_num_cce)) ||
-                 (global_end > (GLOBAL_W + 1)'(BANK_CCES))) begin
+                 (global_end > (GLOBAL_W + 1)'(CCE_COUNT))) begin
       check.reason = SKIP_CCE_RANGE;
     end else if ((s1_q.cand.first_cce & CCE_W'(group_cces - 1'b1)) != '0) begin
       check.reason = SKIP_ALIGN;
@@ -309,7 +314,7 @@ module umt_sched_enum
 
   `UMT_ASSERT(pair_held_while_stalled, pair_valid_o && stall_i |=> pair_valid_o && $stable(pair_o))
   `UMT_ASSERT(pairs_within_budget, pairs_q <= PAIR_W'(PAIR_BUDGET))
-  `UMT_ASSERT(cand_index_in_table, pick_valid |-> cand_pos < (CAND_CNT_W + 1)'(NUM_CAND))
+  `UMT_ASSERT(cand_index_in_table, pick_valid |-> cand_pos < (CAND_CNT_W + 1)'(CAND_COUNT))
   `UMT_ASSERT(no_start_while_busy, start_i |-> state_q == WALK_IDLE)
 
 endmodule

@@ -1,7 +1,13 @@
 module umt_sched_merge
   import umt_pkg::*;
   import umt_sched_pkg::*;
-(
+#(
+  parameter int unsigned DECODE_COUNT = NUM_DECODES,
+  parameter int unsigned CCE_COUNT = BANK_CCES,
+  parameter int unsigned CLASS_COUNT = NUM_CLASSES,
+  localparam int unsigned DEC_IDX_W = $clog2(DECODE_COUNT),
+  localparam int unsigned DEC_CNT_W = $clog2(DECODE_COUNT + 1)
+) (
   input logic clk_i,
   input logic rst_ni,
 
@@ -31,10 +37,37 @@ module umt_sched_merge
 );
   `include "umt_assert.svh"
 
+  localparam int unsigned CLASS_W = $clog2(CLASS_COUNT);
+
+  // merge index: one word per (global first cce, al), one entry per class in each word
+  localparam int unsigned INDEX_WORDS = CCE_COUNT + CCE_COUNT / 2 + CCE_COUNT / 4 +
+                                        CCE_COUNT / 8 + CCE_COUNT / 16;
+  localparam int unsigned INDEX_ADDR_W = $clog2(INDEX_WORDS);
+
+  typedef struct packed {
+    logic [CELL_IDX_W-1:0] cell_id;
+    logic [DEC_IDX_W-1:0] dec_idx;
+  } index_entry_t;
+
+  typedef index_entry_t [CLASS_COUNT-1:0] index_word_t;
+
+  // first word of each aggregation level
+  function automatic logic [INDEX_ADDR_W-1:0] index_addr(al_e al, logic [CCE_W-1:0] global_cce);
+    logic [INDEX_ADDR_W-1:0] base;
+    case (al)
+      AL1: base = INDEX_ADDR_W'(0);
+      AL2: base = INDEX_ADDR_W'(CCE_COUNT);
+      AL4: base = INDEX_ADDR_W'(CCE_COUNT + CCE_COUNT / 2);
+      AL8: base = INDEX_ADDR_W'(CCE_COUNT + CCE_COUNT / 2 + CCE_COUNT / 4);
+      default: base = INDEX_ADDR_W'(CCE_COUNT + CCE_COUNT / 2 + CCE_COUNT / 4 + CCE_COUNT / 8);
+    endcase
+    return base + INDEX_ADDR_W'(global_cce >> al);
+  endfunction
+
   // class table
-  logic [NUM_CELLS-1:0][NUM_CLASSES-1:0] class_valid_q;
-  logic [NUM_CELLS-1:0][NUM_CLASSES-1:0][A_W-1:0] class_size_q;
-  logic [NUM_CELLS-1:0][NUM_CLASSES-1:0][CINIT_W-1:0] class_cinit_q;
+  logic [NUM_CELLS-1:0][CLASS_COUNT-1:0] class_valid_q;
+  logic [NUM_CELLS-1:0][CLASS_COUNT-1:0][A_W-1:0] class_size_q;
+  logic [NUM_CELLS-1:0][CLASS_COUNT-1:0][CINIT_W-1:0] class_cinit_q;
   logic [CELL_IDX_W-1:0] pair_cell;
   logic class_hit;
   logic [CLASS_W-1:0] class_hit_idx;
@@ -46,15 +79,15 @@ module umt_sched_merge
   logic [INDEX_ADDR_W-1:0] pair_addr;
 
   // merge index
-  logic [INDEX_WORDS-1:0][NUM_CLASSES-1:0] index_valid_q;
+  logic [INDEX_WORDS-1:0][CLASS_COUNT-1:0] index_valid_q;
   logic [$bits(index_word_t)-1:0] index_rdata;
   logic index_we;
   index_word_t index_wdata;
-  logic [NUM_CLASSES-1:0] index_wvalid;
+  logic [CLASS_COUNT-1:0] index_wvalid;
   logic index_fwd_q;
   logic [INDEX_ADDR_W-1:0] index_fwd_addr_q;
   index_word_t index_fwd_word_q;
-  logic [NUM_CLASSES-1:0] index_fwd_valid_q;
+  logic [CLASS_COUNT-1:0] index_fwd_valid_q;
 
   // lookup stage
   logic p1_valid_q;
@@ -62,9 +95,9 @@ module umt_sched_merge
   logic p1_class_ok_q;
   logic [CLASS_W-1:0] p1_class_q;
   logic [INDEX_ADDR_W-1:0] p1_addr_q;
-  logic [NUM_CLASSES-1:0] p1_index_valid_q;
+  logic [CLASS_COUNT-1:0] p1_index_valid_q;
   index_word_t p1_word;
-  logic [NUM_CLASSES-1:0] p1_word_valid;
+  logic [CLASS_COUNT-1:0] p1_word_valid;
   index_entry_t p1_entry;
   logic p1_candidate;
   logic p1_hit;
@@ -90,7 +123,7 @@ module umt_sched_merge
     class_hit_idx = '0;
     class_free_any = 1'b0;
     class_free_idx = '0;
-    for (int c = NUM_CLASSES - 1; c >= 0; c--) begin
+    for (int c = CLASS_COUNT - 1; c >= 0; c--) begin
       if (class_valid_q[pair_cell][c] && (class_size_q[pair_cell][c] == pair_i.entry.dci_size) &&
           (class_cinit_q[pair_cell][c] == pair_i.entry.cinit)) begin
         class_hit = 1'b1;
@@ -173,7 +206,7 @@ module umt_sched_merge
   assign p1_candidate = p1_valid_q && (p1_pair_q.reason == SKIP_NONE) && p1_class_ok_q;
   assign p1_hit = p1_candidate && p1_word_valid[p1_class_q] &&
                   (p1_entry.cell_id == p1_pair_q.entry.cell_id[CELL_IDX_W-1:0]);
-  assign p1_full = (decodes_i == DEC_CNT_W'(NUM_DECODES));
+  assign p1_full = (decodes_i == DEC_CNT_W'(DECODE_COUNT));
   assign p1_new = p1_candidate && !p1_hit && !p1_full;
 
   // an entry held by a decode of another cell stays with it, and the pair is decoded on
@@ -183,7 +216,7 @@ module umt_sched_merge
     index_wdata = p1_word;
     index_wdata[p1_class_q].cell_id = p1_pair_q.entry.cell_id[CELL_IDX_W-1:0];
     index_wdata[p1_class_q].dec_idx = DEC_IDX_W'(decodes_i);
-    index_wvalid = p1_word_valid | (NUM_CLASSES'(1) << p1_class_q);
+    index_wvalid = p1_word_valid | (CLASS_COUNT'(1) << p1_class_q);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
