@@ -22,15 +22,29 @@ context.
 =================== ===== ==============================================================
 Module              Lines Contents
 =================== ===== ==============================================================
-umt_sched           429   slot contexts, decode list RAMs, engine reports, errors, busy
-umt_sched_enum      278   descriptor and candidate walk, validation
-umt_sched_merge     269   class table, merge index, decode list updates
-umt_sched_dispatch  183   per-level lists, dispatch and job assembly
-umt_sched_close     233   skip store, SKIP, ABORT and SLOT_END records, record FIFO
-umt_sched_pkg       77    context and list types, merge index layout
+umt_sched           450   slot contexts, decode list RAMs, engine reports, errors, busy
+umt_sched_enum      283   descriptor and candidate walk, validation
+umt_sched_merge     295   class table, merge index and its layout, decode list updates
+umt_sched_dispatch  186   per-level lists, dispatch and job assembly
+umt_sched_close     239   skip store, SKIP, ABORT and SLOT_END records, record FIFO
+umt_sched_pkg       53    context, decode word and skip entry types
 =================== ===== ==============================================================
 
 The line counts are lines of logic, which excludes blank lines and comments.
+
+The sizes are parameters of umt_sched, passed down to the submodules that use them. They
+default to the build's sizes, and a proof can use a smaller instance. Record and job
+fields keep the widths of the shared package, so a smaller instance zero-extends them.
+
+============= ============ ==========================================================
+Parameter     Default      Sets
+============= ============ ==========================================================
+DESC_COUNT    NUM_DESC     descriptors walked
+CAND_COUNT    NUM_CAND     candidate table end, pair budget, skip store depth
+DECODE_COUNT  NUM_DECODES  decode list depth and the per-decode state bits
+CCE_COUNT     BANK_CCES    CCE flag inputs, CCE range check, merge index words
+CLASS_COUNT   8            (size, CINIT) classes per cell
+============= ============ ==========================================================
 
 Slot contexts
 -------------
