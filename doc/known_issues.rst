@@ -118,11 +118,14 @@ Failing tests
      - The interface specification (section Scheduling) now stops the enumeration at a
        deadline that comes before its end: the pairs enumerated keep their outcome (every
        decode of the slot is aborted at stage 0), the rest get no record, and SLOT_END
-       and ERR_STATUS carry ENUM_DEADLINE. The block does this, but the test and the
-       reference model still expect an ABORT record for every pair of the slot, so the
-       test fails at the first deadline (one cycle after the start). The case needs two
-       ticks closer together than the enumeration of the slot, or the enumeration held
-       back by a full SKIP store.
+       and ERR_STATUS carry ENUM_DEADLINE. The block does this in the small build (seeds
+       1 and 47), but the test and the reference model still expect an ABORT record for
+       every pair of the slot, so the test fails at its first deadline. The large build
+       has not been run since the change. The case needs two ticks closer together than
+       the enumeration of the slot, or the enumeration held back by a full SKIP store.
+       A deadline one cycle after the start, in the cycle in which the slot samples its
+       tables, has not been simulated, because the testbench's tick task cannot pulse in
+       consecutive cycles (the smallest spacing the test reaches is three cycles).
    * - merge_deadline, both builds
      - The test expects a SLOT_END for each of its four slots, but the firmware hold
        during the last slot's period keeps the second slot writing its ABORT records at
