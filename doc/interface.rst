@@ -351,9 +351,11 @@ aggregation level down, in enumeration order within a level, each to the lowest-
 engine whose setup stage is free. Screen settings are sampled per decode at dispatch.
 
 Enumeration of a slot ends in cycle T + W + 3, where T is the tick's cycle of the tick
-that started the slot and W is the number of walk cycles. Every descriptor walked takes
-2 + n walk cycles, where n is the number of its pairs that are walked (0 when VALID is 0
-or CAND_FIRST is past the table's end). The walk stops after the last descriptor, or at
+that started the slot and W is the number of walk cycles. The walk cycles run from
+T + 2. Every descriptor walked takes 2 + n of them (its load, one per pair and one to
+move on), where n is the number of its pairs that are walked (0 when VALID is 0 or
+CAND_FIRST is past the table's end), so the first pair is walked in cycle T + 3. A pair
+walked in cycle c is enumerated when the deadline's cycle is c + 3 or later. The walk stops after the last descriptor, or at
 the descriptor whose next pair would exceed 2 x NUM_CAND. Cycles in which the scheduler
 holds back a pair for want of SKIP record space (scheduler chapter, section Closing and
 records) come on top.

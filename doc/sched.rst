@@ -240,7 +240,7 @@ record backpressure and a free engine.
 Step                                                Cycles
 =================================================== ================================
 tables sampled, walk started                        T + 1
-first descriptor loaded                             T + 2
+first descriptor loaded (its LOAD cycle)            T + 2
 walk, per descriptor                                2 + pairs
 walk of W cycles to the end of enumeration          T + W + 3
 pair from its walk cycle to P0                      2
