@@ -22,15 +22,29 @@ context.
 =================== ===== ==============================================================
 Module              Lines Contents
 =================== ===== ==============================================================
-umt_sched           419   slot contexts, decode list RAMs, engine reports, errors, busy
-umt_sched_enum      274   descriptor and candidate walk, validation
-umt_sched_merge     269   class table, merge index, decode list updates
-umt_sched_dispatch  183   per-level lists, dispatch and job assembly
-umt_sched_close     232   skip store, SKIP, ABORT and SLOT_END records, record FIFO
-umt_sched_pkg       76    context and list types, merge index layout
+umt_sched           450   slot contexts, decode list RAMs, engine reports, errors, busy
+umt_sched_enum      283   descriptor and candidate walk, validation
+umt_sched_merge     295   class table, merge index and its layout, decode list updates
+umt_sched_dispatch  186   per-level lists, dispatch and job assembly
+umt_sched_close     239   skip store, SKIP, ABORT and SLOT_END records, record FIFO
+umt_sched_pkg       53    context, decode word and skip entry types
 =================== ===== ==============================================================
 
 The line counts are lines of logic, which excludes blank lines and comments.
+
+The sizes are parameters of umt_sched, passed down to the submodules that use them. They
+default to the build's sizes, and a proof can use a smaller instance. Record and job
+fields keep the widths of the shared package, so a smaller instance zero-extends them.
+
+============= ============ ==========================================================
+Parameter     Default      Sets
+============= ============ ==========================================================
+DESC_COUNT    NUM_DESC     descriptors walked
+CAND_COUNT    NUM_CAND     candidate table end, pair budget, skip store depth
+DECODE_COUNT  NUM_DECODES  decode list depth and the per-decode state bits
+CCE_COUNT     BANK_CCES    CCE flag inputs, CCE range check, merge index words
+CLASS_COUNT   8            (size, CINIT) classes per cell
+============= ============ ==========================================================
 
 Slot contexts
 -------------
@@ -113,8 +127,9 @@ decode      log2 decodes index of the decode in the context's list
 The word address is the level's first word (0, 256, 384, 448 and 480 for AL1 to AL16)
 plus the global first CCE divided by the AL. A hit needs a set valid bit and an equal
 cell. Firmware must keep cells apart, but the cell is stored and compared so that two
-cells with overlapping CCE ranges are never merged. Such a pair is treated as a miss
-and takes the entry over.
+cells with overlapping CCE ranges are never merged. A pair that finds its entry held by
+a decode of another cell becomes a new decode of its own and leaves the entry as it
+is, so later pairs of the cell that created the entry still merge with it.
 
 Merging
 -------
@@ -225,7 +240,7 @@ record backpressure and a free engine.
 Step                                                Cycles
 =================================================== ================================
 tables sampled, walk started                        T + 1
-first descriptor loaded                             T + 2
+first descriptor loaded (its LOAD cycle)            T + 2
 walk, per descriptor                                2 + pairs
 walk of W cycles to the end of enumeration          T + W + 3
 pair from its walk cycle to P0                      2
