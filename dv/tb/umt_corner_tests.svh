@@ -923,10 +923,11 @@ class umt_corner_tests extends umt_dir_tests;
   endtask
 
   // walk cycle of every pair after the tick's cycle that starts the slot, and the walk's
-  // length W: each descriptor takes a cycle to load, one per pair and one to move on
+  // length W: the walk starts two cycles after the tick, and each descriptor takes a cycle
+  // to load, one per pair and one to move on
   static function void walk_timing(umt_slot_txn txn, ref int unsigned pair_cycles[$],
                                    output int unsigned walk);
-    int unsigned next = 1;
+    int unsigned next = 2;
     pair_cycles.delete();
     foreach (txn.desc[d]) begin
       int unsigned pairs = 0;
@@ -939,7 +940,7 @@ class umt_corner_tests extends umt_dir_tests;
       for (int unsigned p = 0; p < pairs; p++) pair_cycles.push_back(next + 1 + p);
       next += 2 + pairs;
     end
-    walk = next - 1;
+    walk = next - 2;
   endfunction
 
   // one slot of the tables with its deadline about offset cycles after its start; a
