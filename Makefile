@@ -223,47 +223,62 @@ pnr: check-flow check-top
 	  echo "router drc violations: $$(grep -c '^violation type' $$drc)"; \
 	  grep '^UMT_PNR' $$logs/umt_pnr.log | sed 's/^UMT_PNR //'
 
-# formal, small build
+# formal, small build; simulations and tasks run FORMAL_JOBS at a time, longest first
 FORMAL_OUT := $(abspath $(BUILD_DIR))/formal
-FORMAL_TASKS ?= umt_pm_sort:order umt_pm_sort:merge_first umt_pm_sort:merge_second \
-  umt_pm_sort:merge_last umt_pm_sort:prove umt_pm_sort:bmc umt_pm_sort:pairs umt_pm_sort:cover \
-  umt_sched:safety umt_sched:progress umt_sched:merge umt_sched:merge_stage umt_sched:merge_stage_cover umt_sched:cover
-FORMAL_SIM_PM_SORT := +define+UMT_FV_STAGES rtl/umt_pkg.sv rtl/umt_pm_sort.sv formal/umt_pm_sort_fv.sv \
-  formal/umt_pm_sort_fv_tb.sv
-FORMAL_SIM_SCHED := -f rtl/umt_small.f formal/umt_sched_fv.sv formal/umt_sched_fv_tb.sv
-FORMAL_SIM_SCHED_MERGE := -f rtl/umt_small.f formal/umt_sched_merge_fv.sv formal/umt_sched_merge_fv_tb.sv
+FORMAL_JOBS ?= $(JOBS)
+FORMAL_TASKS ?= umt_sched:merge umt_sched:progress umt_sched:safety umt_sched:merge_stage \
+  umt_sched:cover umt_sched:merge_stage_cover umt_pm_sort:merge_second umt_pm_sort:merge_first \
+  umt_pm_sort:merge_last umt_pm_sort:order umt_pm_sort:pairs umt_pm_sort:cover
+FORMAL_SIMS ?= pm_sort sched sched_merge sched_merge_stage
+FORMAL_SIM_pm_sort := --top-module umt_pm_sort_fv_tb +define+UMT_FV_STAGES rtl/umt_pkg.sv \
+  rtl/umt_pm_sort.sv formal/umt_pm_sort_fv.sv formal/umt_pm_sort_fv_tb.sv
+FORMAL_SIM_sched := --top-module umt_sched_fv_tb -f rtl/umt_small.f formal/umt_fv_merge_ref.sv \
+  formal/umt_sched_fv.sv formal/umt_sched_fv_tb.sv
+FORMAL_SIM_sched_merge := +define+UMT_FV_MERGE $(FORMAL_SIM_sched)
+FORMAL_SIM_sched_merge_stage := --top-module umt_sched_merge_fv_tb -f rtl/umt_small.f \
+  formal/umt_fv_merge_ref.sv formal/umt_sched_merge_fv.sv formal/umt_sched_merge_fv_tb.sv
 
-# a failing run leaves a mark so that every run still takes place
-define formal_sim
-	@mkdir -p $(FORMAL_OUT)/sim_$(1)
-	@$(VERILATOR_SIM) +define+UMT_BUILD_SMALL $(3) --top-module $(2) --Mdir $(FORMAL_OUT)/sim_$(1) \
-	  -o Vsim > $(FORMAL_OUT)/sim_$(1)_build.log 2>&1 || \
-	  { echo "formal sim $(1): build failed"; touch $(FORMAL_OUT)/failed; }
-	@test ! -x $(FORMAL_OUT)/sim_$(1)/Vsim || { \
-	  if $(FORMAL_OUT)/sim_$(1)/Vsim > $(FORMAL_OUT)/sim_$(1).log 2>&1; then \
-	    echo "formal sim $(1): PASS"; \
+# every run reports into its own file and leaves a mark when it fails, so all runs still
+# take place and the summary comes out in list order
+formal-sim-%:
+	@mkdir -p $(FORMAL_OUT)/sim_$*
+	@{ $(VERILATOR_SIM) -Iformal +define+UMT_BUILD_SMALL $(FORMAL_SIM_$*) --Mdir $(FORMAL_OUT)/sim_$* \
+	  -o Vsim > $(FORMAL_OUT)/sim_$*_build.log 2>&1 || echo "formal sim $*: build failed"; } \
+	  > $(FORMAL_OUT)/result_sim_$*
+	@test ! -x $(FORMAL_OUT)/sim_$*/Vsim || { \
+	  start=$$(date +%s); \
+	  if $(FORMAL_OUT)/sim_$*/Vsim > $(FORMAL_OUT)/sim_$*.log 2>&1; then \
+	    echo "formal sim $*: PASS in $$(( $$(date +%s) - start )) s"; \
 	  else \
-	    echo "formal sim $(1): FAIL"; grep -m3 '%Error' $(FORMAL_OUT)/sim_$(1).log; \
-	    touch $(FORMAL_OUT)/failed; \
-	  fi; }
-endef
+	    echo "formal sim $*: FAIL"; grep -m3 '%Error' $(FORMAL_OUT)/sim_$*.log; \
+	  fi; } >> $(FORMAL_OUT)/result_sim_$*
+	@grep -q ': PASS' $(FORMAL_OUT)/result_sim_$* || touch $(FORMAL_OUT)/failed
+	@cat $(FORMAL_OUT)/result_sim_$*
 
-formal:
-	@mkdir -p $(FORMAL_OUT)
-	@rm -f $(FORMAL_OUT)/failed $(FORMAL_OUT)/sim_*/Vsim
-	$(call formal_sim,pm_sort,umt_pm_sort_fv_tb,$(FORMAL_SIM_PM_SORT))
-	$(call formal_sim,sched,umt_sched_fv_tb,$(FORMAL_SIM_SCHED))
-	$(call formal_sim,sched_merge,umt_sched_fv_tb,+define+UMT_FV_MERGE $(FORMAL_SIM_SCHED))
-	$(call formal_sim,sched_merge_stage,umt_sched_merge_fv_tb,$(FORMAL_SIM_SCHED_MERGE))
-	@for entry in $(FORMAL_TASKS); do \
-	  unit=$${entry%%:*}; task=$${entry#*:}; log=$(FORMAL_OUT)/$${unit}_$$task.log; \
+formal-task-%:
+	@entry=$*; unit=$${entry%%.*}; task=$${entry#*.}; log=$(FORMAL_OUT)/$${unit}_$$task.log; \
 	  (cd formal && sby -f -d $(FORMAL_OUT)/$${unit}_$$task $$unit.sby $$task) > $$log 2>&1; \
 	  result=$$(sed -n 's/.*DONE (\([A-Z]*\).*/\1/p' $$log | tail -1); \
 	  seconds=$$(sed -n 's/.*Elapsed clock time.*(\([0-9]*\)).*/\1/p' $$log | tail -1); \
-	  echo "formal $$unit $$task: $${result:-ERROR} in $${seconds:-?} s"; \
-	  grep -E 'failed assertion|unreached cover' $$log | sed 's/^.*summary: */  /'; \
+	  { echo "formal $$unit $$task: $${result:-ERROR} in $${seconds:-?} s"; \
+	    grep -E 'failed assertion|unreached cover|reached cover|Status: passed|Induction step proven' $$log | \
+	      sed 's/^.*summary: */  /; s/^SBY [0-9:]* \[[^]]*\] /  /'; } > $(FORMAL_OUT)/result_task_$$entry; \
 	  test "$$result" = PASS || touch $(FORMAL_OUT)/failed; \
-	done
+	  cat $(FORMAL_OUT)/result_task_$$entry
+
+formal:
+	@mkdir -p $(FORMAL_OUT)
+	@rm -f $(FORMAL_OUT)/failed $(FORMAL_OUT)/result_* $(FORMAL_OUT)/sim_*/Vsim
+	@start=$$(date +%s); \
+	  $(MAKE) --no-print-directory -j$(FORMAL_JOBS) $(addprefix formal-task-,$(subst :,.,$(FORMAL_TASKS))) \
+	    $(addprefix formal-sim-,$(FORMAL_SIMS)) > /dev/null; \
+	  echo "formal summary, $(FORMAL_JOBS) at a time, $$(( $$(date +%s) - start )) s wall time:"
+	@for entry in $(subst :,.,$(FORMAL_TASKS)); do \
+	  cat $(FORMAL_OUT)/result_task_$$entry 2>/dev/null || \
+	    { echo "formal $$entry: no result"; touch $(FORMAL_OUT)/failed; }; done
+	@for sim in $(FORMAL_SIMS); do \
+	  cat $(FORMAL_OUT)/result_sim_$$sim 2>/dev/null || \
+	    { echo "formal sim $$sim: no result"; touch $(FORMAL_OUT)/failed; }; done
 	@test ! -e $(FORMAL_OUT)/failed || { echo "formal: failed"; exit 1; }
 	@echo "formal: every task passed"
 

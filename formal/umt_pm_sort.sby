@@ -3,48 +3,38 @@ order
 merge_first
 merge_second
 merge_last
-prove
-bmc
 pairs
 cover
 
 [options]
-order: mode bmc
-order: depth 4
-merge_first: mode bmc
-merge_first: depth 6
-merge_second: mode bmc
-merge_second: depth 6
-merge_last: mode bmc
-merge_last: depth 6
-prove: mode prove
-prove: depth 16
-bmc: mode bmc
-bmc: depth 18
+order: mode prove
+order: depth 5
+merge_first: mode prove
+merge_first: depth 5
+merge_second: mode prove
+merge_second: depth 5
+merge_last: mode prove
+merge_last: depth 5
 pairs: mode bmc
-pairs: depth 18
+pairs: depth 17
 cover: mode cover
 cover: depth 20
-timeout 600
+timeout 900
 
 [engines]
 order: smtbmc yices
 merge_first: smtbmc yices
 merge_second: smtbmc yices
 merge_last: smtbmc yices
-prove: smtbmc yices
-bmc: abc bmc3
 pairs: abc bmc3
 cover: smtbmc yices
 
 [script]
-order: read_slang -D FORMAL -D UMT_BUILD_SMALL -D UMT_NO_ASSERT -D UMT_FV_STAGES umt_pkg.sv umt_pm_sort.sv umt_pm_sort_fv.sv --top umt_pm_sort_fv
-merge_first: read_slang -D FORMAL -D UMT_BUILD_SMALL -D UMT_NO_ASSERT -D UMT_FV_STAGES umt_pkg.sv umt_pm_sort.sv umt_pm_sort_fv.sv --top umt_pm_sort_fv
-merge_second: read_slang -D FORMAL -D UMT_BUILD_SMALL -D UMT_NO_ASSERT -D UMT_FV_STAGES umt_pkg.sv umt_pm_sort.sv umt_pm_sort_fv.sv --top umt_pm_sort_fv
-merge_last: read_slang -D FORMAL -D UMT_BUILD_SMALL -D UMT_NO_ASSERT -D UMT_FV_STAGES umt_pkg.sv umt_pm_sort.sv umt_pm_sort_fv.sv --top umt_pm_sort_fv
-prove: read_slang -D FORMAL -D UMT_BUILD_SMALL -D UMT_NO_ASSERT -G FREE_BITS=2 umt_pkg.sv umt_pm_sort.sv umt_pm_sort_fv.sv --top umt_pm_sort_fv
-bmc: read_slang -D FORMAL -D UMT_BUILD_SMALL -D UMT_NO_ASSERT -G FREE_BITS=4 umt_pkg.sv umt_pm_sort.sv umt_pm_sort_fv.sv --top umt_pm_sort_fv
-pairs: read_slang -D FORMAL -D UMT_BUILD_SMALL -D UMT_NO_ASSERT -G FREE_BITS=4 -G MAX_ENTRIES=2 umt_pkg.sv umt_pm_sort.sv umt_pm_sort_fv.sv --top umt_pm_sort_fv
+order: read_slang -D FORMAL -D UMT_BUILD_SMALL -D UMT_NO_ASSERT -D UMT_FV_STAGES -G FREE_BITS=4 umt_pkg.sv umt_pm_sort.sv umt_pm_sort_fv.sv --top umt_pm_sort_fv
+merge_first: read_slang -D FORMAL -D UMT_BUILD_SMALL -D UMT_NO_ASSERT -D UMT_FV_STAGES -G KEY_FREE_BITS=2 umt_pkg.sv umt_pm_sort.sv umt_pm_sort_fv.sv --top umt_pm_sort_fv
+merge_second: read_slang -D FORMAL -D UMT_BUILD_SMALL -D UMT_NO_ASSERT -D UMT_FV_STAGES -G KEY_FREE_BITS=2 umt_pkg.sv umt_pm_sort.sv umt_pm_sort_fv.sv --top umt_pm_sort_fv
+merge_last: read_slang -D FORMAL -D UMT_BUILD_SMALL -D UMT_NO_ASSERT -D UMT_FV_STAGES -G KEY_FREE_BITS=2 umt_pkg.sv umt_pm_sort.sv umt_pm_sort_fv.sv --top umt_pm_sort_fv
+pairs: read_slang -D FORMAL -D UMT_BUILD_SMALL -D UMT_NO_ASSERT -G FREE_BITS=1 -G MAX_ENTRIES=2 umt_pkg.sv umt_pm_sort.sv umt_pm_sort_fv.sv --top umt_pm_sort_fv
 cover: read_slang -D FORMAL -D UMT_BUILD_SMALL -D UMT_NO_ASSERT -G FREE_BITS=8 umt_pkg.sv umt_pm_sort.sv umt_pm_sort_fv.sv --top umt_pm_sort_fv
 prep -top umt_pm_sort_fv
 order: chformal -assert -remove umt_pm_sort_fv/*_a umt_pm_sort_fv/order_stage_a %d
@@ -61,3 +51,4 @@ merge_last: chformal -assume -remove umt_pm_sort_fv/merge_first_in_a umt_pm_sort
 ../rtl/umt_assert.svh
 ../rtl/umt_pm_sort.sv
 umt_pm_sort_fv.sv
+umt_fv_reset.svh

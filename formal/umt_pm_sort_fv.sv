@@ -4,7 +4,9 @@ module umt_pm_sort_fv
   // low metric bits left free in proofs, see narrow below
   parameter int unsigned FREE_BITS = PM_W,
   // valid entries per path, 2 for the single-bit and repetition shape
-  parameter int unsigned MAX_ENTRIES = LIST_SIZE
+  parameter int unsigned MAX_ENTRIES = LIST_SIZE,
+  // free low metric bits of the keys that enter a merge layer in the stage proofs
+  parameter int unsigned KEY_FREE_BITS = PM_W
 ) (
   input logic clk_i,
   input logic rst_ni,
@@ -110,18 +112,9 @@ module umt_pm_sort_fv
 
   request_legal_a : assume property (@(posedge clk_i) !in_valid_i || request_legal);
 
-`ifdef FORMAL
-  logic started_q = 1'b0;
-
-  always_ff @(posedge clk_i) begin
-    started_q <= 1'b1;
-  end
-
-  always_comb begin
-    if (!started_q) begin
-      assume (!rst_ni);
-    end
-  end
+// the stage checks hold for any register contents, so their proofs may start anywhere
+`ifndef UMT_FV_FREE_START
+`include "umt_fv_reset.svh"
 `endif
 
   // request copy beside the pipe
@@ -223,6 +216,7 @@ module umt_pm_sort_fv
           distinct_ok = 1'b0;
         end
       end
+`ifndef UMT_FV_FREE_START
       found = 1'b0;
       for (int path = 0; path < LIST_SIZE; path++) begin
         for (int entry = 0; entry < LIST_SIZE; entry++) begin
@@ -234,6 +228,7 @@ module umt_pm_sort_fv
       if (surv_active[slot] && !found) begin
         member_ok = 1'b0;
       end
+`endif
       if (!surv_active[slot] &&
           (surv_parent[slot] != '0 || surv_rank[slot] != '0 || surv_metric[slot] != '0)) begin
         inactive_ok = 1'b0;
@@ -241,6 +236,7 @@ module umt_pm_sort_fv
     end
 
     // a proposal left out must rank after a full survivor list
+`ifndef UMT_FV_FREE_START
     for (int path = 0; path < LIST_SIZE; path++) begin
       for (int entry = 0; entry < LIST_SIZE; entry++) begin
         taken = 1'b0;
@@ -256,11 +252,14 @@ module umt_pm_sort_fv
         end
       end
     end
+`endif
 
     normalized_ok = (min_metric == smallest) && (!surv_active[0] || surv_metric[0] == '0);
   end
 
-  // properties, one expression each
+  // properties, one expression each; the stage proofs start from any state, where these
+  // end-to-end checks do not apply
+`ifndef UMT_FV_FREE_START
   latency_a : assert property (@(posedge clk_i) !rst_ni || out_valid == shadow_valid_q[LATENCY-1]);
   count_a : assert property (@(posedge clk_i) !rst_ni || !out_valid || count_ok);
   contiguous_a : assert property (@(posedge clk_i) !rst_ni || !out_valid || contiguous_ok);
@@ -270,14 +269,17 @@ module umt_pm_sort_fv
   smallest_a : assert property (@(posedge clk_i) !rst_ni || !out_valid || smallest_ok);
   normalized_a : assert property (@(posedge clk_i) !rst_ni || !out_valid || normalized_ok);
   inactive_a : assert property (@(posedge clk_i) !rst_ni || !out_valid || inactive_ok);
+`endif
 
 `ifdef UMT_FV_STAGES
   // stage checks on the unit's own pipeline registers, each a small proof of its own
   //
-  // Every merge is checked against its inputs four cycles earlier, for any register
-  // contents that the stage before guarantees. Together they give the survivor
-  // properties above, which are too large to prove in one piece.
+  // A stage is checked whenever the unit's valid bit says that its output came from the
+  // input held one stage earlier, so the checks need no reset and hold for any register
+  // contents that the stage before guarantees.
   localparam int unsigned MERGE_CYCLES = LIST_LOG2 + 1;
+  localparam int unsigned FIRST_OUT = 1 + MERGE_CYCLES;
+  localparam int unsigned SECOND_OUT = 1 + 2 * MERGE_CYCLES;
 
   typedef logic [KEY_W:0] full_key_t;
   typedef full_key_t [LIST_SIZE-1:0] full_list_t;
@@ -285,20 +287,20 @@ module umt_pm_sort_fv
 
   full_grid_t [2:0] layer_keys;
   full_grid_t [2:0][MERGE_CYCLES-1:0] layer_hist_q;
-  logic [2:0] hist_count_q = '0;
-  logic [1:0] reset_free_q = '0;
-  logic hist_full;
+  logic [2:0] age_q = '0;
+  logic [LATENCY-1:0] stage_valid;
+  logic history;
   full_list_t surv_full;
 
   assign layer_keys[0] = u_dut.order_key_q;
   assign layer_keys[1] = u_dut.net_q[MERGE_CYCLES-1];
   assign layer_keys[2] = u_dut.net_q[2*MERGE_CYCLES-1];
-  assign hist_full = (hist_count_q == 3'(MERGE_CYCLES));
+  assign stage_valid = u_dut.valid_q;
+  assign history = (age_q == 3'(MERGE_CYCLES));
 
   always_ff @(posedge clk_i) begin
-    reset_free_q <= {reset_free_q[0], rst_ni};
-    if (!hist_full) begin
-      hist_count_q <= hist_count_q + 1'b1;
+    if (!history) begin
+      age_q <= age_q + 1'b1;
     end
     for (int layer = 0; layer < 3; layer++) begin
       layer_hist_q[layer][0] <= layer_keys[layer];
@@ -335,7 +337,7 @@ module umt_pm_sort_fv
           order_ok = 1'b0;
         end
         present += TALLY_W'(!layer_keys[0][path][entry][KEY_W]);
-        expected += TALLY_W'(shadow_valid_q[1] && request_ordered.parent_active[path] &&
+        expected += TALLY_W'(request_ordered.parent_active[path] &&
                              request_ordered.prop_valid[path][entry]);
         found = 1'b0;
         for (int other = 0; other < LIST_SIZE; other++) begin
@@ -344,8 +346,7 @@ module umt_pm_sort_fv
           if (total[PM_W]) begin
             total = {1'b0, PM_MAX};
           end
-          if (shadow_valid_q[1] && request_ordered.parent_active[path] &&
-              request_ordered.prop_valid[path][other] &&
+          if (request_ordered.parent_active[path] && request_ordered.prop_valid[path][other] &&
               layer_keys[0][path][entry] == {1'b0, total[PM_W-1:0], PATH_W'(path),
                                              request_ordered.prop_rank[path][other]}) begin
             found = 1'b1;
@@ -365,17 +366,8 @@ module umt_pm_sort_fv
     end
   end
 
-  // a list entry's rank among the 16 inputs of its merge, and whether it is one of them
-  function automatic logic [TALLY_W-1:0] rank_in(full_list_t first, full_list_t second,
-                                                 full_key_t key);
-    logic [TALLY_W-1:0] below;
-    below = '0;
-    for (int entry = 0; entry < LIST_SIZE; entry++) begin
-      below += TALLY_W'(first[entry] < key) + TALLY_W'(second[entry] < key);
-    end
-    return below;
-  endfunction
-
+  // a merge keeps the eight smallest of its 16 inputs in ascending order: its outputs rise,
+  // each is an input, and an input left out ranks after the last output
   function automatic logic member_in(full_list_t first, full_list_t second, full_key_t key);
     logic member;
     member = 1'b0;
@@ -385,11 +377,55 @@ module umt_pm_sort_fv
     return member;
   endfunction
 
+  function automatic logic kept(full_list_t merged, full_key_t key);
+    logic found;
+    found = (key > merged[LIST_SIZE-1]);
+    for (int slot = 0; slot < LIST_SIZE; slot++) begin
+      found |= (merged[slot] == key);
+    end
+    return found;
+  endfunction
+
+  function automatic logic merge_ok(full_list_t first, full_list_t second, full_list_t merged);
+    logic ok;
+    ok = 1'b1;
+    for (int slot = 0; slot < LIST_SIZE; slot++) begin
+      if (slot > 0 && merged[slot-1] >= merged[slot]) begin
+        ok = 1'b0;
+      end
+      if (!member_in(first, second, merged[slot])) begin
+        ok = 1'b0;
+      end
+      if (!kept(merged, first[slot]) || !kept(merged, second[slot])) begin
+        ok = 1'b0;
+      end
+    end
+    return ok;
+  endfunction
+
   // merge inputs as the stage before leaves them: lists ascending, keys distinct
+  //
+  // A merge layer only compares and exchanges, so its outputs depend on the order of its
+  // inputs alone. Keys whose upper metric bits copy bit KEY_FREE_BITS still take every
+  // order of 16 distinct keys, which keeps the proof complete while it shrinks.
+  function automatic logic key_narrow(full_key_t key);
+    logic ok;
+    ok = 1'b1;
+    for (int bit_index = KEY_FREE_BITS + 1; bit_index < PM_W; bit_index++) begin
+      if (key[PATH_W+RANK_W+bit_index] != key[PATH_W+RANK_W+KEY_FREE_BITS]) begin
+        ok = 1'b0;
+      end
+    end
+    return ok;
+  endfunction
+
   function automatic logic inputs_ok(full_list_t first, full_list_t second);
     logic ok;
     ok = 1'b1;
     for (int entry = 0; entry < LIST_SIZE; entry++) begin
+      if (KEY_FREE_BITS < PM_W && !(key_narrow(first[entry]) && key_narrow(second[entry]))) begin
+        ok = 1'b0;
+      end
       if (entry > 0 && (first[entry-1] >= first[entry] || second[entry-1] >= second[entry])) begin
         ok = 1'b0;
       end
@@ -414,28 +450,16 @@ module umt_pm_sort_fv
     merge_first_ok = 1'b1;
     for (int list = 0; list < 4; list++) begin
       merge_first_in &= inputs_ok(layer_keys[0][2*list], layer_keys[0][2*list+1]);
-      first = layer_hist_q[0][MERGE_CYCLES-1][2*list];
-      second = layer_hist_q[0][MERGE_CYCLES-1][2*list+1];
-      for (int slot = 0; slot < LIST_SIZE; slot++) begin
-        if (!member_in(first, second, layer_keys[1][list][slot]) ||
-            rank_in(first, second, layer_keys[1][list][slot]) != TALLY_W'(slot)) begin
-          merge_first_ok = 1'b0;
-        end
-      end
+      merge_first_ok &= merge_ok(layer_hist_q[0][MERGE_CYCLES-1][2*list],
+                                 layer_hist_q[0][MERGE_CYCLES-1][2*list+1], layer_keys[1][list]);
     end
 
     merge_second_in = 1'b1;
     merge_second_ok = 1'b1;
     for (int list = 0; list < 2; list++) begin
       merge_second_in &= inputs_ok(layer_keys[1][2*list], layer_keys[1][2*list+1]);
-      first = layer_hist_q[1][MERGE_CYCLES-1][2*list];
-      second = layer_hist_q[1][MERGE_CYCLES-1][2*list+1];
-      for (int slot = 0; slot < LIST_SIZE; slot++) begin
-        if (!member_in(first, second, layer_keys[2][list][slot]) ||
-            rank_in(first, second, layer_keys[2][list][slot]) != TALLY_W'(slot)) begin
-          merge_second_ok = 1'b0;
-        end
-      end
+      merge_second_ok &= merge_ok(layer_hist_q[1][MERGE_CYCLES-1][2*list],
+                                  layer_hist_q[1][MERGE_CYCLES-1][2*list+1], layer_keys[2][list]);
     end
 
     // the last merge clears absent survivors, so only the active ones are placed
@@ -454,45 +478,43 @@ module umt_pm_sort_fv
       merge_last_ok = 1'b0;
     end
     for (int slot = 0; slot < LIST_SIZE; slot++) begin
-      if (surv_active[slot] && (!member_in(first, second, surv_full[slot]) ||
-          rank_in(first, second, surv_full[slot]) != TALLY_W'(slot))) begin
+      if (surv_active[slot] && !member_in(first, second, surv_full[slot])) begin
+        merge_last_ok = 1'b0;
+      end
+      if (slot > 0 && surv_active[slot] && surv_full[slot-1] >= surv_full[slot]) begin
+        merge_last_ok = 1'b0;
+      end
+      if ((!first[slot][KEY_W] && !kept(surv_full, first[slot])) ||
+          (!second[slot][KEY_W] && !kept(surv_full, second[slot]))) begin
         merge_last_ok = 1'b0;
       end
     end
   end
 
-  // simulation starts with unknown pipeline contents, so its checks wait for a refill
-  logic settled;
+  // each stage takes what the stage before it leaves
+  merge_first_in_a : assume property (@(posedge clk_i) !stage_valid[1] || merge_first_in);
+  merge_second_in_a : assume property (@(posedge clk_i)
+      !stage_valid[FIRST_OUT] || merge_second_in);
+  merge_last_in_a : assume property (@(posedge clk_i) !stage_valid[SECOND_OUT] || merge_last_in);
 
-`ifdef FORMAL
-  assign settled = 1'b1;
-`else
-  logic [4:0] fill_count_q = '0;
-
-  always_ff @(posedge clk_i) begin
-    if (fill_count_q != '1) begin
-      fill_count_q <= fill_count_q + 1'b1;
-    end
-  end
-
-  assign settled = (fill_count_q == '1);
-`endif
-
-  merge_first_in_a : assume property (@(posedge clk_i) !settled || merge_first_in);
-  merge_second_in_a : assume property (@(posedge clk_i) !settled || merge_second_in);
-  merge_last_in_a : assume property (@(posedge clk_i) !settled || merge_last_in);
-
-  order_stage_a : assert property (@(posedge clk_i) !rst_ni || reset_free_q != '1 || order_ok);
-  merge_first_a : assert property (@(posedge clk_i) !hist_full || !settled || merge_first_ok);
-  merge_second_a : assert property (@(posedge clk_i) !hist_full || !settled || merge_second_ok);
-  merge_last_a : assert property (@(posedge clk_i) !hist_full || !settled || merge_last_ok);
+  order_stage_a : assert property (@(posedge clk_i)
+      !rst_ni || age_q < 3'd2 || !stage_valid[1] || order_ok);
+  merge_first_a : assert property (@(posedge clk_i)
+      !rst_ni || !history || !stage_valid[FIRST_OUT] || merge_first_ok);
+  merge_second_a : assert property (@(posedge clk_i)
+      !rst_ni || !history || !stage_valid[SECOND_OUT] || merge_second_ok);
+  merge_last_a : assert property (@(posedge clk_i)
+      !rst_ni || !history || !out_valid || merge_last_ok);
 
 `ifndef FORMAL
   order_stage_c : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      reset_free_q == '1 |-> order_ok);
-  merge_first_c : assert property (@(posedge clk_i) settled |-> merge_first_ok);
-  merge_second_c : assert property (@(posedge clk_i) settled |-> merge_second_ok);
-  merge_last_c : assert property (@(posedge clk_i) settled |-> merge_last_ok);
+      age_q >= 3'd2 && stage_valid[1] |-> order_ok);
+  merge_first_c : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      history && stage_valid[FIRST_OUT] |-> merge_first_ok);
+  merge_second_c : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      history && stage_valid[SECOND_OUT] |-> merge_second_ok);
+  merge_last_c : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      history && out_valid |-> merge_last_ok);
 `endif
 `endif
 

@@ -18,8 +18,8 @@ module umt_sched_fv
   input logic act_valid_i,
   input logic late_valid_i,
   input slot_t late_slot_i,
-  input desc_t desc_i,
-  input cand_t cand_i,
+  input desc_t [NUM_DESC-1:0] desc_table_i,
+  input cand_t [NUM_CAND-1:0] cand_table_i,
   input logic [NUM_RNTI_SETS-1:0][NUM_RNTI-1:0] rnti_set_i,
   input rnti_entry_t [NUM_RNTI-1:0] rnti_pool_i,
   input screen_cfg_t screen_i,
@@ -55,6 +55,18 @@ module umt_sched_fv
   } cand_key_t;
 
   // unit under proof
+  desc_t [NUM_DESC-1:0] desc_table_q;
+  cand_t [NUM_CAND-1:0] cand_table_q;
+  logic [NUM_RNTI_SETS-1:0][NUM_RNTI-1:0] rnti_set_q;
+  rnti_entry_t [NUM_RNTI-1:0] rnti_pool_q;
+  screen_cfg_t screen_q;
+  coreset_t [NUM_CELLS-1:0] dec_coreset_q;
+  logic [BANK_CCES-1:0] cce_valid_q;
+  logic [BANK_CCES-1:0] cce_zero_q;
+  logic [BANK_CCES-1:0] cce_sat_q;
+  desc_t desc;
+  cand_t cand;
+
   logic [DESC_W-1:0] desc_idx;
   logic [CAND_W-1:0] cand_idx;
   logic [NUM_ENGINES-1:0] job_valid;
@@ -84,16 +96,16 @@ module umt_sched_fv
     .late_valid_i    (late_valid_i),
     .late_slot_i     (late_slot_i),
     .desc_idx_o      (desc_idx),
-    .desc_i          (desc_i),
+    .desc_i          (desc),
     .cand_idx_o      (cand_idx),
-    .cand_i          (cand_i),
-    .rnti_set_i      (rnti_set_i),
-    .rnti_pool_i     (rnti_pool_i),
-    .screen_i        (screen_i),
-    .dec_coreset_i   (dec_coreset_i),
-    .cce_valid_i     (cce_valid_i),
-    .cce_zero_i      (cce_zero_i),
-    .cce_sat_i       (cce_sat_i),
+    .cand_i          (cand),
+    .rnti_set_i      (rnti_set_q),
+    .rnti_pool_i     (rnti_pool_q),
+    .screen_i        (screen_q),
+    .dec_coreset_i   (dec_coreset_q),
+    .cce_valid_i     (cce_valid_q),
+    .cce_zero_i      (cce_zero_q),
+    .cce_sat_i       (cce_sat_q),
     .job_valid_o     (job_valid),
     .job_o           (job),
     .job_ready_i     (job_ready),
@@ -111,19 +123,25 @@ module umt_sched_fv
     .busy_o          (busy)
   );
 
-`ifdef FORMAL
-  logic started_q = 1'b0;
+`include "umt_fv_reset.svh"
 
+  // tables and bank flags as the scheduler sees them, fixed for a slot at its tick
   always_ff @(posedge clk_i) begin
-    started_q <= 1'b1;
-  end
-
-  always_comb begin
-    if (!started_q) begin
-      assume (!rst_ni);
+    if (slot_tick_i) begin
+      desc_table_q <= desc_table_i;
+      cand_table_q <= cand_table_i;
+      rnti_set_q <= rnti_set_i;
+      rnti_pool_q <= rnti_pool_i;
+      screen_q <= screen_i;
+      dec_coreset_q <= dec_coreset_i;
+      cce_valid_q <= cce_valid_i;
+      cce_zero_q <= cce_zero_i;
+      cce_sat_q <= cce_sat_i;
     end
   end
-`endif
+
+  assign desc = desc_table_q[desc_idx[$clog2(NUM_DESC)-1:0]];
+  assign cand = cand_table_q[cand_idx[$clog2(NUM_CAND)-1:0]];
 
   // slot numbers and tick spacing
   logic [WAIT_W-1:0] since_tick_q;
@@ -148,8 +166,8 @@ module umt_sched_fv
   tick_spacing_a : assume property (@(posedge clk_i)
       !rst_ni || !slot_tick_i || !tick_seen_q || since_tick_q >= WAIT_W'(TICK_MIN - 1));
   desc_limit_a : assume property (@(posedge clk_i)
-      32'(desc_idx) < DESC_LIMIT || !desc_i.valid);
-  cand_limit_a : assume property (@(posedge clk_i) 32'(desc_i.cand_count) <= CAND_LIMIT);
+      32'(desc_idx) < DESC_LIMIT || !desc.valid);
+  cand_limit_a : assume property (@(posedge clk_i) 32'(desc.cand_count) <= CAND_LIMIT);
 
   // record output, ready within READY_BOUND cycles when that is set
   logic [WAIT_W-1:0] ready_wait_q;
@@ -312,85 +330,54 @@ module umt_sched_fv
   // key; a job must carry exactly the merged rnti mask, owners and descriptors of its key
   sched_pair_t pair;
   logic pair_take;
-  cand_key_t pair_key;
-  cand_key_t [TRACK_DEPTH-1:0] pair_key_q;
-  logic [TRACK_DEPTH-1:0][NUM_RNTI-1:0] pair_mask_q;
-  logic [TRACK_DEPTH-1:0][NUM_RNTI-1:0][DESC_W-1:0] pair_owner_q;
-  logic [TRACK_DEPTH-1:0][NUM_RNTI-1:0] pair_multi_q;
-  logic [TRACK_DEPTH-1:0][NUM_DESC-1:0] pair_desc_q;
-  logic [TRACK_W-1:0] pair_count_q;
-  logic pair_overflow_q;
   logic pair_found;
-  logic [TRACK_W-1:0] pair_slot;
+  logic [TRACK_W-1:0] pair_index;
+  umt_sched_pkg::decode_t pair_word;
+  logic pair_full;
+  logic pair_overflow;
   logic job_found;
-  logic [TRACK_W-1:0] job_slot;
+  umt_sched_pkg::decode_t job_word;
+  dec_entry_t job_entry;
   logic merge_ok;
 
   assign pair = u_dut.pair;
   assign pair_take = u_dut.pair_take && (pair.reason == SKIP_NONE);
-  assign pair_key = '{cell_id: pair.entry.cell_id, first_cce: pair.entry.first_cce,
-                      al: pair.entry.al, dci_size: pair.entry.dci_size, cinit: pair.entry.cinit};
 
   always_comb begin
-    pair_found = 1'b0;
-    pair_slot = '0;
-    job_found = 1'b0;
-    job_slot = '0;
-    for (int i = 0; i < TRACK_DEPTH; i++) begin
-      if (TRACK_W'(i) < pair_count_q && pair_key_q[i] == pair_key) begin
-        pair_found = 1'b1;
-        pair_slot = TRACK_W'(i);
-      end
-      if (TRACK_W'(i) < pair_count_q && pair_key_q[i] == job_key) begin
-        job_found = 1'b1;
-        job_slot = TRACK_W'(i);
-      end
-    end
-    merge_ok = pair_overflow_q ||
-               (job_found && job.rnti_mask == pair_mask_q[job_slot] &&
-                job.desc_mask == DESC_MASK_W'(pair_desc_q[job_slot]) &&
-                job.rnti_multi == pair_multi_q[job_slot]);
-    for (int r = 0; r < NUM_RNTI; r++) begin
-      if (job.rnti_mask[r] && job.rnti_owner[r] != pair_owner_q[job_slot][r]) begin
-        merge_ok = merge_ok && pair_overflow_q;
-      end
-    end
+    job_entry = '0;
+    job_entry.cell_id = job.cell_id;
+    job_entry.first_cce = job.first_cce;
+    job_entry.al = job.al;
+    job_entry.dci_size = job.dci_size;
+    job_entry.cinit = job.cinit;
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pair_key_q <= '0;
-      pair_mask_q <= '0;
-      pair_owner_q <= '0;
-      pair_multi_q <= '0;
-      pair_desc_q <= '0;
-      pair_count_q <= '0;
-      pair_overflow_q <= 1'b0;
-    end else if (u_dut.enum_start) begin
-      pair_count_q <= '0;
-      pair_overflow_q <= 1'b0;
-    end else if (pair_take) begin
-      if (pair_found) begin
-        for (int r = 0; r < NUM_RNTI; r++) begin
-          if (pair.entry.rnti_mask[r]) begin
-            if (!pair_mask_q[pair_slot][r]) begin
-              pair_owner_q[pair_slot][r] <= pair.entry.desc;
-            end else if (pair_owner_q[pair_slot][r] != pair.entry.desc) begin
-              pair_multi_q[pair_slot][r] <= 1'b1;
-            end
-          end
-        end
-        pair_mask_q[pair_slot] <= pair_mask_q[pair_slot] | pair.entry.rnti_mask;
-        pair_desc_q[pair_slot][pair.entry.desc[$clog2(NUM_DESC)-1:0]] <= 1'b1;
-      end else if (pair_count_q != TRACK_W'(TRACK_DEPTH)) begin
-        pair_key_q[pair_count_q] <= pair_key;
-        pair_mask_q[pair_count_q] <= pair.entry.rnti_mask;
-        pair_owner_q[pair_count_q] <= {NUM_RNTI{pair.entry.desc}};
-        pair_multi_q[pair_count_q] <= '0;
-        pair_desc_q[pair_count_q] <= NUM_DESC'(1) << pair.entry.desc[$clog2(NUM_DESC)-1:0];
-        pair_count_q <= pair_count_q + 1'b1;
-      end else begin
-        pair_overflow_q <= 1'b1;
+  umt_fv_merge_ref #(
+    .TRACK_DEPTH(TRACK_DEPTH)
+  ) u_merge_ref (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .clear_i     (u_dut.enum_start),
+    .take_i      (pair_take),
+    .entry_i     (pair.entry),
+    .look_i      (job_entry),
+    .found_o     (pair_found),
+    .index_o     (pair_index),
+    .word_o      (pair_word),
+    .full_o      (pair_full),
+    .overflow_o  (pair_overflow),
+    .look_found_o(job_found),
+    .look_word_o (job_word)
+  );
+
+  always_comb begin
+    merge_ok = pair_overflow ||
+               (job_found && job.rnti_mask == job_word.entry.rnti_mask &&
+                job.desc_mask == DESC_MASK_W'(job_word.merge.desc_mask) &&
+                job.rnti_multi == job_word.merge.rnti_multi);
+    for (int r = 0; r < NUM_RNTI; r++) begin
+      if (job.rnti_mask[r] && job.rnti_owner[r] != job_word.merge.rnti_owner[r]) begin
+        merge_ok = merge_ok && pair_overflow;
       end
     end
   end

@@ -12,8 +12,8 @@ module umt_sched_fv_tb;
   logic act_valid_i;
   logic late_valid_i;
   slot_t late_slot_i;
-  desc_t desc_i;
-  cand_t cand_i;
+  desc_t [NUM_DESC-1:0] desc_table_i;
+  cand_t [NUM_CAND-1:0] cand_table_i;
   logic [NUM_RNTI_SETS-1:0][NUM_RNTI-1:0] rnti_set_i;
   rnti_entry_t [NUM_RNTI-1:0] rnti_pool_i;
   screen_cfg_t screen_i;
@@ -36,12 +36,7 @@ module umt_sched_fv_tb;
 
   always #1 clk_i = !clk_i;
 
-  // active tables, redrawn at every tick
-  desc_t desc_table[NUM_DESC];
-  cand_t cand_table[NUM_CAND];
-
-  assign desc_i = desc_table[u_fv.desc_idx[$clog2(NUM_DESC)-1:0]];
-  assign cand_i = cand_table[u_fv.cand_idx[$clog2(NUM_CAND)-1:0]];
+  // tables offered to the next tick, redrawn at every tick
 
   // few distinct sizes and scrambling inits, so candidates repeat across descriptors
   task automatic draw_tables();
@@ -49,22 +44,22 @@ module umt_sched_fv_tb;
 
     used = $urandom_range(1, NUM_DESC);
     for (int d = 0; d < NUM_DESC; d++) begin
-      desc_table[d] = '0;
-      desc_table[d].valid = (d < used) && ($urandom_range(0, 5) != 0);
-      desc_table[d].two_sizes = $urandom_range(0, 1);
-      desc_table[d].cell_id = CELL_W'($urandom_range(0, NUM_CELLS));
-      desc_table[d].rnti_set = RNTI_SET_W'($urandom_range(0, 3));
-      desc_table[d].dci_size0 = A_W'(($urandom_range(0, 9) == 0) ? $urandom_range(0, 255) : 39);
-      desc_table[d].dci_size1 = A_W'(($urandom_range(0, 3) == 0) ? 140 : 57);
-      desc_table[d].cinit = CINIT_W'($urandom_range(0, 1));
-      desc_table[d].cand_first = CAND_W'($urandom_range(0, NUM_CAND - 1));
-      desc_table[d].cand_count = CAND_CNT_W'(($urandom_range(0, 7) == 0) ?
+      desc_table_i[d] = '0;
+      desc_table_i[d].valid = (d < used) && ($urandom_range(0, 5) != 0);
+      desc_table_i[d].two_sizes = $urandom_range(0, 1);
+      desc_table_i[d].cell_id = CELL_W'($urandom_range(0, NUM_CELLS));
+      desc_table_i[d].rnti_set = RNTI_SET_W'($urandom_range(0, 3));
+      desc_table_i[d].dci_size0 = A_W'(($urandom_range(0, 9) == 0) ? $urandom_range(0, 255) : 39);
+      desc_table_i[d].dci_size1 = A_W'(($urandom_range(0, 3) == 0) ? 140 : 57);
+      desc_table_i[d].cinit = CINIT_W'($urandom_range(0, 1));
+      desc_table_i[d].cand_first = CAND_W'($urandom_range(0, NUM_CAND - 1));
+      desc_table_i[d].cand_count = CAND_CNT_W'(($urandom_range(0, 7) == 0) ?
                                              $urandom_range(0, NUM_CAND) : $urandom_range(1, 8));
     end
     for (int i = 0; i < NUM_CAND; i++) begin
-      cand_table[i].al = al_e'(($urandom_range(0, 19) == 0) ? $urandom_range(5, 7) :
+      cand_table_i[i].al = al_e'(($urandom_range(0, 19) == 0) ? $urandom_range(5, 7) :
                                $urandom_range(0, 4));
-      cand_table[i].first_cce = CCE_W'($urandom_range(0, 6) << $urandom_range(0, 4));
+      cand_table_i[i].first_cce = CCE_W'($urandom_range(0, 6) << $urandom_range(0, 4));
     end
     for (int s = 0; s < NUM_RNTI_SETS; s++) begin
       rnti_set_i[s] = NUM_RNTI'($urandom);
@@ -110,7 +105,7 @@ module umt_sched_fv_tb;
     for (int cycle = 0; cycle < CYCLES; cycle++) begin
       @(negedge clk_i);
 
-      // the tables change only after the tick, once the scheduler has let the old ones go
+      // tables for the next tick
       if (slot_tick_i) begin
         draw_tables();
       end

@@ -2,7 +2,10 @@ module umt_sched_merge_fv
   import umt_pkg::*;
   import umt_sched_pkg::*;
 #(
-  parameter int unsigned TRACK_DEPTH = 6
+  parameter int unsigned TRACK_DEPTH = 6,
+  // first cces below this, and rntis below this index only
+  parameter int unsigned CCE_LIMIT = 128,
+  parameter int unsigned RNTI_LIMIT = NUM_RNTI
 ) (
   input logic clk_i,
   input logic rst_ni,
@@ -13,14 +16,6 @@ module umt_sched_merge_fv
 
   localparam int unsigned TRACK_W = $clog2(TRACK_DEPTH + 1);
   localparam int unsigned DESC_IDX_W = $clog2(NUM_DESC);
-
-  typedef struct packed {
-    logic [CELL_W-1:0] cell_id;
-    logic [CCE_W-1:0] first_cce;
-    al_e al;
-    logic [A_W-1:0] dci_size;
-    logic [CINIT_W-1:0] cinit;
-  } cand_key_t;
 
   // unit under proof, with the decode list ram of one context
   logic [DEC_CNT_W-1:0] decodes_q;
@@ -89,31 +84,16 @@ module umt_sched_merge_fv
     end
   end
 
-`ifdef FORMAL
-  logic started_q = 1'b0;
-
-  always_ff @(posedge clk_i) begin
-    started_q <= 1'b1;
-  end
-
-  always_comb begin
-    if (!started_q) begin
-      assume (!rst_ni);
-    end
-  end
-`endif
+`include "umt_fv_reset.svh"
 
   // pairs as the enumeration delivers them: cells 0 and 1 at bases 0 and 128, aligned
   // first cces, descriptors in increasing order, a slot start only while the stage is empty
-  cand_key_t pair_key;
   logic [DESC_W-1:0] last_desc_q;
   logic pair_legal;
 
-  assign pair_key = '{cell_id: pair_i.entry.cell_id, first_cce: pair_i.entry.first_cce,
-                      al: pair_i.entry.al, dci_size: pair_i.entry.dci_size,
-                      cinit: pair_i.entry.cinit};
   assign pair_legal = (32'(pair_i.entry.cell_id) < NUM_CELLS) && (pair_i.entry.al <= AL16) &&
-                      (pair_i.entry.first_cce < CCE_W'(128)) &&
+                      (32'(pair_i.entry.first_cce) < CCE_LIMIT) &&
+                      ((32'(pair_i.entry.rnti_mask) >> RNTI_LIMIT) == 0) &&
                       ((pair_i.entry.first_cce & CCE_W'((1 << pair_i.entry.al) - 1)) == '0) &&
                       (pair_i.entry.global_cce ==
                        {pair_i.entry.cell_id[0], pair_i.entry.first_cce[CCE_W-2:0]}) &&
@@ -137,102 +117,60 @@ module umt_sched_merge_fv
   // reference merge, two cycles behind the take so that it meets the stage's write
   logic [1:0] ref_valid_q;
   sched_pair_t [1:0] ref_pair_q;
-  cand_key_t [TRACK_DEPTH-1:0] key_q;
-  decode_t [TRACK_DEPTH-1:0] want_q;
-  logic [TRACK_W-1:0] count_q;
   sched_pair_t ref_pair;
-  cand_key_t ref_key;
   logic ref_take;
   logic ref_found;
-  logic [TRACK_W-1:0] ref_slot;
+  logic [TRACK_W-1:0] ref_index;
   decode_t want_word;
-  logic [DEC_IDX_W-1:0] want_idx;
   logic keys_full;
+  logic keys_overflow;
+  logic look_found;
+  decode_t look_word;
   logic p1_found;
   logic written_ok;
   logic decided_ok;
 
   assign ref_pair = ref_pair_q[1];
   assign ref_take = ref_valid_q[1] && (ref_pair.reason == SKIP_NONE);
-  assign ref_key = '{cell_id: ref_pair.entry.cell_id, first_cce: ref_pair.entry.first_cce,
-                     al: ref_pair.entry.al, dci_size: ref_pair.entry.dci_size,
-                     cinit: ref_pair.entry.cinit};
-  assign keys_full = (count_q == TRACK_W'(TRACK_DEPTH));
-
-  always_comb begin
-    ref_found = 1'b0;
-    ref_slot = '0;
-    for (int i = 0; i < TRACK_DEPTH; i++) begin
-      if (TRACK_W'(i) < count_q && key_q[i] == ref_key) begin
-        ref_found = 1'b1;
-        ref_slot = TRACK_W'(i);
-      end
-    end
-
-    want_word = '0;
-    if (ref_found) begin
-      want_word = want_q[ref_slot];
-      for (int r = 0; r < NUM_RNTI; r++) begin
-        if (ref_pair.entry.rnti_mask[r]) begin
-          if (!want_word.entry.rnti_mask[r]) begin
-            want_word.merge.rnti_owner[r] = ref_pair.entry.desc;
-          end else if (want_word.merge.rnti_owner[r] != ref_pair.entry.desc) begin
-            want_word.merge.rnti_multi[r] = 1'b1;
-          end
-        end
-      end
-      want_word.entry.rnti_mask = want_word.entry.rnti_mask | ref_pair.entry.rnti_mask;
-    end else begin
-      want_word.entry = ref_pair.entry;
-      want_word.merge.rnti_owner = {NUM_RNTI{ref_pair.entry.desc}};
-    end
-    want_word.merge.desc_mask[ref_pair.entry.desc[DESC_IDX_W-1:0]] = 1'b1;
-    want_idx = ref_found ? DEC_IDX_W'(ref_slot) : DEC_IDX_W'(count_q);
-
-    written_ok = !ref_take || (dec_we && dec_waddr == want_idx && dec_wdata == want_word);
-  end
-
-  // merged_o at the decision stage, one cycle before the write
-  cand_key_t p1_key;
-
-  assign p1_key = '{cell_id: ref_pair_q[0].entry.cell_id, first_cce: ref_pair_q[0].entry.first_cce,
-                    al: ref_pair_q[0].entry.al, dci_size: ref_pair_q[0].entry.dci_size,
-                    cinit: ref_pair_q[0].entry.cinit};
-
-  always_comb begin
-    p1_found = ref_take && (ref_key == p1_key);
-    for (int i = 0; i < TRACK_DEPTH; i++) begin
-      if (TRACK_W'(i) < count_q && key_q[i] == p1_key) begin
-        p1_found = 1'b1;
-      end
-    end
-    decided_ok = !ref_valid_q[0] || (ref_pair_q[0].reason != SKIP_NONE) ||
-                 (merged == p1_found && new_decode == !p1_found);
-  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ref_valid_q <= '0;
       ref_pair_q <= '0;
-      key_q <= '0;
-      want_q <= '0;
-      count_q <= '0;
     end else begin
       ref_valid_q <= {ref_valid_q[0], take_i};
       ref_pair_q <= {ref_pair_q[0], pair_i};
-      if (clear_i) begin
-        count_q <= '0;
-      end else if (ref_take) begin
-        if (ref_found) begin
-          want_q[ref_slot] <= want_word;
-        end else if (!keys_full) begin
-          key_q[count_q] <= ref_key;
-          want_q[count_q] <= want_word;
-          count_q <= count_q + 1'b1;
-        end
-      end
     end
   end
+
+  umt_fv_merge_ref #(
+    .TRACK_DEPTH(TRACK_DEPTH)
+  ) u_merge_ref (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .clear_i     (clear_i),
+    .take_i      (ref_take),
+    .entry_i     (ref_pair.entry),
+    .look_i      (ref_pair_q[0].entry),
+    .found_o     (ref_found),
+    .index_o     (ref_index),
+    .word_o      (want_word),
+    .full_o      (keys_full),
+    .overflow_o  (keys_overflow),
+    .look_found_o(look_found),
+    .look_word_o (look_word)
+  );
+
+  // the decode written for a pair, and merged_o one cycle before that write
+  assign written_ok = !ref_take ||
+                      (dec_we && dec_waddr == DEC_IDX_W'(ref_index) && dec_wdata == want_word);
+  assign p1_found = look_found || (ref_take && ref_pair.entry.cell_id == ref_pair_q[0].entry.cell_id &&
+                                   ref_pair.entry.first_cce == ref_pair_q[0].entry.first_cce &&
+                                   ref_pair.entry.al == ref_pair_q[0].entry.al &&
+                                   ref_pair.entry.dci_size == ref_pair_q[0].entry.dci_size &&
+                                   ref_pair.entry.cinit == ref_pair_q[0].entry.cinit);
+  assign decided_ok = !ref_valid_q[0] || (ref_pair_q[0].reason != SKIP_NONE) ||
+                      (merged == p1_found && new_decode == !p1_found);
 
   // at most TRACK_DEPTH distinct keys per slot
   keys_bound_a : assume property (@(posedge clk_i) !rst_ni || !ref_take || ref_found || !keys_full);
@@ -257,6 +195,7 @@ module umt_sched_merge_fv
 `endif
 
   logic unused;
-  assign unused = ^{pair_done, new_al, new_idx, list_full, invalid, skip_entry};
+  assign unused = ^{pair_done, new_al, new_idx, list_full, invalid, skip_entry, keys_overflow,
+                    look_word};
 
 endmodule
