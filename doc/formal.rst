@@ -67,10 +67,10 @@ merge_last      the survivors hold the eight smallest present keys of the last t
                 survivor 0 at metric 0 and ``min_metric_o`` removed from each metric
 =============== ========================================================================
 
-A merge is checked without counting: its outputs rise strictly, each is one of its
-inputs, and an input that is not an output ranks after the last output. Each merge layer
-takes as an assumption what the stage before guarantees (both input lists ascending, no
-key in both).
+On distinct keys a merge is checked without counting: its outputs rise strictly, each is
+one of its inputs, and an input that is not an output ranks after the last output. Each
+merge layer takes as an assumption what the stage before guarantees (both input lists
+ascending, no key in both).
 
 A stage is checked in a cycle when the unit's own valid bits say that its output came
 from the input held one stage earlier, so the check needs no reset. The stage tasks
@@ -79,12 +79,17 @@ every possible content of the registers and every input, which makes each stage 
 a proof for all cycles. Note that a concurrent assertion sampled by ``read_slang`` sees
 the values of the step before, so the depth is one more than the four-cycle window.
 
-A merge layer only compares and exchanges keys, so its outputs depend on the order of its
-inputs alone. The merge tasks assume that the metric bits above bit ``KEY_FREE_BITS`` of
-every input key copy that bit. With the parent and rank fields still free, 16 distinct
-keys can be placed in every order, so the proof stays complete while the solver works on
-narrow compares. The order task narrows the request instead (``FREE_BITS``), so it leaves
-out metrics in the middle of the range and carries across their middle bits.
+A merge layer is a network of key minima and maxima, so its outputs depend on the order
+of its inputs alone, and both reductions below keep the proofs complete for that reason.
+The first two layers are proved on two key values (``ZERO_ONE``): every input key is one
+of a low and a high key of free value, the input lists ascend, and each output list must
+ascend and hold min(8, number of low inputs) low keys. By the 0-1 principle a network of
+minima and maxima that selects the eight smallest of every such input does so for every
+input. The last layer, which also normalizes and clears absent survivors, is proved on
+distinct keys whose metric bits above bit ``KEY_FREE_BITS`` (2) copy that bit. With the
+parent and rank fields still free, 16 distinct keys can be placed in every order. The
+order task narrows the request instead (``FREE_BITS`` 4), so it leaves out metrics in the
+middle of the range and carries across their middle bits.
 
 Composed, the stages give the end-to-end properties: the eight smallest of the eight
 smallest of each half are the eight smallest of the whole. That composition is an
@@ -209,12 +214,10 @@ tasks check the first jobs of a slot and the reports of the engine model for the
 SLOT_END after a deadline, which needs a second tick at least ``TICK_MIN`` (32) cycles
 after the first and was first reached at step @@END_STEP@@ in a similar one-off run.
 
-The progress task uses ticks as close as 4 cycles, so that a tick can close a slot in
-its enumeration, and ``END_BOUND`` 24 (up to eight SKIP and ABORT records at two cycles
-each under ``READY_BOUND`` 1, and the engine and pipeline delays under ``ENGINE_BOUND``
-2). At depth 32 the bound is checked for slots closed by a tick in the first seven steps,
-which are slots closed in their enumeration. A slot closed after its jobs were dispatched
-needs a depth of at least 60, which the run does not reach.
+The progress task checks end_in_time alone, because the safety properties of the same
+run cost far more solver time per step. It uses ticks as close as 4 cycles and
+``END_BOUND`` 24, which allows up to eight SKIP and ABORT records at two cycles each under
+``READY_BOUND`` 1 and the engine and pipeline delays under ``ENGINE_BOUND`` 2. @@PROGRESS@@
 
 The simulations run the same checks with random stimulus. The sorter testbench offers
 20,000 random requests at up to one per cycle, with metrics near 0 and near saturation,

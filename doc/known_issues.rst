@@ -75,23 +75,7 @@ Formal
 
    * - Property
      - Status
-   * - Sorter survivors are the L smallest and distinct
-     - Undecided. Every end-to-end sorter task reached its time limit at the first cycle
-       with valid survivors. Only the add and reorder stage passes (bounded, depth 4). The
-       property rests on the pm_sort unit test and the assertions in the design.
-   * - Scheduler safety
-     - Bounded only. No assertion fails up to depth 16 of the merged design, and the task
-       reached its time limit at depth 17, before the first job of a slot.
-   * - Scheduler progress
-     - Bounded only, at depth 16 of the merged design, which is far short of its bound
-       of 64 cycles after a tick. Progress rests on the simulation of the formal wrapper.
-   * - Scheduler merging, whole scheduler
-     - Undecided. The merge task reached its time limit at depth 17, and the first job
-       of a slot is offered at about step 27, so no job has been checked by the tool.
-   * - Scheduler merging, merge stage alone
-     - Bounded only, at depth 5 of the merge stage wrapper: the pairs taken in the first
-       three steps are checked, which includes a pair that hits the decode created by the pair just before it. Longer sequences
-       rest on the simulation of the wrapper.
+@@FORMAL_ROWS@@
 
 Failing tests
 -------------

@@ -6,7 +6,9 @@ module umt_pm_sort_fv
   // valid entries per path, 2 for the single-bit and repetition shape
   parameter int unsigned MAX_ENTRIES = LIST_SIZE,
   // free low metric bits of the keys that enter a merge layer in the stage proofs
-  parameter int unsigned KEY_FREE_BITS = PM_W
+  parameter int unsigned KEY_FREE_BITS = PM_W,
+  // stage proofs of the first two merge layers on two key values only
+  parameter bit ZERO_ONE = 1'b0
 ) (
   input logic clk_i,
   input logic rst_ni,
@@ -438,6 +440,57 @@ module umt_pm_sort_fv
     return ok;
   endfunction
 
+  // A merge layer is a network of key minima and maxima. By the 0-1 principle it keeps the
+  // eight smallest of any two ascending lists in order if it does so whenever every input
+  // key is one of two values, so with ZERO_ONE the first two layers are proved on a low and
+  // a high key of free value, held for the whole trace.
+  full_key_t low_key_q;
+  full_key_t high_key_q;
+
+  always_ff @(posedge clk_i) begin
+    low_key_q <= low_key_q;
+    high_key_q <= high_key_q;
+  end
+
+  function automatic logic two_valued(full_list_t first, full_list_t second);
+    logic ok;
+    ok = (low_key_q < high_key_q);
+    for (int entry = 0; entry < LIST_SIZE; entry++) begin
+      if (entry > 0 && (first[entry-1] > first[entry] || second[entry-1] > second[entry])) begin
+        ok = 1'b0;
+      end
+      if ((first[entry] != low_key_q && first[entry] != high_key_q) ||
+          (second[entry] != low_key_q && second[entry] != high_key_q)) begin
+        ok = 1'b0;
+      end
+    end
+    return ok;
+  endfunction
+
+  function automatic logic two_valued_ok(full_list_t first, full_list_t second,
+                                         full_list_t merged);
+    logic ok;
+    logic [TALLY_W-1:0] low_in;
+    logic [TALLY_W-1:0] low_out;
+    ok = 1'b1;
+    low_in = '0;
+    low_out = '0;
+    for (int entry = 0; entry < LIST_SIZE; entry++) begin
+      low_in += TALLY_W'(first[entry] == low_key_q) + TALLY_W'(second[entry] == low_key_q);
+      low_out += TALLY_W'(merged[entry] == low_key_q);
+      if (merged[entry] != low_key_q && merged[entry] != high_key_q) begin
+        ok = 1'b0;
+      end
+      if (entry > 0 && merged[entry-1] > merged[entry]) begin
+        ok = 1'b0;
+      end
+    end
+    if (low_out != ((low_in < TALLY_W'(LIST_SIZE)) ? low_in : TALLY_W'(LIST_SIZE))) begin
+      ok = 1'b0;
+    end
+    return ok;
+  endfunction
+
   logic merge_first_in, merge_first_ok;
   logic merge_second_in, merge_second_ok;
   logic merge_last_in, merge_last_ok;
@@ -449,17 +502,31 @@ module umt_pm_sort_fv
     merge_first_in = 1'b1;
     merge_first_ok = 1'b1;
     for (int list = 0; list < 4; list++) begin
-      merge_first_in &= inputs_ok(layer_keys[0][2*list], layer_keys[0][2*list+1]);
-      merge_first_ok &= merge_ok(layer_hist_q[0][MERGE_CYCLES-1][2*list],
-                                 layer_hist_q[0][MERGE_CYCLES-1][2*list+1], layer_keys[1][list]);
+      if (ZERO_ONE) begin
+        merge_first_in &= two_valued(layer_keys[0][2*list], layer_keys[0][2*list+1]);
+        merge_first_ok &= two_valued_ok(layer_hist_q[0][MERGE_CYCLES-1][2*list],
+                                        layer_hist_q[0][MERGE_CYCLES-1][2*list+1],
+                                        layer_keys[1][list]);
+      end else begin
+        merge_first_in &= inputs_ok(layer_keys[0][2*list], layer_keys[0][2*list+1]);
+        merge_first_ok &= merge_ok(layer_hist_q[0][MERGE_CYCLES-1][2*list],
+                                   layer_hist_q[0][MERGE_CYCLES-1][2*list+1], layer_keys[1][list]);
+      end
     end
 
     merge_second_in = 1'b1;
     merge_second_ok = 1'b1;
     for (int list = 0; list < 2; list++) begin
-      merge_second_in &= inputs_ok(layer_keys[1][2*list], layer_keys[1][2*list+1]);
-      merge_second_ok &= merge_ok(layer_hist_q[1][MERGE_CYCLES-1][2*list],
-                                  layer_hist_q[1][MERGE_CYCLES-1][2*list+1], layer_keys[2][list]);
+      if (ZERO_ONE) begin
+        merge_second_in &= two_valued(layer_keys[1][2*list], layer_keys[1][2*list+1]);
+        merge_second_ok &= two_valued_ok(layer_hist_q[1][MERGE_CYCLES-1][2*list],
+                                         layer_hist_q[1][MERGE_CYCLES-1][2*list+1],
+                                         layer_keys[2][list]);
+      end else begin
+        merge_second_in &= inputs_ok(layer_keys[1][2*list], layer_keys[1][2*list+1]);
+        merge_second_ok &= merge_ok(layer_hist_q[1][MERGE_CYCLES-1][2*list],
+                                    layer_hist_q[1][MERGE_CYCLES-1][2*list+1], layer_keys[2][list]);
+      end
     end
 
     // the last merge clears absent survivors, so only the active ones are placed

@@ -9,14 +9,14 @@ merge_stage_cover
 safety: mode bmc
 safety: depth 30
 progress: mode bmc
-progress: depth 32
+progress: depth 56
 merge: mode bmc
 merge: depth 30
 merge_stage: mode bmc
-merge_stage: depth 10
+merge_stage: depth 8
 merge_stage_cover: mode cover
 merge_stage_cover: depth 8
-timeout 1500
+timeout 2700
 
 [engines]
 safety: abc bmc3
@@ -41,6 +41,7 @@ safety: cutpoint umt_sched_fv/u_dut.u_merge.index_valid_q umt_sched_fv/u_dut.u_m
 progress: cutpoint umt_sched_fv/*u_model.storage
 progress: cutpoint umt_sched_fv/u_dut.u_merge.index_valid_q umt_sched_fv/u_dut.u_merge.class_valid_q umt_sched_fv/u_dut.u_merge.class_size_q umt_sched_fv/u_dut.u_merge.class_cinit_q
 merge: chformal -assert -remove umt_sched_fv/*_a umt_sched_fv/merged_*_a %d
+progress: chformal -assert -remove umt_sched_fv/*_a umt_sched_fv/g_progress.end_in_time_a %d
 
 [file files.f]
 umt_pkg.sv
