@@ -1,7 +1,13 @@
 module umt_sched
   import umt_pkg::*;
   import umt_sched_pkg::*;
-(
+#(
+  parameter int unsigned DESC_COUNT = NUM_DESC,
+  parameter int unsigned CAND_COUNT = NUM_CAND,
+  parameter int unsigned DECODE_COUNT = NUM_DECODES,
+  parameter int unsigned CCE_COUNT = BANK_CCES,
+  parameter int unsigned CLASS_COUNT = NUM_CLASSES
+) (
   input logic clk_i,
   input logic rst_ni,
   input logic slot_tick_i,
@@ -20,9 +26,9 @@ module umt_sched
   input screen_cfg_t screen_i,
 
   input coreset_t [NUM_CELLS-1:0] dec_coreset_i,
-  input logic [BANK_CCES-1:0] cce_valid_i,
-  input logic [BANK_CCES-1:0] cce_zero_i,
-  input logic [BANK_CCES-1:0] cce_sat_i,
+  input logic [CCE_COUNT-1:0] cce_valid_i,
+  input logic [CCE_COUNT-1:0] cce_zero_i,
+  input logic [CCE_COUNT-1:0] cce_sat_i,
 
   output logic [NUM_ENGINES-1:0] job_valid_o,
   output job_t job_o,
@@ -44,10 +50,14 @@ module umt_sched
 );
   `include "umt_assert.svh"
 
+  localparam int unsigned DEC_IDX_W = $clog2(DECODE_COUNT);
+  localparam int unsigned DEC_CNT_W = $clog2(DECODE_COUNT + 1);
+
   // slot contexts
   ctx_state_e [NUM_CTX-1:0] ctx_state_q;
   slot_t [NUM_CTX-1:0] ctx_slot_q;
   logic [NUM_CTX-1:0] ctx_no_tables_q;
+  logic [NUM_CTX-1:0] ctx_enum_cut_q;
   logic [NUM_CTX-1:0] ctx_budget_q;
   logic [NUM_CTX-1:0] ctx_deadline_q;
   logic [NUM_CTX-1:0][DEC_CNT_W-1:0] ctx_decodes_q;
@@ -56,12 +66,12 @@ module umt_sched
   logic [NUM_CTX-1:0][FIELD_W-1:0] ctx_pairs_q;
   logic [NUM_CTX-1:0][FIELD_W-1:0] ctx_merged_q;
   ctx_counts_t [NUM_CTX-1:0] ctx_counts;
-  logic [NUM_CTX-1:0][NUM_DECODES-1:0] listed;
-  logic [NUM_CTX-1:0][NUM_DECODES-1:0] abort_todo;
-  logic [NUM_CTX-1:0][NUM_DECODES-1:0] sent_q;
-  logic [NUM_CTX-1:0][NUM_DECODES-1:0] done_q;
-  logic [NUM_CTX-1:0][NUM_DECODES-1:0] aborted_q;
-  logic [NUM_CTX-1:0][NUM_DECODES-1:0] in_decode_q;
+  logic [NUM_CTX-1:0][DECODE_COUNT-1:0] listed;
+  logic [NUM_CTX-1:0][DECODE_COUNT-1:0] abort_todo;
+  logic [NUM_CTX-1:0][DECODE_COUNT-1:0] sent_q;
+  logic [NUM_CTX-1:0][DECODE_COUNT-1:0] done_q;
+  logic [NUM_CTX-1:0][DECODE_COUNT-1:0] aborted_q;
+  logic [NUM_CTX-1:0][DECODE_COUNT-1:0] in_decode_q;
   logic newest_q;
   logic oldest;
   logic [NUM_CTX-1:0] ctx_live;
@@ -83,6 +93,7 @@ module umt_sched
   logic enum_done;
   logic [1:0] enum_done_q;
   logic enum_budget;
+  logic enum_cut;
   logic pair_valid;
   sched_pair_t pair;
   logic pair_stall;
@@ -136,7 +147,7 @@ module umt_sched
   // the count
   always_comb begin
     for (int b = 0; b < NUM_CTX; b++) begin
-      for (int i = 0; i < NUM_DECODES; i++) begin
+      for (int i = 0; i < DECODE_COUNT; i++) begin
         listed[b][i] = (DEC_CNT_W'(i) < ctx_decodes_q[b]);
       end
       abort_todo[b] = listed[b] & ~done_q[b];
@@ -152,9 +163,10 @@ module umt_sched
 
       ctx_counts[b].slot = ctx_slot_q[b];
       ctx_counts[b].no_tables = ctx_no_tables_q[b];
+      ctx_counts[b].enum_cut = ctx_enum_cut_q[b];
       ctx_counts[b].budget = ctx_budget_q[b];
       ctx_counts[b].deadline = ctx_deadline_q[b];
-      ctx_counts[b].decodes = ctx_decodes_q[b];
+      ctx_counts[b].decodes = FIELD_W'(ctx_decodes_q[b]);
       ctx_counts[b].skips = ctx_skips_q[b];
       ctx_counts[b].pairs = ctx_pairs_q[b];
       ctx_counts[b].merged = ctx_merged_q[b];
@@ -174,7 +186,14 @@ module umt_sched
   assign enum_start = start_pending_q && act_valid_i;
   assign enum_kill = slot_tick_i;
 
-  umt_sched_enum u_enum (
+  // a deadline before the walk has ended leaves pairs of the slot unenumerated
+  assign enum_cut = slot_tick_i && (enum_start || (enum_busy && !enum_done));
+
+  umt_sched_enum #(
+    .DESC_COUNT(DESC_COUNT),
+    .CAND_COUNT(CAND_COUNT),
+    .CCE_COUNT (CCE_COUNT)
+  ) u_enum (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
     .start_i      (enum_start),
@@ -201,7 +220,11 @@ module umt_sched
   assign pair_take = pair_valid && !pair_stall && !enum_kill;
 
   // class table and merge index
-  umt_sched_merge u_merge (
+  umt_sched_merge #(
+    .DECODE_COUNT(DECODE_COUNT),
+    .CCE_COUNT   (CCE_COUNT),
+    .CLASS_COUNT (CLASS_COUNT)
+  ) u_merge (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
     .clear_i     (start_pending_q),
@@ -246,7 +269,7 @@ module umt_sched
 
     umt_ram_1r1w #(
       .WIDTH($bits(decode_t)),
-      .DEPTH(NUM_DECODES)
+      .DEPTH(DECODE_COUNT)
     ) u_dec_ram (
       .clk_i  (clk_i),
       .re_i   (dec_re[b]),
@@ -266,6 +289,7 @@ module umt_sched
       end
       ctx_slot_q <= '0;
       ctx_no_tables_q <= '0;
+      ctx_enum_cut_q <= '0;
       ctx_budget_q <= '0;
       ctx_deadline_q <= '0;
       ctx_decodes_q <= '0;
@@ -296,10 +320,14 @@ module umt_sched
           if (ctx_running[b] || ctx_closing[b]) begin
             ctx_deadline_q[b] <= 1'b1;
           end
+          if (ctx_running[b] && enum_cut) begin
+            ctx_enum_cut_q[b] <= 1'b1;
+          end
         end
         if (enable_i && !closing_any) begin
           ctx_state_q[start_buf] <= CTX_START;
           ctx_no_tables_q[start_buf] <= 1'b0;
+          ctx_enum_cut_q[start_buf] <= 1'b0;
           ctx_budget_q[start_buf] <= 1'b0;
           ctx_deadline_q[start_buf] <= 1'b0;
           ctx_decodes_q[start_buf] <= '0;
@@ -317,15 +345,16 @@ module umt_sched
         end
       end
 
-      // first cycle after the tick: the active tables are visible
+      // first cycle after the tick: the active tables are visible; a second tick in this
+      // cycle has already closed the slot
       if (start_pending_q) begin
         ctx_slot_q[start_buf_q] <= act_slot_i;
+        ctx_no_tables_q[start_buf_q] <= !act_valid_i;
+        if (!slot_tick_i) begin
+          ctx_state_q[start_buf_q] <= act_valid_i ? CTX_ENUM : CTX_RUN;
+        end
         if (act_valid_i) begin
-          ctx_state_q[start_buf_q] <= CTX_ENUM;
           enum_buf_q <= start_buf_q;
-        end else begin
-          ctx_state_q[start_buf_q] <= CTX_RUN;
-          ctx_no_tables_q[start_buf_q] <= 1'b1;
         end
       end
 
@@ -397,7 +426,9 @@ module umt_sched
   end
 
   // dispatch, highest aggregation level first
-  umt_sched_dispatch u_dispatch (
+  umt_sched_dispatch #(
+    .DECODE_COUNT(DECODE_COUNT)
+  ) u_dispatch (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
     .slot_tick_i  (slot_tick_i),
@@ -428,7 +459,10 @@ module umt_sched
   // closing: skips, aborts, slot end
   assign close_start = (ctx_state_q[oldest] == CTX_CLOSE) && ctx_finished[oldest] && !close_active;
 
-  umt_sched_close u_close (
+  umt_sched_close #(
+    .CAND_COUNT  (CAND_COUNT),
+    .DECODE_COUNT(DECODE_COUNT)
+  ) u_close (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
     .skip_we_i   (merge_skip),
@@ -468,6 +502,7 @@ module umt_sched
     err_set_o[ERR_DESC_INVALID] = merge_invalid;
     err_set_o[ERR_ENUM_BUDGET] = enum_done && enum_budget;
     err_set_o[ERR_OVERRUN] = overrun_now;
+    err_set_o[ERR_ENUM_DEADLINE] = enum_cut;
   end
 
   assign overrun_o = overrun_now;
