@@ -154,19 +154,11 @@ enumeration's output (``u_enum``), as the merge stage sees them, in a table of
 keys than the table holds is not checked. Validation is therefore not part of this
 property, and pairs skipped with CLASS_BUDGET or LIST_FULL never reach a job.
 
-The scheduler's sizes come from the package, so the proofs run on the small build's
-tables (8 descriptors, 64 candidates, 64 decodes, a 496-word merge index) and shrink only
-the inputs. The enumeration visits all eight descriptor indices, so the first job of a
-slot is offered at step 27 of a trace even with two descriptors of one candidate.
-
-The safety and progress tasks cut the RAM models and the merge index and class table
-flops (their outputs are free in every cycle). No property of these tasks reads the list
-contents or depends on a hit decision, and free values only widen the behaviours that the
-control logic is checked against. The merge task keeps the merge index and reads the RAMs
-through a proof model of the register-file macro (``formal/umt_fakeregfile_fv.sv``) that
-stores the first eight addresses written to each macro and returns free data for any
-other address. A slot of this instance writes at most four decodes and four index words,
-so the model holds every word the merge reads, and any other read is widened.
+The proofs instantiate the scheduler with its size parameters at 2 descriptors, 4
+candidates, 4 decodes, 32 bank CCEs (a 62-word merge index) and 2 classes, so its tables
+are the instance's full tables and every RAM is held in flops. Up to 16 pairs per slot
+meet a list of 4 decodes and a budget of 8 pairs, so LIST_FULL, the budget and the class
+limit are reachable. A slot started by a tick at step 1 offers its first job at step 16.
 
 Merge stage
 -----------
@@ -176,8 +168,8 @@ RAM of one context, so that pairs reach the merge in the first cycles of a trace
 of after the descriptor walk. The pair, its take and the slot start are free in every
 cycle, within these assumptions:
 
-* cells 0 and 1 lie at global CCEs 0 and 128, first CCEs are below ``CCE_LIMIT`` and
-  aligned to the AL, and the global first CCE agrees with the cell,
+* cells 0 and 1 lie in the two halves of the bank, first CCEs are below ``CCE_LIMIT``
+  (half the bank) and aligned to the AL, and the global first CCE agrees with the cell,
 * descriptors do not decrease within a slot and are below NUM_DESC,
 * A is 39 or 57 and CINIT is 0 or 1, so a cell has at most four classes,
 * RNTI masks use the RNTIs below ``RNTI_LIMIT`` only,
@@ -185,7 +177,7 @@ cycle, within these assumptions:
 * a slot has at most ``TRACK_DEPTH`` (6) distinct merge keys.
 
 The reference merge runs two cycles behind the take, so that each pair meets the stage's
-write.
+write. The tasks use 8 decodes, 32 bank CCEs and 4 classes, and RNTIs below 4.
 
 =========== ==========================================================================
 Property    Statement
@@ -261,9 +253,9 @@ What the proofs leave out
 
 * The end-to-end sorter properties are composed from the stage proofs by argument, and
   the order stage is proved on narrowed metrics only.
-* The scheduler tasks are bounded, at the depths in the table, on two descriptors of one
-  candidate each. Full tables, a full decode list, the enumeration budget, the ninth class,
-  long slots and the SLOT_END after a deadline are left to simulation.
+* The scheduler tasks are bounded, at the depths in the table, on the reduced sizes above.
+  The sizes of the builds, long slots and the SLOT_END after a deadline in the safety and
+  merge tasks are left to simulation.
 * Progress is checked by the tool only for slots closed in their enumeration.
 * Ticks in the safety and merge tasks are at least 32 cycles apart and in the progress
   task at least 4, far closer than the 71,875-cycle slot. This widens the proof, since
@@ -273,5 +265,5 @@ What the proofs leave out
   that loses or repeats a report.
 * Record contents other than type, slot and counts are not checked, and the RTL's own
   assertions are not part of the proofs.
-* The merge stage wrapper fixes two cell bases and two values each of A and CINIT, first
-  CCEs below 16, RNTIs below 4 and at most six merge keys per slot.
+* The merge stage wrapper fixes two cell bases and two values each of A and CINIT, RNTIs
+  below 4 and at most six merge keys per slot.

@@ -1,15 +1,21 @@
 module umt_sched_fv
   import umt_pkg::*;
 #(
+  // scheduler sizes, the build's unless a proof shrinks them
+  parameter int unsigned DESC_COUNT = NUM_DESC,
+  parameter int unsigned CAND_COUNT = NUM_CAND,
+  parameter int unsigned DECODE_COUNT = NUM_DECODES,
+  parameter int unsigned CCE_COUNT = BANK_CCES,
+  parameter int unsigned CLASS_COUNT = umt_sched_pkg::NUM_CLASSES,
   parameter int unsigned TICK_MIN = 8,
-  parameter int unsigned DESC_LIMIT = NUM_DESC,
-  parameter int unsigned CAND_LIMIT = NUM_CAND,
+  parameter int unsigned DESC_LIMIT = DESC_COUNT,
+  parameter int unsigned CAND_LIMIT = CAND_COUNT,
   // zero leaves the engines and the record output free to stall for ever
   parameter int unsigned ENGINE_BOUND = 0,
   parameter int unsigned READY_BOUND = 0,
   // zero leaves the slot-end bound unchecked
   parameter int unsigned END_BOUND = 0,
-  parameter int unsigned TRACK_DEPTH = NUM_DECODES
+  parameter int unsigned TRACK_DEPTH = DECODE_COUNT
 ) (
   input logic clk_i,
   input logic rst_ni,
@@ -18,15 +24,15 @@ module umt_sched_fv
   input logic act_valid_i,
   input logic late_valid_i,
   input slot_t late_slot_i,
-  input desc_t [NUM_DESC-1:0] desc_table_i,
-  input cand_t [NUM_CAND-1:0] cand_table_i,
+  input desc_t [DESC_COUNT-1:0] desc_table_i,
+  input cand_t [CAND_COUNT-1:0] cand_table_i,
   input logic [NUM_RNTI_SETS-1:0][NUM_RNTI-1:0] rnti_set_i,
   input rnti_entry_t [NUM_RNTI-1:0] rnti_pool_i,
   input screen_cfg_t screen_i,
   input coreset_t [NUM_CELLS-1:0] dec_coreset_i,
-  input logic [BANK_CCES-1:0] cce_valid_i,
-  input logic [BANK_CCES-1:0] cce_zero_i,
-  input logic [BANK_CCES-1:0] cce_sat_i,
+  input logic [CCE_COUNT-1:0] cce_valid_i,
+  input logic [CCE_COUNT-1:0] cce_zero_i,
+  input logic [CCE_COUNT-1:0] cce_sat_i,
   input logic [NUM_ENGINES-1:0] engine_free_i,
   input logic [NUM_ENGINES-1:0] setup_go_i,
   input logic [NUM_ENGINES-1:0] decode_go_i,
@@ -37,7 +43,7 @@ module umt_sched_fv
   localparam int unsigned FIELD_W = 10;
   localparam int unsigned WAIT_W = 16;
   localparam int unsigned TRACK_W = $clog2(TRACK_DEPTH + 1);
-  localparam int unsigned DEC_IDX_W = $clog2(NUM_DECODES);
+  localparam int unsigned DEC_IDX_W = $clog2(DECODE_COUNT);
 
   typedef struct packed {
     logic valid;
@@ -55,15 +61,15 @@ module umt_sched_fv
   } cand_key_t;
 
   // unit under proof
-  desc_t [NUM_DESC-1:0] desc_table_q;
-  cand_t [NUM_CAND-1:0] cand_table_q;
+  desc_t [DESC_COUNT-1:0] desc_table_q;
+  cand_t [CAND_COUNT-1:0] cand_table_q;
   logic [NUM_RNTI_SETS-1:0][NUM_RNTI-1:0] rnti_set_q;
   rnti_entry_t [NUM_RNTI-1:0] rnti_pool_q;
   screen_cfg_t screen_q;
   coreset_t [NUM_CELLS-1:0] dec_coreset_q;
-  logic [BANK_CCES-1:0] cce_valid_q;
-  logic [BANK_CCES-1:0] cce_zero_q;
-  logic [BANK_CCES-1:0] cce_sat_q;
+  logic [CCE_COUNT-1:0] cce_valid_q;
+  logic [CCE_COUNT-1:0] cce_zero_q;
+  logic [CCE_COUNT-1:0] cce_sat_q;
   desc_t desc;
   cand_t cand;
 
@@ -86,7 +92,13 @@ module umt_sched_fv
   logic busy;
   slot_t slot_count_q;
 
-  umt_sched u_dut (
+  umt_sched #(
+    .DESC_COUNT  (DESC_COUNT),
+    .CAND_COUNT  (CAND_COUNT),
+    .DECODE_COUNT(DECODE_COUNT),
+    .CCE_COUNT   (CCE_COUNT),
+    .CLASS_COUNT (CLASS_COUNT)
+  ) u_dut (
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
     .slot_tick_i     (slot_tick_i),
@@ -140,8 +152,8 @@ module umt_sched_fv
     end
   end
 
-  assign desc = desc_table_q[desc_idx[$clog2(NUM_DESC)-1:0]];
-  assign cand = cand_table_q[cand_idx[$clog2(NUM_CAND)-1:0]];
+  assign desc = desc_table_q[desc_idx[$clog2(DESC_COUNT)-1:0]];
+  assign cand = cand_table_q[cand_idx[$clog2(CAND_COUNT)-1:0]];
 
   // slot numbers and tick spacing
   logic [WAIT_W-1:0] since_tick_q;
@@ -263,7 +275,7 @@ module umt_sched_fv
 
   // jobs dispatched, per slot context
   logic job_fire;
-  logic [1:0][NUM_DECODES-1:0] sent_q;
+  logic [1:0][DECODE_COUNT-1:0] sent_q;
   logic [1:0] sent_valid_q;
   slot_t [1:0] sent_slot_q;
   logic sent_fresh;
@@ -271,7 +283,7 @@ module umt_sched_fv
   logic idx_in_range;
 
   assign job_fire = |(job_valid & job_ready);
-  assign idx_in_range = 32'(job.dec_idx) < NUM_DECODES;
+  assign idx_in_range = 32'(job.dec_idx) < DECODE_COUNT;
   assign sent_fresh = !sent_valid_q[job.slot_parity] || sent_slot_q[job.slot_parity] != job.slot;
   assign sent_twice = !sent_fresh && sent_q[job.slot_parity][DEC_IDX_W'(job.dec_idx)];
 

@@ -2,9 +2,12 @@ module umt_sched_merge_fv
   import umt_pkg::*;
   import umt_sched_pkg::*;
 #(
+  parameter int unsigned DECODE_COUNT = NUM_DECODES,
+  parameter int unsigned CCE_COUNT = BANK_CCES,
+  parameter int unsigned CLASS_COUNT = NUM_CLASSES,
   parameter int unsigned TRACK_DEPTH = 6,
   // first cces below this, and rntis below this index only
-  parameter int unsigned CCE_LIMIT = 128,
+  parameter int unsigned CCE_LIMIT = CCE_COUNT / 2,
   parameter int unsigned RNTI_LIMIT = NUM_RNTI
 ) (
   input logic clk_i,
@@ -16,6 +19,8 @@ module umt_sched_merge_fv
 
   localparam int unsigned TRACK_W = $clog2(TRACK_DEPTH + 1);
   localparam int unsigned DESC_IDX_W = $clog2(NUM_DESC);
+  localparam int unsigned DEC_IDX_W = $clog2(DECODE_COUNT);
+  localparam int unsigned DEC_CNT_W = $clog2(DECODE_COUNT + 1);
 
   // unit under proof, with the decode list ram of one context
   logic [DEC_CNT_W-1:0] decodes_q;
@@ -36,7 +41,11 @@ module umt_sched_merge_fv
   decode_t dec_wdata;
   logic busy;
 
-  umt_sched_merge u_dut (
+  umt_sched_merge #(
+    .DECODE_COUNT(DECODE_COUNT),
+    .CCE_COUNT   (CCE_COUNT),
+    .CLASS_COUNT (CLASS_COUNT)
+  ) u_dut (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
     .clear_i     (clear_i),
@@ -63,7 +72,7 @@ module umt_sched_merge_fv
 
   umt_ram_1r1w #(
     .WIDTH($bits(decode_t)),
-    .DEPTH(NUM_DECODES)
+    .DEPTH(DECODE_COUNT)
   ) u_dec_ram (
     .clk_i  (clk_i),
     .re_i   (dec_re),
@@ -86,7 +95,7 @@ module umt_sched_merge_fv
 
 `include "umt_fv_reset.svh"
 
-  // pairs as the enumeration delivers them: cells 0 and 1 at bases 0 and 128, aligned
+  // pairs as the enumeration delivers them: cells 0 and 1 in the two halves of the bank, aligned
   // first cces, descriptors in increasing order, a slot start only while the stage is empty
   logic [DESC_W-1:0] last_desc_q;
   logic pair_legal;
@@ -95,8 +104,8 @@ module umt_sched_merge_fv
                       (32'(pair_i.entry.first_cce) < CCE_LIMIT) &&
                       ((32'(pair_i.entry.rnti_mask) >> RNTI_LIMIT) == 0) &&
                       ((pair_i.entry.first_cce & CCE_W'((1 << pair_i.entry.al) - 1)) == '0) &&
-                      (pair_i.entry.global_cce ==
-                       {pair_i.entry.cell_id[0], pair_i.entry.first_cce[CCE_W-2:0]}) &&
+                      (32'(pair_i.entry.global_cce) ==
+                       32'(pair_i.entry.cell_id) * (CCE_COUNT / 2) + 32'(pair_i.entry.first_cce)) &&
                       (32'(pair_i.entry.desc) < NUM_DESC) && (pair_i.entry.desc >= last_desc_q) &&
                       (pair_i.entry.cinit < CINIT_W'(2)) &&
                       ((pair_i.entry.dci_size == A_W'(39)) || (pair_i.entry.dci_size == A_W'(57)));
