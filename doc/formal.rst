@@ -197,19 +197,91 @@ occur under these assumptions and are not checked here.
 Tasks and results
 -----------------
 
-@@TASKS@@
+Each task is listed with the configuration that ``formal/umt_pm_sort.sby`` and
+``formal/umt_sched.sby`` now hold. A sorter stage task is a proof for all cycles when it
+passes, because it runs from any state. A scheduler task is a bounded check of the depth
+given.
+
+================= =========================== =============================== ========== =====
+Task              Properties                  Instance                        Engine     Depth
+================= =========================== =============================== ========== =====
+sorter order      order                       any state, ``FREE_BITS`` 4      abc bmc3   6
+sorter            merge_first                 any state, two key values       abc bmc3   6
+merge_first
+sorter            merge_second                any state, two key values       abc bmc3   6
+merge_second
+sorter merge_last merge_last                  any state, ``KEY_FREE_BITS`` 2  abc bmc3   6
+sorter cover      full, short and saturated   from reset, ``FREE_BITS`` 8     smtbmc     20
+                  survivor lists                                              yices
+scheduler safety  every property but          2 descriptors, 4 candidates,    abc bmc3   25
+                  end_in_time and merging     4 decodes, 32 CCEs, 2 classes,
+                                              ``TICK_MIN`` 32
+scheduler         end_in_time                 as safety, ``TICK_MIN`` 4,      abc bmc3   44
+progress                                      ``ENGINE_BOUND`` 2,
+                                              ``READY_BOUND`` 1,
+                                              ``END_BOUND`` 24
+scheduler merge   merged_once, merged_rntis   as safety                       abc bmc3   18
+scheduler cover   five covers of the          as safety, ``TICK_MIN`` 4       smtbmc     30
+                  wrapper                                                     yices
+merge_stage       decided, written            8 decodes, 32 CCEs, 4 classes,  abc bmc3   8
+                                              RNTIs below 4
+merge_stage_cover three covers                as merge_stage                  smtbmc     9
+                                                                              bitwuzla
+================= =========================== =============================== ========== =====
+
+The results below come from single ``sby`` runs of these tasks in ``formal/`` (the same
+call that ``make formal FORMAL_TASKS=unit:task`` makes) on a machine shared with other
+builds, eight cores at a load of 20 to 30, so every time is a wall time under that load.
+A run that was stopped before its last step gives the steps it finished, which is not a
+pass of the task. The whole ``make formal JOBS=2`` had not finished when these figures
+were written (see the known issues).
+
+========================== ============================================================
+Run                        Result
+========================== ============================================================
+sorter merge_last          PASS in 443 s, on the wrapper before the two-value change,
+                           whose merge_last check is the same
+sorter merge_first         not run to an end; with the fault B[i] for B[7 - i] in a
+                           copy of the RTL it fails at step 5 in 15 s of abc bmc3
+sorter merge_second        not run to an end
+sorter order               not run to an end in this form
+sorter cover               not run in this form
+scheduler safety           no failure in steps 0 to 24 (258 s of abc bmc3); the run of
+                           depth 26 was stopped in step 25
+scheduler progress         no failure in steps 0 to 43 (310 s of abc bmc3); the run of
+                           depth 48 was stopped in step 44
+scheduler merge            no failure in steps 0 to 17 (85 s of abc bmc3); the run of
+                           depth 22 was stopped in step 18 after ten minutes
+scheduler cover            not run to an end
+merge_stage                no failure in steps 0 to 7 (191 s of abc bmc3); the run of
+                           depth 9 was stopped in step 8
+merge_stage_cover          PASS in 21 s, index forward at step 4, decode forward at
+                           step 5, three descriptors at step 6
+simulation, sorter         PASS, 20,000 cycles
+simulation, scheduler      PASS, 400,000 cycles, 397 SLOT_END records
+simulation, scheduler      PASS, 400,000 cycles
+merge
+simulation, merge stage    PASS, 200,000 cycles
+========================== ============================================================
+
+The simulation figures are from ``make formal-sim-pm_sort``, ``formal-sim-sched``,
+``formal-sim-sched_merge`` and ``formal-sim-sched_merge_stage`` (the simulations of
+``make formal``) on the present wrappers and RTL.
 
 Depth is the number of steps of the trace, and a property sampled at step k sees the
 values of step k - 1. A scheduler slot started by a tick at step 1 offers its first job at
-step 27 (found by a one-off abc bmc3 run that asked for a job), so the safety and merge
-tasks check the first jobs of a slot and the reports of the engine model for them, but no
-SLOT_END after a deadline, which needs a second tick at least ``TICK_MIN`` (32) cycles
-after the first and was first reached at step @@END_STEP@@ in a similar one-off run.
+step 16 (found by a one-off abc bmc3 run that asked for a job), so the safety and merge
+tasks check the first jobs of a slot and the engine reports for them, but no SLOT_END
+after a deadline, which needs a second tick at least ``TICK_MIN`` (32) cycles after the
+first. A one-off run that asked for a SLOT_END with an ABORT record found none in steps 0
+to 31.
 
 The progress task checks end_in_time alone, because the safety properties of the same
 run cost far more solver time per step. It uses ticks as close as 4 cycles and
 ``END_BOUND`` 24, which allows up to eight SKIP and ABORT records at two cycles each under
-``READY_BOUND`` 1 and the engine and pipeline delays under ``ENGINE_BOUND`` 2. @@PROGRESS@@
+``READY_BOUND`` 1 and the engine and pipeline delays under ``ENGINE_BOUND`` 2. At depth 44 the bound is checked for every slot closed by a tick up to step 19, which
+includes a deadline after the first dispatch (step 16). A slot closed later rests on the
+simulation.
 
 The simulations run the same checks with random stimulus. The sorter testbench offers
 20,000 random requests at up to one per cycle, with metrics near 0 and near saturation,
@@ -224,9 +296,10 @@ check is built separately (``UMT_FV_MERGE``), so a failure of it does not hide t
 The merge stage testbench runs 200,000 cycles with up to 60 pairs per slot.
 
 Two deliberate faults in a copy of the sorter were found by these checks. Exchanging the
-outputs of the last compare-exchange (survivors 0 and 1 swapped) fails ascending and
-normalized at step 16 of an end-to-end BMC. Feeding the first merge level B[i] instead of
-B[7 - i] fails merge_first at step 5 of the stage proof, in 9 s of abc bmc3.
+outputs of the last compare-exchange (survivors 0 and 1 swapped) failed ascending and
+normalized at step 16 of an end-to-end BMC of an earlier wrapper. Feeding the first merge
+level B[i] instead of B[7 - i] fails merge_first at step 5 of the stage proof, both on
+distinct narrowed keys (9 s of abc bmc3) and on two key values (15 s).
 
 Counterexamples
 ---------------
@@ -244,8 +317,8 @@ were found on earlier versions of the scheduler and are kept because each became
    every job.
 
 An earlier version of the scheduler wrapper left the tables free in every cycle. The
-merge task then failed merged_rntis at step 28 on two sizes of one candidate whose first
-CCE and CORESET base both changed between the two reads. The interface specification
+merge task on the build's sizes then failed merged_rntis at step 28 on two sizes of one
+candidate whose first CCE and CORESET base both changed between the two reads. The interface specification
 holds the tables and the CORESET copy for a slot, so the wrapper now holds them too.
 
 What the proofs leave out
