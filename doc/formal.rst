@@ -245,16 +245,14 @@ sorter merge_first         not run to an end; with the fault B[i] for B[7 - i] i
                            copy of the RTL it fails at step 5 in 15 s of abc bmc3
 sorter merge_second        not run to an end
 sorter order               not run to an end in this form
-sorter cover               not run in this form
-scheduler safety           no failure in steps 0 to 24 (258 s of abc bmc3); the run of
-                           depth 26 was stopped in step 25
-scheduler progress         no failure in steps 0 to 43 (310 s of abc bmc3); the run of
-                           depth 48 was stopped in step 44
-scheduler merge            no failure in steps 0 to 17 (85 s of abc bmc3); the run of
-                           depth 22 was stopped in step 18 after ten minutes
-scheduler cover            not run to an end
-merge_stage                no failure in steps 0 to 7 (191 s of abc bmc3); the run of
-                           depth 9 was stopped in step 8
+sorter cover               PASS in 379 s, all three covers at step 16
+scheduler safety           PASS, bounded at depth 25, in 380 s
+scheduler progress         PASS, bounded at depth 44, in 363 s
+scheduler merge            PASS, bounded at depth 18, in 261 s
+scheduler cover            not run to an end: end_with_skip at step 14, merged_end at
+                           step 16 and merged_job at step 17 were reached in 7 minutes,
+                           end_with_abort and two_slots not yet
+merge_stage                PASS, bounded at depth 8, in 334 s
 merge_stage_cover          PASS in 21 s, index forward at step 4, decode forward at
                            step 5, three descriptors at step 6
 simulation, sorter         PASS, 20,000 cycles
