@@ -233,25 +233,28 @@ The results below come from single ``sby`` runs of these tasks in ``formal/`` (t
 call that ``make formal FORMAL_TASKS=unit:task`` makes) on a machine shared with other
 builds, eight cores at a load of 20 to 30, so every time is a wall time under that load.
 A run that was stopped before its last step gives the steps it finished, which is not a
-pass of the task. The whole ``make formal JOBS=2`` had not finished when these figures
-were written (see the known issues).
+pass of the task. The two merge tasks marked ``make formal JOBS=2`` come from the one
+run of the whole target, which had not finished when these figures were written (see the
+known issues).
 
 ========================== ============================================================
 Run                        Result
 ========================== ============================================================
 sorter merge_last          PASS in 443 s, on the wrapper before the two-value change,
                            whose merge_last check is the same
-sorter merge_first         not run to an end; with the fault B[i] for B[7 - i] in a
-                           copy of the RTL it fails at step 5 in 15 s of abc bmc3
-sorter merge_second        not run to an end
-sorter order               not run to an end in this form
+sorter merge_first         TIMEOUT at 2,400 s in ``make formal JOBS=2``, after about
+                           14 minutes of abc bmc3 in step 5; with the fault B[i] for
+                           B[7 - i] in a copy of the RTL it fails at step 5 in 15 s
+sorter merge_second        PASS in 2,242 s in ``make formal JOBS=2``, of which 567 s
+                           are abc bmc3 and the rest Yosys under the machine's load
+sorter order               not decided after 15 minutes of abc bmc3 in steps 3 to 5
 sorter cover               PASS in 379 s, all three covers at step 16
 scheduler safety           PASS, bounded at depth 25, in 380 s
 scheduler progress         PASS, bounded at depth 44, in 363 s
 scheduler merge            PASS, bounded at depth 18, in 261 s
-scheduler cover            not run to an end: end_with_skip at step 14, merged_end at
-                           step 16 and merged_job at step 17 were reached in 7 minutes,
-                           end_with_abort and two_slots not yet
+scheduler cover            TIMEOUT at 1,200 s: end_with_skip at step 14, merged_end at
+                           step 16, merged_job at step 17 and two_slots at step 19 were
+                           reached, end_with_abort was not
 merge_stage                PASS, bounded at depth 8, in 334 s
 merge_stage_cover          PASS in 21 s, index forward at step 4, decode forward at
                            step 5, three descriptors at step 6

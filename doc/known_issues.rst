@@ -76,12 +76,14 @@ Formal
    * - Property
      - Status
    * - Sorter survivors are the L smallest and distinct
-     - Proved stage by stage only, and the stage proofs are not all decided. merge_last
-       passes. merge_first, merge_second and order have not been run to an end in their
-       present form (each spends minutes in Yosys and abc on the whole sorter). The
-       end-to-end properties are composed from the stages by argument, because umt_pm_sort
-       takes no list size or metric width parameter and an end-to-end BMC at list 8 with
-       16-bit metrics did not finish. The order stage is checked on narrowed metrics only.
+     - Proved stage by stage only, and two stage proofs are undecided. merge_second and
+       merge_last pass. merge_first reached its time limit of 2,400 s in
+       ``make formal JOBS=2`` in step 5, and order was not decided after 15 minutes of abc
+       bmc3, so the first merge layer and the add and reorder stage rest on the simulation
+       and on the pm_sort unit test. The end-to-end properties are composed from the
+       stages by argument, because umt_pm_sort takes no list size or metric width parameter
+       and an end-to-end BMC at list 8 with 16-bit metrics did not finish. The order stage
+       is checked on narrowed metrics only.
    * - Scheduler safety
      - Bounded only, at depth 25 on 2 descriptors, 4 candidates, 4 decodes, 32 CCEs and 2
        classes. That covers the first jobs of a slot (step 16) and their reports but no
@@ -95,13 +97,14 @@ Formal
    * - Scheduler merging, merge stage alone
      - Bounded only, at depth 8, which checks the pairs taken in the first five steps.
    * - Scheduler covers
-     - The cover task of the scheduler has not been run to an end. Three of its five covers
-       were reached (by step 17), and end_with_abort and two_slots were not within seven
-       minutes.
+     - The cover task reaches its time limit of 1,200 s. Four of its five covers are
+       reached by step 19, and end_with_abort (a SLOT_END with both a verdict and an ABORT
+       record) is not.
    * - make formal run time
-     - Not measured in full. ``make formal JOBS=2`` had run 20 minutes on a machine at a
-       load of 20 to 30 without finishing its first two tasks, against the 20 minutes
-       aimed for, so it is not part of CI.
+     - Not measured in full. ``make formal JOBS=2`` ran for over 45 minutes on a machine at
+       a load of 20 to 30 without finishing, against the 20 minutes aimed for. Yosys alone
+       takes up to 25 minutes per sorter task under that load. make formal is not part of
+       CI.
 
 Failing tests
 -------------
