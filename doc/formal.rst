@@ -122,7 +122,7 @@ Property               Statement
 ====================== ==================================================================
 no_dispatch_at_tick    no job is offered in a tick's cycle
 one_offer              at most one engine is offered a job in a cycle
-dispatch_in_range      a dispatched decode index is below NUM_DECODES
+dispatch_in_range      a dispatched decode index is below the decode list size
 dispatch_once          a decode of a slot is dispatched at most once
 reported_before_end    when ``cur_slot_o`` moves past a slot (its SLOT_END is queued),
                        every job of that slot has been reported done or aborted
