@@ -233,15 +233,15 @@ The results below come from single ``sby`` runs of these tasks in ``formal/`` (t
 call that ``make formal FORMAL_TASKS=unit:task`` makes) on a machine shared with other
 builds, eight cores at a load of 20 to 30, so every time is a wall time under that load.
 A run that was stopped before its last step gives the steps it finished, which is not a
-pass of the task. The two merge tasks marked ``make formal JOBS=2`` come from the one
-run of the whole target, which had not finished when these figures were written (see the
-known issues).
+pass of the task. The results marked ``make formal JOBS=2`` come from the one run of
+the whole target, started at the task list's first entry. It had run one hour, with the
+order task in progress and six tasks and the four simulations still to come, when these
+figures were written (see the known issues).
 
 ========================== ============================================================
 Run                        Result
 ========================== ============================================================
-sorter merge_last          PASS in 443 s, on the wrapper before the two-value change,
-                           whose merge_last check is the same
+sorter merge_last          PASS in 342 s in ``make formal JOBS=2``
 sorter merge_first         TIMEOUT at 2,400 s in ``make formal JOBS=2``, after about
                            14 minutes of abc bmc3 in step 5; with the fault B[i] for
                            B[7 - i] in a copy of the RTL it fails at step 5 in 15 s
@@ -249,8 +249,10 @@ sorter merge_second        PASS in 2,242 s in ``make formal JOBS=2``, of which 5
                            are abc bmc3 and the rest Yosys under the machine's load
 sorter order               not decided after 15 minutes of abc bmc3 in steps 3 to 5
 sorter cover               PASS in 379 s, all three covers at step 16
-scheduler safety           PASS, bounded at depth 25, in 380 s
-scheduler progress         PASS, bounded at depth 44, in 363 s
+scheduler safety           PASS, bounded at depth 25, in 140 s in ``make formal JOBS=2``
+                           (380 s in a single run under heavier load)
+scheduler progress         PASS, bounded at depth 44, in 108 s in ``make formal JOBS=2``
+                           (363 s in a single run under heavier load)
 scheduler merge            PASS, bounded at depth 18, in 261 s
 scheduler cover            TIMEOUT at 1,200 s: end_with_skip at step 14, merged_end at
                            step 16, merged_job at step 17 and two_slots at step 19 were

@@ -101,10 +101,10 @@ Formal
        reached by step 19, and end_with_abort (a SLOT_END with both a verdict and an ABORT
        record) is not.
    * - make formal run time
-     - Not measured in full. ``make formal JOBS=2`` ran for over 45 minutes on a machine at
-       a load of 20 to 30 without finishing, against the 20 minutes aimed for. Yosys alone
-       takes up to 25 minutes per sorter task under that load. make formal is not part of
-       CI.
+     - Not measured in full. ``make formal JOBS=2`` ran for one hour on a machine at a load
+       of 20 to 30 and had finished five of its eleven tasks, against the 20 minutes aimed
+       for. Yosys alone takes up to 25 minutes per sorter stage task under that load. make
+       formal is not part of CI.
 
 Failing tests
 -------------
