@@ -91,22 +91,35 @@ Formal
    * - Property
      - Status
    * - Sorter survivors are the L smallest and distinct
-     - Undecided. Every end-to-end sorter task reached its time limit at the first cycle
-       with valid survivors. Only the add and reorder stage passes (bounded, depth 4). The
-       property rests on the pm_sort unit test and the assertions in the design.
+     - Proved stage by stage only, and two stage proofs are undecided. merge_second and
+       merge_last pass. merge_first reached its time limit of 2,400 s in
+       ``make formal JOBS=2`` in step 5, and order was not decided after 15 minutes of abc
+       bmc3, so the first merge layer and the add and reorder stage rest on the simulation
+       and on the pm_sort unit test. The end-to-end properties are composed from the
+       stages by argument, because umt_pm_sort takes no list size or metric width parameter
+       and an end-to-end BMC at list 8 with 16-bit metrics did not finish. The order stage
+       is checked on narrowed metrics only.
    * - Scheduler safety
-     - Bounded only. No assertion fails up to depth 16 of the merged design, and the task
-       reached its time limit at depth 17, before the first job of a slot.
+     - Bounded only, at depth 25 on 2 descriptors, 4 candidates, 4 decodes, 32 CCEs and 2
+       classes. That covers the first jobs of a slot (step 16) and their reports but no
+       SLOT_END after a deadline, which rests on the simulation of the wrapper.
    * - Scheduler progress
-     - Bounded only, at depth 16 of the merged design, which is far short of its bound
-       of 64 cycles after a tick. Progress rests on the simulation of the formal wrapper.
+     - Bounded only, at depth 44, which checks the bound for slots closed by a tick up to
+       step 19. Longer slots rest on the simulation.
    * - Scheduler merging, whole scheduler
-     - Undecided. The merge task reached its time limit at depth 17, and the first job
-       of a slot is offered at about step 27, so no job has been checked by the tool.
+     - Bounded only, at depth 18, which checks the first job of a slot and no later one.
+       Later jobs rest on the simulation.
    * - Scheduler merging, merge stage alone
-     - Bounded only, at depth 5 of the merge stage wrapper: the pairs taken in the first
-       three steps are checked, which includes a pair that hits the decode created by the pair just before it. Longer sequences
-       rest on the simulation of the wrapper.
+     - Bounded only, at depth 8, which checks the pairs taken in the first five steps.
+   * - Scheduler covers
+     - The cover task reaches its time limit of 1,200 s. Four of its five covers are
+       reached by step 19, and end_with_abort (a SLOT_END with both a verdict and an ABORT
+       record) is not.
+   * - make formal run time
+     - Not measured in full. ``make formal JOBS=2`` ran for one hour on a machine at a load
+       of 20 to 30 and had finished five of its eleven tasks, against the 20 minutes aimed
+       for. Yosys alone takes up to 25 minutes per sorter stage task under that load. make
+       formal is not part of CI.
 
 Failing tests
 -------------
