@@ -155,12 +155,13 @@ unit:
 # MUTANT_SET=unit keeps the rows that a unit testbench judges, ci the first of them per unit
 MUTANTS ?=
 MUTANT_JOBS ?= 2
+MUTANT_BUILD_JOBS ?= 1
 MUTANT_SET ?= all
 
 mutants:
 	@test "$(MUTANT_SET)" = all -o "$(MUTANT_SET)" = unit -o "$(MUTANT_SET)" = ci || \
 	  { echo "mutants: MUTANT_SET must be all, unit or ci, not '$(MUTANT_SET)'"; exit 1; }
-	python3 dv/scripts/mutants.py --build-dir $(BUILD_DIR) run --jobs $(MUTANT_JOBS) \
+	python3 dv/scripts/mutants.py --build-dir $(BUILD_DIR) run --jobs $(MUTANT_JOBS) --build-jobs $(MUTANT_BUILD_JOBS) \
 	  $(if $(filter unit,$(MUTANT_SET)),--unit-benches) \
 	  $(if $(filter ci,$(MUTANT_SET)),--one-per-unit) $(MUTANTS)
 

@@ -27,7 +27,11 @@ UNITS = {
     "llr_in": (["umt_llr_in.sv"], "stream_framing 24"),
     "sched": (["umt_sched.sv", "umt_sched_enum.sv", "umt_sched_merge.sv", "umt_sched_dispatch.sv",
                "umt_sched_close.sv"], "unit sched"),
-    "nodes": (["umt_nodes.sv", "umt_nodes_pattern.sv", "umt_nodes_sum.sv"], "unit nodes"),
+    "nodes": (["umt_nodes.sv", "umt_nodes_pattern.sv", "umt_nodes_sum.sv", "umt_nodes_least.sv"],
+              "unit nodes"),
+    "scl_core": (["umt_scl_core.sv", "umt_scl_ctrl.sv", "umt_scl_pe.sv", "umt_psum.sv"],
+                 "unit scl_core"),
+    "engine": (["umt_engine.sv", "umt_engine_verdict.sv"], "blind_slot 11"),
     "codecfg": (["umt_codecfg.sv"], "unit codecfg"),
     "regs": (["umt_regs.sv", "umt_regs_axil.sv", "umt_regs_status.sv", "umt_regs_tables.sv"],
              "regs_access 21"),
@@ -243,16 +247,19 @@ def draw(args):
             pool += [item for item in candidates(unit, file_name)
                      if (item["file"], item["line"]) not in taken]
 
+    # a draw of one class restores the balance after rows of the other class left the table
+    kinds = [args.kind] if args.kind else ["control", "datapath"]
     picked = []
-    for number, kind in enumerate(("control", "datapath")):
-        share = (args.count + 1 - number) // 2
+    for number, kind in enumerate(kinds):
+        share = (args.count + len(kinds) - 1 - number) // len(kinds)
         items = [item for item in pool if item["class"] == kind]
         picked += shuffled(items, f"{args.seed}:{kind}", scratch)[:share]
 
     lines = []
     if not TABLE.exists():
         lines.append("id\t" + "\t".join(COLUMNS[1:]))
-    lines.append(f"# draw seed {args.seed}: {' '.join(args.units)}")
+    only = f", {args.kind} only" if args.kind else ""
+    lines.append(f"# draw seed {args.seed}{only}: {' '.join(args.units)}")
     for item in picked:
         test = UNITS[item["unit"]][1]
         row = [f"m{next_id:02d}", item["unit"], item["file"], item["line"], item["class"],
@@ -294,7 +301,7 @@ def workspace(place):
     return place
 
 
-def build(place, build_name, test, log):
+def build(place, build_name, test, log, jobs):
     """Build the testbench that a test needs. Returns the binary or None."""
     words = test.split()
     if words[0] == "unit":
@@ -307,7 +314,7 @@ def build(place, build_name, test, log):
         return binary
     with open(log, "a") as out:
         result = subprocess.run(["make", "--no-print-directory", "-C", str(place), *goal,
-                                 f"BUILD={build_name}", "BUILD_DIR=build", "JOBS=1"],
+                                 f"BUILD={build_name}", "BUILD_DIR=build", f"JOBS={jobs}"],
                                 stdout=out, stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL)
     return binary if result.returncode == 0 and binary.exists() else None
 
@@ -375,7 +382,7 @@ def run(args):
             log = base / f"{slug}.log"
             log.write_text("")
             start = time.monotonic()
-            binary = build(place, build_name, test, log)
+            binary = build(place, build_name, test, log, args.build_jobs)
             built = time.monotonic()
             if binary is None:
                 results.append((build_name, test, "no-build", "see " + log.name, 0, 0))
@@ -397,7 +404,7 @@ def run(args):
         log = base / f"{row['id']}.log"
         log.write_text("")
         start = time.monotonic()
-        binary = build(place, row["build"], row["test"], log)
+        binary = build(place, row["build"], row["test"], log, args.build_jobs)
         if binary is None:
             shutil.rmtree(place, ignore_errors=True)
             return row, "no-build", "see " + log.name, time.monotonic() - start, number
@@ -451,6 +458,63 @@ def run(args):
     return 0
 
 
+def prove(args):
+    """Equivalence of each row's copy with the unchanged RTL by eqy, on the row's module."""
+    rows = {row["id"]: row for row in read_table()}
+    missing = [name for name in args.ids if name not in rows]
+    if missing:
+        sys.exit(f"mutants: no row {' '.join(missing)}")
+    sources = [text.strip() for text in (ROOT / "rtl" / "umt_large.f").read_text().splitlines()
+               if re.match(r"[^+-].*\.s?v$", text.strip())]
+    failed = []
+    for name in args.ids:
+        row = rows[name]
+        place = Path(args.build_dir).resolve() / "mutants" / "prove" / name
+        if place.exists():
+            shutil.rmtree(place)
+        for side in ("gold", "gate"):
+            (place / side).mkdir(parents=True)
+            shutil.copytree(ROOT / "rtl", place / side / "rtl")
+        number, reason = apply(row, place / "gate" / "rtl")
+        if reason:
+            print(f"{name}: {reason}, old text not found in {row['file']}")
+            failed.append(name)
+            continue
+
+        # the row's own module is the top, elaborated as synthesis sees it
+        top = Path(row["file"]).stem
+        defines = "-D SYNTHESIS" + (" -D UMT_BUILD_SMALL" if row["build"] == "small" else "")
+        config = []
+        for side in ("gold", "gate"):
+            files = " ".join(str(place / side / source) for source in sources)
+            config += [f"[{side}]",
+                       f"read_slang {defines} -I {place / side / 'rtl'} {files} --top {top} "
+                       "--unroll-limit 1000000",
+                       f"prep -top {top}", "memory_map", ""]
+        config += ["[strategy sat]", "use sat", f"depth {args.depth}", ""]
+        (place / f"{name}.eqy").write_text("\n".join(config))
+        log = place / "eqy.log"
+        start = time.monotonic()
+        with open(log, "w") as out:
+            result = subprocess.run(["eqy", "-f", "-j", str(args.jobs), "-d", str(place / "eqy"),
+                                     str(place / f"{name}.eqy")], cwd=place, stdout=out,
+                                    stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL)
+        seconds = time.monotonic() - start
+        status = "ERROR"
+        for verdict in ("PASS", "FAIL", "UNKNOWN", "ERROR", "TIMEOUT"):
+            if (place / "eqy" / verdict).exists():
+                status = verdict
+        if result.returncode != 0 and status == "PASS":
+            status = "ERROR"
+        print(f"{name} {row['file']}:{number} ({top}): eqy {status} in {seconds:.0f} s", flush=True)
+        if status != "PASS":
+            failed.append(name)
+    if failed:
+        print(f"mutants: not proved equivalent: {' '.join(failed)}")
+        return 1
+    return 0
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--build-dir", default=os.environ.get("BUILD_DIR", "build"))
@@ -458,19 +522,27 @@ def main():
     drawing = commands.add_parser("draw")
     drawing.add_argument("--seed", required=True)
     drawing.add_argument("--count", type=int, required=True)
+    drawing.add_argument("--class", dest="kind", choices=["control", "datapath"])
     drawing.add_argument("units", nargs="+")
     running = commands.add_parser("run")
     running.add_argument("--jobs", type=int, default=2)
+    running.add_argument("--build-jobs", type=int, default=1)
     running.add_argument("--timeout", type=int, default=3600)
     running.add_argument("--unit-benches", action="store_true",
                          help="only the rows whose test is a unit testbench")
     running.add_argument("--one-per-unit", action="store_true",
                          help="only the first row of each unit whose test is a unit testbench")
     running.add_argument("ids", nargs="*")
+    proving = commands.add_parser("prove")
+    proving.add_argument("--jobs", type=int, default=2)
+    proving.add_argument("--depth", type=int, default=5)
+    proving.add_argument("ids", nargs="+")
     args = parser.parse_args()
     if args.command == "draw":
         draw(args)
         return 0
+    if args.command == "prove":
+        return prove(args)
     return run(args)
 
 
