@@ -129,6 +129,9 @@ def mutate(operator, kind, expression):
     if operator in ("stuck_0", "stuck_1") and kind == "assign":
         value = "'0" if operator == "stuck_0" else "'1"
         literal = expression.strip()
+        # an enum target takes no '0 or '1 without a cast, so the copy would not build
+        if re.fullmatch(r"[A-Z][A-Z0-9_]*", literal):
+            return None
         if re.fullmatch(r"'0|0|\d+'[bdh]0+", literal) and operator == "stuck_0":
             return None
         if re.fullmatch(r"'1|1'b1", literal) and operator == "stuck_1":
