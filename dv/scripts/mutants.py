@@ -292,8 +292,23 @@ def apply(row, rtl):
     return number, None
 
 
-def workspace(place):
-    """A tree that holds its own rtl/ and links the rest of the project."""
+def same_tree(first, second):
+    """True when two folders hold the same files with the same bytes."""
+    def files(root):
+        return {path.relative_to(root): path for path in root.rglob("*") if path.is_file()}
+    left, right = files(first), files(second)
+    return left.keys() == right.keys() and all(
+        left[name].read_bytes() == right[name].read_bytes() for name in left)
+
+
+def workspace(place, keep=False):
+    """A tree that holds its own rtl/ and links the rest of the project.
+
+    With keep, a tree whose rtl/ still equals the project's is kept with its build, and
+    the testbench build below decides for itself whether anything has to be rebuilt.
+    """
+    if keep and (place / "rtl").is_dir() and same_tree(place / "rtl", ROOT / "rtl"):
+        return place
     if place.exists():
         shutil.rmtree(place)
     place.mkdir(parents=True)
@@ -313,8 +328,6 @@ def build(place, build_name, test, log, jobs):
     else:
         goal = ["tb-build"]
         binary = place / "build" / build_name / "tb" / "Vumt_tb"
-    if binary.exists():
-        return binary
     with open(log, "a") as out:
         result = subprocess.run(["make", "--no-print-directory", "-C", str(place), *goal,
                                  f"BUILD={build_name}", "BUILD_DIR=build", f"JOBS={jobs}"],
@@ -377,7 +390,7 @@ def run(args):
 
     def reference_runs(group):
         build_name = group[0]
-        place = workspace(base / "work" / f"ref_{build_name}_{group[1].replace(' ', '_')}")
+        place = workspace(base / "work" / f"ref_{build_name}_{group[1].replace(' ', '_')}", keep=True)
         tests = sorted({row["test"] for row in rows if bench(row) == group})
         results = []
         for test in tests:
