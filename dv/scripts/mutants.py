@@ -37,6 +37,10 @@ UNITS = {
              "regs_access 21"),
 }
 
+# the C++ of every mutant testbench is compiled at -O0, because its build takes far longer
+# than its test
+MAKE_OPT = ("OPT_FAST=-O1", "OPT_FAST=-O0")
+
 OPERATORS = ["invert_cond", "eq_ne", "relation", "off_by_one", "and_or", "drop_term",
              "stuck_0", "stuck_1"]
 
@@ -307,16 +311,34 @@ def workspace(place, keep=False):
     With keep, a tree whose rtl/ still equals the project's is kept with its build, and
     the testbench build below decides for itself whether anything has to be rebuilt.
     """
-    if keep and (place / "rtl").is_dir() and same_tree(place / "rtl", ROOT / "rtl"):
+    makefile = (ROOT / "Makefile").read_text()
+    if makefile.count(MAKE_OPT[0]) != 1:
+        sys.exit(f"mutants: the Makefile does not set {MAKE_OPT[0]} exactly once")
+    makefile = makefile.replace(*MAKE_OPT)
+    if (keep and (place / "rtl").is_dir() and same_tree(place / "rtl", ROOT / "rtl")
+            and (place / "Makefile").read_text() == makefile):
         return place
     if place.exists():
         shutil.rmtree(place)
     place.mkdir(parents=True)
     shutil.copytree(ROOT / "rtl", place / "rtl")
-    for name in ("Makefile", "dv", "syn", "sw", "formal"):
+    (place / "Makefile").write_text(makefile)
+    for name in ("dv", "syn", "sw", "formal"):
         if (ROOT / name).exists():
             (place / name).symlink_to(ROOT / name)
     return place
+
+
+def seed_runtime(place, reference, build_name, test):
+    """Copy the Verilator runtime objects of the reference build, which no mutant changes."""
+    words = test.split()
+    folder = Path("build") / build_name / ("unit/" + words[1] if words[0] == "unit" else "tb")
+    source = reference / folder
+    if not source.is_dir():
+        return
+    (place / folder).mkdir(parents=True, exist_ok=True)
+    for path in source.glob("verilated*.[od]"):
+        shutil.copy2(path, place / folder / path.name)
 
 
 def build(place, build_name, test, log, jobs):
@@ -388,9 +410,12 @@ def run(args):
     def bench(row):
         return (row["build"], row["test"] if row["test"].startswith("unit ") else "tb")
 
+    def reference_place(group):
+        return base / "work" / f"ref_{group[0]}_{group[1].replace(' ', '_')}"
+
     def reference_runs(group):
         build_name = group[0]
-        place = workspace(base / "work" / f"ref_{build_name}_{group[1].replace(' ', '_')}", keep=True)
+        place = workspace(reference_place(group), keep=True)
         tests = sorted({row["test"] for row in rows if bench(row) == group})
         results = []
         for test in tests:
@@ -420,6 +445,7 @@ def run(args):
         log = base / f"{row['id']}.log"
         log.write_text("")
         start = time.monotonic()
+        seed_runtime(place, reference_place(bench(row)), row["build"], row["test"])
         binary = build(place, row["build"], row["test"], log, args.build_jobs)
         if binary is None:
             shutil.rmtree(place, ignore_errors=True)
