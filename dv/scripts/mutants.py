@@ -14,7 +14,8 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
-COLUMNS = ["id", "unit", "file", "line", "class", "operator", "old", "new", "build", "test", "waiver"]
+COLUMNS = ["id", "unit", "file", "line", "class", "operator", "old", "new", "build", "test", "waiver",
+           "result"]
 
 # files of each unit, and the test that is expected to catch its faults
 UNITS = {
@@ -270,7 +271,7 @@ def draw(args):
     for item in picked:
         test = UNITS[item["unit"]][1]
         row = [f"m{next_id:02d}", item["unit"], item["file"], item["line"], item["class"],
-               item["operator"], item["old"], item["new"], "small", test, ""]
+               item["operator"], item["old"], item["new"], "small", test, "", "not run"]
         lines.append("\t".join(row))
         next_id += 1
     TABLE.parent.mkdir(parents=True, exist_ok=True)
