@@ -152,7 +152,7 @@ unit:
 	  BUILD_DIR=$(BUILD_DIR) dv/scripts/run_tests.sh unit $(UNIT) $(SEED)
 
 # planted faults, each on its own copy of the RTL, at most MUTANT_JOBS at a time;
-# MUTANT_SET=unit keeps the rows that a unit testbench judges, ci the first of them per unit
+# MUTANT_SET=unit keeps the rows that a unit testbench judges, ci the first killed one per unit
 MUTANTS ?=
 MUTANT_JOBS ?= 2
 MUTANT_BUILD_JOBS ?= 1

@@ -389,10 +389,12 @@ def run(args):
     rows = read_table()
     if args.unit_benches or args.one_per_unit:
         rows = [row for row in rows if row["test"].startswith("unit ")]
+    # a row joins the CI set once the table records its kill
     if args.one_per_unit:
         first = {}
         for row in rows:
-            first.setdefault(row["unit"], row)
+            if row["result"].startswith("killed"):
+                first.setdefault(row["unit"], row)
         rows = list(first.values())
     if args.ids:
         wanted = set(args.ids)
@@ -574,7 +576,8 @@ def main():
     running.add_argument("--unit-benches", action="store_true",
                          help="only the rows whose test is a unit testbench")
     running.add_argument("--one-per-unit", action="store_true",
-                         help="only the first row of each unit whose test is a unit testbench")
+                         help="only the first killed row of each unit whose test is a unit "
+                         "testbench")
     running.add_argument("ids", nargs="*")
     proving = commands.add_parser("prove")
     proving.add_argument("--jobs", type=int, default=2)
