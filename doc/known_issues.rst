@@ -17,11 +17,14 @@ Features not yet built
    * - Coverage and mutation runs
      - ``make coverage`` does not exist yet. ``make mutants`` runs the planted faults of
        the verification chapter (section Mutants), where the result of every fault is
-       listed. The thirteen faults that a top-level test judges and the scheduler fault
-       m30 have not been run yet, so the table holds 30 rows with 16 results. The two
-       waivers are equivalence arguments (m01, m32) that eqy has not proved. CI runs a
-       reduced set, one fault per unit testbench, because every fault needs its own
-       testbench build.
+       listed. The table holds 34 rows, 17 of them control. Thirteen rows have not been
+       run (the top-level rows m10, m11, m12, m15, m16, m17, m18, m19, m21, m27, m28 and
+       m38, and the scl_core row m35), because each needs a testbench build of 30 to 60
+       minutes on a shared machine, so 21 rows have results: 19 kills and two waivers. The two
+       survivors (m01, m32) are waived as equivalent by argument, because eqy did not
+       finish on either. The whole table has never run as one ``make mutants``, so its
+       wall time is not measured. CI runs a reduced set, one fault per unit testbench,
+       because every fault needs its own testbench build.
    * - Layout
      - ``make pnr BUILD=small`` has not been run on the block, and the gate-level check of
        the synthesized netlist from X has not been run.

@@ -1151,10 +1151,11 @@ small build 1,321 pairs in 55 of 97 slots, 139 of them with the list full.
 Mutants
 -------
 
-The mutants are deliberate bugs, each a change of one RTL line, applied to a copy of the
-RTL to show that a named test catches them. The product RTL is never changed. The table
-``dv/mutants/mutants.tsv`` holds every mutant with its unit, file, line, class, operator,
-old text, new text, build, test and, for a survivor that is accepted, the reason.
+The mutants are deliberate test bugs. Each changes one line of the RTL and is applied to a
+copy of ``rtl/``, never to the product RTL, to show that a named test catches it. The
+table ``dv/mutants/mutants.tsv`` holds every mutant with its unit, file, line, class,
+operator, old text, new text, build, test, the reason for a waiver where one is accepted,
+and its last result.
 
 Drawing
 ~~~~~~~
@@ -1166,12 +1167,40 @@ defaults at the top of a combinational block are left out, the last because they
 nearly always overwritten. A line is control when it is a condition or a loop bound, or
 when it assigns a state, handshake, count or index signal, and datapath otherwise. Each
 class is shuffled by ``shuf`` with a random source derived from the seed, and half of
-the rows are taken from the head of each class, so a draw can be repeated. Lines already
-in the table are not drawn again.
+the rows are taken from the head of each class, so a draw can be repeated. With
+``--class control`` or ``--class datapath`` all N rows come from one class, which is
+used to restore the balance when rows of one class have left the table. Lines already in
+the table are not drawn again.
+
+These files make up the units of a draw.
+
+========= =========================================================== ==================
+Unit      Files                                                       Default test
+========= =========================================================== ==================
+pm_sort   umt_pm_sort                                                 unit pm_sort
+ratercv   umt_ratercv, umt_ratercv_order, umt_ratercv_scram,          unit ratercv
+          umt_ratercv_ybuf
+crc       umt_crc                                                     blind_slot 11
+screen    umt_screen                                                  blind_slot 11
+out       umt_out                                                     ring_full 25
+llr_in    umt_llr_in                                                  stream_framing 24
+sched     umt_sched, umt_sched_enum, umt_sched_merge,                 unit sched
+          umt_sched_dispatch, umt_sched_close
+nodes     umt_nodes, umt_nodes_pattern, umt_nodes_sum, umt_nodes_least unit nodes
+codecfg   umt_codecfg                                                 unit codecfg
+regs      umt_regs, umt_regs_axil, umt_regs_status, umt_regs_tables   regs_access 21
+scl_core  umt_scl_core, umt_scl_ctrl, umt_scl_pe, umt_psum            unit scl_core
+engine    umt_engine, umt_engine_verdict                              blind_slot 11
+========= =========================================================== ==================
+
+The default test is the cheapest one expected to reach the unit's logic. A row's test
+was chosen before its first run and is kept.
 
 The fault of a line is taken from this fixed list. Among the operators that apply to
 the line, stuck-at is used only when no other applies, and the line number modulo the
-number of candidates picks one.
+number of candidates picks one. Stuck-at is not applied to a line whose right side is an
+enum constant, because ``'0`` or ``'1`` does not convert to an enum without a cast and
+the copy would not build.
 
 ============= ==============================================================
 Operator      Change
@@ -1189,22 +1218,27 @@ stuck_0       the right side becomes ``'0``
 stuck_1       the right side becomes ``'1``
 ============= ==============================================================
 
-Each unit has a default test, the cheapest one expected to reach its logic: the unit
-testbench for pm_sort, ratercv, sched, nodes and codecfg, and a top-level test in the
-small build for the others. A row's test was chosen before its first run and is kept.
 The table is committed before it is run. A row leaves it only when its mutant does not
 build or its line is gone, and later draws only add rows.
 
 Running
 ~~~~~~~
 
-``make mutants`` runs every row, two at a time (``MUTANT_JOBS``). ``MUTANTS="m01 m07"``
-runs the named rows, and ``MUTANT_SET=unit`` the rows whose test is a unit testbench.
+``make mutants`` runs every row of the table, ``MUTANT_JOBS`` rows at a time (2 by
+default), each build with ``MUTANT_BUILD_JOBS`` compile jobs (1 by default).
+``MUTANTS="m01 m07"`` runs the named rows, ``MUTANT_SET=unit`` the rows whose test is a
+unit testbench, and ``MUTANT_SET=ci`` the first of them in each unit whose recorded
+result is a kill.
+
 Each named test first runs on the unchanged RTL and must pass. A row is then applied to
 its own copy of ``rtl/`` in ``build/mutants/work``. Its old text must stand on its line,
 or on exactly one line of the file after an edit, otherwise the row is reported as gone.
 The test's testbench is built against the copy and the test is run with the plusargs
-and seed of the test runner.
+and seed of the test runner. The reference and mutant testbenches are compiled with
+``OPT_FAST=-O0`` instead of the suite's ``-O1``, because their builds take far longer
+than their tests. A reference workspace whose RTL copy still equals ``rtl/`` is kept,
+so its testbench is rebuilt only when Verilator finds a changed input, and every mutant
+build starts from the reference build's Verilator runtime objects.
 
 =========== =================================================================
 Result      Meaning
@@ -1220,32 +1254,75 @@ gone        the old text was not found
 The run prints one line per row and a summary, and ends with a non-zero status unless
 every row was killed or survived with a reason in the table.
 
+Equivalence proofs
+~~~~~~~~~~~~~~~~~~
+
+``python3 dv/scripts/mutants.py prove ID...`` runs eqy on a row's own module, the gold
+design from ``rtl/`` and the gate design from the mutated copy, both read by
+``read_slang`` with ``SYNTHESIS`` defined as the synthesis flow reads them, and proves
+every eqy partition with the ``sat`` strategy at depth 5. A row counts as proved only
+when eqy ends with PASS.
+
+Mutants in CI
+~~~~~~~~~~~~~
+
+``.ci/run`` runs ``make mutants MUTANT_SET=ci``, which is m03 (ratercv), m08 (pm_sort),
+m25 (sched), m29 (codecfg) and m33 (nodes). Every row needs a testbench build of its own
+copy besides the reference build of its testbench, and the unit testbenches are the
+cheapest to build, so CI keeps one known kill per unit testbench as a check that the
+flow and those testbenches still catch a planted fault. A waived or unrun row is not
+taken, because it would check nothing or could fail CI on a result nobody has seen.
+scl_core joins the set when m35 has been run and killed. The top-level rows, the other
+unit rows and the equivalence proofs run only through ``make mutants`` and ``mutants.py
+prove``, outside CI.
+
+A larger set does not fit the two-core CI time given under Continuous integration. On two
+cores ``.ci/run`` gives the mutant step one lane of one core, where the five rows already
+need ten unit testbench builds, and every top-level row would add a build of the small
+top-level testbench, which took 35 minutes on two compile jobs at ``-O0`` on the shared
+machine described under Results.
+
 Results
 ~~~~~~~
 
-Two draws are in the table: seed 1 over pm_sort, ratercv, crc, screen, out and llr_in
-(rows m01 to m20), and seed 2 over sched, nodes, codecfg and regs (rows m21 to m32),
-drawn from the scheduler after its split into enumeration, merge, dispatch and closing
-and from nodes, codecfg and regs as they were in the main line at the time of the draw. Each draw is
-half control and half datapath.
+Five draws are in the table: seed 1 over pm_sort, ratercv, crc, screen, out and llr_in
+(m01 to m20), seed 2 over sched, nodes, codecfg and regs (m21 to m32), seed 3 over the
+redesigned node unit (m33, m34), and two control-only draws over every unit, seed 4 (m35
+to m38) and seed 5 (m39). m22, m24 and m26 left the table because the node unit's area
+redesign removed their lines, and m23 and m36 because they do not build (an enum
+assigned ``'1`` or ``'0``). The control-only draws replaced the control rows that had
+left, so the table holds 34 rows, 17 of them control.
 
-``make mutants`` was run once on the first draw, on a shared machine. Of its ten rows
-judged by a unit testbench, nine were killed and one (m01) survived. m01 only extends a
-loop by one iteration that writes past the ends of its arrays, so it cannot change the
-design, and it is waived with that reason in the table. An eqy run to prove it was
-started and stopped before it had finished its partitions, so the equivalence is argued,
-not proved. The top-level testbench did not finish building against the
-unchanged RTL within an hour, so that build was stopped and the ten rows judged by a
-top-level test have not been run.
+The rows judged by a unit testbench in the first three draws were run when they were
+drawn, against the RTL of that time. Their lines have since moved by at most twelve lines
+with the same text. m02, m07 and m30 were run against the present RTL with
+``make mutants MUTANTS="m02 m07 ..." MUTANT_JOBS=2 MUTANT_BUILD_JOBS=2``, on a machine
+shared with other builds at a load of 25 to 45, where each small-build testbench of a
+top-level row took 57 minutes to build at ``-O1``. The rows that followed were run with
+the ``-O0`` build, where the small top-level testbench took 35 minutes and the scl_core
+unit testbench 29 minutes under the same load (the two build times were not measured
+under equal load, so they are no exact comparison). At ``-O0`` css_uss seed 6 ran for
+392 s against 17 s at ``-O1``. A run of the remaining rows was stopped after its
+reference builds. Of those rows m37 and m39 were then run and killed and m36 did not
+build. m10, m11, m12, m15, m16, m17, m18, m19, m21, m27, m28, m35 and m38 have not been
+run, because each needs a testbench build of 30 to 60 minutes at that load, and a row
+marked "not run" is neither a kill nor a survival. The table therefore holds 21 results
+(19 kills and the two waived survivors) in 34 rows. No row has survived without a
+waiver, so no test was added for a survivor.
 
-The second draw was run for its nine rows judged by a unit testbench. The codecfg rows
-m29 and m31 and the scheduler row m25 were killed. m32 widens a cast whose extra bit is always 0 and is cut
-off by the assignment, so it is equivalent and is waived with that reason. Four rows
-left the table, as the rules allow: m22, m24 and m26, whose lines were rewritten by the
-node unit's area redesign, and m23, which does not build (an enum stage set to all
-ones). A third draw (seed 3) added m33 and m34 in the redesigned node unit, and both
-were killed. m30 has not been run yet. A row marked "not run" has no
-result yet, which is neither a kill nor a survival.
+m01 and m32 survived. Both are equivalent and are waived with their reason in the table.
+m01 extends a loop by one iteration that writes only past the ends of its arrays, which
+SystemVerilog and synthesis drop. m32 widens a cast whose extra top bit is always 0 and
+is cut off by the assignment. Neither equivalence has been proved. ``mutants.py prove
+--jobs 1 m01`` split ``umt_ratercv_ybuf`` into 1,482 eqy partitions and proved 59 of
+them, none failing, in 20 minutes before it was stopped, because the rest would have
+taken hours at that machine load. A variant of its configuration with a ``[partition]``
+section that merges every partition into one gave a SAT problem of 5.3 million variables,
+and the operating system killed yosys after 20 minutes, most likely for memory. The same
+configuration for m32 had written 6,074 partitions of ``umt_codecfg`` and was still
+partitioning when it was stopped after 11 minutes. The two waivers therefore rest on
+argument, and no further row may be waived, so any new survivor needs a new test.
+
 
 .. list-table::
    :header-rows: 1
@@ -1262,13 +1339,13 @@ result yet, which is neither a kill nor a survival.
      - relation: ``for (int unsigned b = 0; b <= BANKS; b++) begin``
      - control
      - unit ratercv
-     - survived, equivalent (reason in the table)
+     - survived, waived as equivalent by argument (eqy did not finish)
    * - m02
      - umt_out.sv:394
      - invert_cond: ``if (!(m_axi_bresp_i[1])) begin``
      - control
      - write_error, seed 26
-     - not run (reference build stopped)
+     - killed: RING_ERR_IDX after write errors reads 80000000, expected 80000002
    * - m03
      - umt_ratercv_order.sv:221
      - eq_ne: ``if (state_q != ST_DIVIDE) begin``
@@ -1280,13 +1357,13 @@ result yet, which is neither a kill nor a survival.
      - relation: ``for (int unsigned l = 0; l <= BEAT_LLRS; l++) begin``
      - control
      - unit ratercv
-     - killed: wrong code position value
+     - killed: code position 20 is 0, expected 2
    * - m05
      - umt_ratercv_order.sv:224
      - stuck_1: ``step_q <= '1;``
      - control
      - unit ratercv
-     - killed: wrong REG read address
+     - killed: reg read 2 at 480, expected 474
    * - m06
      - umt_ratercv_ybuf.sv:159
      - invert_cond: ``if (!(read_valid_q)) begin``
@@ -1298,139 +1375,133 @@ result yet, which is neither a kill nor a survival.
      - stuck_0: ``assign rd_valid_o = '0;``
      - control
      - stream_framing, seed 24
-     - not run (reference build stopped)
+     - killed: assertion valid_after_grant in umt_llr_in
    * - m08
      - umt_pm_sort.sv:287
      - relation: ``for (int unsigned entry = 1; entry <= LIST_SIZE; entry++) begin``
      - control
      - unit pm_sort
-     - killed: assertion in umt_pm_sort
+     - killed: assertion proposals_contiguous in umt_pm_sort
    * - m09
      - umt_ratercv.sv:281
      - stuck_1: ``zero_count_q <= '1;``
      - control
      - unit ratercv
-     - killed: wrong zero count
+     - killed: quality sums 6730 2047 55 0, expected 6730 0 55 0
    * - m10
      - umt_screen.sv:84
      - invert_cond: ``if (!(start_i)) begin``
      - control
      - css_uss, seed 6
-     - not run (reference build stopped)
+     - not run
    * - m11
      - umt_out.sv:251
      - and_or: ``assign pos = issue_idx_q | pos_mask;``
      - datapath
      - ring_full, seed 25
-     - not run (reference build stopped)
+     - not run
    * - m12
      - umt_llr_in.sv:371
      - stuck_1: ``rd_addr |= '1;``
      - datapath
      - stream_framing, seed 24
-     - not run (reference build stopped)
+     - not run
    * - m13
      - umt_ratercv.sv:178
      - stuck_0: ``k_base_q <= '0;``
      - datapath
      - unit ratercv
-     - killed: wrong code position value
+     - killed: code position 0 is 25, expected 49
    * - m14
      - umt_pm_sort.sv:219
      - off_by_one: ``min_metric_q[stage] <= min_metric_q[stage-2];``
      - datapath
      - unit pm_sort
-     - killed: assertion in umt_pm_sort
+     - killed: assertion survivors_smallest in umt_pm_sort
    * - m15
      - umt_out.sv:247
      - stuck_1: ``assign pos_mask = '1;``
      - datapath
      - ring_full, seed 25
-     - not run (reference build stopped)
+     - not run
    * - m16
      - umt_llr_in.sv:70
      - eq_ne: ``lane_zero[lane] = (lane_llr[lane] != '0);``
      - datapath
      - stream_framing, seed 24
-     - not run (reference build stopped)
+     - not run
    * - m17
      - umt_screen.sv:229
      - and_or: ``assign out_free = !rec_valid_q && rec_ready_i;``
      - datapath
      - css_uss, seed 6
-     - not run (reference build stopped)
+     - not run
    * - m18
      - umt_llr_in.sv:345
      - stuck_1: ``cce_zero_q[dec_bank_q]  <= '1;``
      - datapath
      - stream_framing, seed 24
-     - not run (reference build stopped)
+     - not run
    * - m19
      - umt_out.sv:258
      - stuck_0: ``assign unissued = '0;``
      - datapath
      - ring_full, seed 25
-     - not run (reference build stopped)
+     - not run
    * - m20
      - umt_ratercv_order.sv:245
      - stuck_1: ``emit_rank_q <= '1;``
      - datapath
      - unit ratercv
-     - killed: assertion in umt_ratercv
+     - killed: assertion no_extra_regs in umt_ratercv
    * - m21
      - umt_regs_axil.sv:121
      - invert_cond: ``if (!(!ar_held_q)) begin``
      - control
      - regs_access, seed 21
-     - not run (top-level testbench)
+     - not run
    * - m25
      - umt_sched.sv:371
      - invert_cond: ``if (!(job_fire)) begin``
      - control
      - unit sched
      - killed: assertion in umt_sched
-   * - m26
-     - umt_nodes_pattern.sv:202
-     - invert_cond: ``if (!(stage_valid_i[1])) begin``
-     - control
-     - unit nodes
-     - killed: wrong proposal penalty
    * - m27
      - umt_regs.sv:435
      - stuck_1: ``cs_shadow_d[cs_cell].duration = '1;``
      - datapath
      - regs_access, seed 21
-     - not run (top-level testbench)
+     - not run
    * - m28
      - umt_regs.sv:585
      - stuck_1: ``rd_data[14:12] = '1;``
      - datapath
      - regs_access, seed 21
-     - not run (top-level testbench)
+     - not run
    * - m29
      - umt_codecfg.sv:266
      - stuck_0: ``s_suffix_q <= '0;``
      - datapath
      - unit codecfg
-     - killed: assertion in umt_codecfg
+     - killed: assertion a_k_fits in umt_codecfg
    * - m30
      - umt_sched_merge.sv:153
      - stuck_1: ``p1_addr_q <= '1;``
      - datapath
      - unit sched
-     - not run
+     - killed: assertion waddr_in_range in the merge index RAM
    * - m31
      - umt_codecfg.sv:429
      - stuck_1: ``limit_d = '1;``
      - datapath
      - unit codecfg
-     - killed: assertion in umt_codecfg
+     - killed: assertion a_k_fits in umt_codecfg
    * - m32
      - umt_codecfg.sv:112
      - off_by_one: ``assign code_n = (LIMIT_W + 2)'(1'b1) << n_log2_q;``
      - datapath
      - unit codecfg
-     - survived, equivalent (reason in the table)
+     - survived, waived as equivalent by argument (eqy did not finish)
    * - m33
      - umt_nodes_pattern.sv:101
      - relation: ``for (int unsigned rank = 0; rank <= FLIP_POSITIONS; rank++) begin``
@@ -1443,6 +1514,30 @@ result yet, which is neither a kill nor a survival.
      - datapath
      - unit nodes
      - killed: assertion in umt_nodes
+   * - m35
+     - umt_scl_pe.sv:235
+     - invert_cond: ``if (!(step_g_i)) begin``
+     - control
+     - unit scl_core
+     - not run
+   * - m37
+     - umt_codecfg.sv:363
+     - and_or: ``next.rate0 = frozen_q[2*pos] || frozen_q[2*pos+1];``
+     - control
+     - unit codecfg
+     - killed: 18305 mismatches, first node 2 class NC_RATE0, expected NC_REP (A 1, AL4)
+   * - m38
+     - umt_regs.sv:378
+     - invert_cond: ``if (!(!wr_fire)) begin``
+     - control
+     - regs_access, seed 21
+     - not run
+   * - m39
+     - umt_codecfg.sv:124
+     - relation: ``assign pass2 = (walk_q > rows);``
+     - control
+     - unit codecfg
+     - killed: 836 mismatches, first frozen set differs in 1 position (A 31, AL1)
 
 Continuous integration
 ----------------------
@@ -1475,9 +1570,9 @@ and ``make test-full BUILD=<build>`` runs them together with the CI suite.
 
 Every mutant needs its own testbench build, about eight minutes of one core for the
 top-level testbench in the small build and two to five minutes for a unit testbench, so
-the whole table does not fit the time. CI runs a reduced set, the first row of each unit
-whose test is a unit testbench (``MUTANT_SET=ci``, one row each of ratercv, pm_sort,
-nodes, sched and codecfg). ``make mutants`` runs the whole table outside CI.
+the whole table does not fit the time. CI runs a reduced set, the first killed row of
+each unit whose test is a unit testbench (``MUTANT_SET=ci``, one row each of ratercv,
+pm_sort, nodes, sched and codecfg). ``make mutants`` runs the whole table outside CI.
 
 The runner prints the wall time of every build and test run at the end of its output
 (``time run <test>_<seed>: N s``). With the testbench as it stood before the merge and
