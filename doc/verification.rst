@@ -1303,11 +1303,13 @@ the ``-O0`` build, where the small top-level testbench took 35 minutes and the s
 unit testbench 29 minutes under the same load (the two build times were not measured
 under equal load, so they are no exact comparison). At ``-O0`` css_uss seed 6 ran for
 392 s against 17 s at ``-O1``. A run of the remaining rows was stopped after its
-reference builds. Of those rows m37 and m39 were then run and killed and m36 did not
-build. m10, m11, m12, m15, m16, m17, m18, m19, m21, m27, m28, m35 and m38 have not been
-run, because each needs a testbench build of 30 to 60 minutes at that load, and a row
-marked "not run" is neither a kill nor a survival. The table therefore holds 21 results
-(19 kills and the two waived survivors) in 34 rows. No row has survived without a
+reference builds. Of those rows m37, m39 and m21 were then run and killed and m36 did
+not build. The build of m11 was stopped before it finished, to keep one build at a time
+on the overloaded machine, so m11 has no result (its "no-build" line in that run is not
+a build failure). m10, m11, m12, m15, m16, m17, m18, m19, m27, m28, m35 and m38 have not
+been run, because each needs a testbench build of 23 to 60 minutes at that load, and a
+row marked "not run" is neither a kill nor a survival. The table therefore holds 22
+results (20 kills and the two waived survivors) in 34 rows. No row has survived without a
 waiver, so no test was added for a survivor.
 
 m01 and m32 survived. Both are equivalent and are waived with their reason in the table.
@@ -1459,7 +1461,7 @@ argument, and no further row may be waived, so any new survivor needs a new test
      - invert_cond: ``if (!(!ar_held_q)) begin``
      - control
      - regs_access, seed 21
-     - not run
+     - killed: assertion ar_held_stable in umt_regs_axil
    * - m25
      - umt_sched.sv:371
      - invert_cond: ``if (!(job_fire)) begin``
