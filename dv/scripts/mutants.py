@@ -38,9 +38,9 @@ UNITS = {
              "regs_access 21"),
 }
 
-# the C++ of every mutant testbench is compiled at -O0, because its build takes far longer
+# the model of every mutant testbench is compiled at -O0, because its build takes far longer
 # than its test
-MAKE_OPT = ("OPT_FAST=-O1", "OPT_FAST=-O0")
+SIM_OPT = "-O0"
 
 OPERATORS = ["invert_cond", "eq_ne", "relation", "off_by_one", "and_or", "drop_term",
              "stuck_0", "stuck_1"]
@@ -312,19 +312,16 @@ def workspace(place, keep=False):
     With keep, a tree whose rtl/ still equals the project's is kept with its build, and
     the testbench build below decides for itself whether anything has to be rebuilt.
     """
-    makefile = (ROOT / "Makefile").read_text()
-    if makefile.count(MAKE_OPT[0]) != 1:
-        sys.exit(f"mutants: the Makefile does not set {MAKE_OPT[0]} exactly once")
-    makefile = makefile.replace(*MAKE_OPT)
+    if not re.search(r"^SIM_OPT \?=", (ROOT / "Makefile").read_text(), re.MULTILINE):
+        sys.exit("mutants: the Makefile has no SIM_OPT setting")
     if (keep and (place / "rtl").is_dir() and same_tree(place / "rtl", ROOT / "rtl")
-            and (place / "Makefile").read_text() == makefile):
+            and (place / "Makefile").is_symlink()):
         return place
     if place.exists():
         shutil.rmtree(place)
     place.mkdir(parents=True)
     shutil.copytree(ROOT / "rtl", place / "rtl")
-    (place / "Makefile").write_text(makefile)
-    for name in ("dv", "syn", "sw", "formal"):
+    for name in ("Makefile", "dv", "syn", "sw", "formal"):
         if (ROOT / name).exists():
             (place / name).symlink_to(ROOT / name)
     return place
@@ -353,7 +350,8 @@ def build(place, build_name, test, log, jobs):
         binary = place / "build" / build_name / "tb" / "Vumt_tb"
     with open(log, "a") as out:
         result = subprocess.run(["make", "--no-print-directory", "-C", str(place), *goal,
-                                 f"BUILD={build_name}", "BUILD_DIR=build", f"JOBS={jobs}"],
+                                 f"BUILD={build_name}", "BUILD_DIR=build", f"JOBS={jobs}",
+                                 f"SIM_OPT={SIM_OPT}"],
                                 stdout=out, stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL)
     return binary if result.returncode == 0 and binary.exists() else None
 
