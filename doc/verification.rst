@@ -1234,8 +1234,8 @@ Each named test first runs on the unchanged RTL and must pass. A row is then app
 its own copy of ``rtl/`` in ``build/mutants/work``. Its old text must stand on its line,
 or on exactly one line of the file after an edit, otherwise the row is reported as gone.
 The test's testbench is built against the copy and the test is run with the plusargs
-and seed of the test runner. The reference and mutant testbenches are compiled with
-``OPT_FAST=-O0`` instead of the suite's ``-O1``, because their builds take far longer
+and seed of the test runner. The reference and mutant testbenches are built with
+``SIM_OPT=-O0`` instead of the suite's default, because their builds take far longer
 than their tests. A reference workspace whose RTL copy still equals ``rtl/`` is kept,
 so its testbench is rebuilt only when Verilator finds a changed input, and every mutant
 build starts from the reference build's Verilator runtime objects.
@@ -1272,7 +1272,7 @@ copy besides the reference build of its testbench, and the unit testbenches are 
 cheapest to build, so CI keeps one known kill per unit testbench as a check that the
 flow and those testbenches still catch a planted fault. A waived or unrun row is not
 taken, because it would check nothing or could fail CI on a result nobody has seen.
-scl_core joins the set when m35 has been run and killed. The top-level rows, the other
+scl_core joins the set when one of its rows has been run and killed. The top-level rows, the other
 unit rows and the equivalence proofs run only through ``make mutants`` and ``mutants.py
 prove``, outside CI.
 
@@ -1285,13 +1285,14 @@ machine described under Results.
 Results
 ~~~~~~~
 
-Five draws are in the table: seed 1 over pm_sort, ratercv, crc, screen, out and llr_in
+Six draws are in the table: seed 1 over pm_sort, ratercv, crc, screen, out and llr_in
 (m01 to m20), seed 2 over sched, nodes, codecfg and regs (m21 to m32), seed 3 over the
-redesigned node unit (m33, m34), and two control-only draws over every unit, seed 4 (m35
-to m38) and seed 5 (m39). m22, m24 and m26 left the table because the node unit's area
-redesign removed their lines, and m23 and m36 because they do not build (an enum
-assigned ``'1`` or ``'0``). The control-only draws replaced the control rows that had
-left, so the table holds 34 rows, 17 of them control.
+redesigned node unit (m33, m34), and three control-only draws over every unit, seed 4
+(m35 to m38), seed 5 (m39) and seed 6 (m40). m22, m24 and m26 left the table because
+the node unit's area redesign removed their lines, m35 because the step pipeline of the
+SCL core removed its line before it was run, and m23 and m36 because they do not build
+(an enum assigned ``'1`` or ``'0``). The control-only draws replaced the control rows
+that had left, so the table holds 34 rows, 17 of them control.
 
 The rows judged by a unit testbench in the first three draws were run when they were
 drawn, against the RTL of that time. Their lines have since moved by at most twelve lines
@@ -1306,10 +1307,12 @@ under equal load, so they are no exact comparison). At ``-O0`` css_uss seed 6 ra
 reference builds. Of those rows m37, m39 and m21 were then run and killed and m36 did
 not build. The build of m11 was stopped before it finished, to keep one build at a time
 on the overloaded machine, so m11 has no result (its "no-build" line in that run is not
-a build failure). m10, m11, m12, m15, m16, m17, m18, m19, m27, m28, m35 and m38 have not
+a build failure). m10, m11, m12, m15, m16, m17, m18, m19, m27, m28, m38 and m40 have not
 been run, because each needs a testbench build of 23 to 60 minutes at that load, and a
 row marked "not run" is neither a kill nor a survival. The table therefore holds 22
-results (20 kills and the two waived survivors) in 34 rows. No row has survived without a
+results (20 kills and the two waived survivors) in 34 rows. m02 was killed before the
+record writer gained its registered read index, which moved its line from 394 to 418
+with the same text, and it has not been run again since. No row has survived without a
 waiver, so no test was added for a survivor.
 
 m01 and m32 survived. Both are equivalent and are waived with their reason in the table.
@@ -1516,12 +1519,6 @@ argument, and no further row may be waived, so any new survivor needs a new test
      - datapath
      - unit nodes
      - killed: assertion in umt_nodes
-   * - m35
-     - umt_scl_pe.sv:235
-     - invert_cond: ``if (!(step_g_i)) begin``
-     - control
-     - unit scl_core
-     - not run
    * - m37
      - umt_codecfg.sv:363
      - and_or: ``next.rate0 = frozen_q[2*pos] || frozen_q[2*pos+1];``
@@ -1540,122 +1537,12 @@ argument, and no further row may be waived, so any new survivor needs a new test
      - control
      - unit codecfg
      - killed: 836 mismatches, first frozen set differs in 1 position (A 31, AL1)
-
-Simulation speed
-----------------
-
-The top-level testbench is built by Verilator 5.052 with the options of ``VERILATOR_TB``
-in the Makefile: timing and assertions on, ``-x-assign unique`` and ``-x-initial unique``
-for the random initial state, the generated model compiled at ``SIM_OPT`` (``-O1`` by
-default) and the Verilator runtime library at ``-O2``. The unit testbenches use
-``VERILATOR_SIM``, which leaves the runtime library at the Verilator default. With
-``JOBS=N`` Verilator groups
-the generated C++ into N compilation units and compiles them in parallel.
-
-The figures below were taken on the small build, on a machine shared with other builds
-and proofs (load average 25 to 45 on eight cores), so CPU time is the measure and wall
-times are given only as seen. Simulation speed is simulated cycles (``$finish`` time over
-the 1.74 ns clock) per second of CPU time as the simulator reports it. Runs of one
-binary differed by up to 5% from each other.
-
-Profile
-~~~~~~~
-
-``perf`` was run on decode_time and on blind_slot seed 11 of the unchanged testbench.
-
-======================================================= =========== =============
-Share of simulation CPU time                            decode_time blind_slot 11
-======================================================= =========== =============
-Design model (the RTL as generated C++)                 68%         66%
-Verilator scheduler (triggers, sampled values)          8%          7%
-Timing runtime (coroutines, forked processes, memory)   13%         11%
-Testbench classes (drivers, environment, sequencer)     7%          7%
-Reference model and scoreboard                          below 1%    2%
-Other (Verilated library, assertion control, kernel)    4%          7%
-======================================================= =========== =============
-
-No construct of the design stands out. A build with ``--prof-cfuncs``, which names every
-generated function after its source line, put the SCL core, code configuration, PE array
-and sorter first, and no single always block above 3% of its samples. The largest
-testbench cost was the AXI4 memory model. A nonblocking write from a class to an
-interface signal runs as a forked process in Verilator 5.052 (a coroutine, a process
-object and a wait on the NBA region), and the model wrote four such signals every cycle.
-It now writes a ready or response signal only when its value changes, which leaves every
-value on the port as it was.
-
-The build of the small testbench took 47 s of CPU time in Verilator and about 385 s in
-the C++ compiler. The generated C++ is 73 MB, and its largest functions hold up to
-51,000 lines, so the compiler dominates.
-
-Options tried
-~~~~~~~~~~~~~
-
-Speed was measured with decode_time.
-
-=================================== ============================== ======== ============
-Change                              Build CPU time                 Speed    Result
-=================================== ============================== ======== ============
-Memory model writes on change       437 s against 431 s            +12%     adopted
-Runtime library at ``-O2``          +9 s                           +5%      adopted, top
-(``OPT_GLOBAL``), on top of the                                             level only
-memory model change
-Model at ``-O2`` (``OPT_FAST``)     the two model units took       +27%     ``SIM_OPT``
-                                    946 s, against about 300 s              option
-                                    at ``-O1`` (the whole build
-                                    less its other units)
-``--output-split-cfuncs 2000``      Verilator 95 s against 47 s,   not      not adopted
-                                    largest function still         measured
-                                    24,000 lines
-=================================== ============================== ======== ============
-
-The compile of the split build was stopped unfinished when the machine ran short of
-memory, and ``--threads 2`` was not built for the same reason. It was not adopted either,
-because CI runs one build per core and a threaded model adds CPU time to save wall time.
-``-x-assign`` and ``-x-initial`` stay ``unique``, because the tests must start from a
-random state, and the RTL has no X assignment, so ``-x-assign`` only sets the values that
-the drivers write as X. ccache is not installed, and CI starts from a clean clone, where a
-cache would be empty.
-
-With the adopted changes, the logs of decode_time, blind_slot seed 11 and css_uss seed 6
-are identical to those of the unchanged build apart from the run times, and so is the
-decode_time log of the build with the model at ``-O2``.
-
-``SIM_OPT=-O2`` on the make command line rebuilds the testbench with the model at
-``-O2``. It triples the model compile and simulates about a quarter faster, so it pays
-for the long accuracy runs and not for CI. The runtime library is compiled at ``-O2``
-for the top-level testbench only, because the unit testbenches run for seconds and each
-of their builds would pay the 9 s.
-
-Results
-~~~~~~~
-
-The small build was measured with ``make test BUILD=small TEST=decode_time`` (217,241
-cycles) before and after the adopted changes, at ``JOBS=2``.
-
-================================= ========================= =========================
-Small build                       Before                    After
-================================= ========================= =========================
-Testbench build, CPU time         431 s user, 16 s system   415 s user, 347 s system
-Testbench build, wall time        7 min 19 s, load about 25 59 min, load 35 to 45
-decode_time, CPU time             10.4 s (two runs)         9.2 s
-Simulation speed                  20,850 cycles per CPU s   23,600 cycles per CPU s
-================================= ========================= =========================
-
-The build's user time is unchanged within the spread of runs, and the system time and
-wall time of the second build come from the load of the machine, which was short of
-memory during it. blind_slot seed 11 went from 15.6 s to 11.3 s of CPU time and css_uss
-seed 6 from 7.2 s to 5.6 s in single runs under changing load.
-
-The large build was not measured with the adopted settings. Its build with them was
-stopped unfinished after about 55 minutes to free memory on the same loaded machine,
-when Verilator had taken about 35 minutes and the C++ compile had begun. The earlier figure of the large build (4,120 cycles per CPU second on
-``make test BUILD=large TEST=decode_time``) stands in the README until it is measured
-again.
-
-For CI the testbench builds keep their CPU time, and the top-level test runs take about
-an eighth less CPU time. The accuracy and false-alarm runs are top-level runs, so the
-same share is expected there, and about a quarter more with ``SIM_OPT=-O2``, but neither
-was measured on them.
+   * - m40
+     - umt_llr_in.sv:92
+     - stuck_0: ``beat_sob_q  <= '0;``
+     - control
+     - stream_framing, seed 24
+     - not run
 
 Continuous integration
 ----------------------
