@@ -1305,12 +1305,12 @@ unit testbench 29 minutes under the same load (the two build times were not meas
 under equal load, so they are no exact comparison). At ``-O0`` css_uss seed 6 ran for
 392 s against 17 s at ``-O1``. A run of the remaining rows was stopped after its
 reference builds. Of those rows m37, m39 and m21 were then run and killed and m36 did
-not build. The build of m11 was stopped before it finished, to keep one build at a time
-on the overloaded machine, so m11 has no result (its "no-build" line in that run is not
-a build failure). m10, m11, m12, m15, m16, m17, m18, m19, m27, m28, m38 and m40 have not
-been run, because each needs a testbench build of 23 to 60 minutes at that load, and a
-row marked "not run" is neither a kill nor a survival. The table therefore holds 22
-results (20 kills and the two waived survivors) in 34 rows. m02 was killed before the
+not build. A first build of m11 was stopped before it finished, to keep one build at a
+time on the overloaded machine (its "no-build" line in that run is not a build failure).
+When the load had fallen, the small top-level testbench built in 128 s at ``-O0`` and
+m11 was run and killed. m10, m12, m15, m16, m17, m18, m19, m27, m28, m38 and m40 have
+not been run, and a row marked "not run" is neither a kill nor a survival. The table
+therefore holds 23 results (21 kills and the two waived survivors) in 34 rows. m02 was killed before the
 record writer gained its registered read index, which moved its line from 394 to 418
 with the same text, and it has not been run again since. No row has survived without a
 waiver, so no test was added for a survivor.
@@ -1404,7 +1404,7 @@ argument, and no further row may be waived, so any new survivor needs a new test
      - and_or: ``assign pos = issue_idx_q | pos_mask;``
      - datapath
      - ring_full, seed 25
-     - not run
+     - killed: axi write port: burst at 0080002040 of 32 bytes leaves the ring
    * - m12
      - umt_llr_in.sv:371
      - stuck_1: ``rd_addr |= '1;``
