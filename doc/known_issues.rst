@@ -17,10 +17,10 @@ Features not yet built
    * - Coverage and mutation runs
      - ``make coverage`` does not exist yet. ``make mutants`` runs the planted faults of
        the verification chapter (section Mutants), where the result of every fault is
-       listed. The table holds 34 rows, 17 of them control. Ten rows have not been run
-       (the top-level rows m10, m15, m16, m17, m18, m19, m27, m28, m38 and m40),
-       because each needs a testbench build of 23 to 60 minutes on a loaded shared
-       machine, so 24 rows have results: 22 kills and two waivers. The two survivors
+       listed. The table holds 34 rows, 17 of them control. Nine rows have not been run
+       (the top-level rows m10, m16, m17, m18, m19, m27, m28, m38 and m40), because
+       each needs a testbench build of 2 to 60 minutes on a shared machine, depending on
+       its load, so 25 rows have results: 23 kills and two waivers. The two survivors
        (m01, m32) are waived as equivalent by argument, because eqy did not finish on
        either. The whole table has never run as one ``make mutants``, so its
        wall time is not measured. CI runs a reduced set, one fault per unit testbench,

@@ -1308,9 +1308,9 @@ reference builds. Of those rows m37, m39 and m21 were then run and killed and m3
 not build. A first build of m11 was stopped before it finished, to keep one build at a
 time on the overloaded machine (its "no-build" line in that run is not a build failure).
 When the load had fallen, the small top-level testbench built in 128 s at ``-O0`` and
-m11 and m12 were run and killed. m10, m15, m16, m17, m18, m19, m27, m28, m38 and m40
+m11, m12 and m15 were run and killed. m10, m16, m17, m18, m19, m27, m28, m38 and m40
 have not been run, and a row marked "not run" is neither a kill nor a survival. The
-table therefore holds 24 results (22 kills and the two waived survivors) in 34 rows. m02 was killed before the
+table therefore holds 25 results (23 kills and the two waived survivors) in 34 rows. m02 was killed before the
 record writer gained its registered read index, which moved its line from 394 to 418
 with the same text, and it has not been run again since. No row has survived without a
 waiver, so no test was added for a survivor.
@@ -1428,7 +1428,7 @@ argument, and no further row may be waived, so any new survivor needs a new test
      - stuck_1: ``assign pos_mask = '1;``
      - datapath
      - ring_full, seed 25
-     - not run
+     - killed: ring held full: ring holds 1 records, expected 2
    * - m16
      - umt_llr_in.sv:70
      - eq_ne: ``lane_zero[lane] = (lane_llr[lane] != '0);``
