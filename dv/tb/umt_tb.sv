@@ -281,6 +281,13 @@ module umt_tb;
     $finish;
   end
 
+`ifndef UMT_COVERAGE
+  import "DPI-C" function void umt_quick_exit();
+
+  // the coverage build keeps the normal teardown, which writes its coverage file
+  final umt_quick_exit();
+`endif
+
   // the cycle limit, or the first failure that a driver or monitor reports
   task automatic watchdog();
     while (cycle < max_cycles && env.log.count == 0) @(posedge clk);
