@@ -15,16 +15,17 @@ Features not yet built
    * - Item
      - Reason
    * - Mutation runs
-     - ``make mutants`` runs the planted faults of
-       the verification chapter (section Mutants), where the result of every fault is
-       listed. The table holds 34 rows, 17 of them control. Nine rows have not been run
-       (the top-level rows m10, m16, m17, m18, m19, m27, m28, m38 and m40), because
-       each needs a testbench build of 2 to 60 minutes on a shared machine, depending on
-       its load, so 25 rows have results: 23 kills and two waivers. The two survivors
-       (m01, m32) are waived as equivalent by argument, because eqy did not finish on
-       either. The whole table has never run as one ``make mutants``, so its
-       wall time is not measured. CI runs a reduced set, one fault per unit testbench,
-       because every fault needs its own testbench build.
+     - ``make mutants`` runs the planted faults of the verification chapter (section
+       Mutants), where the result of every fault is listed. Every one of the 34 rows has a
+       result: 30 kills, two survivors waived as equivalent by argument (m01, m32), on
+       which eqy did not finish, and two survivors without a test or waiver, m10 and m17
+       in umt_screen. m10 loads the screen's input registers in every cycle but the start
+       cycle and m17 halves the rate of back-to-back records; css_uss seed 6 does not see
+       either, and no test yet checks the screen's inputs changing during a verdict or
+       the record rate of a multi-RNTI verdict. The whole table has never run as one
+       ``make mutants``, so its wall time is not measured. CI runs a reduced set, the
+       first killed row of each unit testbench, because every fault needs its own
+       testbench build.
    * - Layout
      - ``make pnr BUILD=small`` has not been run on the block, and the gate-level check of
        the synthesized netlist from X has not been run.
@@ -52,7 +53,9 @@ Targets not measured in full
        and 64 of the 67 cover points of the test plan hit. The three reset points were
        run only in a version that also counted the reset before the first clock, so
        they are not measured (verification chapter, section Coverage). The large
-       build's coverage has not been run.
+       build's coverage has not been run. ``make coverage`` is not part of CI, because
+       its instrumented builds and runs took 6,312 s of wall time on a loaded eight-core
+       machine, which the two-core CI budget cannot hold beside the plain suites.
    * - CI time on a two-core machine
      - Not measured. A clean-clone run of ``.ci/run`` on eight cores took 44 minutes, with
        the large suite the longest step. In that run every test passed apart from the
@@ -61,28 +64,24 @@ Targets not measured in full
        passed on its own). The two-core time has not been measured with ``taskset``, so the
        split between the CI suite and ``make test-full`` rests on per-test wall times
        only.
-   * - Decode time and slot throughput, large build
-     - Not measured since the SCL core step pipeline was added, because the large
-       testbench could not be built on the shared machine. The pipeline adds one cycle
-       per selection, which the small build confirms (1,214 to 1,248 cycles worst,
-       ``make test BUILD=small TEST=decode_time``). Before it the large build gave 1,194
-       cycles worst (``make test BUILD=large TEST=decode_time``), so about 1,228 cycles
-       are expected against the target of 1,400. The SCL core unit testbench of the large
-       build has not been run either.
    * - Timing of the whole block
-     - ``make synth`` has not completed on either build (see the synthesis chapter), so
-       only the units in the unit chapters have timing figures, and no path of the block
-       has been fixed from a timing report. ``slot_tick_i`` is now registered at the port,
-       so the write enables of the about 17,000 table flops in umt_regs start at a flop.
-       That path and the per-unit cell counts of the block have not been measured.
-       Synthesized alone (small build), umt_codecfg, umt_crc, umt_screen, umt_llr_in,
-       umt_ratercv, umt_out (+108 ps, ``make synth-unit UNIT=umt_out BUILD=small``) and
-       umt_psum (+276 ps, ``make synth-unit UNIT=umt_psum BUILD=small``) meet 1.74 ns.
-       The umt_scl_pe step path (crossbar read, f or g and the stage write) now takes a
-       read stage and a calc stage, but ``make synth-unit UNIT=umt_scl_core BUILD=small``
-       was stopped in technology mapping after 75 minutes on the shared machine, so the
-       SCL core, and with it the step path, has no timing figure. Whether the two stages
-       meet 1.74 ns is therefore open.
+     - Missed: ``make synth`` has not completed on either build after four attempts on
+       the small build. The first was killed under machine load, the second was still in
+       technology mapping after about 1.5 hours, and the third and fourth were killed by
+       the machine running out of memory or were still mapping umt_psum with abc when the
+       figures below were taken (the fourth ran on the RTL from before the step pipeline
+       and the registered read index). The large build, about four times the small one,
+       has not been started. So no per-unit cell count, flop count or worst path of the
+       block exists, and no path has been fixed from a block timing report. Synthesized
+       alone (small build), umt_codecfg, umt_crc, umt_screen, umt_llr_in, umt_ratercv,
+       umt_nodes (+156 ps), umt_pm_sort (+384 ps), umt_out (+108 ps) and umt_psum
+       (+276 ps) meet 1.74 ns, each by ``make synth-unit UNIT=<unit> BUILD=small``.
+       The umt_scl_pe step path now takes a read stage and a calc stage, but
+       ``make synth-unit UNIT=umt_scl_core BUILD=small`` was stopped in technology mapping
+       after 75 minutes on the shared machine, so the SCL core has no timing figure and
+       whether the two stages meet 1.74 ns is open. The path from ``slot_tick_i``, now
+       registered at the port, to the write enables of the about 17,000 table flops in
+       umt_regs has not been timed either.
 
 Formal
 ------

@@ -63,15 +63,15 @@ and path l in the l-th cycle after it. The LLRs of all paths must hold on the po
 path 7 has been taken, which is when ``pat_ready_o`` rises again. Each path passes the
 same pipeline:
 
-===== ==================================================================================
-Cycle Work
-===== ==================================================================================
-1     magnitudes, hard decisions, parity and node type; network level 1
+====== ==================================================================================
+Cycle  Work
+====== ==================================================================================
+1      magnitudes, hard decisions, parity and node type; network level 1
 2 to 7 network levels 2 to 13, two per cycle
-8     network level 14; penalties of the 13 patterns of the node type
-9     pattern order by 78 compares of 11-bit penalties and a count per pattern
-10    proposal penalty and beta selected by rank
-===== ==================================================================================
+8      network level 14; penalties of the 13 patterns of the node type
+9      pattern order by 78 compares of 11-bit penalties and a count per pattern
+10     proposal penalty and beta selected by rank
+====== ==================================================================================
 
 The network sorts keys of 14 bits, the 9-bit magnitude above the 5-bit position, so
 equal magnitudes are ordered by position and every key is unique. Positions beyond the

@@ -1221,7 +1221,8 @@ out       umt_out                                                     ring_full 
 llr_in    umt_llr_in                                                  stream_framing 24
 sched     umt_sched, umt_sched_enum, umt_sched_merge,                 unit sched
           umt_sched_dispatch, umt_sched_close
-nodes     umt_nodes, umt_nodes_pattern, umt_nodes_sum, umt_nodes_least unit nodes
+nodes     umt_nodes, umt_nodes_pattern, umt_nodes_sum,                unit nodes
+          umt_nodes_least
 codecfg   umt_codecfg                                                 unit codecfg
 regs      umt_regs, umt_regs_axil, umt_regs_status, umt_regs_tables   regs_access 21
 scl_core  umt_scl_core, umt_scl_ctrl, umt_scl_pe, umt_psum            unit scl_core
@@ -1343,12 +1344,19 @@ reference builds. Of those rows m37, m39 and m21 were then run and killed and m3
 not build. A first build of m11 was stopped before it finished, to keep one build at a
 time on the overloaded machine (its "no-build" line in that run is not a build failure).
 When the load had fallen, the small top-level testbench built in 128 s at ``-O0`` and
-m11, m12 and m15 were run and killed. m10, m16, m17, m18, m19, m27, m28, m38 and m40
-have not been run, and a row marked "not run" is neither a kill nor a survival. The
-table therefore holds 25 results (23 kills and the two waived survivors) in 34 rows. m02 was killed before the
+m11, m12 and m15 were run and killed. The last nine rows (m10, m16, m17, m18, m19, m27,
+m28, m38 and m40) were run with ``make mutants MUTANTS="m10 m16 ..." MUTANT_JOBS=2
+MUTANT_BUILD_JOBS=2`` at a load of about 10, in 143 s to 345 s each. Seven were killed,
+and m10 and m17, both in umt_screen and judged by css_uss seed 6, survived. Every row
+of the table now has a result: 30 kills, the two waived survivors m01 and m32, and the
+two survivors m10 and m17, which have no test yet and no waiver, because the two
+waivers are taken. m10 makes the screen's input registers load in every cycle but the
+start cycle, which changes nothing while the engine holds those inputs until the verdict
+is out. m17 makes the record output free only when the output register is empty and the
+record FIFO is ready, which halves the rate of back-to-back records but loses none. Both
+are listed in the known issues. m02 was killed before the
 record writer gained its registered read index, which moved its line from 394 to 418
-with the same text, and it has not been run again since. No row has survived without a
-waiver, so no test was added for a survivor.
+with the same text, and it has not been run again since.
 
 m01 and m32 survived. Both are equivalent and are waived with their reason in the table.
 m01 extends a loop by one iteration that writes only past the ends of its arrays, which
@@ -1433,7 +1441,7 @@ argument, and no further row may be waived, so any new survivor needs a new test
      - invert_cond: ``if (!(start_i)) begin``
      - control
      - css_uss, seed 6
-     - not run
+     - survived, no test yet
    * - m11
      - umt_out.sv:251
      - and_or: ``assign pos = issue_idx_q | pos_mask;``
@@ -1469,25 +1477,25 @@ argument, and no further row may be waived, so any new survivor needs a new test
      - eq_ne: ``lane_zero[lane] = (lane_llr[lane] != '0);``
      - datapath
      - stream_framing, seed 24
-     - not run
+     - killed: slot 1, decode 0 (cell 0, CCE 0, AL4, size 41) gave 0 of its 1 records
    * - m17
      - umt_screen.sv:229
      - and_or: ``assign out_free = !rec_valid_q && rec_ready_i;``
      - datapath
      - css_uss, seed 6
-     - not run
+     - survived, no test yet
    * - m18
      - umt_llr_in.sv:345
      - stuck_1: ``cce_zero_q[dec_bank_q]  <= '1;``
      - datapath
      - stream_framing, seed 24
-     - not run
+     - killed: assertion stop in umt_llr_in
    * - m19
      - umt_out.sv:258
      - stuck_0: ``assign unissued = '0;``
      - datapath
      - ring_full, seed 25
-     - not run
+     - killed: after the first record the ring holds 0 records, expected 1
    * - m20
      - umt_ratercv_order.sv:245
      - stuck_1: ``emit_rank_q <= '1;``
@@ -1511,13 +1519,13 @@ argument, and no further row may be waived, so any new survivor needs a new test
      - stuck_1: ``cs_shadow_d[cs_cell].duration = '1;``
      - datapath
      - regs_access, seed 21
-     - not run
+     - killed: table read-back at 0804 reads 000b2703, expected 000b2701
    * - m28
      - umt_regs.sv:585
      - stuck_1: ``rd_data[14:12] = '1;``
      - datapath
      - regs_access, seed 21
-     - not run
+     - killed: reset value at 0804 reads 00007000, expected 00000000
    * - m29
      - umt_codecfg.sv:266
      - stuck_0: ``s_suffix_q <= '0;``
@@ -1565,7 +1573,7 @@ argument, and no further row may be waived, so any new survivor needs a new test
      - invert_cond: ``if (!(!wr_fire)) begin``
      - control
      - regs_access, seed 21
-     - not run
+     - killed: assertion stop in umt_regs
    * - m39
      - umt_codecfg.sv:124
      - relation: ``assign pass2 = (walk_q > rows);``
@@ -1577,7 +1585,7 @@ argument, and no further row may be waived, so any new survivor needs a new test
      - stuck_0: ``beat_sob_q  <= '0;``
      - control
      - stream_framing, seed 24
-     - not run
+     - killed: beats with no start-of-block give ERR_STATUS 000, expected 040
 
 Coverage
 --------

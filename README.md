@@ -87,18 +87,18 @@ against py3gpp's encoder and Gold sequence where they apply.
 
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
-| Slot throughput, large, 192 decodes of N = 512, A = 140 (96 AL4, 64 AL8, 32 AL16) | last verdict at cycle 55,700, 48 decodes per engine, none aborted (before the SCL core step pipeline, not run since) | 71,875 | `make test BUILD=large TEST=slot_throughput` |
+| Slot throughput, large, 192 decodes of N = 512, A = 140 (96 AL4, 64 AL8, 32 AL16) | last verdict at cycle 57,309, 48 decodes per engine, none aborted | 71,875 | `make test BUILD=large TEST=slot_throughput` |
 | Slot throughput, small, 40 such decodes (20 AL4, 12 AL8, 8 AL16) | last verdict at cycle 48,192 | 71,875 | `make test BUILD=small TEST=slot_throughput` |
-| Decode time in that full slot, large | 1,194 cycles worst (AL4 1,166, AL8 and AL16 1,194) (before the SCL core step pipeline, not run since) | 1,400 | `make test BUILD=large TEST=slot_throughput` |
+| Decode time in that full slot, large | 1,228 cycles worst (AL4 1,199, AL8 and AL16 1,228) | 1,400 | `make test BUILD=large TEST=slot_throughput` |
 | Decode time in that full slot, small | 1,248 cycles worst (AL4 1,219, AL8 and AL16 1,248) | 1,700 | `make test BUILD=small TEST=slot_throughput` |
 | False DCIs in noise-only decodes against 16 RNTIs, large | 0 in 20,430 (Gaussian at eight levels, all-zero, random-sign saturated, all +127, all -127), 417 s wall time in 4 shards | at most 2, none from all-zero or saturated input | `make test BUILD=large TEST=noise_only SHARDS=4` |
 | BLER at 1%, AL2, AL4, AL8, 2,000 frames per point | not measured in full: three of five shards ended in a simulator crash; the two that finished (800 to 848 frames per point) put the 1% points within 0.08 dB of the reference | within 0.25 dB of the reference | `make test BUILD=large TEST=bler_awgn SHARDS=5` |
 | umt_nodes, slow corner, 1.74 ns, before placement | 52,765 cells, +156 ps worst slack | 80,000 cells, met | `make synth-unit UNIT=umt_nodes` |
 | Path-metric sorter, same | +384 ps worst slack | met | `make synth-unit UNIT=umt_pm_sort` |
-| Decode time alone, N = 512, A = 140, AL4 to AL16, large | 1,194 cycles worst (before the SCL core step pipeline, not run since) | 1,400 | `make test BUILD=large TEST=decode_time` |
-| Decode time alone, same, small | 1,248 cycles worst (AL4 1,219, AL8 and AL16 1,248) | 1,700 | `make test BUILD=small TEST=decode_time` |
-| Simulation speed, large | 217,241 cycles in 52.7 s of CPU time (4,120 cycles per CPU second) on a machine running eight other simulations, measured before the testbench and runtime changes of the verification chapter (section Simulation speed), which have not been measured on this build | | `make test BUILD=large TEST=decode_time` |
-| Simulation speed, small | 217,241 cycles in 9.2 s of CPU time (23,600 cycles per CPU second), against 10.4 s (20,850) before the testbench and runtime changes on the same loaded machine. Testbench build 415 s of user CPU time against 431 s at `JOBS=2` | | `make test BUILD=small TEST=decode_time` |
+| Decode time alone and in the throughput slot, N = 512, A = 140, AL4 to AL16, large | 1,228 cycles worst alone and over the 192 decodes of the full slot | 1,400 | `make test BUILD=large TEST=decode_time` |
+| Decode time alone and in the throughput slot, same, small | 1,248 cycles worst alone and over the 40 decodes of the full slot (AL4 1,219, AL8 and AL16 1,248) | 1,700 | `make test BUILD=small TEST=decode_time` |
+| Simulation speed, large | 361,494 cycles (isolated cases and the full slot) in 133.2 s of CPU time (2,710 cycles per CPU second), beside nine other large simulations | | `make test BUILD=large TEST=decode_time` |
+| Simulation speed, small | 360,920 cycles (isolated cases and the full slot) in 20.1 s of CPU time (17,950 cycles per CPU second) at a load of about 8. The verification chapter (section Simulation speed) gives the profile and the options tried | | `make test BUILD=small TEST=decode_time` |
 | Elaboration, large | 562,202 cells, 63,522 flops, 40 RAM macros, no latch, loop, undriven or multiply driven net | clean | `make elab BUILD=large` |
 | Elaboration, small | 136,956 cells, 16,388 flops, 20 RAM macros, no latch, loop, undriven or multiply driven net | clean | `make elab BUILD=small` |
 
