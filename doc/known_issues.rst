@@ -126,44 +126,12 @@ Formal
 Failing tests
 -------------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Test
-     - Reason
-   * - reset_mid_traffic, large build, seed 9
-     - The simulator (Verilator 5.052) ended with a segmentation fault and no TEST line,
-       also with every issued slot held. A backtrace put it in the destruction of a local
-       queue of slot handles when the test task returned after its last slot, a queue that
-       a forked process had used. The queues and the flag that the forked sequence uses
-       are now class members. With that change the small build passes (seed 9), and the
-       large build has not run the test yet.
-   * - merge_deadline, large build
-     - With every issued slot held, the small build reached a verdict (seed 44): the last
-       slot never closed. The test held the firmware through the filling of that slot,
-       so the slot two back, past its deadline, was still closing at its tick, and the
-       interface specification (section Record order) makes the new slot an overrun,
-       which the block reported. The test now lets the firmware drain that slot before
-       each tick, and keeps its loop index and slot handles in class members (a form
-       with a foreach loop that read them after waiting ended in a segmentation fault).
-       The small build passes with seeds 44 to 48. The large build has not run the test
-       in this form, and its earlier runs ended in a segmentation fault.
-   * - deadline_in_enum, both builds
-     - The test follows the interface specification's rule for a deadline that comes
-       before the end of the slot's enumeration (section Scheduling): the walk stops,
-       every decode of the pairs enumerated so far gets an ABORT record of stage 0,
-       SLOT_END has the ENUM_DEADLINE flag and the ENUM_DEADLINE error is raised. The
-       scheduler of this revision does not implement that rule. In the small build (seed
-       47) the first deadline, 4 cycles after the start of a 26-cycle walk, gave a SLOT_END with no pair
-       and without the flag, and no error. The test has not been run against a scheduler
-       that implements the rule, nor in the large build.
-   * - ring_read_ahead, both builds
-     - New test of the interface specification's rule that nothing is issued while the
-       read index is ahead of the write index (section Ring), with the read index between
-       the write and issue indices. umt_out of this revision goes on issuing there (see
-       Weaknesses). In the small build (seed 35) it issued 3 records with the read index
-       at 2 and the write index at 1. The large build has not run the test.
+No test is known to fail, so ``dv/tests/known_failures.txt`` is empty. The tests that
+were listed here last (reset_mid_traffic, merge_deadline, deadline_in_enum and
+ring_read_ahead in the large build, and deadline_in_enum, ring_read_ahead and
+reset_mid_traffic_regs in the small build) pass when run alone with their suite seeds.
+The tests outside the CI suites (``dv/tests/full_<build>.txt``) have not been run on
+this revision.
 
 Weaknesses
 ----------
@@ -181,18 +149,17 @@ Weaknesses
        same merge key is decoded again instead of merged. Two cells are never merged.
        Found by reading the RTL. No test has overlapping cells.
    * - Simulator crashes on class queues
-     - Verilator 5.052 crashed on four testbench patterns: a slot handle freed while a
+     - Verilator 5.052 crashed on five testbench patterns: a slot handle freed while a
        mailbox still held it, a local queue of slot handles destroyed a second time when
        its task returned after a forked process had used it, a foreach loop that read its
-       index and queue entries after the body had waited, and a member queue of slot
-       handles destroyed at the end of the run (decode_time passed, then exited with code
-       139). The testbench holds every issued slot to the end of the run, keeps the
-       queues, flags and indices of the second and third pattern in class members, and
-       keeps decode_time's cases in a local queue. With that, decode_time runs the
-       throughput slot after its isolated cases again. The form of decode_time with a
-       local queue passed and exited cleanly in the small build (seed 1), and the final
-       revision of the testbench has not been rebuilt to run it again. The bler_awgn
-       shard crashes listed under targets have not been run since.
+       index and queue entries after the body had waited, and member or static queues of
+       class handles destroyed at the end of the run (exit code 139 after the TEST line,
+       seen in decode_time, reset_mid_traffic and every bler_awgn shard). The testbench
+       holds every issued slot to the end of the run, keeps the queues, flags and indices
+       of the second and third pattern in class members, and ends the run from a final
+       block through a DPI-C call that prints the simulator's summary and exits without
+       tearing the model down. The coverage build keeps the normal teardown, because it
+       writes its coverage file there. The cause inside Verilator has not been isolated.
    * - Sorter latency
      - A selection takes 14 cycles against the architecture's estimate of about 12. The
        decode-time targets are met with it.

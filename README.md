@@ -62,14 +62,14 @@ time and simulates about a quarter faster, so it pays for these long runs only.
 `.ci/run` installs what the checks need, apt packages included, and runs lint for both
 builds. It then runs elab and the CI suite of each build, the command
 `make test BUILD=small SEED=11 TEST=blind_slot`, and a reduced set of mutants, the first
-row of each unit whose test is a unit testbench (`make mutants MUTANT_SET=ci`), in two
-lanes that share the cores (four lanes
-from eight cores up). The CI suite of the large build (`dv/tests/suite_large.txt`) keeps
-the decode, ordering, ring and reset tests, and the small build runs every test, with
-blind_slot seed 11 taken by the README command. `make test-full BUILD=<build>` runs the
-CI suite together with `dv/tests/full_<build>.txt`, so no test leaves the project. The
-other mutants need a testbench build each and run only through `make mutants`, which
-is outside CI.
+killed row of each unit whose test is a unit testbench (`make mutants MUTANT_SET=ci`), in
+two lanes that share the cores (four lanes from eight cores up). The CI suite of the
+large build (`dv/tests/suite_large.txt`) keeps the decode, ordering, ring and reset
+tests, and the small build runs every test, with blind_slot seed 11 taken by the README
+command. `make test-full BUILD=<build>` runs the CI suite together with
+`dv/tests/full_<build>.txt`, so no test leaves the project. The other mutants, `make
+coverage` and `make formal` are outside CI, because they do not fit its time on two
+cores (known issues).
 
 The specification is in `doc/`: the interface (ports, registers, tables, records, timing),
 the decoding algorithm, the microarchitecture, a chapter per unit and the synthesis flow and
@@ -108,7 +108,8 @@ whole block, layout and CI on a two-core machine. The known-issues list gives th
 ## Status
 
 Every unit of the specification is built, including the merging of identical
-(candidate, size) pairs in the scheduler. `doc/known_issues.rst` lists the failing tests
-(four tests, all in the known-failures list of the suite, two of them simulator crashes),
-the unfinished proofs and mutant runs, and the weaknesses found by reading.
-`doc/design_review.rst` maps each design-review finding to the test that covers it.
+(candidate, size) pairs in the scheduler and the rule for a deadline that arrives during
+enumeration. No test is known to fail. `doc/known_issues.rst` lists what is missed or
+not measured (whole-block synthesis and timing, layout, the undecided proofs, two
+surviving mutants) and the weaknesses found by reading. `doc/design_review.rst` maps
+each design-review finding to the test that covers it.
