@@ -56,14 +56,17 @@ Targets not measured in full
        build's coverage has not been run. ``make coverage`` is not part of CI, because
        its instrumented builds and runs took 6,312 s of wall time on a loaded eight-core
        machine, which the two-core CI budget cannot hold beside the plain suites.
-   * - CI time on a two-core machine
-     - Not measured. A clean-clone run of ``.ci/run`` on eight cores took 44 minutes, with
-       the large suite the longest step. In that run every test passed apart from the
-       known failures, and the mutant step failed on rows whose lines the node redesign
-       had removed, which have since left the table (``make mutants MUTANT_SET=ci`` then
-       passed on its own). The two-core time has not been measured with ``taskset``, so the
-       split between the CI suite and ``make test-full`` rests on per-test wall times
-       only.
+   * - CI time
+     - Measured on an earlier revision only. A clean-clone run of ``.ci/run`` restricted
+       to two cores (``taskset -c 0,1``, with every other process on the other six cores)
+       passed in 3,372 s (56 minutes), 69 tests passed and none failed. That revision
+       lacked ring_read_ahead, the throughput slot inside decode_time (216 s of wall time
+       in the large build instead of about 56 s) and the quick exit, and its CI mutant
+       set ran the waived m01 where the present set runs a killed row of the same unit, so
+       the present suite takes somewhat longer on two cores, which has not been measured.
+       The last eight-core figure, 44 minutes, is older still. The final clean-clone run
+       of this revision shared the machine with the accuracy runs, so its wall time is
+       no eight-core figure.
    * - Timing of the whole block
      - Missed: ``make synth`` has not completed on either build after four attempts on
        the small build. The first was killed under machine load, the second was still in

@@ -1007,25 +1007,26 @@ bler_awgn_short reads frames that ``make test`` regenerates for those three poin
 Results
 ~~~~~~~
 
-``make test BUILD=large TEST=noise_only SHARDS=4`` ran 20,430 noise-only decodes through
-the block in 417 s of wall time, on a machine that was also running other simulations.
-No decode gave a false DCI, none was aborted, and every record matched the model.
+``make test BUILD=large TEST=noise_only SHARDS=3`` ran 20,028 noise-only decodes through
+the block in 865 s of wall time, on a machine that was also running other simulations.
+No decode gave a false DCI or a CRC match that the screen rejected, none was aborted, and
+every record matched the model.
 
 =========================== ======= ===========
 Input                       Decodes False DCIs
 =========================== ======= ===========
-Gaussian, sigma 3           1,406   0
-Gaussian, sigma 6           1,530   0
-Gaussian, sigma 10          1,737   0
-Gaussian, sigma 16          1,511   0
-Gaussian, sigma 28          1,564   0
-Gaussian, sigma 51          1,559   0
-Gaussian, sigma 90          1,487   0
-Gaussian, sigma 160         1,338   0
-All zero                    2,208   0
-Saturated, random sign      2,250   0
-All +127                    1,921   0
-All -127                    1,919   0
+Gaussian, sigma 3           1,418   0
+Gaussian, sigma 6           1,470   0
+Gaussian, sigma 10          1,710   0
+Gaussian, sigma 16          1,470   0
+Gaussian, sigma 28          1,530   0
+Gaussian, sigma 51          1,445   0
+Gaussian, sigma 90          1,449   0
+Gaussian, sigma 160         1,411   0
+All zero                    2,050   0
+Saturated, random sign      2,173   0
+All +127                    2,044   0
+All -127                    1,858   0
 =========================== ======= ===========
 
 ``make test BUILD=large TEST=bler_awgn SHARDS=5`` failed: three of its five shards ended
@@ -1809,4 +1810,7 @@ corner tests, the small build's top-level tests took 436 s of wall time in all, 
 at a time on a shared machine, the longest being blind_slot seed 12 (127 s),
 punct_sizes (64 s), decode_time (60 s) and coreset_shapes (52 s), so builds dominate
 the small suite. The split above was chosen from these figures, the structure of the
-tests and the eight-core figure. CI has not been timed on two cores.
+tests and the eight-core figure. A clean-clone run of an earlier revision restricted to
+two cores (``taskset -c 0,1``) passed in 56 minutes, with the large testbench build
+(1,169 s at one job) its longest step. The known issues say how that revision differs
+from the present one.

@@ -91,7 +91,7 @@ against py3gpp's encoder and Gold sequence where they apply.
 | Slot throughput, small, 40 such decodes (20 AL4, 12 AL8, 8 AL16) | last verdict at cycle 48,192 | 71,875 | `make test BUILD=small TEST=slot_throughput` |
 | Decode time in that full slot, large | 1,228 cycles worst (AL4 1,199, AL8 and AL16 1,228) | 1,400 | `make test BUILD=large TEST=slot_throughput` |
 | Decode time in that full slot, small | 1,248 cycles worst (AL4 1,219, AL8 and AL16 1,248) | 1,700 | `make test BUILD=small TEST=slot_throughput` |
-| False DCIs in noise-only decodes against 16 RNTIs, large | 0 in 20,430 (Gaussian at eight levels, all-zero, random-sign saturated, all +127, all -127), 417 s wall time in 4 shards | at most 2, none from all-zero or saturated input | `make test BUILD=large TEST=noise_only SHARDS=4` |
+| False DCIs in noise-only decodes against 16 RNTIs, large | 0 in 20,028 (Gaussian at eight levels, all-zero, random-sign saturated, all +127, all -127), 865 s wall time in 3 shards | at most 2, none from all-zero or saturated input | `make test BUILD=large TEST=noise_only SHARDS=3` |
 | BLER at 1%, AL2, AL4, AL8, 2,000 frames per point | not measured in full: three of five shards ended in a simulator crash; the two that finished (800 to 848 frames per point) put the 1% points within 0.08 dB of the reference | within 0.25 dB of the reference | `make test BUILD=large TEST=bler_awgn SHARDS=5` |
 | umt_nodes, slow corner, 1.74 ns, before placement | 52,765 cells, +156 ps worst slack | 80,000 cells, met | `make synth-unit UNIT=umt_nodes` |
 | Path-metric sorter, same | +384 ps worst slack | met | `make synth-unit UNIT=umt_pm_sort` |
@@ -99,11 +99,12 @@ against py3gpp's encoder and Gold sequence where they apply.
 | Decode time alone and in the throughput slot, same, small | 1,248 cycles worst alone and over the 40 decodes of the full slot (AL4 1,219, AL8 and AL16 1,248) | 1,700 | `make test BUILD=small TEST=decode_time` |
 | Simulation speed, large | 361,494 cycles (isolated cases and the full slot) in 133.2 s of CPU time (2,710 cycles per CPU second), beside nine other large simulations | | `make test BUILD=large TEST=decode_time` |
 | Simulation speed, small | 360,920 cycles (isolated cases and the full slot) in 20.1 s of CPU time (17,950 cycles per CPU second) at a load of about 8. The verification chapter (section Simulation speed) gives the profile and the options tried | | `make test BUILD=small TEST=decode_time` |
-| Elaboration, large | 562,202 cells, 63,522 flops, 40 RAM macros, no latch, loop, undriven or multiply driven net | clean | `make elab BUILD=large` |
-| Elaboration, small | 136,956 cells, 16,388 flops, 20 RAM macros, no latch, loop, undriven or multiply driven net | clean | `make elab BUILD=small` |
+| Elaboration, large | 555,452 cells, 67,686 flops, 40 RAM macros, no latch, loop, undriven or multiply driven net | clean | `make elab BUILD=large` |
+| Elaboration, small | 135,997 cells, 16,920 flops, 20 RAM macros, no latch, loop, undriven or multiply driven net | clean | `make elab BUILD=small` |
 
-Not measured yet: BLER through the block at full length, synthesis and timing of the
-whole block, layout and CI on a two-core machine. The known-issues list gives the status of each.
+Not measured yet: synthesis and timing of the whole block, layout, and CI on two cores
+for this revision (an earlier one passed in 56 minutes). The known-issues list gives the
+status of each.
 
 ## Status
 
