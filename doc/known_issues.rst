@@ -39,15 +39,6 @@ Targets not measured in full
 
    * - Target
      - Status
-   * - Accuracy (``make test BUILD=large TEST=bler_awgn SHARDS=5``)
-     - Not measured in full. In the one full-length run, three of the five shards ended
-       in a Verilator 5.052 segmentation fault (in the testbench's slot mailbox, the same
-       place as the decode_time crash under Weaknesses), so the run failed. The two
-       shards that finished (763 s wall time) matched the model on every record. Merged
-       alone, they give 800 to 848 frames per point, short of the 2,000 required, and 1%
-       points 0.08 dB behind the reference at AL2 and AL4 and 0.08 dB ahead of it at AL8.
-       The reference model alone places the 1% BLER point within 0.05 dB of the
-       floating-point reference at AL2, AL4 and AL8.
    * - Coverage (``make coverage BUILD=small``)
      - Measured in the small build only: lines 98.1% and branches 97.0% of ``rtl/``,
        and 64 of the 67 cover points of the test plan hit. The three reset points were

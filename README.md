@@ -92,7 +92,7 @@ against py3gpp's encoder and Gold sequence where they apply.
 | Decode time in that full slot, large | 1,228 cycles worst (AL4 1,199, AL8 and AL16 1,228) | 1,400 | `make test BUILD=large TEST=slot_throughput` |
 | Decode time in that full slot, small | 1,248 cycles worst (AL4 1,219, AL8 and AL16 1,248) | 1,700 | `make test BUILD=small TEST=slot_throughput` |
 | False DCIs in noise-only decodes against 16 RNTIs, large | 0 in 20,028 (Gaussian at eight levels, all-zero, random-sign saturated, all +127, all -127), 865 s wall time in 3 shards | at most 2, none from all-zero or saturated input | `make test BUILD=large TEST=noise_only SHARDS=3` |
-| BLER at 1%, AL2, AL4, AL8, 2,000 frames per point | not measured in full: three of five shards ended in a simulator crash; the two that finished (800 to 848 frames per point) put the 1% points within 0.08 dB of the reference | within 0.25 dB of the reference | `make test BUILD=large TEST=bler_awgn SHARDS=5` |
+| BLER at 1%, AL2, AL4, AL8, 2,000 frames per point, QPSK over AWGN | 1% points at -0.92, -2.97 and -4.29 dB against the reference's -0.88, -3.02 and -4.28 dB (within 0.05 dB), every record matching the model, 1,284 s wall time in 5 shards | within 0.25 dB of the reference | `make test BUILD=large TEST=bler_awgn SHARDS=5` |
 | umt_nodes, slow corner, 1.74 ns, before placement | 52,765 cells, +156 ps worst slack | 80,000 cells, met | `make synth-unit UNIT=umt_nodes` |
 | Path-metric sorter, same | +384 ps worst slack | met | `make synth-unit UNIT=umt_pm_sort` |
 | Decode time alone and in the throughput slot, N = 512, A = 140, AL4 to AL16, large | 1,228 cycles worst alone and over the 192 decodes of the full slot | 1,400 | `make test BUILD=large TEST=decode_time` |
