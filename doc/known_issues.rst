@@ -120,12 +120,27 @@ Formal
 Failing tests
 -------------
 
-No test is known to fail, so ``dv/tests/known_failures.txt`` is empty. The tests that
-were listed here last (reset_mid_traffic, merge_deadline, deadline_in_enum and
-ring_read_ahead in the large build, and deadline_in_enum, ring_read_ahead and
-reset_mid_traffic_regs in the small build) pass when run alone with their suite seeds.
-The tests outside the CI suites (``dv/tests/full_<build>.txt``) have not been run on
-this revision.
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Reason
+   * - deadline_mid_decode, large build, seed 41
+     - Failed in the final clean-clone run of ``.ci/run``: a deadline 64 cycles after the
+       start raised an error that the test does not expect. The test places its earliest
+       deadlines about as many cycles after the start as the slot has pairs, taking that
+       as the end of enumeration. The interface specification (section Scheduling) now
+       ends enumeration in cycle T + W + 3, where every one of the 32 descriptors of the
+       large build takes at least two walk cycles, so those deadlines land inside the
+       enumeration and the block raises ENUM_DEADLINE as specified. The small build, with
+       8 descriptors, passes. The test has to take its first offsets from the end of
+       enumeration that the specification gives.
+
+The other tests that were listed here last (reset_mid_traffic, merge_deadline,
+deadline_in_enum and ring_read_ahead in the large build, and deadline_in_enum,
+ring_read_ahead and reset_mid_traffic_regs in the small build) pass. The tests outside
+the CI suites (``dv/tests/full_<build>.txt``) have not been run on this revision.
 
 Weaknesses
 ----------
