@@ -61,10 +61,10 @@ Targets not measured in full
    * - Timing of the whole block
      - Missed: ``make synth`` has not completed on either build after four attempts on
        the small build. The first was killed under machine load, the second was still in
-       technology mapping after about 1.5 hours, and the third and fourth were killed by
-       the machine running out of memory or were still mapping umt_psum with abc when the
-       figures below were taken (the fourth ran on the RTL from before the step pipeline
-       and the registered read index). The large build, about four times the small one,
+       technology mapping after about 1.5 hours, the third was killed when the machine ran
+       out of memory, and the fourth, on the RTL from before the step pipeline and the
+       registered read index, had mapped every unit but umt_scl_pe with abc after 2 hours
+       50 minutes and was stopped there. The large build, about four times the small one,
        has not been started. So no per-unit cell count, flop count or worst path of the
        block exists, and no path has been fixed from a block timing report. Synthesized
        alone (small build), umt_codecfg, umt_crc, umt_screen, umt_llr_in, umt_ratercv,
@@ -120,27 +120,17 @@ Formal
 Failing tests
 -------------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Test
-     - Reason
-   * - deadline_mid_decode, large build, seed 41
-     - Failed in the final clean-clone run of ``.ci/run``: a deadline 64 cycles after the
-       start raised an error that the test does not expect. The test places its earliest
-       deadlines about as many cycles after the start as the slot has pairs, taking that
-       as the end of enumeration. The interface specification (section Scheduling) now
-       ends enumeration in cycle T + W + 3, where every one of the 32 descriptors of the
-       large build takes at least two walk cycles, so those deadlines land inside the
-       enumeration and the block raises ENUM_DEADLINE as specified. The small build, with
-       8 descriptors, passes. The test has to take its first offsets from the end of
-       enumeration that the specification gives.
-
-The other tests that were listed here last (reset_mid_traffic, merge_deadline,
-deadline_in_enum and ring_read_ahead in the large build, and deadline_in_enum,
-ring_read_ahead and reset_mid_traffic_regs in the small build) pass. The tests outside
-the CI suites (``dv/tests/full_<build>.txt``) have not been run on this revision.
+No test is known to fail, so ``dv/tests/known_failures.txt`` is empty. The tests that
+were listed here last (reset_mid_traffic, merge_deadline, deadline_in_enum and
+ring_read_ahead in the large build, and deadline_in_enum, ring_read_ahead and
+reset_mid_traffic_regs in the small build) pass. deadline_mid_decode failed in the large
+build in the final clean-clone run of ``.ci/run``, because its earliest deadlines,
+placed about as many cycles after the start as the slot has pairs, fell inside the
+enumeration that the specification now ends in cycle T + W + 3, where the block raises
+ENUM_DEADLINE. The test now takes those offsets from the end of enumeration that the
+specification gives and passes in both builds (seed 41), run alone after that clean-clone
+run. The tests outside the CI suites (``dv/tests/full_<build>.txt``) have not been run on
+this revision.
 
 Weaknesses
 ----------

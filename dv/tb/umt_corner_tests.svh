@@ -771,6 +771,8 @@ class umt_corner_tests extends umt_dir_tests;
     longint unsigned step;
     int unsigned pairs;
     int unsigned engines;
+    int unsigned pair_cycles[$];
+    int unsigned walk;
     bit seen[int];
     bit queued_behind;
 
@@ -805,14 +807,15 @@ class umt_corner_tests extends umt_dir_tests;
     $display("deadline_mid_decode: %0d decodes, last record %0d cycles after the start", pairs,
              last_done);
 
-    // offsets: densely over the first setups once enumeration is over, around each
-    // first-round verdict and coarsely up to the last record
-    for (longint unsigned offset = pairs + 24; offset < pairs + 444; offset += 28)
+    // offsets: densely over the first setups once enumeration is over (cycle W + 3), around
+    // each first-round verdict and coarsely up to the last record
+    walk_timing(tables, pair_cycles, walk);
+    for (longint unsigned offset = walk + 24; offset < walk + 444; offset += 28)
       offsets.push_back(offset);
     for (int e = 0; e < int'(engines); e++)
       foreach (margins[j]) offsets.push_back(done_at[e] - margins[j]);
     step = (last_done / 24 > 60) ? last_done / 24 : 60;
-    for (longint unsigned offset = pairs + 420; offset < last_done + 80; offset += step)
+    for (longint unsigned offset = walk + 420; offset < last_done + 80; offset += step)
       offsets.push_back(offset);
     offsets.shuffle();
 
