@@ -55,9 +55,12 @@ Targets not measured in full
        in the large build instead of about 56 s) and the quick exit, and its CI mutant
        set ran the waived m01 where the present set runs a killed row of the same unit, so
        the present suite takes somewhat longer on two cores, which has not been measured.
-       The last eight-core figure, 44 minutes, is older still. The final clean-clone run
-       of this revision shared the machine with the accuracy runs, so its wall time is
-       no eight-core figure.
+       The final clean-clone run on eight cores, which shared the machine with the
+       accuracy runs for its first 20 minutes, took 2,744 s (46 minutes) and failed on
+       deadline_mid_decode in the large build (large suite 32 passed, small suite 43
+       passed, README command passed, lint, elab and the CI mutants passed). That test has
+       since been corrected (see Failing tests), and ``.ci/run`` has not been run again
+       after the correction, so no eight-core time under 45 minutes has been shown.
    * - Timing of the whole block
      - Missed: ``make synth`` has not completed on either build after four attempts on
        the small build. The first was killed under machine load, the second was still in
