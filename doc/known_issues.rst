@@ -59,8 +59,10 @@ Targets not measured in full
        accuracy runs for its first 20 minutes, took 2,744 s (46 minutes) and failed on
        deadline_mid_decode in the large build (large suite 32 passed, small suite 43
        passed, README command passed, lint, elab and the CI mutants passed). That test has
-       since been corrected (see Failing tests), and ``.ci/run`` has not been run again
-       after the correction, so no eight-core time under 45 minutes has been shown.
+       since been corrected (see Failing tests). After the correction ``make test
+       BUILD=large`` (33 passed, 0 failed) and ``make test BUILD=small`` (43 passed, 0
+       failed) were run on the final revision, but ``.ci/run`` as a whole was not, so no
+       eight-core time under 45 minutes has been shown.
    * - Timing of the whole block
      - Missed: ``make synth`` has not completed on either build after four attempts on
        the small build. The first was killed under machine load, the second was still in
