@@ -1276,12 +1276,16 @@ build starts from the reference build's Verilator runtime objects.
 =========== =================================================================
 Result      Meaning
 =========== =================================================================
-killed      the test failed, by a check, an assertion or its cycle watchdog
-survived    the test passed
+killed      the test printed its FAILED line, from a check or its cycle watchdog,
+            or an assertion failed
+survived    the test printed exactly one result line, PASSED, and exited with 0
+crash       the run ended in any other way, for example a simulator crash or an
+            exit without a result line, which is never a kill
 no-build    the copy did not build, which is never a kill
 timeout     the test ran past four times the unchanged run (at least 300 s)
             of wall-clock time, which is never a kill
 gone        the old text was not found
+error       the test failed on the unchanged RTL, so the row was not run
 =========== =================================================================
 
 The run prints one line per row and a summary, and ends with a non-zero status unless
@@ -1305,69 +1309,82 @@ copy besides the reference build of its testbench, and the unit testbenches are 
 cheapest to build, so CI keeps one known kill per unit testbench as a check that the
 flow and those testbenches still catch a planted fault. A waived or unrun row is not
 taken, because it would check nothing or could fail CI on a result nobody has seen.
-scl_core joins the set when one of its rows has been run and killed. The top-level rows, the other
-unit rows and the equivalence proofs run only through ``make mutants`` and ``mutants.py
-prove``, outside CI.
+scl_core has no row in the table, because its only row (m35) left it with its line.
+The top-level rows, the other unit rows and the equivalence proofs run only through
+``make mutants`` and ``mutants.py prove``, outside CI.
 
 A larger set does not fit the two-core CI time given under Continuous integration. On two
 cores ``.ci/run`` gives the mutant step one lane of one core, where the five rows already
 need ten unit testbench builds, and every top-level row would add a build of the small
-top-level testbench, which took 35 minutes on two compile jobs at ``-O0`` on the shared
-machine described under Results.
+top-level testbench, about four minutes of one core at ``-O0`` on the shared machine
+described under Results.
 
 Results
 ~~~~~~~
 
-Six draws are in the table: seed 1 over pm_sort, ratercv, crc, screen, out and llr_in
-(m01 to m20), seed 2 over sched, nodes, codecfg and regs (m21 to m32), seed 3 over the
-redesigned node unit (m33, m34), and three control-only draws over every unit, seed 4
-(m35 to m38), seed 5 (m39) and seed 6 (m40). m22, m24 and m26 left the table because
-the node unit's area redesign removed their lines, m35 because the step pipeline of the
-SCL core removed its line before it was run, and m23 and m36 because they do not build
-(an enum assigned ``'1`` or ``'0``). The control-only draws replaced the control rows
-that had left, so the table holds 34 rows, 17 of them control.
+The table holds 34 rows from six draws: seed 1 over pm_sort, ratercv, crc, screen, out
+and llr_in (m01 to m20), seed 2 over sched, nodes, codecfg and regs (m21 to m32), seed 3
+over the redesigned node unit (m33, m34), and three control-only draws over every unit,
+seed 4 (m35 to m38), seed 5 (m39) and seed 6 (m40). m22, m24 and m26 left the table
+because the area redesign of the node unit removed their lines, m35 because the step
+pipeline of the SCL core removed its line, and m23 and m36 because they do not build (an
+enum assigned ``'1`` or ``'0``). The control-only draws replaced the control rows that
+had left, so 17 of the 34 rows are control.
 
-The rows judged by a unit testbench in the first three draws were run when they were
-drawn, against the RTL of that time. Their lines have since moved by at most twelve lines
-with the same text. m02, m07 and m30 were run against the present RTL with
-``make mutants MUTANTS="m02 m07 ..." MUTANT_JOBS=2 MUTANT_BUILD_JOBS=2``, on a machine
-shared with other builds at a load of 25 to 45, where each small-build testbench of a
-top-level row took 57 minutes to build at ``-O1``. The rows that followed were run with
-the ``-O0`` build, where the small top-level testbench took 35 minutes and the scl_core
-unit testbench 29 minutes under the same load (the two build times were not measured
-under equal load, so they are no exact comparison). At ``-O0`` css_uss seed 6 ran for
-392 s against 17 s at ``-O1``. A run of the remaining rows was stopped after its
-reference builds. Of those rows m37, m39 and m21 were then run and killed and m36 did
-not build. A first build of m11 was stopped before it finished, to keep one build at a
-time on the overloaded machine (its "no-build" line in that run is not a build failure).
-When the load had fallen, the small top-level testbench built in 128 s at ``-O0`` and
-m11, m12 and m15 were run and killed. The last nine rows (m10, m16, m17, m18, m19, m27,
-m28, m38 and m40) were run with ``make mutants MUTANTS="m10 m16 ..." MUTANT_JOBS=2
-MUTANT_BUILD_JOBS=2`` at a load of about 10, in 143 s to 345 s each. Seven were killed,
-and m10 and m17, both in umt_screen and judged by css_uss seed 6, survived. Every row
-of the table now has a result: 30 kills, the two waived survivors m01 and m32, and the
-two survivors m10 and m17, which have no test yet and no waiver, because the two
-waivers are taken. m10 makes the screen's input registers load in every cycle but the
-start cycle, which changes nothing while the engine holds those inputs until the verdict
-is out. m17 makes the record output free only when the output register is empty and the
-record FIFO is ready, which halves the rate of back-to-back records but loses none. Both
-are listed in the known issues. m02 was killed before the
-record writer gained its registered read index, which moved its line from 394 to 418
-with the same text, and it has not been run again since.
+Every row but m10 and m17 was run on this revision with ``make mutants MUTANTS="..."
+MUTANT_JOBS=2 MUTANT_BUILD_JOBS=1``, restricted to two cores of a six-core machine that
+other builds, tests and proofs shared. Before the runs, the old text of every row was
+looked up in the RTL. Seventeen rows (m02, m04, m07, m09, m11, m12, m13, m15, m18, m19,
+m25, m27, m28, m29, m30, m31 and m32) found it on another line than the one recorded,
+with the same text on exactly one line of the file, 1 to 33 lines away. Their lines were
+corrected in the table, so every row now applies on its recorded line. The load is the
+one-minute load average of the machine, read during each batch.
 
-m01 and m32 survived. Both are equivalent and are waived with their reason in the table.
-m01 extends a loop by one iteration that writes only past the ends of its arrays, which
-SystemVerilog and synthesis drop. m32 widens a cast whose extra top bit is always 0 and
-is cut off by the assignment. Neither equivalence has been proved. ``mutants.py prove
---jobs 1 m01`` split ``umt_ratercv_ybuf`` into 1,482 eqy partitions and proved 59 of
-them, none failing, in 20 minutes before it was stopped, because the rest would have
-taken hours at that machine load. A variant of its configuration with a ``[partition]``
-section that merges every partition into one gave a SAT problem of 5.3 million variables,
-and the operating system killed yosys after 20 minutes, most likely for memory. The same
-configuration for m32 had written 6,074 partitions of ``umt_codecfg`` and was still
-partitioning when it was stopped after 11 minutes. The two waivers therefore rest on
-argument, and no further row may be waived, so any new survivor needs a new test.
+======================== ====== =========== ======= =====================================
+Batch                    Rows   Wall time   Load    Result
+======================== ====== =========== ======= =====================================
+unit testbench rows      19     13 min      1 to 8  17 killed, m01 and m32 survived
+                                                    (waived)
+top-level rows           13     33 min      4 to 9  11 killed, m11 and m12 did not build
+m11 and m12 again        2      6 min       3 to 6  2 killed
+======================== ====== =========== ======= =====================================
 
+The builds of m11 and m12 in the second batch were ended by a signal from outside the
+run, which the run reports as no-build, so the two rows were run again alone. The
+reference builds took 37 s to 102 s for the unit testbenches (nodes the longest) and
+224 s for the small top-level testbench, each at ``-O0`` with one compile job. A unit
+testbench row took 38 s to 149 s to build and run, and a top-level row 221 s to 328 s.
+The verdict of a run that ends without a result line was changed after the first two
+batches had started (section Running). Before, any such ending counted as a kill, and
+now only an assertion does. Every kill in those batches came from a FAILED line or an
+assertion message, which both versions count alike, and the third batch ran with the
+new verdict.
+
+Of the 32 rows run, 30 were killed and two, m01 and m32, survived. No row was gone,
+timed out or crashed. Both survivors are equivalent and are the two waivers, each with
+its reason in the table. m01 extends a loop by one iteration that writes only past the
+ends of its arrays, which SystemVerilog and synthesis drop. m32 widens a cast whose extra
+top bit is always 0 and is cut off by the assignment. Neither equivalence has been
+proved. ``mutants.py prove --jobs 1 m01`` split ``umt_ratercv_ybuf`` into 1,482 eqy
+partitions and proved 59 of them, none failing, in 20 minutes before it was stopped. A
+variant of its configuration that merges every partition into one gave a SAT problem of
+5.3 million variables, and yosys was killed after 20 minutes, most likely for memory. For
+m32, eqy was still partitioning ``umt_codecfg`` when it was stopped after 11 minutes. The
+two waivers therefore rest on argument, and no further row may be waived, so any new
+survivor needs a new test.
+
+m10 and m17, both in umt_screen and judged by css_uss seed 6, were not part of these
+runs. When they were last run they survived, and they have no test yet and no waiver,
+because the two waivers are taken. m10 makes the screen's input registers load in every
+cycle but the start cycle, which changes nothing while the engine holds those inputs
+until the verdict is out. m17 makes the record output free only when the output register
+is empty and the record FIFO is ready, which halves the rate of back-to-back records but
+loses none. Both are listed in the known issues.
+
+With these results ``MUTANT_SET=ci`` takes m03, m08, m25, m29 and m33, the first killed
+row of each unit testbench, as listed under Mutants in CI. ``make mutants
+MUTANT_SET=ci`` was run on this revision after the three batches and passed, with all
+five rows killed, in 4 minutes at a load of 3 to 4.
 
 .. list-table::
    :header-rows: 1
@@ -1386,7 +1403,7 @@ argument, and no further row may be waived, so any new survivor needs a new test
      - unit ratercv
      - survived, waived as equivalent by argument (eqy did not finish)
    * - m02
-     - umt_out.sv:394
+     - umt_out.sv:418
      - invert_cond: ``if (!(m_axi_bresp_i[1])) begin``
      - control
      - write_error, seed 26
@@ -1398,11 +1415,11 @@ argument, and no further row may be waived, so any new survivor needs a new test
      - unit ratercv
      - killed: setup timed out
    * - m04
-     - umt_ratercv.sv:390
+     - umt_ratercv.sv:402
      - relation: ``for (int unsigned l = 0; l <= BEAT_LLRS; l++) begin``
      - control
      - unit ratercv
-     - killed: code position 20 is 0, expected 2
+     - killed: code position 20 is 0, expected 2 (puncturing)
    * - m05
      - umt_ratercv_order.sv:224
      - stuck_1: ``step_q <= '1;``
@@ -1416,7 +1433,7 @@ argument, and no further row may be waived, so any new survivor needs a new test
      - unit ratercv
      - killed: transfer timed out
    * - m07
-     - umt_llr_in.sv:456
+     - umt_llr_in.sv:454
      - stuck_0: ``assign rd_valid_o = '0;``
      - control
      - stream_framing, seed 24
@@ -1428,7 +1445,7 @@ argument, and no further row may be waived, so any new survivor needs a new test
      - unit pm_sort
      - killed: assertion proposals_contiguous in umt_pm_sort
    * - m09
-     - umt_ratercv.sv:281
+     - umt_ratercv.sv:293
      - stuck_1: ``zero_count_q <= '1;``
      - control
      - unit ratercv
@@ -1440,23 +1457,23 @@ argument, and no further row may be waived, so any new survivor needs a new test
      - css_uss, seed 6
      - survived, no test yet
    * - m11
-     - umt_out.sv:251
+     - umt_out.sv:275
      - and_or: ``assign pos = issue_idx_q | pos_mask;``
      - datapath
      - ring_full, seed 25
      - killed: axi write port: burst at 0080002040 of 32 bytes leaves the ring
    * - m12
-     - umt_llr_in.sv:371
+     - umt_llr_in.sv:369
      - stuck_1: ``rd_addr |= '1;``
      - datapath
      - stream_framing, seed 24
-     - killed: assertion addr_in_range
+     - killed: assertion addr_in_range in the bank RAM of umt_llr_in
    * - m13
-     - umt_ratercv.sv:178
+     - umt_ratercv.sv:190
      - stuck_0: ``k_base_q <= '0;``
      - datapath
      - unit ratercv
-     - killed: code position 0 is 25, expected 49
+     - killed: code position 0 is 25, expected 49 (repetition)
    * - m14
      - umt_pm_sort.sv:219
      - off_by_one: ``min_metric_q[stage] <= min_metric_q[stage-2];``
@@ -1464,7 +1481,7 @@ argument, and no further row may be waived, so any new survivor needs a new test
      - unit pm_sort
      - killed: assertion survivors_smallest in umt_pm_sort
    * - m15
-     - umt_out.sv:247
+     - umt_out.sv:267
      - stuck_1: ``assign pos_mask = '1;``
      - datapath
      - ring_full, seed 25
@@ -1482,13 +1499,13 @@ argument, and no further row may be waived, so any new survivor needs a new test
      - css_uss, seed 6
      - survived, no test yet
    * - m18
-     - umt_llr_in.sv:345
+     - umt_llr_in.sv:343
      - stuck_1: ``cce_zero_q[dec_bank_q]  <= '1;``
      - datapath
      - stream_framing, seed 24
-     - killed: assertion stop in umt_llr_in
+     - killed: assertion flags_need_valid in umt_llr_in
    * - m19
-     - umt_out.sv:258
+     - umt_out.sv:282
      - stuck_0: ``assign unissued = '0;``
      - datapath
      - ring_full, seed 25
@@ -1506,43 +1523,43 @@ argument, and no further row may be waived, so any new survivor needs a new test
      - regs_access, seed 21
      - killed: assertion ar_held_stable in umt_regs_axil
    * - m25
-     - umt_sched.sv:371
+     - umt_sched.sv:400
      - invert_cond: ``if (!(job_fire)) begin``
      - control
      - unit sched
-     - killed: assertion in umt_sched
+     - killed: assertion dispatch_once in umt_sched
    * - m27
-     - umt_regs.sv:435
+     - umt_regs.sv:436
      - stuck_1: ``cs_shadow_d[cs_cell].duration = '1;``
      - datapath
      - regs_access, seed 21
      - killed: table read-back at 0804 reads 000b2703, expected 000b2701
    * - m28
-     - umt_regs.sv:585
+     - umt_regs.sv:586
      - stuck_1: ``rd_data[14:12] = '1;``
      - datapath
      - regs_access, seed 21
      - killed: reset value at 0804 reads 00007000, expected 00000000
    * - m29
-     - umt_codecfg.sv:266
+     - umt_codecfg.sv:267
      - stuck_0: ``s_suffix_q <= '0;``
      - datapath
      - unit codecfg
      - killed: assertion a_k_fits in umt_codecfg
    * - m30
-     - umt_sched_merge.sv:153
+     - umt_sched_merge.sv:186
      - stuck_1: ``p1_addr_q <= '1;``
      - datapath
      - unit sched
      - killed: assertion waddr_in_range in the merge index RAM
    * - m31
-     - umt_codecfg.sv:429
+     - umt_codecfg.sv:430
      - stuck_1: ``limit_d = '1;``
      - datapath
      - unit codecfg
      - killed: assertion a_k_fits in umt_codecfg
    * - m32
-     - umt_codecfg.sv:112
+     - umt_codecfg.sv:113
      - off_by_one: ``assign code_n = (LIMIT_W + 2)'(1'b1) << n_log2_q;``
      - datapath
      - unit codecfg
@@ -1552,13 +1569,13 @@ argument, and no further row may be waived, so any new survivor needs a new test
      - relation: ``for (int unsigned rank = 0; rank <= FLIP_POSITIONS; rank++) begin``
      - control
      - unit nodes
-     - killed: wrong proposal list
+     - killed: request 0 path 0 has valid proposals 00000011, expected 00001111
    * - m34
      - umt_nodes_pattern.sv:247
      - stuck_1: ``rank_tail_q <= '1;``
      - datapath
      - unit nodes
-     - killed: assertion in umt_nodes
+     - killed: assertion pat_path_order in umt_nodes
    * - m37
      - umt_codecfg.sv:363
      - and_or: ``next.rate0 = frozen_q[2*pos] || frozen_q[2*pos+1];``
@@ -1570,7 +1587,7 @@ argument, and no further row may be waived, so any new survivor needs a new test
      - invert_cond: ``if (!(!wr_fire)) begin``
      - control
      - regs_access, seed 21
-     - killed: assertion stop in umt_regs
+     - killed: assertion armed_target_reachable in umt_regs
    * - m39
      - umt_codecfg.sv:124
      - relation: ``assign pass2 = (walk_q > rows);``
@@ -1583,6 +1600,7 @@ argument, and no further row may be waived, so any new survivor needs a new test
      - control
      - stream_framing, seed 24
      - killed: beats with no start-of-block give ERR_STATUS 000, expected 040
+
 
 Coverage
 --------

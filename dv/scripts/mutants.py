@@ -368,19 +368,29 @@ def simulate(place, binary, test, timeout, log):
     with open(log, "a") as out:
         result = subprocess.run(command, cwd=place, stdout=out, stderr=subprocess.STDOUT,
                                 stdin=subprocess.DEVNULL)
-    lines = [text for text in Path(log).read_text(errors="replace").splitlines()
-             if re.match(r"TEST \S+ (PASSED|FAILED)", text)]
     if result.returncode in (124, 137):
         return "timeout", f"stopped after {timeout} s"
-    if len(lines) == 1 and lines[0].endswith(" PASSED") and result.returncode == 0:
+    return judge(Path(log).read_text(errors="replace"), result.returncode)
+
+
+def judge(text, returncode):
+    """Verdict of a finished run from its log and exit code.
+
+    A run fails only by a test's FAILED line or an assertion. Any other ending, such as a
+    crash or an exit without a result line, is no verdict on the design.
+    """
+    lines = [line for line in text.splitlines() if re.match(r"TEST \S+ (PASSED|FAILED)", line)]
+    failed = [line for line in lines if " FAILED" in line]
+    if failed:
+        return "failed", failed[0].split(": ", 1)[-1]
+    assertion = re.search(r"Assertion failed in (\S+?):", text)
+    if assertion:
+        return "failed", f"assertion {assertion.group(1)} failed"
+    if len(lines) == 1 and returncode == 0:
         return "passed", lines[0]
-    if any(" FAILED" in text for text in lines):
-        failed = [text for text in lines if " FAILED" in text][0]
-        return "failed", failed.split(": ", 1)[-1]
-    errors = [text for text in Path(log).read_text(errors="replace").splitlines()
-              if text.startswith("%Error")]
-    detail = errors[0] if errors else f"exit code {result.returncode} without a result line"
-    return "failed", detail
+    errors = [line for line in text.splitlines() if line.startswith(("%Error", "%Fatal"))]
+    cause = f": {errors[0]}" if errors else ""
+    return "crash", f"exit code {returncode} with {len(lines)} result lines{cause}"
 
 
 def run(args):
