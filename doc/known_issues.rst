@@ -17,15 +17,15 @@ Features not yet built
    * - Mutation runs
      - ``make mutants`` runs the planted faults of the verification chapter (section
        Mutants), where the result of every fault is listed. On this revision the 32 rows
-       other than m10 and m17 were run in three batches and gave 30 kills and two
-       survivors waived as equivalent by argument (m01, m32), on which eqy did not
-       finish. Two survivors without a test or waiver remain, m10 and m17
+       other than m10 and m17 ran as one ``make mutants`` in 39 minutes on two cores of a
+       shared machine and gave 30 kills and two survivors waived as equivalent by
+       argument (m01, m32), on which eqy did not finish. Two survivors without a test or
+       waiver remain, m10 and m17
        in umt_screen. m10 loads the screen's input registers in every cycle but the start
        cycle and m17 halves the rate of back-to-back records; css_uss seed 6 does not see
        either, and no test yet checks the screen's inputs changing during a verdict or
-       the record rate of a multi-RNTI verdict. The whole table has never run as one
-       ``make mutants``, so its wall time is not measured (the three batches took 52
-       minutes on two cores of a shared machine). CI runs a reduced set, the
+       the record rate of a multi-RNTI verdict. The whole table, with m10 and m17, has not
+       run as one ``make mutants``. CI runs a reduced set, the
        first killed row of each unit testbench, because every fault needs its own
        testbench build.
    * - Layout

@@ -1337,31 +1337,36 @@ other builds, tests and proofs shared. Before the runs, the old text of every ro
 looked up in the RTL. Seventeen rows (m02, m04, m07, m09, m11, m12, m13, m15, m18, m19,
 m25, m27, m28, m29, m30, m31 and m32) found it on another line than the one recorded,
 with the same text on exactly one line of the file, 1 to 33 lines away. Their lines were
-corrected in the table, so every row now applies on its recorded line. The load is the
-one-minute load average of the machine, read during each batch.
+corrected in the table, so every row now applies on its recorded line.
+
+The rows were first run in three batches, and then all 32 in one run, whose results
+the table gives. The load is the one-minute load average of the machine, read during
+each run.
 
 ======================== ====== =========== ======= =====================================
-Batch                    Rows   Wall time   Load    Result
+Run                      Rows   Wall time   Load    Result
 ======================== ====== =========== ======= =====================================
 unit testbench rows      19     13 min      1 to 8  17 killed, m01 and m32 survived
                                                     (waived)
 top-level rows           13     33 min      4 to 9  11 killed, m11 and m12 did not build
 m11 and m12 again        2      6 min       3 to 6  2 killed
+``MUTANT_SET=ci``        5      4 min       3 to 4  5 killed
+all 32 rows              32     39 min      3 to 7  30 killed, m01 and m32 survived
+                                                    (waived)
 ======================== ====== =========== ======= =====================================
 
 The builds of m11 and m12 in the second batch were ended by a signal from outside the
-run, which the run reports as no-build, so the two rows were run again alone. The
-reference builds took 37 s to 102 s for the unit testbenches (nodes the longest) and
-224 s for the small top-level testbench, each at ``-O0`` with one compile job. A unit
-testbench row took 38 s to 149 s to build and run, and a top-level row 221 s to 328 s.
-The verdict of a run that ends without a result line was changed after the first two
-batches had started (section Running). Before, any such ending counted as a kill, and
-now only an assertion does. Every kill in those batches came from a FAILED line or an
-assertion message, which both versions count alike, and the third batch ran with the
-new verdict.
+run, which the run reports as no-build, so the two rows were run again alone. The first
+two batches counted every run that ended without a result line as a kill. The script now
+counts only an assertion among such endings (section Running), and the later runs used
+that verdict. Every row had the same verdict in the batches and in the run of all 32
+rows. In the batches the reference builds took 37 s to 102 s for the unit testbenches
+(nodes the longest) and 224 s for the small top-level testbench, each at ``-O0`` with one
+compile job, and the run of all 32 rows reused them. A unit testbench row took 36 s to
+149 s to build and run, and a top-level row 212 s to 328 s.
 
-Of the 32 rows run, 30 were killed and two, m01 and m32, survived. No row was gone,
-timed out or crashed. Both survivors are equivalent and are the two waivers, each with
+In the run of all 32 rows, 30 were killed and two, m01 and m32, survived. No row was
+gone, timed out, crashed or failed to build. Both survivors are equivalent and are the two waivers, each with
 its reason in the table. m01 extends a loop by one iteration that writes only past the
 ends of its arrays, which SystemVerilog and synthesis drop. m32 widens a cast whose extra
 top bit is always 0 and is cut off by the assignment. Neither equivalence has been
@@ -1382,9 +1387,8 @@ is empty and the record FIFO is ready, which halves the rate of back-to-back rec
 loses none. Both are listed in the known issues.
 
 With these results ``MUTANT_SET=ci`` takes m03, m08, m25, m29 and m33, the first killed
-row of each unit testbench, as listed under Mutants in CI. ``make mutants
-MUTANT_SET=ci`` was run on this revision after the three batches and passed, with all
-five rows killed, in 4 minutes at a load of 3 to 4.
+row of each unit testbench, as listed under Mutants in CI, and ``make mutants
+MUTANT_SET=ci`` passed on this revision.
 
 .. list-table::
    :header-rows: 1
