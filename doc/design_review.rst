@@ -33,8 +33,11 @@ Plan review
        A = 15 to 23 failed the same way.
      - high
      - umt_codecfg freezes the indices below ceil(3N/4 - E/2) or ceil(9N/16 - E/4).
-     - codecfg unit test against py3gpp frozen sets for every A and AL; top-level
-       punct_sizes and blind_slot
+     - codecfg unit test against the frozen set of every valid A and AL, which
+       ``gen_tables.py`` builds from py3gpp's reliability sequence and sub-block pattern
+       and checks against py3gpp's information sets in repetition only; top-level
+       punct_sizes (both sides of every pre-freeze step, derived in the test) and
+       blind_slot
    * - 3
      - A commit written in the tick's cycle stayed armed and applied slot n's tables to
        slot n+1's LLRs.
@@ -51,7 +54,7 @@ Plan review
        the oldest open one.
      - sched unit test (deadline mid-decode, two closing slots, record backpressure);
        top-level deadline_mid_decode (deadline under output stall with the next slot's
-       SKIP records waiting) and merge_deadline; formal end_order (bounded); ordering
+       SKIP records and decodes waiting) and merge_deadline; formal end_order (bounded); ordering
        checker on every top-level test
    * - 5
      - The ring-full test used the write index, so a record in flight could overwrite an

@@ -24,8 +24,10 @@ an AXI4-Lite access that must succeed, a refused CORESET commit, a slot counter 
 differs from the ticks) is written to the error log, and the watchdog process ends the
 run at the next clock with that message as the reason of the FAILED line. A design
 assertion stops the simulator itself, so that run has no TEST line.
-``run_tests.sh`` counts a run without exactly one TEST line, or with a nonzero exit code,
-as failed, and gives the first error line of its log as the reason.
+``run_tests.sh`` counts a run as failed when its log has no TEST line or more than one,
+when the TEST line names another test than the one asked for (a misspelt ``+UMT_TEST``
+falls back to blind_slot), or when the exit code is nonzero, and gives the first error
+line of its log as the reason.
 
 
 Reference model and top-level testbench
@@ -663,20 +665,22 @@ of its second beat, which lets a test place a record relative to a tick.
 Test                   Stimulus and checks
 ====================== ================================================================
 punct_sizes            the punct_bound, punct_al1, punct_al2 and punct_al4 cases. Before
-                       the run the test recomputes validity, N and the rate-matching
-                       mode of every size at every AL with the reference model's code
-                       parameters and fails when the cases lack either side of a step.
-                       Every DCI that the floating-point reference decoded must come
-                       back, and the scoreboard checks its payload
+                       the run the test recomputes the state of every size at every AL
+                       (section Rate-matching boundaries) and fails when the cases lack
+                       either side of a step. Every DCI that the floating-point
+                       reference decoded must come back, and the scoreboard checks its
+                       payload
 repetition_al16        the repetition_al16 and repetition_al16_edges cases (A = 1 to 13,
-                       139 and 140 at AL16), with the same payload check
+                       139 and 140 at AL16), with the same payload check. The cases must
+                       hold pairs and DCIs decoded by the reference at A = 1 and A = 140
 deadline_in_enum       the same slot with its deadline every third cycle from 2 cycles
                        after its start, then at every cycle from 6 before to 8 after the
                        end of its enumeration, see Deadline in enumeration
 deadline_mid_decode    a slot of ten decodes (the CSS case and a descriptor of A = 100
                        and 140 on three more candidates) with its deadline swept over
                        the slot, then a deadline under output stall with the next
-                       slot's SKIP records waiting, then a slot decoded in full
+                       slot's SKIP records and decodes waiting, then a slot decoded in
+                       full, see Deadline sweep
 tables_rewrite_drain   RNTI pool, RNTI sets and descriptors rewritten and committed for
                        the next slot while the last slot's records are held by an output
                        stall, with that slot's deadline falling after the new tables
@@ -697,6 +701,12 @@ state of a size at one AL is its validity (K <= E), N, the rate-matching mode, t
 pre-freeze limit of TS 38.212 clause 5.4.1.1 and whether that limit removes a position
 that would otherwise carry information. Both sizes of every step in this state are
 taken, together with A = 1 and A = 140.
+
+punct_sizes finds the steps again on its own, from the reference model's code
+parameters, the sub-block interleaver and the reliability sequence: a punctured size is
+bound by the pre-freeze when one of the K most reliable positions left by puncturing
+lies below the limit. The limit is fixed for a given AL while puncturing, so the steps
+are those of validity, N, the mode and this binding.
 
 === ================================ =================================================
 AL  Sizes                            Steps
@@ -731,11 +741,25 @@ checks that:
 * the state of a decode never goes back as the offset grows;
 * ABORT_COUNT equals the ABORT records, and ERR_STATUS and IRQ_STATUS bit 2 stay clear.
 
-Every engine is free at the start, so the first NUM_ENGINES decodes go to engines 0
-upwards. The test fails unless each of them was aborted in setup at one offset, in
-decode at another and finished at a third with its first record written more than 4
-cycles after the deadline, which is taken as a deadline in its verdict stage. It also
-needs an offset with a decode queued behind busy engines. Both ticks are moved alike when the tick is registered at the port, so the
+The engine of every dispatched decode is taken from the job monitor's log, and each
+decode other than one aborted as never dispatched must have exactly one job. Every
+engine is free at the start, so in the first slot decode k of the first NUM_ENGINES goes
+to engine k. The test fails unless every engine of the build had a decode aborted in
+setup at one offset, a decode aborted in decode at another, and at a third a decode that
+finished with its first record written more than 4 cycles after the deadline. The last
+is taken as a deadline in its verdict stage. That is inferred from the record's time,
+because a decode that is not aborted had reached its verdict at the tick, but the
+testbench does not see the verdict stage itself, so a record still in the output path
+would count as well. The test also needs an offset with a decode queued behind busy
+engines.
+
+After the sweep, a slot of ten decodes is cut by its deadline while the AXI4 port is
+stalled. The slot started by that tick has the tables of the CSS case, but only its
+CCEs 0 to 7 are streamed, so its two AL8 pairs are skipped as missing and its two AL4
+pairs are decoded once the stalled slot has closed. ABORT_COUNT must equal the stalled
+slot's ABORT records, and the next slot must give no ABORT record, at least one SKIP
+record and a DCI record for each DCI sent on its streamed CCEs. A slot of the ten
+decodes with a distant deadline must then decode in full. Both ticks are moved alike when the tick is registered at the port, so the
 offsets keep their meaning.
 
 Deadline in enumeration

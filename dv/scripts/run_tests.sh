@@ -14,7 +14,8 @@ is_known() {
   [[ -f $known_file ]] && grep -qE "^$BUILD[[:space:]]+$1([[:space:]]|$)" "$known_file"
 }
 
-# a run passes only with exit code 0 and exactly one TEST line, which says PASSED
+# a run passes only with exit code 0 and exactly one TEST line, which names the test that
+# was asked for and says PASSED; a misspelt plusarg that falls back to another test fails
 judge() {
   local name=$1 log=$2 rc=$3 lines cause
   lines=$(grep -E '^TEST [^ ]+ (PASSED|FAILED)' "$log")
@@ -26,6 +27,8 @@ judge() {
     echo "no TEST line (exit code $rc)${cause:+: $cause}"
   elif [[ $(wc -l <<<"$lines") -ne 1 ]]; then
     echo "more than one TEST line"
+  elif [[ $lines != "TEST $name "* ]]; then
+    echo "TEST line of another test: ${lines:0:160}"
   elif [[ $lines != *" PASSED" ]]; then
     echo "${lines#TEST * FAILED: }"
   elif [[ $rc -ne 0 ]]; then

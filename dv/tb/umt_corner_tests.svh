@@ -1,12 +1,14 @@
 `ifndef UMT_CORNER_TESTS_SVH
 `define UMT_CORNER_TESTS_SVH
 
-// what became of each decode of one slot: an ABORT stage or done, and for a done decode
-// the cycle of its first record after the deadline
+// what became of each decode of one slot: an ABORT stage or done, for a done decode the
+// cycle of its first record after the deadline, and the engine that took its job (-1 for
+// none)
 class umt_deadline_point;
   longint unsigned offset;
   int state[$];
   longint unsigned written[$];
+  int engine[$];
 endclass
 
 class umt_corner_tests extends umt_dir_tests;
@@ -150,11 +152,35 @@ class umt_corner_tests extends umt_dir_tests;
     end
   endfunction
 
-  // validity, N and rate-matching mode of a size
+  // whether the pre-freeze of a punctured code (below ceil(3N/4 - E/2) when E >= 3N/4,
+  // otherwise below ceil(9N/16 - E/4)) takes a position that would carry information
+  static function bit prefreeze_binds(int unsigned size, umt_pkg::al_e al);
+    umt_scl_model::code_t code = umt_scl_model::code_params(size, al);
+    bit punctured[umt_pkg::MAX_N];
+    int limit;
+    int unsigned taken = 0;
+    if (code.mode != umt_pkg::RM_PUNCTURING || code.k > code.e) return 1'b0;
+    foreach (punctured[i]) punctured[i] = 1'b0;
+    for (int unsigned m = 0; m < code.n - code.e; m++)
+      punctured[umt_scl_model::subblock_index(code.n, m)] = 1'b1;
+    if (4 * code.e >= 3 * code.n) limit = (3 * int'(code.n) - 2 * int'(code.e) + 3) / 4;
+    else limit = (9 * int'(code.n) - 4 * int'(code.e) + 15) / 16;
+
+    // the k most reliable positions that puncturing leaves
+    for (int i = umt_pkg::MAX_N - 1; i >= 0 && taken < code.k; i--) begin
+      int unsigned position = umt_model_tables::RELIABILITY[i];
+      if (position >= code.n || punctured[position]) continue;
+      if (int'(position) < limit) return 1'b1;
+      taken++;
+    end
+    return 1'b0;
+  endfunction
+
+  // validity, N, rate-matching mode and pre-freeze of a size
   static function int unsigned rate_match_state(int unsigned size, umt_pkg::al_e al);
     umt_scl_model::code_t code = umt_scl_model::code_params(size, al);
     if (code.k > code.e) return 0;
-    return 1 + 4 * code.n_log2 + int'(code.mode);
+    return 2 * (1 + 4 * code.n_log2 + int'(code.mode)) + int'(prefreeze_binds(size, al));
   endfunction
 
   task automatic punct_sizes();
@@ -167,7 +193,7 @@ class umt_corner_tests extends umt_dir_tests;
     load_prefix("punct_al4", slots);
     if (failed) return;
 
-    // both sides of every step in validity, N and mode are in the cases
+    // both sides of every step in validity, N, mode and pre-freeze are in the cases
     foreach (slots[i]) slot_pairs(slots[i], pairs);
     for (int al = 0; al <= 4; al++) begin
       for (int unsigned size = umt_pkg::MIN_A; size < umt_pkg::MAX_A; size++) begin
@@ -188,6 +214,8 @@ class umt_corner_tests extends umt_dir_tests;
   task automatic repetition_al16();
     umt_slot_txn slots[$];
     bit pairs[int unsigned];
+    bit sent_smallest = 1'b0;
+    bit sent_largest = 1'b0;
     load_prefix("repetition_al16", slots);
     load_prefix("repetition_al16_edges", slots);
     if (failed) return;
@@ -202,6 +230,17 @@ class umt_corner_tests extends umt_dir_tests;
     if (!pairs.exists({8'(umt_pkg::MIN_A), 3'(umt_pkg::AL16)}) ||
         !pairs.exists({8'(umt_pkg::MAX_A), 3'(umt_pkg::AL16)}))
       fail("repetition cases lack the smallest or the largest size at AL16");
+
+    // a DCI that the float reference decoded at each end
+    foreach (slots[i]) begin
+      foreach (slots[i].tx[t]) begin
+        if (!slots[i].tx[t].ref_ok) continue;
+        if (slots[i].tx[t].dci_size == umt_pkg::MIN_A) sent_smallest = 1'b1;
+        if (slots[i].tx[t].dci_size == umt_pkg::MAX_A) sent_largest = 1'b1;
+      end
+    end
+    if (!sent_smallest || !sent_largest)
+      fail("repetition cases send no DCI of the smallest or the largest size at AL16");
     if (failed) return;
     run_case_slots(slots);
   endtask
@@ -725,6 +764,37 @@ class umt_corner_tests extends umt_dir_tests;
       if (point.state[k] < 0) fail($sformatf("slot %0d: decode %0d gave no record", slot, k));
   endfunction
 
+  // the engine of each decode's job, from the job monitor's log; a decode aborted as
+  // never dispatched has no job, and every other decode has exactly one
+  function void slot_engines(int unsigned slot, logic [31:0] keys[$], umt_deadline_point point);
+    umt_job_entry_t jobs[$];
+    int jobs_of[$];
+    point.engine.delete();
+    foreach (keys[k]) begin
+      point.engine.push_back(-1);
+      jobs_of.push_back(0);
+    end
+    umt_job_log::select(slot, jobs);
+    foreach (jobs[j]) begin
+      logic [31:0] key = {3'(jobs[j].job.desc), 8'(jobs[j].job.first_cce), 3'(jobs[j].job.al),
+                          8'(jobs[j].job.dci_size), 10'd0};
+      int index = -1;
+      foreach (keys[k]) if (keys[k] == key) index = k;
+      if (index < 0) begin
+        fail($sformatf("slot %0d: job of no decode on engine %0d", slot, jobs[j].engine));
+        continue;
+      end
+      point.engine[index] = int'(jobs[j].engine);
+      jobs_of[index]++;
+    end
+    foreach (keys[k]) begin
+      if (point.state[k] == umt_pkg::ABORT_QUEUED && jobs_of[k] != 0)
+        fail($sformatf("slot %0d: decode %0d aborted as never dispatched has a job", slot, k));
+      if (point.state[k] != umt_pkg::ABORT_QUEUED && jobs_of[k] != 1)
+        fail($sformatf("slot %0d: decode %0d has %0d jobs", slot, k, jobs_of[k]));
+    end
+  endfunction
+
   // one slot of the victim tables whose deadline follows its start by about offset cycles
   task automatic deadline_slot(umt_slot_txn tables, umt_slot_txn base, longint unsigned offset,
                                logic [31:0] keys[$], output umt_deadline_point point);
@@ -747,6 +817,7 @@ class umt_corner_tests extends umt_dir_tests;
     point.offset = port_tick - start;
     settle();
     slot_outcome(victim, keys, port_tick, point);
+    slot_engines(victim, keys, point);
     foreach (point.state[k]) if (point.state[k] >= 0 && point.state[k] != STATE_DONE) expected_aborts++;
     rd(umt_pkg::REG_ABORT_COUNT, aborts);
     if (aborts != expected_aborts)
@@ -759,7 +830,11 @@ class umt_corner_tests extends umt_dir_tests;
   task automatic deadline_mid_decode();
     umt_slot_txn base;
     umt_slot_txn tables;
-    umt_slot_txn skips;
+    umt_slot_txn skips = new();
+    byte part[$];
+    umt_dci_tx part_tx[$];
+    int unsigned stalled_slot;
+    int unsigned next_slot;
     logic [31:0] keys[$];
     umt_deadline_point calibration;
     umt_deadline_point points[$];
@@ -802,6 +877,10 @@ class umt_corner_tests extends umt_dir_tests;
       if (calibration.state[k] != STATE_DONE) fail($sformatf("calibration decode %0d aborted", k));
       done_at.push_back(calibration.offset + calibration.written[k]);
       if (done_at[k] > last_done) last_done = done_at[k];
+
+      // every engine is free at the start, so decode k of the first round goes to engine k
+      if (k < int'(engines) && calibration.engine[k] != k)
+        fail($sformatf("calibration decode %0d ran on engine %0d", k, calibration.engine[k]));
     end
     if (failed) return;
     $display("deadline_mid_decode: %0d decodes, last record %0d cycles after the start", pairs,
@@ -864,16 +943,17 @@ class umt_corner_tests extends umt_dir_tests;
         fail($sformatf("deadline %0d: %0d decodes aborted in setup and %0d in decode",
                        point.offset, in_setup, in_decode));
 
-      // coverage: each first-round decode runs on its own engine
+      // coverage per engine, as the job monitor saw the dispatch
       foreach (point.state[k]) begin
-        if (k < int'(engines)) begin
-          if (point.state[k] == STATE_DONE && point.written[k] > 4) seen[8*k+STATE_DONE] = 1'b1;
-          else if (point.state[k] != STATE_DONE) seen[8*k+point.state[k]] = 1'b1;
+        int engine = point.engine[k];
+        if (engine >= 0) begin
+          if (point.state[k] == STATE_DONE && point.written[k] > 4) seen[8*engine+STATE_DONE] = 1'b1;
+          else if (point.state[k] != STATE_DONE) seen[8*engine+point.state[k]] = 1'b1;
         end
         if (point.state[k] == umt_pkg::ABORT_QUEUED && dispatched > 0) queued_behind = 1'b1;
       end
     end
-    for (int e = 0; e < int'(engines); e++) begin
+    for (int e = 0; e < umt_pkg::NUM_ENGINES; e++) begin
       if (!seen.exists(8 * e + umt_pkg::ABORT_SETUP))
         fail($sformatf("engine %0d never aborted in setup", e));
       if (!seen.exists(8 * e + umt_pkg::ABORT_DECODE))
@@ -884,8 +964,12 @@ class umt_corner_tests extends umt_dir_tests;
     if (!queued_behind) fail("no decode was left queued behind busy engines");
     if (failed) return;
 
-    // under output stall, with the next slot's SKIP records waiting behind the aborts
-    skips = skip_tables(4);
+    // under output stall, with the next slot's SKIP records and decodes waiting behind
+    // the aborts; that slot streams CCEs 0 to 7 only, so its AL8 candidates are skipped
+    copy_tables(skips, base);
+    part = base.stream_llr[0];
+    part = part[0:8*umt_pkg::LLRS_PER_CCE-1];
+    foreach (base.tx[t]) if (base.tx[t].first_cce + (1 << int'(base.tx[t].al)) <= 8) part_tx.push_back(base.tx[t]);
     settle();
     write_tables(tables, 1'b0);
     wr_expect(umt_pkg::REG_COMMIT, 32'((env.seq.hw_slot + 1) % 65536), 0, "early COMMIT");
@@ -897,20 +981,46 @@ class umt_corner_tests extends umt_dir_tests;
     wr_expect(umt_pkg::REG_COMMIT, 32'((env.seq.hw_slot + 1) % 65536), 0, "early COMMIT");
     tables_for[(env.seq.hw_slot+1)%65536] = skips;
     wait_ticks_apart(600);
+    stalled_slot = filling.slot;
     tick_slot();
+    next_slot = filling.slot;
+    filling.tx = part_tx;
+    send_cell(0, part);
     wait_cycles($urandom_range(400, 100));
     env.mem.stall = 1'b1;
     wait_ticks_apart(int'(done_at[pairs/2]));
     tick_slot();
     wait_cycles($urandom_range(3000, 500));
     env.mem.stall = 1'b0;
-    wait_ticks_apart(6000);
+    wait_ticks_apart(12000);
     tick_slot();
     settle();
     rd(umt_pkg::REG_ABORT_COUNT, aborts);
     if (aborts == 0) fail("no decode aborted under output stall");
     wr_expect(umt_pkg::REG_ABORT_COUNT, 0, 0, "ABORT_COUNT clear");
     expect_error(-1, "deadline under output stall");
+
+    // the slot started by that deadline decodes in full and writes its SKIP records
+    begin
+      int unsigned stalled_aborts = 0;
+      int unsigned next_aborts = 0;
+      int unsigned next_skips = 0;
+      int unsigned next_dcis = 0;
+      foreach (port_rec[i]) begin
+        umt_pkg::rec_hdr_t hdr = header(port_rec[i]);
+        if (int'(hdr.slot) == stalled_slot && hdr.rec_type == umt_pkg::REC_ABORT) stalled_aborts++;
+        if (int'(hdr.slot) != next_slot) continue;
+        if (hdr.rec_type == umt_pkg::REC_ABORT) next_aborts++;
+        if (hdr.rec_type == umt_pkg::REC_SKIP) next_skips++;
+        if (hdr.rec_type == umt_pkg::REC_DCI) next_dcis++;
+      end
+      if (stalled_aborts != aborts)
+        fail($sformatf("deadline under output stall: ABORT_COUNT %0d, %0d ABORT records", aborts,
+                       stalled_aborts));
+      if (next_aborts != 0 || next_skips == 0 || next_dcis < part_tx.size())
+        fail($sformatf("slot after the stalled deadline: %0d ABORT, %0d SKIP and %0d DCI records for %0d DCIs sent",
+                       next_aborts, next_skips, next_dcis, part_tx.size()));
+    end
 
     // the next slot decodes in full
     begin

@@ -257,7 +257,7 @@ class umt_merge_tests;
     logic [umt_pkg::CINIT_W-1:0] cinit = umt_pkg::CINIT_W'($urandom);
     txn.name = "merge_list_overflow";
     noise_cell(txn, 0, 0, num_cce);
-    if (aligned_cands(txn, num_cce, 0, count) != count) $fatal(1, "overflow slot has too few candidates");
+    if (aligned_cands(txn, num_cce, 0, count) != count) fail("overflow slot has too few candidates");
     random_pool(txn);
     txn.rnti_set[1] = 16'h00FF;
     txn.rnti_set[2] = 16'h0F0F;
