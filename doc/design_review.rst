@@ -54,8 +54,8 @@ Plan review
        the oldest open one.
      - sched unit test (deadline mid-decode, two closing slots, record backpressure);
        top-level deadline_mid_decode (deadline under output stall with the next slot's
-       SKIP records and decodes waiting) and merge_deadline; formal end_order (bounded); ordering
-       checker on every top-level test
+       SKIP records and decodes waiting) and merge_deadline; formal end_order
+       (bounded); ordering checker on every top-level test
    * - 5
      - The ring-full test used the write index, so a record in flight could overwrite an
        unread one.

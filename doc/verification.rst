@@ -692,6 +692,11 @@ list_full              a decode list filled exactly, then 2 x NUM_CAND - 1 pairs
 enum_budget            exactly 2 x NUM_CAND pairs, then one pair more
 ====================== ================================================================
 
+Every test of the table passes in the small build with its suite seed, each run alone by
+``make test BUILD=small TEST=<test> SEED=<seed>``. After the last change to the class
+(the pre-freeze steps, the DCI sizes of repetition_al16, the engines and the slot after
+the stalled deadline in deadline_mid_decode), the large build has not been run.
+
 Rate-matching boundaries
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -751,16 +756,16 @@ is taken as a deadline in its verdict stage. That is inferred from the record's 
 because a decode that is not aborted had reached its verdict at the tick, but the
 testbench does not see the verdict stage itself, so a record still in the output path
 would count as well. The test also needs an offset with a decode queued behind busy
-engines.
+engines. Both ticks are moved alike when the tick is registered at the port, so the
+offsets keep their meaning.
 
 After the sweep, a slot of ten decodes is cut by its deadline while the AXI4 port is
 stalled. The slot started by that tick has the tables of the CSS case, but only its
 CCEs 0 to 7 are streamed, so its two AL8 pairs are skipped as missing and its two AL4
-pairs are decoded once the stalled slot has closed. ABORT_COUNT must equal the stalled
-slot's ABORT records, and the next slot must give no ABORT record, at least one SKIP
-record and a DCI record for each DCI sent on its streamed CCEs. A slot of the ten
-decodes with a distant deadline must then decode in full. Both ticks are moved alike when the tick is registered at the port, so the
-offsets keep their meaning.
+pairs are decoded, with their records behind the stalled slot's SLOT_END. ABORT_COUNT
+must equal the stalled slot's ABORT records, and the next slot must give no ABORT
+record, at least one SKIP record and a DCI record for each DCI sent on its streamed
+CCEs. A slot of the ten decodes with a distant deadline must then decode in full.
 
 Deadline in enumeration
 ~~~~~~~~~~~~~~~~~~~~~~~
