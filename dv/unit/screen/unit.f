@@ -1,0 +1,5 @@
++incdir+rtl
++incdir+dv/model
+rtl/umt_pkg.sv
+rtl/umt_screen.sv
+dv/unit/screen/umt_screen_tb.sv
