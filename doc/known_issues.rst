@@ -17,12 +17,8 @@ Features not yet built
    * - Mutation runs
      - ``make mutants`` runs the planted faults of the verification chapter (section
        Mutants), where the result of every fault is listed. Every one of the 34 rows has a
-       result: 30 kills, two survivors waived as equivalent by argument (m01, m32), on
-       which eqy did not finish, and two survivors without a test or waiver, m10 and m17
-       in umt_screen. m10 loads the screen's input registers in every cycle but the start
-       cycle and m17 halves the rate of back-to-back records; css_uss seed 6 does not see
-       either, and no test yet checks the screen's inputs changing during a verdict or
-       the record rate of a multi-RNTI verdict. The whole table has never run as one
+       result: 32 kills and two survivors waived as equivalent by argument (m01, m32), on
+       which eqy did not finish. The whole table has never run as one
        ``make mutants``, so its wall time is not measured. CI runs a reduced set, the
        first killed row of each unit testbench, because every fault needs its own
        testbench build.

@@ -1213,7 +1213,7 @@ pm_sort   umt_pm_sort                                                 unit pm_so
 ratercv   umt_ratercv, umt_ratercv_order, umt_ratercv_scram,          unit ratercv
           umt_ratercv_ybuf
 crc       umt_crc                                                     blind_slot 11
-screen    umt_screen                                                  blind_slot 11
+screen    umt_screen                                                  unit screen
 out       umt_out                                                     ring_full 25
 llr_in    umt_llr_in                                                  stream_framing 24
 sched     umt_sched, umt_sched_enum, umt_sched_merge,                 unit sched
@@ -1300,9 +1300,9 @@ Mutants in CI
 ~~~~~~~~~~~~~
 
 ``.ci/run`` runs ``make mutants MUTANT_SET=ci``, which is m03 (ratercv), m08 (pm_sort),
-m25 (sched), m29 (codecfg) and m33 (nodes). Every row needs a testbench build of its own
-copy besides the reference build of its testbench, and the unit testbenches are the
-cheapest to build, so CI keeps one known kill per unit testbench as a check that the
+m10 (screen), m25 (sched), m29 (codecfg) and m33 (nodes). Every row needs a testbench
+build of its own copy besides the reference build of its testbench, and the unit
+testbenches are the cheapest to build, so CI keeps one known kill per unit testbench as a check that the
 flow and those testbenches still catch a planted fault. A waived or unrun row is not
 taken, because it would check nothing or could fail CI on a result nobody has seen.
 scl_core joins the set when one of its rows has been run and killed. The top-level rows, the other
@@ -1310,8 +1310,8 @@ unit rows and the equivalence proofs run only through ``make mutants`` and ``mut
 prove``, outside CI.
 
 A larger set does not fit the two-core CI time given under Continuous integration. On two
-cores ``.ci/run`` gives the mutant step one lane of one core, where the five rows already
-need ten unit testbench builds, and every top-level row would add a build of the small
+cores ``.ci/run`` gives the mutant step one lane of one core, where the six rows already
+need twelve unit testbench builds, and every top-level row would add a build of the small
 top-level testbench, which took 35 minutes on two compile jobs at ``-O0`` on the shared
 machine described under Results.
 
@@ -1344,14 +1344,18 @@ When the load had fallen, the small top-level testbench built in 128 s at ``-O0`
 m11, m12 and m15 were run and killed. The last nine rows (m10, m16, m17, m18, m19, m27,
 m28, m38 and m40) were run with ``make mutants MUTANTS="m10 m16 ..." MUTANT_JOBS=2
 MUTANT_BUILD_JOBS=2`` at a load of about 10, in 143 s to 345 s each. Seven were killed,
-and m10 and m17, both in umt_screen and judged by css_uss seed 6, survived. Every row
-of the table now has a result: 30 kills, the two waived survivors m01 and m32, and the
-two survivors m10 and m17, which have no test yet and no waiver, because the two
-waivers are taken. m10 makes the screen's input registers load in every cycle but the
-start cycle, which changes nothing while the engine holds those inputs until the verdict
-is out. m17 makes the record output free only when the output register is empty and the
-record FIFO is ready, which halves the rate of back-to-back records but loses none. Both
-are listed in the known issues. m02 was killed before the
+and m10 and m17, both in umt_screen and then judged by css_uss seed 6, survived. m10
+makes the screen's input registers load in every cycle but the start cycle, which a
+top-level test cannot see while the engine holds those inputs until the verdict is out.
+m17 makes the record output free only when the output register is empty and
+``rec_ready_i`` is high. Both rows were then given to the screen unit testbench, which
+changes the inputs sampled at ``start_i`` in every other cycle and holds
+``rec_ready_i`` low from ``start_i`` in one job phase. With
+``make mutants MUTANTS="m10 m17" MUTANT_JOBS=1 MUTANT_BUILD_JOBS=1`` (reference build
+76 s, run 9 s at ``-O0``) both were killed in their first job, m10 because no DTX record
+was offered 8 cycles after ``start_i`` and m17 because ``done_o`` did not follow the
+acceptance of the DTX record. Every row of the table now has a result: 32 kills and the
+two waived survivors m01 and m32. m02 was killed before the
 record writer gained its registered read index, which moved its line from 394 to 418
 with the same text, and it has not been run again since.
 
@@ -1437,8 +1441,8 @@ argument, and no further row may be waived, so any new survivor needs a new test
      - umt_screen.sv:84
      - invert_cond: ``if (!(start_i)) begin``
      - control
-     - css_uss, seed 6
-     - survived, no test yet
+     - unit screen
+     - killed: job 0 (AL2, one DTX record): no record offered 8 cycles after start_i
    * - m11
      - umt_out.sv:251
      - and_or: ``assign pos = issue_idx_q | pos_mask;``
@@ -1479,8 +1483,9 @@ argument, and no further row may be waived, so any new survivor needs a new test
      - umt_screen.sv:229
      - and_or: ``assign out_free = !rec_valid_q && rec_ready_i;``
      - datapath
-     - css_uss, seed 6
-     - survived, no test yet
+     - unit screen
+     - killed: job 0 (AL2, one DTX record): no done_o in the cycle after the last record
+       was accepted
    * - m18
      - umt_llr_in.sv:345
      - stuck_1: ``cce_zero_q[dec_bank_q]  <= '1;``

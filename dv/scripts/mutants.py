@@ -23,7 +23,7 @@ UNITS = {
     "ratercv": (["umt_ratercv.sv", "umt_ratercv_order.sv", "umt_ratercv_scram.sv",
                  "umt_ratercv_ybuf.sv"], "unit ratercv"),
     "crc": (["umt_crc.sv"], "blind_slot 11"),
-    "screen": (["umt_screen.sv"], "blind_slot 11"),
+    "screen": (["umt_screen.sv"], "unit screen"),
     "out": (["umt_out.sv"], "ring_full 25"),
     "llr_in": (["umt_llr_in.sv"], "stream_framing 24"),
     "sched": (["umt_sched.sv", "umt_sched_enum.sv", "umt_sched_merge.sv", "umt_sched_dispatch.sv",
