@@ -1011,7 +1011,7 @@ module umt_screen_tb;
     finish_run("");
   end
 
-  // wall-clock watchdog in case the cycle monitor itself stops
+  // time watchdog, in case the cycle monitor itself stops
   initial begin
     #(4 * MAX_CYCLES);
     finish_run("watchdog");
