@@ -163,21 +163,3 @@ Weaknesses
    * - Sorter latency
      - A selection takes 14 cycles against the architecture's estimate of about 12. The
        decode-time targets are met with it.
-   * - Design assertions end a run without its FAILED line
-     - Verilator stops the simulation at the first ``$error``, so a failing design
-       assertion, or a consistency check of the reference model that calls ``$error``,
-       ends the run before the testbench prints its verdict. ``run_tests.sh`` counts such
-       a run as failed, with the assertion message as the reason, but the log has no
-       ``TEST <name> FAILED`` line. Checked with a one-assertion probe under the same
-       Verilator options.
-   * - Deadline in the verdict stage
-     - deadline_mid_decode takes a deadline as falling in an engine's verdict stage when
-       a decode on that engine is not aborted and its first record is written more than 4
-       cycles after the tick. The testbench does not see the verdict stage, so a record
-       still in the output path would satisfy the check as well.
-   * - Decodes running while the tables are rewritten
-     - tables_rewrite_drain checks that the draining slot's records name its own RNTIs
-       and that at least one of its DCI records is written after the new tables are
-       applied, but not that one of its decodes is still running when the new tables are
-       committed. With four engines its four decodes can all have reached the verdict by
-       then, so the rewrite may meet held records only.

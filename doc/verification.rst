@@ -6,8 +6,8 @@ decoding algorithm chapter and the interface specification by engineers who did 
 the RTL. The class-based top-level testbench drives the real ports, plays firmware, and
 compares every record with the model bit for bit and every DCI payload with the payload
 that was encoded. The hardest units also have testbenches of their own: the SCL core at
-engine level, the path-metric sorter and node units, rate recovery, code configuration
-and the scheduler. A FIFO and arbiter testbench covers the library. Formal proofs of the
+engine level, the path-metric sorter and node units, rate recovery, code configuration,
+CRC, screen and the scheduler. A FIFO and arbiter testbench covers the library. Formal proofs of the
 sorter and scheduler are described in their own chapter.
 
 Every test prints one line, ``TEST <name> PASSED`` or ``TEST <name> FAILED: <reason>``.
@@ -22,8 +22,13 @@ on, and a cycle watchdog fails a test that stops making progress.
 A protocol or response error seen by a driver or monitor (the AXI4 write port monitor,
 an AXI4-Lite access that must succeed, a refused CORESET commit, a slot counter that
 differs from the ticks) is written to the error log, and the watchdog process ends the
-run at the next clock with that message as the reason of the FAILED line. A design
-assertion stops the simulator itself, so that run has no TEST line.
+run at the next clock with that message as the reason of the FAILED line. A failed
+design assertion, or a consistency check of the reference model, prints its ``%Error``
+line and counts in the simulator's error count. The testbench raises the simulator's
+error limit to 1,000 at the start, so the run goes on, and the watchdog process ends it
+at the next clock with a FAILED line that gives the count and points to the first
+``%Error`` line. A run that reaches the limit is stopped by the simulator without a
+TEST line.
 ``run_tests.sh`` counts a run as failed when its log has no TEST line or more than one,
 when the TEST line names another test than the one asked for (a misspelt ``+UMT_TEST``
 falls back to blind_slot), or when the exit code is nonzero, and gives the first error
@@ -683,8 +688,10 @@ deadline_mid_decode    a slot of ten decodes (the CSS case and a descriptor of A
                        full, see Deadline sweep
 tables_rewrite_drain   RNTI pool, RNTI sets and descriptors rewritten and committed for
                        the next slot while the last slot's records are held by an output
-                       stall, with that slot's deadline falling after the new tables
-                       are applied, then the old tables again
+                       stall and at least one of its decodes has not reported its
+                       verdict done (from the verdict probe), with that slot's deadline
+                       falling after the new tables are applied, then the old tables
+                       again
 error_codes            error codes 0 to 6, 10 and 11 in turn
 skip_reasons           one slot for each SKIP reason 1 to 6, 8 and 9
 list_full              a decode list filled exactly, then 2 x NUM_CAND - 1 pairs over
@@ -750,13 +757,12 @@ The engine of every dispatched decode is taken from the job monitor's log, and e
 decode other than one aborted as never dispatched must have exactly one job. Every
 engine is free at the start, so in the first slot decode k of the first NUM_ENGINES goes
 to engine k. The test fails unless every engine of the build had a decode aborted in
-setup at one offset, a decode aborted in decode at another, and at a third a decode that
-finished with its first record written more than 4 cycles after the deadline. The last
-is taken as a deadline in its verdict stage. That is inferred from the record's time,
-because a decode that is not aborted had reached its verdict at the tick, but the
-testbench does not see the verdict stage itself, so a record still in the output path
-would count as well. The test also needs an offset with a decode queued behind busy
-engines. Both ticks are moved alike when the tick is registered at the port, so the
+setup at one offset, a decode aborted in decode at another, and at a third a deadline
+that fell while one of its decodes was in the verdict stage. A probe of every engine logs
+each verdict from the cycle its job enters the stage to the cycle it reports done, with
+the job and whether a slot tick came strictly between the two. A decode whose verdict
+took the deadline must end in its records, not in an ABORT record. The test also needs
+an offset with a decode queued behind busy engines. Both ticks are moved alike when the tick is registered at the port, so the
 offsets keep their meaning.
 
 After the sweep, a slot of ten decodes is cut by its deadline while the AXI4 port is
@@ -1823,8 +1829,8 @@ CI must finish within 90 minutes on two cores and 45 minutes on eight. The whole
 of both builds took 28 minutes on eight cores, so the CI suites were cut. Both builds
 run the same fixed-point algorithm and the same register, stream and ring logic, so
 the large build's CI suite keeps the tests whose outcome depends on four engines
-(decoding, merging, record order, deadlines, ring and reset under traffic) and the small
-build runs every test. blind_slot seed 11 of the small build is run by the README
+(decoding, merging, record order, deadlines, ring and reset under traffic) and the five
+corner cases of the requirements, and the small build runs every test. blind_slot seed 11 of the small build is run by the README
 command. The tests that left a CI suite are listed in ``dv/tests/full_<build>.txt``,
 and ``make test-full BUILD=<build>`` runs them together with the CI suite.
 

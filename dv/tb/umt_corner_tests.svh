@@ -2,13 +2,14 @@
 `define UMT_CORNER_TESTS_SVH
 
 // what became of each decode of one slot: an ABORT stage or done, for a done decode the
-// cycle of its first record after the deadline, and the engine that took its job (-1 for
-// none)
+// cycle of its first record after the deadline, the engine that took its job (-1 for
+// none), and whether the deadline came while its verdict ran
 class umt_deadline_point;
   longint unsigned offset;
   int state[$];
   longint unsigned written[$];
   int engine[$];
+  bit in_verdict[$];
 endclass
 
 class umt_corner_tests extends umt_dir_tests;
@@ -764,20 +765,26 @@ class umt_corner_tests extends umt_dir_tests;
       if (point.state[k] < 0) fail($sformatf("slot %0d: decode %0d gave no record", slot, k));
   endfunction
 
+  static function logic [31:0] job_key(umt_pkg::job_t job);
+    return {3'(job.desc), 8'(job.first_cce), 3'(job.al), 8'(job.dci_size), 10'd0};
+  endfunction
+
   // the engine of each decode's job, from the job monitor's log; a decode aborted as
   // never dispatched has no job, and every other decode has exactly one
   function void slot_engines(int unsigned slot, logic [31:0] keys[$], umt_deadline_point point);
     umt_job_entry_t jobs[$];
+    umt_verdict_entry_t verdicts[$];
     int jobs_of[$];
     point.engine.delete();
+    point.in_verdict.delete();
     foreach (keys[k]) begin
       point.engine.push_back(-1);
+      point.in_verdict.push_back(1'b0);
       jobs_of.push_back(0);
     end
     umt_job_log::select(slot, jobs);
     foreach (jobs[j]) begin
-      logic [31:0] key = {3'(jobs[j].job.desc), 8'(jobs[j].job.first_cce), 3'(jobs[j].job.al),
-                          8'(jobs[j].job.dci_size), 10'd0};
+      logic [31:0] key = job_key(jobs[j].job);
       int index = -1;
       foreach (keys[k]) if (keys[k] == key) index = k;
       if (index < 0) begin
@@ -792,6 +799,19 @@ class umt_corner_tests extends umt_dir_tests;
         fail($sformatf("slot %0d: decode %0d aborted as never dispatched has a job", slot, k));
       if (point.state[k] != umt_pkg::ABORT_QUEUED && jobs_of[k] != 1)
         fail($sformatf("slot %0d: decode %0d has %0d jobs", slot, k, jobs_of[k]));
+    end
+
+    // a verdict the deadline fell into must end in the decode's records
+    umt_job_log::select_verdicts(slot, verdicts);
+    foreach (verdicts[v]) begin
+      if (!verdicts[v].ticked) continue;
+      foreach (keys[k]) begin
+        if (keys[k] != job_key(verdicts[v].job)) continue;
+        point.in_verdict[k] = 1'b1;
+        if (point.state[k] != STATE_DONE)
+          fail($sformatf("slot %0d: decode %0d was in its verdict at the deadline but gave ABORT stage %0d",
+                         slot, k, point.state[k]));
+      end
     end
   endfunction
 
@@ -947,7 +967,7 @@ class umt_corner_tests extends umt_dir_tests;
       foreach (point.state[k]) begin
         int engine = point.engine[k];
         if (engine >= 0) begin
-          if (point.state[k] == STATE_DONE && point.written[k] > 4) seen[8*engine+STATE_DONE] = 1'b1;
+          if (point.in_verdict[k]) seen[8*engine+STATE_DONE] = 1'b1;
           else if (point.state[k] != STATE_DONE) seen[8*engine+point.state[k]] = 1'b1;
         end
         if (point.state[k] == umt_pkg::ABORT_QUEUED && dispatched > 0) queued_behind = 1'b1;
@@ -1176,6 +1196,9 @@ class umt_corner_tests extends umt_dir_tests;
     longint unsigned flip_cycle;
     int unsigned late_dcis = 0;
     int unsigned dcis = 0;
+    umt_verdict_entry_t verdicts[$];
+    umt_job_entry_t jobs[$];
+    int unsigned finished_at_commit = 0;
 
     base = load_case("css_uss_css");
     other = load_case("css_uss_uss");
@@ -1216,6 +1239,8 @@ class umt_corner_tests extends umt_dir_tests;
     env.mem.stall = 1'b1;
     late_tables(rewritten, 1'b0);
     commit_cycle = port_cycle;
+    umt_job_log::select_verdicts(drained_slot, verdicts);
+    foreach (verdicts[v]) if (verdicts[v].done) finished_at_commit++;
     send_case(other);
     wait_ticks_apart($urandom_range(3000, 1800));
     tick_slot();
@@ -1248,6 +1273,11 @@ class umt_corner_tests extends umt_dir_tests;
     if (late_dcis == 0)
       fail($sformatf("none of the drained slot's %0d DCI records was written after the new tables were applied",
                      dcis));
+
+    // a decode of the drained slot still queued or running when the new tables were committed
+    umt_job_log::select(drained_slot, jobs);
+    if (finished_at_commit >= jobs.size())
+      fail($sformatf("all %0d decodes of the drained slot had ended before the commit", jobs.size()));
     expect_error(-1, "end of tables_rewrite_drain");
   endtask
 endclass

@@ -11,3 +11,9 @@ extern "C" void umt_quick_exit() {
   std::fflush(stderr);
   _exit(0);
 }
+
+// a failed assertion or model check counts here and the run goes on, so the watchdog can
+// end the test with its FAILED line rather than Verilator's stop
+extern "C" void umt_error_limit(int limit) { Verilated::threadContextp()->errorLimit(limit); }
+
+extern "C" int umt_error_count() { return Verilated::threadContextp()->errorCount(); }

@@ -11,14 +11,49 @@ typedef struct {
   bit checked;
 } umt_job_entry_t;
 
+// one verdict of an engine, whether a slot tick came while it ran, and whether it ended
+typedef struct {
+  int unsigned engine;
+  umt_pkg::job_t job;
+  bit ticked;
+  bit done;
+} umt_verdict_entry_t;
+
 class umt_job_log;
   static umt_job_entry_t entries[$];
+  static umt_verdict_entry_t verdicts[$];
+  static int open_verdict[umt_pkg::NUM_ENGINES] = '{default: -1};
   // entries before it are all checked
   static int unsigned first_open;
 
   static function void clear();
     entries.delete();
+    verdicts.delete();
+    foreach (open_verdict[e]) open_verdict[e] = -1;
     first_open = 0;
+  endfunction
+
+  static function void verdict_start(int unsigned engine, umt_pkg::job_t job);
+    open_verdict[engine] = verdicts.size();
+    verdicts.push_back('{engine, job, 1'b0, 1'b0});
+  endfunction
+
+  // a tick in the last cycle of a verdict does not count, since the verdict is then over
+  static function void verdict_cycle(int unsigned engine, bit tick, bit done);
+    int index = open_verdict[engine];
+    if (index < 0) return;
+    if (done) begin
+      verdicts[index].done = 1'b1;
+      open_verdict[engine] = -1;
+    end else if (tick) begin
+      verdicts[index].ticked = 1'b1;
+    end
+  endfunction
+
+  // every verdict of the slot since the last reset
+  static function void select_verdicts(int unsigned slot, ref umt_verdict_entry_t found[$]);
+    found.delete();
+    foreach (verdicts[i]) if (verdicts[i].job.slot == umt_pkg::SLOT_W'(slot)) found.push_back(verdicts[i]);
   endfunction
 
   static function void add(longint unsigned cycle, int unsigned engine, umt_pkg::job_t job);

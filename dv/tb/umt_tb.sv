@@ -25,6 +25,7 @@ module umt_tb;
   import umt_pkg::*;
 
   localparam real CLOCK_PERIOD_NS = 1.74;
+  localparam int ERROR_LIMIT = 1000;
 
   logic clk;
   logic rst_n;
@@ -231,12 +232,20 @@ module umt_tb;
     end
   end
 
-  // decode-time probe of every engine
+  // decode-time and verdict probes of every engine
   umt_decode_times decode_times = new();
   for (genvar e = 0; e < NUM_ENGINES; e++) begin : g_probe
     always @(posedge clk) begin
       if (rst_n && `UMT_ENGINE_PATH(e).decode_cycles_valid_q) begin
         decode_times.add(e, int'(`UMT_ENGINE_PATH(e).decode_cycles_q));
+      end
+      if (rst_n) begin
+        if (slot_bus.slot_tick || `UMT_ENGINE_PATH(e).verdict_done) begin
+          umt_job_log::verdict_cycle(e, slot_bus.slot_tick, `UMT_ENGINE_PATH(e).verdict_done);
+        end
+        if (`UMT_ENGINE_PATH(e).to_verdict) begin
+          umt_job_log::verdict_start(e, `UMT_ENGINE_PATH(e).decode_job_q);
+        end
       end
     end
   end
@@ -254,7 +263,11 @@ module umt_tb;
   string test_name;
   process watchdog_process;
 
+  import "DPI-C" function void umt_error_limit(int limit);
+  import "DPI-C" function int umt_error_count();
+
   initial begin
+    umt_error_limit(ERROR_LIMIT);
     if (!$value$plusargs("UMT_TEST=%s", test_name)) test_name = "blind_slot";
     if (!$value$plusargs("UMT_MAX_CYCLES=%d", max_cycles)) max_cycles = 3_000_000;
 
@@ -275,6 +288,7 @@ module umt_tb;
         watchdog();
       end
     join_any
+    if (umt_error_count() != 0) tests.fail(assertion_failure());
     tests.report(reset_violations);
     if (watchdog_process != null) watchdog_process.kill();
     env.stop();
@@ -290,10 +304,16 @@ module umt_tb;
 
   // the cycle limit, or the first failure that a driver or monitor reports
   task automatic watchdog();
-    while (cycle < max_cycles && env.log.count == 0) @(posedge clk);
+    while (cycle < max_cycles && env.log.count == 0 && umt_error_count() == 0) @(posedge clk);
     if (env.log.count != 0) tests.fail(env.log.first);
+    else if (umt_error_count() != 0) tests.fail(assertion_failure());
     else tests.fail($sformatf("watchdog after %0d cycles", cycle));
   endtask
+
+  function automatic string assertion_failure();
+    return $sformatf("%0d assertion or model errors by cycle %0d, the first %%Error line above",
+                     umt_error_count(), cycle);
+  endfunction
 
   // reset from the test, released at a random point of the clock phase's next edge
   task automatic apply_reset(int unsigned cycles);

@@ -111,6 +111,5 @@ status of each.
 Every unit of the specification is built, including the merging of identical
 (candidate, size) pairs in the scheduler and the rule for a deadline that arrives during
 enumeration. No test is known to fail. `doc/known_issues.rst` lists what is missed or
-not measured (whole-block synthesis and timing, layout, the undecided proofs, two
-surviving mutants) and the weaknesses found by reading. `doc/design_review.rst` maps
+not measured (whole-block synthesis and timing, layout, the undecided proofs) and the weaknesses found by reading. `doc/design_review.rst` maps
 each design-review finding to the test that covers it.
