@@ -40,13 +40,12 @@ Targets not measured in full
    * - Target
      - Status
    * - Coverage (``make coverage BUILD=small``)
-     - Measured in the small build only: lines 98.1% and branches 97.0% of ``rtl/``,
-       and 64 of the 67 cover points of the test plan hit. The three reset points were
-       run only in a version that also counted the reset before the first clock, so
-       they are not measured (verification chapter, section Coverage). The large
+     - Measured in the small build only: lines 98.2% and branches 97.0% of ``rtl/``, and
+       all 67 cover points of the test plan hit, with the CI suite and the seven unit
+       testbenches of that revision (verification chapter, section Coverage). The large
        build's coverage has not been run. ``make coverage`` is not part of CI, because
-       its instrumented builds and runs took 6,312 s of wall time on a loaded eight-core
-       machine, which the two-core CI budget cannot hold beside the plain suites.
+       its instrumented builds and runs took 2,832 s of wall time on two cores, which
+       the two-core CI budget cannot hold beside the plain suites.
    * - CI time
      - Measured on an earlier revision only. A clean-clone run of ``.ci/run`` restricted
        to two cores (``taskset -c 0,1``, with every other process on the other six cores)
@@ -164,6 +163,22 @@ Weaknesses
        block through a DPI-C call that prints the simulator's summary and exits without
        tearing the model down. The coverage build keeps the normal teardown, because it
        writes its coverage file there. The cause inside Verilator has not been isolated.
+   * - Scheduler and CORESET arms no test reaches
+     - Six reachable branch arms were not hit in ``make coverage BUILD=small``. A second
+       tick in the START cycle of a slot (``slot_tick_i`` high in two consecutive
+       cycles) is not driven by any test, because deadline_in_enum places its earliest
+       deadline two cycles after the start, and the formal tasks keep ticks at least four
+       cycles apart. An overrun in the cycle in which the previous slot's SLOT_END is
+       queued and the hold of the enumeration walker and its two stages while the SKIP
+       record queue is full are not driven either. A CORESET DURATION of 0 is never
+       written. The interface specification gives DURATION as 1 to 3 and does not say
+       what 0 does, and the RTL reads it as one symbol. The behaviour of these arms
+       rests on reading the RTL.
+   * - Test plan without ENUM_DEADLINE points
+     - The test plan's cover points predate the deadline during enumeration, so no point
+       counts the ENUM_DEADLINE error or the ENUM_DEADLINE flag of SLOT_END. The RTL
+       lines that raise both are hit in ``make coverage BUILD=small``, and
+       deadline_in_enum checks the flag and the error, but the 67 points do not show it.
    * - Sorter latency
      - A selection takes 14 cycles against the architecture's estimate of about 12. The
        decode-time targets are met with it.

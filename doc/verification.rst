@@ -1660,74 +1660,88 @@ share a name prefix (``records_cg``, ``pairs_cg``). Verilator merges the counts 
 cover properties that come from one line of a generate loop, so every cover property is
 written on a line of its own.
 
-=============================== ===========================================================
-Point                           Hit when
-=============================== ===========================================================
-records_cg.record_type          the writer takes a DCI, DTX, SKIP, ABORT and SLOT_END
-                                record (five bins)
-records_cg.dci_al               a DCI record at AL1, AL2, AL4, AL8 and AL16
-records_cg.skip_reason          a SKIP record with each reason 1 to 9
-records_cg.abort_stage          an ABORT record of a decode still queued, in setup and in
-                                decode, so the deadline meets each engine stage
-pairs_cg.size                   a pair of the first and of the second DCI size of a
-                                descriptor enters the merge stage
-cover_merge_miss, _hit          a pair opens a new decode, and a pair joins an existing one
-cover_dci_more_descriptors      a DCI record whose RNTI was also asked for by another
-                                descriptor's pair
-cover_dci_al16_small            a DCI record at AL16 with at most 24 payload bits
-cover_dtx_metric, _mean,        a DTX record failing the metric, mean magnitude, zero
-_zero, _balance                 fraction and sign balance tests
-cover_slot_end_plain            a SLOT_END record with decodes and no flag
-cover_slot_end_no_tables,       a SLOT_END record with the NO_TABLES, LATE_COMMIT,
-_late_commit, _enum_budget,     ENUM_BUDGET and DEADLINE flags, and one with an overrun
-_deadline, _overrun             count
-cover_error_<code>              each of the twelve error codes is raised
-cover_mode_repetition,          a job is configured for repetition, puncturing and
-_puncturing, _shortening        shortening
-cover_stream_stall              a stream beat waits for ``tready``
-cover_aw_stall, cover_w_stall   the AXI4 address or data channel waits for its ready
-cover_engine_held               an engine's record waits for the writer
-cover_ring_full                 records wait with no free space in the ring
-cover_burst_ring_end, _page_end a burst is cut at the ring end and at a 4 KB boundary
-cover_write_error               an AXI4 write response with an error
-cover_axil_write_error,         an AXI4-Lite write or read answered with an error
-cover_axil_read_error
-cover_table_write_closing       a table is written while the previous slot is closing
-cover_reset_records_in_flight,  a reset arrives with records issued but not answered,
-_stream_beat, _slot_closing     with a stream beat offered, and while a slot closes
-=============================== ===========================================================
+=============================== ================================================= ========
+Point                           Hit when                                          Small
+                                                                                  build
+=============================== ================================================= ========
+records_cg.record_type          the writer takes a DCI, DTX, SKIP, ABORT and      5 of 5
+                                SLOT_END record (five bins)
+records_cg.dci_al               a DCI record at AL1, AL2, AL4, AL8 and AL16       5 of 5
+records_cg.skip_reason          a SKIP record with each reason 1 to 9             9 of 9
+records_cg.abort_stage          an ABORT record of a decode still queued, in      3 of 3
+                                setup and in decode, so the deadline meets each
+                                engine stage
+pairs_cg.size                   a pair of the first and of the second DCI size    2 of 2
+                                of a descriptor enters the merge stage
+cover_merge_miss, _hit          a pair opens a new decode, and a pair joins an    2 of 2
+                                existing one
+cover_dci_more_descriptors      a DCI record whose RNTI was also asked for by     hit
+                                another descriptor's pair
+cover_dci_al16_small            a DCI record at AL16 with at most 24 payload      hit
+                                bits
+cover_dtx_metric, _mean,        a DTX record failing the metric, mean             4 of 4
+_zero, _balance                 magnitude, zero fraction and sign balance tests
+cover_slot_end_plain            a SLOT_END record with decodes and no flag        hit
+cover_slot_end_no_tables,       a SLOT_END record with the NO_TABLES,             5 of 5
+_late_commit, _enum_budget,     LATE_COMMIT, ENUM_BUDGET and DEADLINE flags, and
+_deadline, _overrun             one with an overrun count
+cover_error_<code>              each error code but ENUM_DEADLINE is raised       12 of 12
+                                (twelve points)
+cover_mode_repetition,          a job is configured for repetition, puncturing    3 of 3
+_puncturing, _shortening        and shortening
+cover_stream_stall              a stream beat waits for ``tready``                hit
+cover_aw_stall, cover_w_stall   the AXI4 address or data channel waits for its    2 of 2
+                                ready
+cover_engine_held               an engine's record waits for the writer           hit
+cover_ring_full                 records wait with no free space in the ring       hit
+cover_burst_ring_end, _page_end a burst is cut at the ring end and at a 4 KB      2 of 2
+                                boundary
+cover_write_error               an AXI4 write response with an error              hit
+cover_axil_write_error,         an AXI4-Lite write or read answered with an       2 of 2
+cover_axil_read_error           error
+cover_table_write_closing       a table is written while the previous slot is     hit
+                                closing
+cover_reset_records_in_flight,  a reset arrives with records issued but not       3 of 3
+_stream_beat, _slot_closing     answered, with a stream beat offered, and while
+                                a slot closes
+=============================== ================================================= ========
+
+The last column gives the points hit by the run under Results. The plan has no point
+for the ENUM_DEADLINE error or the ENUM_DEADLINE flag of SLOT_END (known issues).
 
 Results
 ~~~~~~~
 
-``make coverage BUILD=small`` was run once at ``JOBS=2`` on a machine shared with
-several other builds, with an earlier version of the three reset cover points, and
-passed. Every top-level test of the small CI suite and all seven unit testbenches left
-a coverage file (the three known failures of the small build ran to their verdicts).
-The large build's coverage has not been run, and its instrumented testbench has not
-been built.
+``make coverage BUILD=small JOBS=2`` was run on the present revision, restricted to two
+cores with ``taskset``, and passed. It ran the 36 top-level tests of the small CI suite
+and the seven unit testbenches then listed in ``dv/unit/units.txt`` (fifo, ratercv,
+codecfg, sched, pm_sort, nodes and scl_core). Every run passed and left its coverage
+file. Unit testbenches added to that list after this run are not in these figures. The
+large build's coverage has not been run, and its instrumented testbench has not been
+built.
 
 ========================================== ========================= ==========
 Figure                                     Result                    Target
 ========================================== ========================= ==========
-lines of ``rtl/``, small build             3,484 of 3,550 (98.1%)    90%
-branches of ``rtl/``, small build          1,323 of 1,364 (97.0%)    90%
-test plan cover points, small build        64 of 67 hit, 3 not       all
-                                           measured
-design cover points (``UMT_COVER``)        19 of 22 hit
+lines of ``rtl/``, small build             3,544 of 3,610 (98.2%)    90%
+branches of ``rtl/``, small build          1,348 of 1,390 (97.0%)    90%
+test plan cover points, small build        67 of 67 hit              all
+design cover points (``UMT_COVER``)        20 of 23 hit
 lines and branches excluded                138 lines, 82 branches
 ========================================== ========================= ==========
 
-The three reset cover points (``cover_reset_records_in_flight``, ``_stream_beat`` and
-``_slot_closing``) counted, in that run, the reset before the first clock as well,
-which meets random state. Every test that hit them hit them exactly once, so the hits
-may all come from that first reset. They now count only a reset after a clock out of
-reset, and this version has not been run, so the three points are counted as not
-measured. The design cover points that were not hit are ``read_contention`` in
-umt_llr_in (needs two engines) and ``count_with_clear`` and ``error_with_clear`` in
-umt_regs_status. Every other cover point was hit.
+The three reset points now count only a reset after a clock out of reset, and each was
+hit once, by reset_mid_traffic_regs. reset_mid_traffic (seed 9) hit none of them, so
+its one reset, placed at random up to 20,000 cycles into the second slot, met no record
+in flight, no stream beat and no closing slot. Points
+hit exactly once are the reset points, ``cover_error_enum_budget``,
+``cover_slot_end_enum_budget`` and the CLASS_BUDGET bin of ``skip_reason``. The design
+cover points that were not hit are ``read_contention`` in umt_llr_in (needs two
+engines) and ``count_with_clear`` and ``error_with_clear`` in umt_regs_status.
 
-These lines and branches were not hit:
+These lines and branches were not hit. A branch arm is listed when its lines are hit
+elsewhere or it has none of its own (an absent ``else`` or one side of a conditional
+operator).
 
 ======================= ================================================================
 File                    Not hit
@@ -1735,21 +1749,47 @@ File                    Not hit
 umt_ratercv_scram       the Gold-sequence step functions, which only compute
                         localparams at elaboration (24 lines)
 umt_engine              the arms of ``code_log2`` and ``code_mode``, which end in
-                        ``return``
+                        ``return`` (8 lines); the saturating arm of the reported
+                        metric and of the decode-time and verdict-time counters
 umt_codecfg             the arms of ``classify`` and of the mode case in the frozen-bit
                         function, which end in ``return``; the second pre-freeze rule of
                         puncturing (E below 3N/4); the lower clamp of the code size;
-                        the sub-block check function
-umt_nodes_pattern       the arms of ``pattern_mask``, which end in ``return``
-umt_crc                 ``pattern_entry``, which only computes localparams
+                        the sub-block check function (13 lines)
+umt_nodes_pattern       the arms of ``pattern_mask``, which end in ``return`` (2 lines)
+umt_crc                 ``pattern_entry``, which only computes localparams (4 lines)
 umt_scl_core            the saturation of the metric offset and of a path metric after
-                        a rate-0 node
+                        a rate-0 node (4 lines)
 umt_scl_ctrl            the ``default`` arms of the state case and of the node class
-                        case
-six other files         one ``default`` arm each, of a case on a state or a register
-                        word, in umt_llr_in, umt_ratercv, umt_regs_tables,
-                        umt_sched_close, umt_sched_dispatch and umt_screen
+                        case (4 lines)
+umt_scl_pe              the out-of-range arms of the two lane checks of the channel
+                        read. The first check holds for every chunk in both builds, and
+                        the second fails only for a chunk past the root's size at
+                        N = 128 or 256, which the controller never issues.
+umt_sched               the arm in which a second tick arrives in the START cycle, and
+                        an overrun in the cycle in which the previous slot's SLOT_END
+                        is queued
+umt_sched_enum          the hold arms of the walker and of both pipeline stages, taken
+                        only while the SKIP record queue is full
+umt_ratercv_order       a CORESET DURATION of 0, which is read as one symbol
+seven other files       one ``default`` arm each, of a case on a state or a register
+                        word, in umt_llr_in, umt_ratercv, umt_sched_close,
+                        umt_sched_dispatch and umt_screen, and two in umt_regs_tables
+                        (8 lines)
 ======================= ================================================================
+
+The missed lines are the same as in the previous run, on the RTL from before the
+scheduler's size parameters, the deadline during enumeration and the SCL core's step
+pipeline. The new branch arm is the tick in the START cycle in umt_sched, which came
+with the deadline during enumeration. The single info-bit leaf of umt_scl_core, which
+the step pipeline moved into the proposal load, is hit by the scl_core unit testbench
+only. Such a leaf needs an info bit whose partner of higher index is frozen, and none
+of the 644 valid (AL, A) codes of the specification has one (checked with the
+frozen-set function of ``dv/scripts/gen_tables.py``), so no top-level decode meets it.
+The tick in the START cycle, the overrun in the closing cycle, a full SKIP record queue
+and a DURATION of 0 are reachable, and no test aims at them (known issues). Every other
+line or arm listed is elaboration-only, a ``return`` arm that Verilator does not count,
+a ``default`` arm, an arm the build's constants never select, or a saturation limit that
+no test reaches.
 
 Verilator 5.052 does not count an arm whose only statement is ``return``: in a small
 module whose function returns from each case item, every item stayed at zero while the
@@ -1758,12 +1798,12 @@ The counts also include the evaluation of combinational logic from the random in
 state before the first reset, so a point can be hit once by that alone. Neither the
 ``default`` arms nor the elaboration-only functions are excluded.
 
-The run took 6,312 s of wall time with the instrumented top-level testbench already
-built, on a machine with a load average of 25 to 40 on eight cores. Of that, the
-top-level runs took 1,263 s one after another, and the unit testbench builds took most
-of the rest (34 s to 2,356 s each, nodes and scl_core the longest). decode_time used 24.5 s of CPU time instrumented, against the 14.3 s of
-the plain testbench given in the README under a different load. The instrumented small
-testbench took 766 s of wall time to build.
+The run took 2,832 s of wall time and 1,970 s of CPU time, with the one-minute load
+average of the six-core machine between 2.8 and 9.7. The instrumented top-level
+testbench took 783 s to build, the unit testbenches 18 s to 390 s each (nodes and
+scl_core the longest), the top-level runs 869 s one after another and the unit runs
+21 s. decode_time used 35.5 s of CPU time instrumented, against the 20.1 s of the plain
+testbench given in the README at a similar load.
 
 Continuous integration
 ----------------------
