@@ -174,6 +174,11 @@ Weaknesses
        written. The interface specification gives DURATION as 1 to 3 and does not say
        what 0 does, and the RTL reads it as one symbol. The behaviour of these arms
        rests on reading the RTL.
+   * - reset_mid_traffic meets no traffic
+     - In ``make coverage BUILD=small`` reset_mid_traffic (seed 9) hit none of the three
+       reset cover points, so its reset, placed at random up to 20,000 cycles into the
+       second slot, met no record in flight, no stream beat and no closing slot. The
+       points are hit only by reset_mid_traffic_regs, once each.
    * - Test plan without ENUM_DEADLINE points
      - The test plan's cover points predate the deadline during enumeration, so no point
        counts the ENUM_DEADLINE error or the ENUM_DEADLINE flag of SLOT_END. The RTL
