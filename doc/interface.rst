@@ -184,8 +184,9 @@ Offset      Name              Access Fields
 0x06C       RING_ISSUE_IDX    RO     [16:0] issue index
 0x800+16c   CORESET_CFG0[c]   RW     [3:0] BASE16 (base CCE / 16), [16:8] NUM_CCE (0 means
                                      unconfigured)
-0x804+16c   CORESET_CFG1[c]   RW     [1:0] DURATION (1 to 3 symbols), [4] INTERLEAVED,
-                                     [10:8] BUNDLE (L), [14:12] IL_SIZE (R), [24:16] SHIFT
+0x804+16c   CORESET_CFG1[c]   RW     [1:0] DURATION (1 to 3 symbols, 0 is taken as 1),
+                                     [4] INTERLEAVED, [10:8] BUNDLE (L), [14:12] IL_SIZE
+                                     (R), [24:16] SHIFT
 0x1000+16d  DESC0[d]          RW     [0] VALID, [1] TWO_SIZES, [6:4] CELL, [11:8] RNTI_SET
 0x1004+16d  DESC1[d]          RW     [7:0] SIZE0, [15:8] SIZE1 (payload bits A)
 0x1008+16d  DESC2[d]          RW     [30:0] CINIT (PDCCH scrambling c_init)
