@@ -346,7 +346,7 @@ module umt_crc_tb;
     foreach (rnti_value[r]) rnti_value[r] = job.value[r];
   endfunction
 
-  // a valid-looking job that differs from the one sampled
+  // random valid-looking job for the cycles that start_i does not sample
   function automatic void drive_junk();
     int unsigned a_bits = 1 + pick(MAX_A);
     k = K_W'(k_of(a_bits));
