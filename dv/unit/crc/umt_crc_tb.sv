@@ -232,7 +232,7 @@ module umt_crc_tb;
 
     // one to three RNTIs are sent, several slots may carry the same one
     for (int unsigned r = 0; r < NUM_RNTI; r++) if (!job.mask[r]) unmasked.push_back(r);
-    for (int unsigned i = 0; i < 1 + pick(3); i++) begin
+    repeat (1 + pick(3)) begin
       int unsigned r;
       do r = pick(NUM_RNTI); while (!job.mask[r]);
       sent.push_back(r);
