@@ -160,26 +160,13 @@ Weaknesses
        tearing the model down. The coverage build keeps the normal teardown, because it
        writes its coverage file there. The cause inside Verilator has not been isolated.
    * - Scheduler and CORESET arms no test reaches
-     - Six reachable branch arms were not hit in ``make coverage BUILD=small``. A second
-       tick in the START cycle of a slot (``slot_tick_i`` high in two consecutive
-       cycles) is not driven by any test, because deadline_in_enum places its earliest
-       deadline two cycles after the start, and the formal tasks keep ticks at least four
-       cycles apart. An overrun in the cycle in which the previous slot's SLOT_END is
-       queued and the hold of the enumeration walker and its two stages while the SKIP
-       record queue is full are not driven either. A CORESET DURATION of 0 is never
-       written. The interface specification gives DURATION as 1 to 3 and does not say
-       what 0 does, and the RTL reads it as one symbol. The behaviour of these arms
-       rests on reading the RTL.
-   * - reset_mid_traffic meets no traffic
-     - In ``make coverage BUILD=small`` reset_mid_traffic (seed 9) hit none of the three
-       reset cover points, so its reset, placed at random up to 20,000 cycles into the
-       second slot, met no record in flight, no stream beat and no closing slot. The
-       points are hit only by reset_mid_traffic_regs, once each.
-   * - Test plan without ENUM_DEADLINE points
-     - The test plan's cover points predate the deadline during enumeration, so no point
-       counts the ENUM_DEADLINE error or the ENUM_DEADLINE flag of SLOT_END. The RTL
-       lines that raise both are hit in ``make coverage BUILD=small``, and
-       deadline_in_enum checks the flag and the error, but the 67 points do not show it.
+     - Five reachable branch arms were not hit in ``make coverage BUILD=small``. An
+       overrun in the cycle in which the previous slot's SLOT_END is queued and the hold
+       of the enumeration walker and its two stages while the SKIP record queue is full
+       are not driven by any test. A CORESET DURATION of 0 is never written. The
+       interface specification gives DURATION as 1 to 3 and does not say what 0 does,
+       and the RTL reads it as one symbol. The behaviour of these arms rests on reading
+       the RTL.
    * - Sorter latency
      - A selection takes 14 cycles against the architecture's estimate of about 12. The
        decode-time targets are met with it.

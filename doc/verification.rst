@@ -201,15 +201,36 @@ clipped             DCIs at 25 dB whose LLRs saturate
 reset_alone         a slot, a reset with the block idle, a read and a write in the first
                     cycle after the reset ends, register values after reset, then a
                     slot that must match the model again
-reset_mid_traffic   a reset while one slot streams and the previous one decodes and
-                    writes records under backpressure, first-cycle accesses, then a
-                    clean slot. The slot sequence is cancelled, not killed, and the
-                    transfer it has in flight is cut by the reset
+reset_mid_traffic   a reset aimed at traffic under backpressure, then first-cycle
+                    accesses and a clean slot. The seed modulo 3 picks a record burst
+                    between its address handshake and its write response, a stream beat
+                    offered, or a slot closing 8 to 14 cycles after a deadline tick of
+                    the test's own that cuts its decodes, see Reset under traffic. The
+                    slot sequence is cancelled, not killed, and the transfer it has in
+                    flight is cut by the reset
 =================== ======================================================================
 
 The decode-time probe is read from ``decode_cycles_q`` and ``decode_cycles_valid_q`` of
 each engine instance, at the hierarchy given by the ``UMT_ENGINE_PATH`` macro of the
 testbench.
+
+Reset under traffic
+~~~~~~~~~~~~~~~~~~~
+
+reset_mid_traffic watches the ports at every clock and resets the block at the clock it
+aims at, so the reset falls before the next one. The burst and the stream beat must be
+seen at two clocks in a row, because the reset cover points of the coverage build
+(section Cover points of the test plan) sample the cycle before the reset falls. The
+reset comes 0 to 7 cycles (burst) or 0 to 60 cycles (stream beat) after the condition is
+first seen, at the first clock from then on at which it holds. The burst is aimed at 10
+to 1,000 cycles after the tick that starts the first slot's decode, and the stream beat
+at the block of the second slot. For a closing slot the test shortens the slots to
+20,000 cycles, lets the sequence tick the last slot's start, and ticks its deadline 200
+to 600 cycles later, while its decodes run. The slot is still closing
+when its SLOT_END record has not been written. The test fails when its condition is not
+reached within 60,000 cycles of the aim, when the slot closes before its deadline or
+before the reset, and when the condition did not hold at the last clock before the
+reset.
 
 Merge tests
 ~~~~~~~~~~~
@@ -680,7 +701,8 @@ repetition_al16        the repetition_al16 and repetition_al16_edges cases (A = 
                        hold pairs and DCIs decoded by the reference at A = 1 and A = 140
 deadline_in_enum       the same slot with its deadline every third cycle from 2 cycles
                        after its start, then at every cycle from 6 before to 8 after the
-                       end of its enumeration, see Deadline in enumeration
+                       end of its enumeration, and twice in the START cycle, each time
+                       followed by a slot decoded in full, see Deadline in enumeration
 deadline_mid_decode    a slot of ten decodes (the CSS case and a descriptor of A = 100
                        and 140 on three more candidates) with its deadline swept over
                        the slot, then a deadline under output stall with the next
@@ -789,6 +811,18 @@ compares every record, and every decode of the slot must be aborted as never
 dispatched. ABORT_COUNT must equal the ABORT records. The test fails unless one deadline
 cut the walk between two pairs, one fell after the last pair but before the end of the
 enumeration and one fell after the end.
+
+The first and the last deadline come 1 cycle after the start, with ``slot_tick_i`` high
+in two consecutive cycles, so the second tick falls in the START cycle of the slot. The
+class's tick helper cannot place them, because the sequencer drops ``slot_tick_i`` for a
+cycle after each pulse, so a variant drives both cycles and keeps the same slot
+bookkeeping. The first pair would be walked in cycle T + 3, so no pair is enumerated.
+The test expects a SLOT_END with the ENUM_DEADLINE flag alone and PAIRS, DECODES,
+SKIPS, ABORTS and MERGED all 0, no other record of the slot, ABORT_COUNT 0, the
+ENUM_DEADLINE error with ERR_FIRST and the error interrupt, and SLOT advanced by both
+ticks. Each of the two is followed by the same slot with its deadline 30,000 cycles after
+its start, which must enumerate every pair and give no ABORT record, and whose records
+the scoreboard compares with the model.
 
 Error codes
 ~~~~~~~~~~~

@@ -1076,18 +1076,50 @@ class umt_corner_tests extends umt_dir_tests;
     walk = next - 2;
   endfunction
 
+  // two ticks in consecutive cycles, which tick_slot cannot give because the sequencer's
+  // tick drops slot_tick_i for a cycle after each pulse; the bookkeeping is tick_slot's
+  task automatic tick_twice(output bit both_seen);
+    @(posedge sif.clk);
+    sif.slot_tick <= 1'b1;
+    @(posedge sif.clk);
+    both_seen = sif.slot_tick;
+    count_tick();
+    @(posedge sif.clk);
+    both_seen &= sif.slot_tick;
+    sif.slot_tick <= 1'b0;
+    count_tick();
+  endtask
+
+  function void count_tick();
+    env.seq.cycles_since_tick = 0;
+    env.seq.hw_slot = (env.seq.hw_slot + 1) % (1 << umt_pkg::SLOT_W);
+    closed = filling;
+    if (coreset_slot >= 0 && env.seq.hw_slot == coreset_slot) begin
+      working = coreset_next;
+      coreset_slot = -1;
+    end
+    filling = new_slot();
+    register_closed();
+  endfunction
+
   // one slot of the tables with its deadline about offset cycles after its start; a
-  // deadline before the end of the enumeration cuts the walk
+  // deadline before the end of the enumeration cuts the walk, and an offset of 1 places
+  // the deadline in the START cycle
   task automatic enum_deadline_slot(umt_slot_txn tables, umt_slot_txn base, longint unsigned offset,
                                     int unsigned pair_cycles[$], int unsigned walk,
                                     output longint unsigned measured, output bit cut,
-                                    output int unsigned pairs_seen);
+                                    output int unsigned pairs_seen,
+                                    output int unsigned abort_records);
     int unsigned victim;
     longint unsigned start;
     logic [31:0] aborts;
-    int unsigned abort_records = 0;
+    logic [31:0] slot_value;
     int unsigned min_pairs = 0;
     int unsigned max_pairs = 0;
+    int unsigned other_records = 0;
+    bit slot_end_seen = 1'b0;
+    umt_pkg::rec_slot_end_t slot_end;
+    abort_records = 0;
     settle();
     port_rec.delete();
     port_rec_cycle.delete();
@@ -1095,11 +1127,22 @@ class umt_corner_tests extends umt_dir_tests;
     send_case(base);
     wait_ticks_apart(300);
     victim = filling.slot;
-    tick_slot();
-    start = port_tick;
-    wait_ticks_apart(int'(offset));
-    tick_slot();
-    measured = port_tick - start;
+    if (offset == 1) begin
+      bit both_seen;
+      tick_twice(both_seen);
+      if (!both_seen) fail("slot_tick_i was not high in two consecutive cycles");
+      measured = 1;
+      rd(umt_pkg::REG_SLOT, slot_value);
+      if (int'(slot_value[umt_pkg::SLOT_W-1:0]) != env.seq.hw_slot)
+        fail($sformatf("SLOT is %0d after two ticks in consecutive cycles, expected %0d",
+                       slot_value[umt_pkg::SLOT_W-1:0], env.seq.hw_slot));
+    end else begin
+      tick_slot();
+      start = port_tick;
+      wait_ticks_apart(int'(offset));
+      tick_slot();
+      measured = port_tick - start;
+    end
 
     // the enumeration ends in cycle T + W + 3; the scheduler chapter's walk timing puts a
     // pair walked by D - 3 into the slot and one walked from D on out of it, and the two
@@ -1119,14 +1162,27 @@ class umt_corner_tests extends umt_dir_tests;
       umt_pkg::rec_hdr_t hdr = header(port_rec[i]);
       if (int'(hdr.slot) != victim) continue;
       if (hdr.rec_type == umt_pkg::REC_ABORT) abort_records++;
+      else if (hdr.rec_type != umt_pkg::REC_SLOT_END) other_records++;
       if (hdr.rec_type == umt_pkg::REC_SLOT_END) begin
-        umt_pkg::rec_slot_end_t slot_end = umt_pkg::rec_slot_end_t'(port_rec[i]);
+        slot_end = umt_pkg::rec_slot_end_t'(port_rec[i]);
+        slot_end_seen = 1'b1;
         pairs_seen = slot_end.pairs;
         if (slot_end.flags[UMT_SE_ENUM_DEADLINE] != cut)
           fail($sformatf("deadline %0d cycles after the start, walk of %0d cycles: ENUM_DEADLINE flag %0b",
                          measured, walk, slot_end.flags[UMT_SE_ENUM_DEADLINE]));
       end
     end
+    if (!slot_end_seen) fail($sformatf("deadline %0d cycles after the start: no SLOT_END", measured));
+
+    // in the START cycle the walk has not begun, so the slot is closed empty with the flag
+    // alone
+    if (offset == 1 && slot_end_seen &&
+        (slot_end.flags != 8'(1 << UMT_SE_ENUM_DEADLINE) || slot_end.pairs != 0 ||
+         slot_end.decodes != 0 || slot_end.skips != 0 || slot_end.aborts != 0 ||
+         slot_end.merged != 0 || abort_records != 0 || other_records != 0))
+      fail($sformatf("deadline in the START cycle: SLOT_END flags %b, %0d pairs, %0d decodes, %0d skips, %0d aborts, %0d merged, %0d other records",
+                     slot_end.flags, slot_end.pairs, slot_end.decodes, slot_end.skips,
+                     slot_end.aborts, slot_end.merged, abort_records + other_records));
     rd(umt_pkg::REG_ABORT_COUNT, aborts);
     if (aborts != abort_records)
       fail($sformatf("deadline %0d cycles after the start: ABORT_COUNT %0d, %0d ABORT records",
@@ -1137,6 +1193,8 @@ class umt_corner_tests extends umt_dir_tests;
                    int'((victim + 1) % 65536));
     else expect_error(-1, $sformatf("deadline %0d cycles after the start", measured));
   endtask
+
+  localparam longint unsigned FULL_OFFSET = 30000;
 
   // deadlines from the slot's start to past the end of its enumeration, densely around
   // that end; the scoreboard predicts a cut slot from the pairs it reports
@@ -1149,9 +1207,11 @@ class umt_corner_tests extends umt_dir_tests;
     int unsigned partial = 0;
     int unsigned whole_cut = 0;
     int unsigned after = 0;
+    int unsigned start_cycle = 0;
     longint unsigned measured;
     bit cut;
     int unsigned pairs_seen;
+    int unsigned abort_records;
 
     base = load_case("css_uss_css");
     if (base == null) return;
@@ -1169,17 +1229,30 @@ class umt_corner_tests extends umt_dir_tests;
     wait_ticks_apart(300);
     tick_slot();
 
+    // a deadline in the START cycle first and again after the sweep, each followed by a
+    // slot with a distant deadline that must decode in full
+    offsets.push_back(1);
+    offsets.push_back(FULL_OFFSET);
     for (longint unsigned offset = 2; offset + 6 < walk; offset += 3) offsets.push_back(offset);
     for (longint unsigned offset = walk - 6; offset <= walk + 8; offset++) offsets.push_back(offset);
+    offsets.push_back(1);
+    offsets.push_back(FULL_OFFSET);
     while (offsets.size() != 0) begin
-      enum_deadline_slot(tables, base, offsets.pop_front(), pair_cycles, walk, measured, cut, pairs_seen);
+      longint unsigned offset = offsets.pop_front();
+      enum_deadline_slot(tables, base, offset, pair_cycles, walk, measured, cut, pairs_seen,
+                         abort_records);
       $display("deadline_in_enum: deadline %0d cycles after the start, walk %0d cycles: %s, %0d of %0d pairs",
                measured, walk, cut ? "cut" : "not cut", pairs_seen, pair_cycles.size());
+      if (offset == 1 && cut && pairs_seen == 0) start_cycle++;
+      if (offset == FULL_OFFSET && (cut || pairs_seen != pair_cycles.size() || abort_records != 0))
+        fail($sformatf("slot after a deadline in the START cycle: %0d of %0d pairs, %0d ABORT records",
+                       pairs_seen, pair_cycles.size(), abort_records));
       if (cut && pairs_seen > 0 && pairs_seen < pair_cycles.size()) partial++;
       if (cut && pairs_seen == pair_cycles.size()) whole_cut++;
       if (!cut) after++;
       if (failed) return;
     end
+    if (start_cycle != 2) fail("a deadline in the START cycle did not close its slot empty");
     if (partial == 0) fail("no deadline cut the walk between two pairs");
     if (whole_cut == 0) fail("no deadline fell after the last pair and before the end of the enumeration");
     if (after == 0) fail("no deadline fell after the end of the enumeration");

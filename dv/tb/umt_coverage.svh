@@ -152,6 +152,8 @@ module umt_coverage (
   cover_slot_end_deadline: cover property (@(posedge clk)
       is_slot_end && slot_end.flags[SE_DEADLINE]);
   cover_slot_end_overrun: cover property (@(posedge clk) is_slot_end && slot_end.overrun != '0);
+  cover_slot_end_enum_deadline: cover property (@(posedge clk)
+      is_slot_end && slot_end.flags[SE_ENUM_DEADLINE]);
 
   // merge hit and miss
   cover_merge_miss: cover property (@(posedge clk) disable iff (!rst_n)
@@ -181,6 +183,8 @@ module umt_coverage (
       error[ERR_ENUM_BUDGET]);
   cover_error_axi_write: cover property (@(posedge clk) disable iff (!rst_n) error[ERR_AXI_WRITE]);
   cover_error_overrun: cover property (@(posedge clk) disable iff (!rst_n) error[ERR_OVERRUN]);
+  cover_error_enum_deadline: cover property (@(posedge clk) disable iff (!rst_n)
+      error[ERR_ENUM_DEADLINE]);
 
   // rate matching modes
   cover_mode_repetition: cover property (@(posedge clk) disable iff (!rst_n)

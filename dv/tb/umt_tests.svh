@@ -375,27 +375,188 @@ class umt_tests;
   umt_slot_txn reset_again[$];
   bit runner_done;
 
+  // port conditions that reset_mid_traffic aims its reset at, one per seed
+  typedef enum int {
+    AIM_RECORDS_IN_FLIGHT,
+    AIM_STREAM_BEAT,
+    AIM_SLOT_CLOSING
+  } reset_aim_e;
+
+  localparam longint unsigned AIM_BOUND = 60000;
+  localparam int unsigned AIM_SLOT_CYCLES = 20000;
+
+  // state of watch_reset_aim, kept in members for the forked process
+  reset_aim_e aim;
+  bit aim_armed;
+  bit aim_stop;
+  bit aim_missed;
+  bit aim_reset_done;
+  bit aim_held;
+  int unsigned aim_delay;
+  int unsigned aim_edges;
+  int unsigned aim_slot;
+  bit aim_deadline_seen;
+  int unsigned bursts_open;
+  int unsigned beats_seen;
+  bit [1:0] in_flight_history;
+  bit [1:0] beat_history;
+  bit slot_end_seen[int unsigned];
+
+  static function string aim_name(reset_aim_e which);
+    case (which)
+      AIM_RECORDS_IN_FLIGHT: return "a record burst in flight";
+      AIM_STREAM_BEAT: return "a stream beat offered";
+      default: return "a slot closing at its deadline";
+    endcase
+  endfunction
+
+  // the port condition at this clock; in flight and offered must hold at two clocks in a
+  // row, because the reset cover points sample the cycle before the reset falls
+  function bit aim_condition();
+    case (aim)
+      AIM_RECORDS_IN_FLIGHT: return in_flight_history == 2'b11;
+      AIM_STREAM_BEAT: return beat_history == 2'b11;
+      default: return aim_deadline_seen && !slot_end_seen.exists(aim_slot);
+    endcase
+  endfunction
+
+  // samples the ports at every clock and resets the block at the aimed clock, so the reset
+  // falls before the next one
+  task automatic watch_reset_aim();
+    virtual umt_axi_if axi = env.mem.vif;
+    virtual umt_axis_if axis = env.axis.vif;
+    bursts_open = 0;
+    beats_seen = 0;
+    in_flight_history = '0;
+    beat_history = '0;
+    while (!aim_stop) begin
+      bit held;
+      @(posedge env.sif.clk);
+      if (!env.sif.rst_n) continue;
+
+      // bursts between the address handshake and the response, slot ends by their header
+      if (axi.awvalid && axi.awready) bursts_open++;
+      if (axi.bvalid && axi.bready && bursts_open != 0) bursts_open--;
+      if (axi.wvalid && axi.wready) begin
+        if (beats_seen % 2 == 0) begin
+          umt_pkg::rec_hdr_t hdr = axi.wdata[$bits(umt_pkg::rec_hdr_t)-1:0];
+          if (hdr.rec_type == umt_pkg::REC_SLOT_END) slot_end_seen[int'(hdr.slot)] = 1'b1;
+        end
+        beats_seen++;
+      end
+      in_flight_history = {in_flight_history[0], bursts_open != 0};
+      beat_history = {beat_history[0], axis.tvalid === 1'b1};
+      if (aim_armed && aim == AIM_SLOT_CLOSING && env.sif.slot_tick) aim_deadline_seen = 1'b1;
+      if (!aim_armed) continue;
+
+      held = aim_condition();
+      if (aim == AIM_SLOT_CLOSING) begin
+        if (!aim_deadline_seen) continue;
+        if (aim_edges < aim_delay) begin
+          aim_edges++;
+          continue;
+        end
+        if (!held) begin
+          aim_missed = 1'b1;
+          break;
+        end
+      end else begin
+        if (aim_edges == 0 && !held) continue;
+        if (aim_edges < aim_delay || !held) begin
+          aim_edges++;
+          continue;
+        end
+      end
+
+      aim_held = held;
+      env.seq.cancel = 1'b1;
+      env.reset($urandom_range(40, 1));
+      aim_reset_done = 1'b1;
+      break;
+    end
+  endtask
+
   task automatic reset_mid_traffic();
+    int unsigned saved_slot_cycles = env.seq.slot_cycles;
+    longint unsigned waited;
     load_cases('{"css_uss_uss", "css_uss_css"}, reset_first);
     if (failed) return;
     randomize_traffic(1'b1);
     env.seq.screen.dtx_enable = 1'b1;
+    aim = reset_aim_e'(seed % 3);
+    if (aim == AIM_SLOT_CLOSING) env.seq.slot_cycles = AIM_SLOT_CYCLES;
     bring_up();
     expect_enable_slot();
     runner_done = 1'b0;
+    aim_armed = 1'b0;
+    aim_stop = 1'b0;
+    aim_missed = 1'b0;
+    aim_reset_done = 1'b0;
+    aim_held = 1'b0;
+    aim_edges = 0;
+    aim_deadline_seen = 1'b0;
+    slot_end_seen.delete();
     fork
       begin
         env.seq.run(reset_first);
         runner_done = 1'b1;
       end
+      watch_reset_aim();
     join_none
 
-    // reset while the second slot streams and the first decodes and writes; the sequence
-    // is cancelled rather than killed, and its transfer in flight is cut by the reset
-    wait (env.seq.hw_slot == 2);
-    repeat ($urandom_range(20000, 10)) @(posedge env.sif.clk);
-    env.seq.cancel = 1'b1;
-    env.reset($urandom_range(40, 1));
+    // records in flight: the first slot decodes and writes after the second tick; a stream
+    // beat: the second slot streams after its tables; a closing slot: the last slot is cut
+    // by a deadline of our own while its decodes run
+    case (aim)
+      AIM_RECORDS_IN_FLIGHT: begin
+        wait (env.seq.hw_slot == 2);
+        repeat ($urandom_range(1000, 10)) @(posedge env.sif.clk);
+        aim_delay = $urandom_range(7, 0);
+      end
+      AIM_STREAM_BEAT: begin
+        wait (env.seq.hw_slot == 2);
+        aim_delay = $urandom_range(60, 0);
+      end
+      default: begin
+        waited = 0;
+        while (!runner_done && waited < 5 * AIM_SLOT_CYCLES) begin
+          @(posedge env.sif.clk);
+          waited++;
+        end
+        if (!runner_done) begin
+          aim_stop = 1'b1;
+          fail($sformatf("the slot sequence did not end within %0d cycles", waited));
+          return;
+        end
+        aim_slot = (env.seq.hw_slot + (1 << umt_pkg::SLOT_W) - 1) % (1 << umt_pkg::SLOT_W);
+        repeat ($urandom_range(600, 200)) @(posedge env.sif.clk);
+        if (slot_end_seen.exists(aim_slot)) begin
+          aim_stop = 1'b1;
+          fail($sformatf("slot %0d closed before its deadline", aim_slot));
+          return;
+        end
+        aim_delay = $urandom_range(14, 8);
+      end
+    endcase
+    $display("reset_mid_traffic: aiming at %s, %0d cycles after it", aim_name(aim), aim_delay);
+    aim_armed = 1'b1;
+    if (aim == AIM_SLOT_CLOSING) env.seq.tick();
+
+    waited = 0;
+    while (!aim_reset_done && !aim_missed && waited < AIM_BOUND) begin
+      @(posedge env.sif.clk);
+      waited++;
+    end
+    if (!aim_reset_done) begin
+      aim_stop = 1'b1;
+      if (aim_missed) fail($sformatf("slot %0d closed within %0d cycles of its deadline", aim_slot, aim_delay));
+      else fail($sformatf("%s not reached within %0d cycles", aim_name(aim), AIM_BOUND));
+      return;
+    end
+    if (!aim_held) fail($sformatf("the reset fell without %s", aim_name(aim)));
+    result_note = $sformatf("reset with %s", aim_name(aim));
+    env.seq.slot_cycles = saved_slot_cycles;
+
     for (int i = 0; i < 100 && !runner_done; i++) @(posedge env.sif.clk);
     if (!runner_done) begin
       fail("the slot sequence did not stop at the reset");
