@@ -160,10 +160,10 @@ Weaknesses
        tearing the model down. The coverage build keeps the normal teardown, because it
        writes its coverage file there. The cause inside Verilator has not been isolated.
    * - Scheduler and CORESET arms no test reaches
-     - Five reachable branch arms were not hit in ``make coverage BUILD=small``. An
-       overrun in the cycle in which the previous slot's SLOT_END is queued and the hold
-       of the enumeration walker and its two stages while the SKIP record queue is full
-       are not driven by any test. A CORESET DURATION of 0 is never written. The
+     - Five reachable branch arms that ``make coverage BUILD=small`` did not hit are
+       driven by no test. An overrun in the cycle in which the previous slot's SLOT_END
+       is queued and the hold of the enumeration walker and its two stages while the
+       SKIP record queue is full are never driven. A CORESET DURATION of 0 is never written. The
        interface specification gives DURATION as 1 to 3 and does not say what 0 does,
        and the RTL reads it as one symbol. The behaviour of these arms rests on reading
        the RTL.

@@ -218,19 +218,23 @@ Reset under traffic
 ~~~~~~~~~~~~~~~~~~~
 
 reset_mid_traffic watches the ports at every clock and resets the block at the clock it
-aims at, so the reset falls before the next one. The burst and the stream beat must be
-seen at two clocks in a row, because the reset cover points of the coverage build
-(section Cover points of the test plan) sample the cycle before the reset falls. The
+aims at, so the reset falls before the next one. A burst counts from its address
+handshake to its write response. The burst and the stream beat must be seen at two
+clocks in a row, because the reset cover points of the coverage build (section Cover
+points of the test plan) sample the cycle before the reset falls. The search for a
+burst starts 10 to 1,000 cycles after the tick that starts the first slot's decode, and
+the search for a stream beat at that tick, which finds the second slot's block. The
 reset comes 0 to 7 cycles (burst) or 0 to 60 cycles (stream beat) after the condition is
-first seen, at the first clock from then on at which it holds. The burst is aimed at 10
-to 1,000 cycles after the tick that starts the first slot's decode, and the stream beat
-at the block of the second slot. For a closing slot the test shortens the slots to
-20,000 cycles, lets the sequence tick the last slot's start, and ticks its deadline 200
-to 600 cycles later, while its decodes run. The slot is still closing
-when its SLOT_END record has not been written. The test fails when its condition is not
-reached within 60,000 cycles of the aim, when the slot closes before its deadline or
-before the reset, and when the condition did not hold at the last clock before the
-reset.
+first seen, at the first clock from then on at which it holds.
+
+For a closing slot the test shortens the slots to 20,000 cycles, lets the sequence tick
+the start of its last slot, and ticks that slot's deadline 200 to 600 cycles later, while
+its decodes run. The reset comes 8 to 14 cycles after the deadline tick, and the slot
+counts as closing while its SLOT_END record has not been written.
+
+The test fails when its condition is not reached within 60,000 cycles, when the slot
+closes before its deadline or before the reset, and when the condition did not hold at
+the last clock before the reset.
 
 Merge tests
 ~~~~~~~~~~~
@@ -1761,6 +1765,8 @@ _late_commit, _enum_budget,     LATE_COMMIT, ENUM_BUDGET and DEADLINE flags, and
 _deadline, _overrun             one with an overrun count
 cover_error_<code>              each error code but ENUM_DEADLINE is raised       12 of 12
                                 (twelve points)
+cover_error_enum_deadline       the ENUM_DEADLINE error is raised                 not run
+cover_slot_end_enum_deadline    a SLOT_END record with the ENUM_DEADLINE flag     not run
 cover_mode_repetition,          a job is configured for repetition, puncturing    3 of 3
 _puncturing, _shortening        and shortening
 cover_stream_stall              a stream beat waits for ``tready``                hit
@@ -1780,8 +1786,29 @@ _stream_beat, _slot_closing     answered, with a stream beat offered, and while
                                 a slot closes
 =============================== ================================================= ========
 
-The last column gives the points hit by the run under Results. The plan has no point
-for the ENUM_DEADLINE error or the ENUM_DEADLINE flag of SLOT_END (known issues).
+The last column gives the points hit by the run under Results.
+``cover_error_enum_deadline`` and ``cover_slot_end_enum_deadline`` were added after that
+run and are not in its figures. On the instrumented small testbench (``make tb-build
+BUILD=small COVERAGE=1``), deadline_in_enum alone with seed 47 hit each of them 15 times,
+once for each of its 15 slots cut during enumeration. The changed reset_mid_traffic was
+run alone on the same testbench with seeds 1 to 17, and every seed hit the reset point
+it aims at, once.
+
+=================== ======================= ===============================================
+Seeds               Aim                     Reset points hit
+=================== ======================= ===============================================
+3, 6, 9, 12, 15     record burst in flight  records in flight, and stream beat with seeds 9
+                                            and 12
+1, 4, 7, 10, 13, 16 stream beat             stream beat
+2, 5, 8, 11, 14, 17 slot closing            slot closing, and records in flight with seeds
+                                            8, 11, 14 and 17
+=================== ======================= ===============================================
+
+The six runs aimed at a closing slot ended with exit code 139 after their PASSED line
+and after their coverage file was written, the teardown crash of the coverage build
+(known issues). deadline_in_enum now also drives the tick in the START cycle that the
+run under Results lists as not hit. Whether the branch arm counts it has not been
+checked, because the line and branch figures need the whole ``make coverage`` run.
 
 Results
 ~~~~~~~

@@ -410,8 +410,8 @@ class umt_tests;
     endcase
   endfunction
 
-  // the port condition at this clock; in flight and offered must hold at two clocks in a
-  // row, because the reset cover points sample the cycle before the reset falls
+  // a burst or a beat must hold at two clocks in a row, because the reset cover points
+  // sample the cycle before the reset falls
   function bit aim_condition();
     case (aim)
       AIM_RECORDS_IN_FLIGHT: return in_flight_history == 2'b11;
@@ -504,9 +504,8 @@ class umt_tests;
       watch_reset_aim();
     join_none
 
-    // records in flight: the first slot decodes and writes after the second tick; a stream
-    // beat: the second slot streams after its tables; a closing slot: the last slot is cut
-    // by a deadline of our own while its decodes run
+    // the last slot of the sequence is cut by a deadline of the test's own while its
+    // decodes run, so a closing slot is found in both builds
     case (aim)
       AIM_RECORDS_IN_FLIGHT: begin
         wait (env.seq.hw_slot == 2);
