@@ -703,8 +703,8 @@ punct_sizes            the punct_bound, punct_al1, punct_al2 and punct_al4 cases
 repetition_al16        the repetition_al16 and repetition_al16_edges cases (A = 1 to 13,
                        139 and 140 at AL16), with the same payload check. The cases must
                        hold pairs and DCIs decoded by the reference at A = 1 and A = 140
-deadline_in_enum       the same slot with its deadline every third cycle from 2 cycles
-                       after its start, then at every cycle from 6 before to 8 after the
+deadline_in_enum       the same slot with its deadline every third cycle from 4 cycles
+                       after its start, then at every cycle from 7 before to 7 after the
                        end of its enumeration, and twice in the START cycle, each time
                        followed by a slot decoded in full, see Deadline in enumeration
 deadline_mid_decode    a slot of ten decodes (the CSS case and a descriptor of A = 100
