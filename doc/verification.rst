@@ -201,15 +201,40 @@ clipped             DCIs at 25 dB whose LLRs saturate
 reset_alone         a slot, a reset with the block idle, a read and a write in the first
                     cycle after the reset ends, register values after reset, then a
                     slot that must match the model again
-reset_mid_traffic   a reset while one slot streams and the previous one decodes and
-                    writes records under backpressure, first-cycle accesses, then a
-                    clean slot. The slot sequence is cancelled, not killed, and the
-                    transfer it has in flight is cut by the reset
+reset_mid_traffic   a reset aimed at traffic under backpressure, then first-cycle
+                    accesses and a clean slot. The seed modulo 3 picks a record burst
+                    between its address handshake and its write response, a stream beat
+                    offered, or a slot closing 8 to 14 cycles after a deadline tick of
+                    the test's own that cuts its decodes, see Reset under traffic. The
+                    slot sequence is cancelled, not killed, and the transfer it has in
+                    flight is cut by the reset
 =================== ======================================================================
 
 The decode-time probe is read from ``decode_cycles_q`` and ``decode_cycles_valid_q`` of
 each engine instance, at the hierarchy given by the ``UMT_ENGINE_PATH`` macro of the
 testbench.
+
+Reset under traffic
+~~~~~~~~~~~~~~~~~~~
+
+reset_mid_traffic watches the ports at every clock and resets the block at the clock it
+aims at, so the reset falls before the next one. A burst counts from its address
+handshake to its write response. The burst and the stream beat must be seen at two
+clocks in a row, because the reset cover points of the coverage build (section Cover
+points of the test plan) sample the cycle before the reset falls. The search for a
+burst starts 10 to 1,000 cycles after the tick that starts the first slot's decode, and
+the search for a stream beat at that tick, which finds the second slot's block. The
+reset comes 0 to 7 cycles (burst) or 0 to 60 cycles (stream beat) after the condition is
+first seen, at the first clock from then on at which it holds.
+
+For a closing slot the test shortens the slots to 20,000 cycles, lets the sequence tick
+the start of its last slot, and ticks that slot's deadline 200 to 600 cycles later, while
+its decodes run. The reset comes 8 to 14 cycles after the deadline tick, and the slot
+counts as closing while its SLOT_END record has not been written.
+
+The test fails when its condition is not reached within 60,000 cycles, when the slot
+closes before its deadline or before the reset, and when the condition did not hold at
+the last clock before the reset.
 
 Merge tests
 ~~~~~~~~~~~
@@ -678,9 +703,10 @@ punct_sizes            the punct_bound, punct_al1, punct_al2 and punct_al4 cases
 repetition_al16        the repetition_al16 and repetition_al16_edges cases (A = 1 to 13,
                        139 and 140 at AL16), with the same payload check. The cases must
                        hold pairs and DCIs decoded by the reference at A = 1 and A = 140
-deadline_in_enum       the same slot with its deadline every third cycle from 2 cycles
-                       after its start, then at every cycle from 6 before to 8 after the
-                       end of its enumeration, see Deadline in enumeration
+deadline_in_enum       the same slot with its deadline every third cycle from 4 cycles
+                       after its start, then at every cycle from 7 before to 7 after the
+                       end of its enumeration, and twice in the START cycle, each time
+                       followed by a slot decoded in full, see Deadline in enumeration
 deadline_mid_decode    a slot of ten decodes (the CSS case and a descriptor of A = 100
                        and 140 on three more candidates) with its deadline swept over
                        the slot, then a deadline under output stall with the next
@@ -789,6 +815,18 @@ compares every record, and every decode of the slot must be aborted as never
 dispatched. ABORT_COUNT must equal the ABORT records. The test fails unless one deadline
 cut the walk between two pairs, one fell after the last pair but before the end of the
 enumeration and one fell after the end.
+
+The first and the last deadline come 1 cycle after the start, with ``slot_tick_i`` high
+in two consecutive cycles, so the second tick falls in the START cycle of the slot. The
+class's tick helper cannot place them, because the sequencer drops ``slot_tick_i`` for a
+cycle after each pulse, so a variant drives both cycles and keeps the same slot
+bookkeeping. The first pair would be walked in cycle T + 3, so no pair is enumerated.
+The test expects a SLOT_END with the ENUM_DEADLINE flag alone and PAIRS, DECODES,
+SKIPS, ABORTS and MERGED all 0, no other record of the slot, ABORT_COUNT 0, the
+ENUM_DEADLINE error with ERR_FIRST and the error interrupt, and SLOT advanced by both
+ticks. Each of the two is followed by the same slot with its deadline 30,000 cycles after
+its start, which must enumerate every pair and give no ABORT record, and whose records
+the scoreboard compares with the model.
 
 Error codes
 ~~~~~~~~~~~
@@ -1727,6 +1765,8 @@ _late_commit, _enum_budget,     LATE_COMMIT, ENUM_BUDGET and DEADLINE flags, and
 _deadline, _overrun             one with an overrun count
 cover_error_<code>              each error code but ENUM_DEADLINE is raised       12 of 12
                                 (twelve points)
+cover_error_enum_deadline       the ENUM_DEADLINE error is raised                 not run
+cover_slot_end_enum_deadline    a SLOT_END record with the ENUM_DEADLINE flag     not run
 cover_mode_repetition,          a job is configured for repetition, puncturing    3 of 3
 _puncturing, _shortening        and shortening
 cover_stream_stall              a stream beat waits for ``tready``                hit
@@ -1746,8 +1786,29 @@ _stream_beat, _slot_closing     answered, with a stream beat offered, and while
                                 a slot closes
 =============================== ================================================= ========
 
-The last column gives the points hit by the run under Results. The plan has no point
-for the ENUM_DEADLINE error or the ENUM_DEADLINE flag of SLOT_END (known issues).
+The last column gives the points hit by the run under Results.
+``cover_error_enum_deadline`` and ``cover_slot_end_enum_deadline`` were added after that
+run and are not in its figures. On the instrumented small testbench (``make tb-build
+BUILD=small COVERAGE=1``), deadline_in_enum alone with seed 47 hit each of them 15 times,
+once for each of its 15 slots cut during enumeration. The changed reset_mid_traffic was
+run alone on the same testbench with seeds 1 to 17, and every seed hit the reset point
+it aims at, once.
+
+=================== ======================= ===============================================
+Seeds               Aim                     Reset points hit
+=================== ======================= ===============================================
+3, 6, 9, 12, 15     record burst in flight  records in flight, and stream beat with seeds 9
+                                            and 12
+1, 4, 7, 10, 13, 16 stream beat             stream beat
+2, 5, 8, 11, 14, 17 slot closing            slot closing, and records in flight with seeds
+                                            8, 11, 14 and 17
+=================== ======================= ===============================================
+
+The six runs aimed at a closing slot ended with exit code 139 after their PASSED line
+and after their coverage file was written, the teardown crash of the coverage build
+(known issues). deadline_in_enum now also drives the tick in the START cycle that the
+run under Results lists as not hit. Whether the branch arm counts it has not been
+checked, because the line and branch figures need the whole ``make coverage`` run.
 
 Results
 ~~~~~~~
