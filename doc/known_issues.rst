@@ -16,16 +16,14 @@ Features not yet built
      - Reason
    * - Mutation runs
      - ``make mutants`` runs the planted faults of the verification chapter (section
-       Mutants), where the result of every fault is listed. On this revision the 32 rows
-       other than m10 and m17 ran as one ``make mutants`` in 39 minutes on two cores of a
-       shared machine and gave 30 kills and two survivors waived as equivalent by
-       argument (m01, m32), on which eqy did not finish. Two survivors without a test or
-       waiver remain, m10 and m17
-       in umt_screen. m10 loads the screen's input registers in every cycle but the start
-       cycle and m17 halves the rate of back-to-back records; css_uss seed 6 does not see
-       either, and no test yet checks the screen's inputs changing during a verdict or
-       the record rate of a multi-RNTI verdict. The whole table, with m10 and m17, has not
-       run as one ``make mutants``. CI runs a reduced set, the
+       Mutants), where the result of every fault is listed. Every one of the 38 rows has a
+       result on the RTL of this revision: 35 kills, m42 proved equivalent by eqy, and two
+       survivors waived as equivalent by argument (m01, m32), on which eqy did not
+       finish. The 32 rows of the first six draws other than m10 and m17 ran as one
+       ``make mutants`` in 39 minutes on two cores of a shared machine. The whole table
+       has not run as one ``make mutants``. The top-level rows ran with the top-level
+       testbench from before a failed assertion ended the test in its FAILED line, and have
+       not been run with the present one. CI runs a reduced set, the
        first killed row of each unit testbench, because every fault needs its own
        testbench build.
    * - Layout
@@ -42,13 +40,12 @@ Targets not measured in full
    * - Target
      - Status
    * - Coverage (``make coverage BUILD=small``)
-     - Measured in the small build only: lines 98.1% and branches 97.0% of ``rtl/``,
-       and 64 of the 67 cover points of the test plan hit. The three reset points were
-       run only in a version that also counted the reset before the first clock, so
-       they are not measured (verification chapter, section Coverage). The large
+     - Measured in the small build only: lines 98.2% and branches 97.0% of ``rtl/``, and
+       all 67 cover points of the test plan hit, with the CI suite and the seven unit
+       testbenches of that revision (verification chapter, section Coverage). The large
        build's coverage has not been run. ``make coverage`` is not part of CI, because
-       its instrumented builds and runs took 6,312 s of wall time on a loaded eight-core
-       machine, which the two-core CI budget cannot hold beside the plain suites.
+       its instrumented builds and runs took 2,832 s of wall time on two cores, which
+       the two-core CI budget cannot hold beside the plain suites.
    * - CI time
      - Measured on an earlier revision only. A clean-clone run of ``.ci/run`` restricted
        to two cores (``taskset -c 0,1``, with every other process on the other six cores)
@@ -166,6 +163,14 @@ Weaknesses
        block through a DPI-C call that prints the simulator's summary and exits without
        tearing the model down. The coverage build keeps the normal teardown, because it
        writes its coverage file there. The cause inside Verilator has not been isolated.
+   * - Scheduler and CORESET arms no test reaches
+     - Five reachable branch arms that ``make coverage BUILD=small`` did not hit are
+       driven by no test. An overrun in the cycle in which the previous slot's SLOT_END
+       is queued and the hold of the enumeration walker and its two stages while the
+       SKIP record queue is full are never driven. A CORESET DURATION of 0 is never written. The
+       interface specification gives DURATION as 1 to 3 and does not say what 0 does,
+       and the RTL reads it as one symbol. The behaviour of these arms rests on reading
+       the RTL.
    * - Sorter latency
      - A selection takes 14 cycles against the architecture's estimate of about 12. The
        decode-time targets are met with it.

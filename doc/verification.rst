@@ -6,8 +6,8 @@ decoding algorithm chapter and the interface specification by engineers who did 
 the RTL. The class-based top-level testbench drives the real ports, plays firmware, and
 compares every record with the model bit for bit and every DCI payload with the payload
 that was encoded. The hardest units also have testbenches of their own: the SCL core at
-engine level, the path-metric sorter and node units, rate recovery, code configuration
-and the scheduler. A FIFO and arbiter testbench covers the library. Formal proofs of the
+engine level, the path-metric sorter and node units, rate recovery, code configuration,
+CRC, screen and the scheduler. A FIFO and arbiter testbench covers the library. Formal proofs of the
 sorter and scheduler are described in their own chapter.
 
 Every test prints one line, ``TEST <name> PASSED`` or ``TEST <name> FAILED: <reason>``.
@@ -22,10 +22,17 @@ on, and a cycle watchdog fails a test that stops making progress.
 A protocol or response error seen by a driver or monitor (the AXI4 write port monitor,
 an AXI4-Lite access that must succeed, a refused CORESET commit, a slot counter that
 differs from the ticks) is written to the error log, and the watchdog process ends the
-run at the next clock with that message as the reason of the FAILED line. A design
-assertion stops the simulator itself, so that run has no TEST line.
-``run_tests.sh`` counts a run without exactly one TEST line, or with a nonzero exit code,
-as failed, and gives the first error line of its log as the reason.
+run at the next clock with that message as the reason of the FAILED line. A failed
+design assertion, or a consistency check of the reference model, prints its ``%Error``
+line and counts in the simulator's error count. The testbench raises the simulator's
+error limit to 1,000 at the start, so the run goes on, and the watchdog process ends it
+at the next clock with a FAILED line that gives the count and points to the first
+``%Error`` line. A run that reaches the limit is stopped by the simulator without a
+TEST line.
+``run_tests.sh`` counts a run as failed when its log has no TEST line or more than one,
+when the TEST line names another test than the one asked for (a misspelt ``+UMT_TEST``
+falls back to blind_slot), or when the exit code is nonzero, and gives the first error
+line of its log as the reason.
 
 
 Reference model and top-level testbench
@@ -194,15 +201,40 @@ clipped             DCIs at 25 dB whose LLRs saturate
 reset_alone         a slot, a reset with the block idle, a read and a write in the first
                     cycle after the reset ends, register values after reset, then a
                     slot that must match the model again
-reset_mid_traffic   a reset while one slot streams and the previous one decodes and
-                    writes records under backpressure, first-cycle accesses, then a
-                    clean slot. The slot sequence is cancelled, not killed, and the
-                    transfer it has in flight is cut by the reset
+reset_mid_traffic   a reset aimed at traffic under backpressure, then first-cycle
+                    accesses and a clean slot. The seed modulo 3 picks a record burst
+                    between its address handshake and its write response, a stream beat
+                    offered, or a slot closing 8 to 14 cycles after a deadline tick of
+                    the test's own that cuts its decodes, see Reset under traffic. The
+                    slot sequence is cancelled, not killed, and the transfer it has in
+                    flight is cut by the reset
 =================== ======================================================================
 
 The decode-time probe is read from ``decode_cycles_q`` and ``decode_cycles_valid_q`` of
 each engine instance, at the hierarchy given by the ``UMT_ENGINE_PATH`` macro of the
 testbench.
+
+Reset under traffic
+~~~~~~~~~~~~~~~~~~~
+
+reset_mid_traffic watches the ports at every clock and resets the block at the clock it
+aims at, so the reset falls before the next one. A burst counts from its address
+handshake to its write response. The burst and the stream beat must be seen at two
+clocks in a row, because the reset cover points of the coverage build (section Cover
+points of the test plan) sample the cycle before the reset falls. The search for a
+burst starts 10 to 1,000 cycles after the tick that starts the first slot's decode, and
+the search for a stream beat at that tick, which finds the second slot's block. The
+reset comes 0 to 7 cycles (burst) or 0 to 60 cycles (stream beat) after the condition is
+first seen, at the first clock from then on at which it holds.
+
+For a closing slot the test shortens the slots to 20,000 cycles, lets the sequence tick
+the start of its last slot, and ticks that slot's deadline 200 to 600 cycles later, while
+its decodes run. The reset comes 8 to 14 cycles after the deadline tick, and the slot
+counts as closing while its SLOT_END record has not been written.
+
+The test fails when its condition is not reached within 60,000 cycles, when the slot
+closes before its deadline or before the reset, and when the condition did not hold at
+the last clock before the reset.
 
 Merge tests
 ~~~~~~~~~~~
@@ -663,30 +695,40 @@ of its second beat, which lets a test place a record relative to a tick.
 Test                   Stimulus and checks
 ====================== ================================================================
 punct_sizes            the punct_bound, punct_al1, punct_al2 and punct_al4 cases. Before
-                       the run the test recomputes validity, N and the rate-matching
-                       mode of every size at every AL with the reference model's code
-                       parameters and fails when the cases lack either side of a step.
-                       Every DCI that the floating-point reference decoded must come
-                       back, and the scoreboard checks its payload
+                       the run the test recomputes the state of every size at every AL
+                       (section Rate-matching boundaries) and fails when the cases lack
+                       either side of a step. Every DCI that the floating-point
+                       reference decoded must come back, and the scoreboard checks its
+                       payload
 repetition_al16        the repetition_al16 and repetition_al16_edges cases (A = 1 to 13,
-                       139 and 140 at AL16), with the same payload check
-deadline_in_enum       the same slot with its deadline every third cycle from 2 cycles
-                       after its start, then at every cycle from 6 before to 8 after the
-                       end of its enumeration, see Deadline in enumeration
+                       139 and 140 at AL16), with the same payload check. The cases must
+                       hold pairs and DCIs decoded by the reference at A = 1 and A = 140
+deadline_in_enum       the same slot with its deadline every third cycle from 4 cycles
+                       after its start, then at every cycle from 7 before to 7 after the
+                       end of its enumeration, and twice in the START cycle, each time
+                       followed by a slot decoded in full, see Deadline in enumeration
 deadline_mid_decode    a slot of ten decodes (the CSS case and a descriptor of A = 100
                        and 140 on three more candidates) with its deadline swept over
                        the slot, then a deadline under output stall with the next
-                       slot's SKIP records waiting, then a slot decoded in full
+                       slot's SKIP records and decodes waiting, then a slot decoded in
+                       full, see Deadline sweep
 tables_rewrite_drain   RNTI pool, RNTI sets and descriptors rewritten and committed for
                        the next slot while the last slot's records are held by an output
-                       stall, with that slot's deadline falling after the new tables
-                       are applied, then the old tables again
+                       stall and at least one of its decodes has not reported its
+                       verdict done (from the verdict probe), with that slot's deadline
+                       falling after the new tables are applied, then the old tables
+                       again
 error_codes            error codes 0 to 6, 10 and 11 in turn
 skip_reasons           one slot for each SKIP reason 1 to 6, 8 and 9
 list_full              a decode list filled exactly, then 2 x NUM_CAND - 1 pairs over
                        NUM_CAND candidates
 enum_budget            exactly 2 x NUM_CAND pairs, then one pair more
 ====================== ================================================================
+
+Every test of the table passes in the small build with its suite seed, each run alone by
+``make test BUILD=small TEST=<test> SEED=<seed>``. After the last change to the class
+(the pre-freeze steps, the DCI sizes of repetition_al16, the engines and the slot after
+the stalled deadline in deadline_mid_decode), the large build has not been run.
 
 Rate-matching boundaries
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -697,6 +739,12 @@ state of a size at one AL is its validity (K <= E), N, the rate-matching mode, t
 pre-freeze limit of TS 38.212 clause 5.4.1.1 and whether that limit removes a position
 that would otherwise carry information. Both sizes of every step in this state are
 taken, together with A = 1 and A = 140.
+
+punct_sizes finds the steps again on its own, from the reference model's code
+parameters, the sub-block interleaver and the reliability sequence: a punctured size is
+bound by the pre-freeze when one of the K most reliable positions left by puncturing
+lies below the limit. The limit is fixed for a given AL while puncturing, so the steps
+are those of validity, N, the mode and this binding.
 
 === ================================ =================================================
 AL  Sizes                            Steps
@@ -731,12 +779,25 @@ checks that:
 * the state of a decode never goes back as the offset grows;
 * ABORT_COUNT equals the ABORT records, and ERR_STATUS and IRQ_STATUS bit 2 stay clear.
 
-Every engine is free at the start, so the first NUM_ENGINES decodes go to engines 0
-upwards. The test fails unless each of them was aborted in setup at one offset, in
-decode at another and finished at a third with its first record written more than 4
-cycles after the deadline, which is taken as a deadline in its verdict stage. It also
-needs an offset with a decode queued behind busy engines. Both ticks are moved alike when the tick is registered at the port, so the
+The engine of every dispatched decode is taken from the job monitor's log, and each
+decode other than one aborted as never dispatched must have exactly one job. Every
+engine is free at the start, so in the first slot decode k of the first NUM_ENGINES goes
+to engine k. The test fails unless every engine of the build had a decode aborted in
+setup at one offset, a decode aborted in decode at another, and at a third a deadline
+that fell while one of its decodes was in the verdict stage. A probe of every engine logs
+each verdict from the cycle its job enters the stage to the cycle it reports done, with
+the job and whether a slot tick came strictly between the two. A decode whose verdict
+took the deadline must end in its records, not in an ABORT record. The test also needs
+an offset with a decode queued behind busy engines. Both ticks are moved alike when the tick is registered at the port, so the
 offsets keep their meaning.
+
+After the sweep, a slot of ten decodes is cut by its deadline while the AXI4 port is
+stalled. The slot started by that tick has the tables of the CSS case, but only its
+CCEs 0 to 7 are streamed, so its two AL8 pairs are skipped as missing and its two AL4
+pairs are decoded, with their records behind the stalled slot's SLOT_END. ABORT_COUNT
+must equal the stalled slot's ABORT records, and the next slot must give no ABORT
+record, at least one SKIP record and a DCI record for each DCI sent on its streamed
+CCEs. A slot of the ten decodes with a distant deadline must then decode in full.
 
 Deadline in enumeration
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -754,6 +815,18 @@ compares every record, and every decode of the slot must be aborted as never
 dispatched. ABORT_COUNT must equal the ABORT records. The test fails unless one deadline
 cut the walk between two pairs, one fell after the last pair but before the end of the
 enumeration and one fell after the end.
+
+The first and the last deadline come 1 cycle after the start, with ``slot_tick_i`` high
+in two consecutive cycles, so the second tick falls in the START cycle of the slot. The
+class's tick helper cannot place them, because the sequencer drops ``slot_tick_i`` for a
+cycle after each pulse, so a variant drives both cycles and keeps the same slot
+bookkeeping. The first pair would be walked in cycle T + 3, so no pair is enumerated.
+The test expects a SLOT_END with the ENUM_DEADLINE flag alone and PAIRS, DECODES,
+SKIPS, ABORTS and MERGED all 0, no other record of the slot, ABORT_COUNT 0, the
+ENUM_DEADLINE error with ERR_FIRST and the error interrupt, and SLOT advanced by both
+ticks. Each of the two is followed by the same slot with its deadline 30,000 cycles after
+its start, which must enumerate every pair and give no ABORT record, and whose records
+the scoreboard compares with the model.
 
 Error codes
 ~~~~~~~~~~~
@@ -1212,8 +1285,8 @@ Unit      Files                                                       Default te
 pm_sort   umt_pm_sort                                                 unit pm_sort
 ratercv   umt_ratercv, umt_ratercv_order, umt_ratercv_scram,          unit ratercv
           umt_ratercv_ybuf
-crc       umt_crc                                                     blind_slot 11
-screen    umt_screen                                                  blind_slot 11
+crc       umt_crc                                                     unit crc
+screen    umt_screen                                                  unit screen
 out       umt_out                                                     ring_full 25
 llr_in    umt_llr_in                                                  stream_framing 24
 sched     umt_sched, umt_sched_enum, umt_sched_merge,                 unit sched
@@ -1304,9 +1377,9 @@ Mutants in CI
 ~~~~~~~~~~~~~
 
 ``.ci/run`` runs ``make mutants MUTANT_SET=ci``, which is m03 (ratercv), m08 (pm_sort),
-m25 (sched), m29 (codecfg) and m33 (nodes). Every row needs a testbench build of its own
-copy besides the reference build of its testbench, and the unit testbenches are the
-cheapest to build, so CI keeps one known kill per unit testbench as a check that the
+m10 (screen), m25 (sched), m29 (codecfg), m33 (nodes) and m41 (crc). Every row needs a testbench
+build of its own copy besides the reference build of its testbench, and the unit
+testbenches are the cheapest to build, so CI keeps one known kill per unit testbench as a check that the
 flow and those testbenches still catch a planted fault. A waived or unrun row is not
 taken, because it would check nothing or could fail CI on a result nobody has seen.
 scl_core has no row in the table, because its only row (m35) left it with its line.
@@ -1314,34 +1387,36 @@ The top-level rows, the other unit rows and the equivalence proofs run only thro
 ``make mutants`` and ``mutants.py prove``, outside CI.
 
 A larger set does not fit the two-core CI time given under Continuous integration. On two
-cores ``.ci/run`` gives the mutant step one lane of one core, where the five rows already
-need ten unit testbench builds, and every top-level row would add a build of the small
-top-level testbench, about four minutes of one core at ``-O0`` on the shared machine
-described under Results.
+cores ``.ci/run`` gives the mutant step one lane of one core, where the seven rows already
+need fourteen unit testbench builds, and every top-level row would add a build of the
+small top-level testbench, about four minutes of one core at ``-O0`` on the shared
+machine described under Results.
 
 Results
 ~~~~~~~
 
-The table holds 34 rows from six draws: seed 1 over pm_sort, ratercv, crc, screen, out
+The table holds 38 rows from seven draws: seed 1 over pm_sort, ratercv, crc, screen, out
 and llr_in (m01 to m20), seed 2 over sched, nodes, codecfg and regs (m21 to m32), seed 3
-over the redesigned node unit (m33, m34), and three control-only draws over every unit,
-seed 4 (m35 to m38), seed 5 (m39) and seed 6 (m40). m22, m24 and m26 left the table
-because the area redesign of the node unit removed their lines, m35 because the step
-pipeline of the SCL core removed its line, and m23 and m36 because they do not build (an
-enum assigned ``'1`` or ``'0``). The control-only draws replaced the control rows that
-had left, so 17 of the 34 rows are control.
+over the redesigned node unit (m33, m34), three control-only draws over every unit, seed
+4 (m35 to m38), seed 5 (m39) and seed 6 (m40), and seed 7 over crc (m41 to m44), drawn
+when the crc unit testbench was added. m22, m24 and m26 left the table because the area
+redesign of the node unit removed their lines, m35 because the step pipeline of the SCL
+core removed its line, and m23 and m36 because they do not build (an enum assigned
+``'1`` or ``'0``). The control-only draws replaced the control rows that had left, so 19
+of the 38 rows are control.
 
-Every row but m10 and m17 was run on this revision with ``make mutants MUTANTS="..."
-MUTANT_JOBS=2 MUTANT_BUILD_JOBS=1``, restricted to two cores of a six-core machine that
-other builds, tests and proofs shared. Before the runs, the old text of every row was
-looked up in the RTL. Seventeen rows (m02, m04, m07, m09, m11, m12, m13, m15, m18, m19,
-m25, m27, m28, m29, m30, m31 and m32) found it on another line than the one recorded,
-with the same text on exactly one line of the file, 1 to 33 lines away. Their lines were
-corrected in the table, so every row now applies on its recorded line.
+The 32 rows of the first six draws other than m10 and m17 were run on the RTL of this
+revision with ``make mutants MUTANTS="..." MUTANT_JOBS=2 MUTANT_BUILD_JOBS=1``,
+restricted to two cores of a six-core machine that other builds, tests and proofs shared.
+Before the runs, the old text of every row was looked up in the RTL. Seventeen rows (m02,
+m04, m07, m09, m11, m12, m13, m15, m18, m19, m25, m27, m28, m29, m30, m31 and m32) found
+it on another line than the one recorded, with the same text on exactly one line of the
+file, 1 to 33 lines away. Their lines were corrected in the table, so every row now
+applies on its recorded line.
 
-The rows were first run in three batches, and then all 32 in one run, whose results
-the table gives. The load is the one-minute load average of the machine, read during
-each run.
+The rows were first run in three batches, and then all 32 in one run, whose results the
+table gives. The load is the one-minute load average of the machine, read during each
+run.
 
 ======================== ====== =========== ======= =====================================
 Run                      Rows   Wall time   Load    Result
@@ -1350,7 +1425,8 @@ unit testbench rows      19     13 min      1 to 8  17 killed, m01 and m32 survi
                                                     (waived)
 top-level rows           13     33 min      4 to 9  11 killed, m11 and m12 did not build
 m11 and m12 again        2      6 min       3 to 6  2 killed
-``MUTANT_SET=ci``        5      4 min       3 to 4  5 killed
+CI set of the first      5      4 min       3 to 4  5 killed
+six draws
 all 32 rows              32     39 min      3 to 7  30 killed, m01 and m32 survived
                                                     (waived)
 ======================== ====== =========== ======= =====================================
@@ -1365,30 +1441,43 @@ rows. In the batches the reference builds took 37 s to 102 s for the unit testbe
 compile job, and the run of all 32 rows reused them. A unit testbench row took 36 s to
 149 s to build and run, and a top-level row 212 s to 328 s.
 
+These runs used the top-level testbench from before a failed assertion ended the test in
+its FAILED line, when Verilator's own stop ended it instead. The RTL and the unit
+testbenches of those rows are the same in this revision. The top-level rows have not
+been run with the present top-level testbench.
+
 In the run of all 32 rows, 30 were killed and two, m01 and m32, survived. No row was
-gone, timed out, crashed or failed to build. Both survivors are equivalent and are the two waivers, each with
-its reason in the table. m01 extends a loop by one iteration that writes only past the
-ends of its arrays, which SystemVerilog and synthesis drop. m32 widens a cast whose extra
-top bit is always 0 and is cut off by the assignment. Neither equivalence has been
-proved. ``mutants.py prove --jobs 1 m01`` split ``umt_ratercv_ybuf`` into 1,482 eqy
-partitions and proved 59 of them, none failing, in 20 minutes before it was stopped. A
-variant of its configuration that merges every partition into one gave a SAT problem of
-5.3 million variables, and yosys was killed after 20 minutes, most likely for memory. For
-m32, eqy was still partitioning ``umt_codecfg`` when it was stopped after 11 minutes. The
-two waivers therefore rest on argument, and no further row may be waived, so any new
-survivor needs a new test.
+gone, timed out, crashed or failed to build. Both survivors are equivalent and are the
+two waivers, each with its reason in the table. m01 extends a loop by one iteration that
+writes only past the ends of its arrays, which SystemVerilog and synthesis drop. m32
+widens a cast whose extra top bit is always 0 and is cut off by the assignment. Neither
+equivalence has been proved. ``mutants.py prove --jobs 1 m01`` split
+``umt_ratercv_ybuf`` into 1,482 eqy partitions and proved 59 of them, none failing, in
+20 minutes before it was stopped. A variant of its configuration that merges every
+partition into one gave a SAT problem of 5.3 million variables, and yosys was killed
+after 20 minutes, most likely for memory. For m32, eqy was still partitioning
+``umt_codecfg`` when it was stopped after 11 minutes. The two waivers therefore rest on
+argument, and no further row may be waived, so any new survivor needs a new test.
 
-m10 and m17, both in umt_screen and judged by css_uss seed 6, were not part of these
-runs. When they were last run they survived, and they have no test yet and no waiver,
-because the two waivers are taken. m10 makes the screen's input registers load in every
-cycle but the start cycle, which changes nothing while the engine holds those inputs
-until the verdict is out. m17 makes the record output free only when the output register
-is empty and the record FIFO is ready, which halves the rate of back-to-back records but
-loses none. Both are listed in the known issues.
+m10 and m17 in umt_screen were not part of these runs. They survived css_uss seed 6 and
+were then given to the screen unit testbench, which changes the inputs sampled at
+``start_i`` in every other cycle and holds ``rec_ready_i`` low from ``start_i`` in one
+job phase. With ``make mutants MUTANTS="m10 m17" MUTANT_JOBS=1 MUTANT_BUILD_JOBS=1``
+(reference build 76 s, run 9 s at ``-O0``) both were killed in their first job, m10
+because no DTX record was offered 8 cycles after ``start_i`` and m17 because ``done_o``
+did not follow the acceptance of the DTX record.
 
-With these results ``MUTANT_SET=ci`` takes m03, m08, m25, m29 and m33, the first killed
-row of each unit testbench, as listed under Mutants in CI, and ``make mutants
-MUTANT_SET=ci`` passed on this revision.
+m41 to m44 in umt_crc were run with ``make mutants MUTANTS="m41 m42 m43 m44"
+MUTANT_JOBS=1 MUTANT_BUILD_JOBS=1`` against the crc unit testbench. m41, m43 and m44
+were killed. m42 survived and is proved equivalent, not waived: ``mutants.py prove
+--jobs 1 m42`` proved all 2,198 eqy partitions of umt_crc equal to the unchanged module
+in 1,057 s.
+
+Over the whole table 35 rows are killed, m42 survived and is proved equivalent, and m01
+and m32 survived and are waived. With these results ``MUTANT_SET=ci`` takes m03, m08,
+m10, m25, m29, m33 and m41, the first killed row of each unit testbench, as listed under
+Mutants in CI. ``make mutants MUTANT_SET=ci`` has not been run with the seven rows. Its
+five rows of the first six draws passed it before m10 and m41 joined the set.
 
 .. list-table::
    :header-rows: 1
@@ -1458,8 +1547,8 @@ MUTANT_SET=ci`` passed on this revision.
      - umt_screen.sv:84
      - invert_cond: ``if (!(start_i)) begin``
      - control
-     - css_uss, seed 6
-     - survived, no test yet
+     - unit screen
+     - killed: job 0 (AL2, one DTX record): no record offered 8 cycles after start_i
    * - m11
      - umt_out.sv:275
      - and_or: ``assign pos = issue_idx_q | pos_mask;``
@@ -1500,8 +1589,9 @@ MUTANT_SET=ci`` passed on this revision.
      - umt_screen.sv:229
      - and_or: ``assign out_free = !rec_valid_q && rec_ready_i;``
      - datapath
-     - css_uss, seed 6
-     - survived, no test yet
+     - unit screen
+     - killed: job 0 (AL2, one DTX record): no done_o in the cycle after the last record
+       was accepted
    * - m18
      - umt_llr_in.sv:343
      - stuck_1: ``cce_zero_q[dec_bank_q]  <= '1;``
@@ -1604,7 +1694,30 @@ MUTANT_SET=ci`` passed on this revision.
      - control
      - stream_framing, seed 24
      - killed: beats with no start-of-block give ERR_STATUS 000, expected 040
-
+   * - m41
+     - umt_crc.sv:64
+     - invert_cond: ``if (!(start_i)) begin``
+     - control
+     - unit crc
+     - killed: 87766 errors, first: job 0 A 128 K 152 at done: best overall metric 718655, expected 775
+   * - m42
+     - umt_crc.sv:272
+     - relation: ``for (int unsigned rnti = 0; rnti <= NUM_RNTI; rnti++) begin``
+     - control
+     - unit crc
+     - survived, proved equivalent by eqy
+   * - m43
+     - umt_crc.sv:293
+     - stuck_1: ``assign payload_o = '1;``
+     - datapath
+     - unit crc
+     - killed: 9459 errors, first: job 1 A 89 K 113: payload of slot 2 is all ones
+   * - m44
+     - umt_crc.sv:137
+     - stuck_1: ``k_kept_q   <= '1;``
+     - datapath
+     - unit crc
+     - killed: 45592 errors, first: job 2 A 36 K 60 at done: match 0000, expected 2000
 
 Coverage
 --------
@@ -1682,74 +1795,111 @@ share a name prefix (``records_cg``, ``pairs_cg``). Verilator merges the counts 
 cover properties that come from one line of a generate loop, so every cover property is
 written on a line of its own.
 
-=============================== ===========================================================
-Point                           Hit when
-=============================== ===========================================================
-records_cg.record_type          the writer takes a DCI, DTX, SKIP, ABORT and SLOT_END
-                                record (five bins)
-records_cg.dci_al               a DCI record at AL1, AL2, AL4, AL8 and AL16
-records_cg.skip_reason          a SKIP record with each reason 1 to 9
-records_cg.abort_stage          an ABORT record of a decode still queued, in setup and in
-                                decode, so the deadline meets each engine stage
-pairs_cg.size                   a pair of the first and of the second DCI size of a
-                                descriptor enters the merge stage
-cover_merge_miss, _hit          a pair opens a new decode, and a pair joins an existing one
-cover_dci_more_descriptors      a DCI record whose RNTI was also asked for by another
-                                descriptor's pair
-cover_dci_al16_small            a DCI record at AL16 with at most 24 payload bits
-cover_dtx_metric, _mean,        a DTX record failing the metric, mean magnitude, zero
-_zero, _balance                 fraction and sign balance tests
-cover_slot_end_plain            a SLOT_END record with decodes and no flag
-cover_slot_end_no_tables,       a SLOT_END record with the NO_TABLES, LATE_COMMIT,
-_late_commit, _enum_budget,     ENUM_BUDGET and DEADLINE flags, and one with an overrun
-_deadline, _overrun             count
-cover_error_<code>              each of the twelve error codes is raised
-cover_mode_repetition,          a job is configured for repetition, puncturing and
-_puncturing, _shortening        shortening
-cover_stream_stall              a stream beat waits for ``tready``
-cover_aw_stall, cover_w_stall   the AXI4 address or data channel waits for its ready
-cover_engine_held               an engine's record waits for the writer
-cover_ring_full                 records wait with no free space in the ring
-cover_burst_ring_end, _page_end a burst is cut at the ring end and at a 4 KB boundary
-cover_write_error               an AXI4 write response with an error
-cover_axil_write_error,         an AXI4-Lite write or read answered with an error
-cover_axil_read_error
-cover_table_write_closing       a table is written while the previous slot is closing
-cover_reset_records_in_flight,  a reset arrives with records issued but not answered,
-_stream_beat, _slot_closing     with a stream beat offered, and while a slot closes
-=============================== ===========================================================
+=============================== ================================================= ========
+Point                           Hit when                                          Small
+                                                                                  build
+=============================== ================================================= ========
+records_cg.record_type          the writer takes a DCI, DTX, SKIP, ABORT and      5 of 5
+                                SLOT_END record (five bins)
+records_cg.dci_al               a DCI record at AL1, AL2, AL4, AL8 and AL16       5 of 5
+records_cg.skip_reason          a SKIP record with each reason 1 to 9             9 of 9
+records_cg.abort_stage          an ABORT record of a decode still queued, in      3 of 3
+                                setup and in decode, so the deadline meets each
+                                engine stage
+pairs_cg.size                   a pair of the first and of the second DCI size    2 of 2
+                                of a descriptor enters the merge stage
+cover_merge_miss, _hit          a pair opens a new decode, and a pair joins an    2 of 2
+                                existing one
+cover_dci_more_descriptors      a DCI record whose RNTI was also asked for by     hit
+                                another descriptor's pair
+cover_dci_al16_small            a DCI record at AL16 with at most 24 payload      hit
+                                bits
+cover_dtx_metric, _mean,        a DTX record failing the metric, mean             4 of 4
+_zero, _balance                 magnitude, zero fraction and sign balance tests
+cover_slot_end_plain            a SLOT_END record with decodes and no flag        hit
+cover_slot_end_no_tables,       a SLOT_END record with the NO_TABLES,             5 of 5
+_late_commit, _enum_budget,     LATE_COMMIT, ENUM_BUDGET and DEADLINE flags, and
+_deadline, _overrun             one with an overrun count
+cover_error_<code>              each error code but ENUM_DEADLINE is raised       12 of 12
+                                (twelve points)
+cover_error_enum_deadline       the ENUM_DEADLINE error is raised                 not run
+cover_slot_end_enum_deadline    a SLOT_END record with the ENUM_DEADLINE flag     not run
+cover_mode_repetition,          a job is configured for repetition, puncturing    3 of 3
+_puncturing, _shortening        and shortening
+cover_stream_stall              a stream beat waits for ``tready``                hit
+cover_aw_stall, cover_w_stall   the AXI4 address or data channel waits for its    2 of 2
+                                ready
+cover_engine_held               an engine's record waits for the writer           hit
+cover_ring_full                 records wait with no free space in the ring       hit
+cover_burst_ring_end, _page_end a burst is cut at the ring end and at a 4 KB      2 of 2
+                                boundary
+cover_write_error               an AXI4 write response with an error              hit
+cover_axil_write_error,         an AXI4-Lite write or read answered with an       2 of 2
+cover_axil_read_error           error
+cover_table_write_closing       a table is written while the previous slot is     hit
+                                closing
+cover_reset_records_in_flight,  a reset arrives with records issued but not       3 of 3
+_stream_beat, _slot_closing     answered, with a stream beat offered, and while
+                                a slot closes
+=============================== ================================================= ========
+
+The last column gives the points hit by the run under Results.
+``cover_error_enum_deadline`` and ``cover_slot_end_enum_deadline`` were added after that
+run and are not in its figures. On the instrumented small testbench (``make tb-build
+BUILD=small COVERAGE=1``), deadline_in_enum alone with seed 47 hit each of them 15 times,
+once for each of its 15 slots cut during enumeration. The changed reset_mid_traffic was
+run alone on the same testbench with seeds 1 to 17, and every seed hit the reset point
+it aims at, once.
+
+=================== ======================= ===============================================
+Seeds               Aim                     Reset points hit
+=================== ======================= ===============================================
+3, 6, 9, 12, 15     record burst in flight  records in flight, and stream beat with seeds 9
+                                            and 12
+1, 4, 7, 10, 13, 16 stream beat             stream beat
+2, 5, 8, 11, 14, 17 slot closing            slot closing, and records in flight with seeds
+                                            8, 11, 14 and 17
+=================== ======================= ===============================================
+
+The six runs aimed at a closing slot ended with exit code 139 after their PASSED line
+and after their coverage file was written, the teardown crash of the coverage build
+(known issues). deadline_in_enum now also drives the tick in the START cycle that the
+run under Results lists as not hit. Whether the branch arm counts it has not been
+checked, because the line and branch figures need the whole ``make coverage`` run.
 
 Results
 ~~~~~~~
 
-``make coverage BUILD=small`` was run once at ``JOBS=2`` on a machine shared with
-several other builds, with an earlier version of the three reset cover points, and
-passed. Every top-level test of the small CI suite and all seven unit testbenches left
-a coverage file (the three known failures of the small build ran to their verdicts).
-The large build's coverage has not been run, and its instrumented testbench has not
-been built.
+``make coverage BUILD=small JOBS=2`` was run on the present revision, restricted to two
+cores with ``taskset``, and passed. It ran the 36 top-level tests of the small CI suite
+and the seven unit testbenches then listed in ``dv/unit/units.txt`` (fifo, ratercv,
+codecfg, sched, pm_sort, nodes and scl_core). Every run passed and left its coverage
+file. Unit testbenches added to that list after this run are not in these figures. The
+large build's coverage has not been run, and its instrumented testbench has not been
+built.
 
 ========================================== ========================= ==========
 Figure                                     Result                    Target
 ========================================== ========================= ==========
-lines of ``rtl/``, small build             3,484 of 3,550 (98.1%)    90%
-branches of ``rtl/``, small build          1,323 of 1,364 (97.0%)    90%
-test plan cover points, small build        64 of 67 hit, 3 not       all
-                                           measured
-design cover points (``UMT_COVER``)        19 of 22 hit
+lines of ``rtl/``, small build             3,544 of 3,610 (98.2%)    90%
+branches of ``rtl/``, small build          1,348 of 1,390 (97.0%)    90%
+test plan cover points, small build        67 of 67 hit              all
+design cover points (``UMT_COVER``)        20 of 23 hit
 lines and branches excluded                138 lines, 82 branches
 ========================================== ========================= ==========
 
-The three reset cover points (``cover_reset_records_in_flight``, ``_stream_beat`` and
-``_slot_closing``) counted, in that run, the reset before the first clock as well,
-which meets random state. Every test that hit them hit them exactly once, so the hits
-may all come from that first reset. They now count only a reset after a clock out of
-reset, and this version has not been run, so the three points are counted as not
-measured. The design cover points that were not hit are ``read_contention`` in
-umt_llr_in (needs two engines) and ``count_with_clear`` and ``error_with_clear`` in
-umt_regs_status. Every other cover point was hit.
+The three reset points now count only a reset after a clock out of reset, and each was
+hit once, by reset_mid_traffic_regs. reset_mid_traffic (seed 9) hit none of them, so
+its one reset, placed at random up to 20,000 cycles into the second slot, met no record
+in flight, no stream beat and no closing slot. Points
+hit exactly once are the reset points, ``cover_error_enum_budget``,
+``cover_slot_end_enum_budget`` and the CLASS_BUDGET bin of ``skip_reason``. The design
+cover points that were not hit are ``read_contention`` in umt_llr_in (needs two
+engines) and ``count_with_clear`` and ``error_with_clear`` in umt_regs_status.
 
-These lines and branches were not hit:
+These lines and branches were not hit. A branch arm is listed when its lines are hit
+elsewhere or it has none of its own (an absent ``else`` or one side of a conditional
+operator).
 
 ======================= ================================================================
 File                    Not hit
@@ -1757,21 +1907,47 @@ File                    Not hit
 umt_ratercv_scram       the Gold-sequence step functions, which only compute
                         localparams at elaboration (24 lines)
 umt_engine              the arms of ``code_log2`` and ``code_mode``, which end in
-                        ``return``
+                        ``return`` (8 lines); the saturating arm of the reported
+                        metric and of the decode-time and verdict-time counters
 umt_codecfg             the arms of ``classify`` and of the mode case in the frozen-bit
                         function, which end in ``return``; the second pre-freeze rule of
                         puncturing (E below 3N/4); the lower clamp of the code size;
-                        the sub-block check function
-umt_nodes_pattern       the arms of ``pattern_mask``, which end in ``return``
-umt_crc                 ``pattern_entry``, which only computes localparams
+                        the sub-block check function (13 lines)
+umt_nodes_pattern       the arms of ``pattern_mask``, which end in ``return`` (2 lines)
+umt_crc                 ``pattern_entry``, which only computes localparams (4 lines)
 umt_scl_core            the saturation of the metric offset and of a path metric after
-                        a rate-0 node
+                        a rate-0 node (4 lines)
 umt_scl_ctrl            the ``default`` arms of the state case and of the node class
-                        case
-six other files         one ``default`` arm each, of a case on a state or a register
-                        word, in umt_llr_in, umt_ratercv, umt_regs_tables,
-                        umt_sched_close, umt_sched_dispatch and umt_screen
+                        case (4 lines)
+umt_scl_pe              the out-of-range arms of the two lane checks of the channel
+                        read. The first check holds for every chunk in both builds, and
+                        the second fails only for a chunk past the root's size at
+                        N = 128 or 256, which the controller never issues.
+umt_sched               the arm in which a second tick arrives in the START cycle, and
+                        an overrun in the cycle in which the previous slot's SLOT_END
+                        is queued
+umt_sched_enum          the hold arms of the walker and of both pipeline stages, taken
+                        only while the SKIP record queue is full
+umt_ratercv_order       a CORESET DURATION of 0, which is read as one symbol
+seven other files       one ``default`` arm each, of a case on a state or a register
+                        word, in umt_llr_in, umt_ratercv, umt_sched_close,
+                        umt_sched_dispatch and umt_screen, and two in umt_regs_tables
+                        (8 lines)
 ======================= ================================================================
+
+The missed lines are the same as in the previous run, on the RTL from before the
+scheduler's size parameters, the deadline during enumeration and the SCL core's step
+pipeline. The new branch arm is the tick in the START cycle in umt_sched, which came
+with the deadline during enumeration. The single info-bit leaf of umt_scl_core, which
+the step pipeline moved into the proposal load, is hit by the scl_core unit testbench
+only. Such a leaf needs an info bit whose partner of higher index is frozen, and none
+of the 644 valid (AL, A) codes of the specification has one (checked with the
+frozen-set function of ``dv/scripts/gen_tables.py``), so no top-level decode meets it.
+The tick in the START cycle, the overrun in the closing cycle, a full SKIP record queue
+and a DURATION of 0 are reachable, and no test aims at them (known issues). Every other
+line or arm listed is elaboration-only, a ``return`` arm that Verilator does not count,
+a ``default`` arm, an arm the build's constants never select, or a saturation limit that
+no test reaches.
 
 Verilator 5.052 does not count an arm whose only statement is ``return``: in a small
 module whose function returns from each case item, every item stayed at zero while the
@@ -1780,12 +1956,12 @@ The counts also include the evaluation of combinational logic from the random in
 state before the first reset, so a point can be hit once by that alone. Neither the
 ``default`` arms nor the elaboration-only functions are excluded.
 
-The run took 6,312 s of wall time with the instrumented top-level testbench already
-built, on a machine with a load average of 25 to 40 on eight cores. Of that, the
-top-level runs took 1,263 s one after another, and the unit testbench builds took most
-of the rest (34 s to 2,356 s each, nodes and scl_core the longest). decode_time used 24.5 s of CPU time instrumented, against the 14.3 s of
-the plain testbench given in the README under a different load. The instrumented small
-testbench took 766 s of wall time to build.
+The run took 2,832 s of wall time and 1,970 s of CPU time, with the one-minute load
+average of the six-core machine between 2.8 and 9.7. The instrumented top-level
+testbench took 783 s to build, the unit testbenches 18 s to 390 s each (nodes and
+scl_core the longest), the top-level runs 869 s one after another and the unit runs
+21 s. decode_time used 35.5 s of CPU time instrumented, against the 20.1 s of the plain
+testbench given in the README at a similar load.
 
 Continuous integration
 ----------------------
@@ -1811,8 +1987,8 @@ CI must finish within 90 minutes on two cores and 45 minutes on eight. The whole
 of both builds took 28 minutes on eight cores, so the CI suites were cut. Both builds
 run the same fixed-point algorithm and the same register, stream and ring logic, so
 the large build's CI suite keeps the tests whose outcome depends on four engines
-(decoding, merging, record order, deadlines, ring and reset under traffic) and the small
-build runs every test. blind_slot seed 11 of the small build is run by the README
+(decoding, merging, record order, deadlines, ring and reset under traffic) and the five
+corner cases of the requirements, and the small build runs every test. blind_slot seed 11 of the small build is run by the README
 command. The tests that left a CI suite are listed in ``dv/tests/full_<build>.txt``,
 and ``make test-full BUILD=<build>`` runs them together with the CI suite.
 

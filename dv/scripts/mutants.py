@@ -22,8 +22,8 @@ UNITS = {
     "pm_sort": (["umt_pm_sort.sv"], "unit pm_sort"),
     "ratercv": (["umt_ratercv.sv", "umt_ratercv_order.sv", "umt_ratercv_scram.sv",
                  "umt_ratercv_ybuf.sv"], "unit ratercv"),
-    "crc": (["umt_crc.sv"], "blind_slot 11"),
-    "screen": (["umt_screen.sv"], "blind_slot 11"),
+    "crc": (["umt_crc.sv"], "unit crc"),
+    "screen": (["umt_screen.sv"], "unit screen"),
     "out": (["umt_out.sv"], "ring_full 25"),
     "llr_in": (["umt_llr_in.sv"], "stream_framing 24"),
     "sched": (["umt_sched.sv", "umt_sched_enum.sv", "umt_sched_merge.sv", "umt_sched_dispatch.sv",
@@ -381,9 +381,18 @@ def judge(text, returncode):
     """
     lines = [line for line in text.splitlines() if re.match(r"TEST \S+ (PASSED|FAILED)", line)]
     failed = [line for line in lines if " FAILED" in line]
-    if failed:
-        return "failed", failed[0].split(": ", 1)[-1]
+    first_error = re.search(r"^(?:\[\d+\] )?%Error: (.*)$", text, re.MULTILINE)
     assertion = re.search(r"Assertion failed in (\S+?):", text)
+
+    # the top-level testbench counts assertion errors and names the first one only by
+    # pointing at it, so that line becomes the detail
+    if failed:
+        detail = failed[0].split(": ", 1)[-1]
+        if "first %Error line" in detail and first_error:
+            named = re.search(r"Assertion failed in (\S+?):", first_error.group(1))
+            cause = f"assertion {named.group(1)} failed" if named else first_error.group(1)
+            detail = f"{cause} ({detail.split(', the first %Error line')[0]})"
+        return "failed", detail
     if assertion:
         return "failed", f"assertion {assertion.group(1)} failed"
     if len(lines) == 1 and returncode == 0:

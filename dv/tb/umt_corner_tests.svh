@@ -1,12 +1,15 @@
 `ifndef UMT_CORNER_TESTS_SVH
 `define UMT_CORNER_TESTS_SVH
 
-// what became of each decode of one slot: an ABORT stage or done, and for a done decode
-// the cycle of its first record after the deadline
+// what became of each decode of one slot: an ABORT stage or done, for a done decode the
+// cycle of its first record after the deadline, the engine that took its job (-1 for
+// none), and whether the deadline came while its verdict ran
 class umt_deadline_point;
   longint unsigned offset;
   int state[$];
   longint unsigned written[$];
+  int engine[$];
+  bit in_verdict[$];
 endclass
 
 class umt_corner_tests extends umt_dir_tests;
@@ -150,11 +153,35 @@ class umt_corner_tests extends umt_dir_tests;
     end
   endfunction
 
-  // validity, N and rate-matching mode of a size
+  // whether the pre-freeze of a punctured code (below ceil(3N/4 - E/2) when E >= 3N/4,
+  // otherwise below ceil(9N/16 - E/4)) takes a position that would carry information
+  static function bit prefreeze_binds(int unsigned size, umt_pkg::al_e al);
+    umt_scl_model::code_t code = umt_scl_model::code_params(size, al);
+    bit punctured[umt_pkg::MAX_N];
+    int limit;
+    int unsigned taken = 0;
+    if (code.mode != umt_pkg::RM_PUNCTURING || code.k > code.e) return 1'b0;
+    foreach (punctured[i]) punctured[i] = 1'b0;
+    for (int unsigned m = 0; m < code.n - code.e; m++)
+      punctured[umt_scl_model::subblock_index(code.n, m)] = 1'b1;
+    if (4 * code.e >= 3 * code.n) limit = (3 * int'(code.n) - 2 * int'(code.e) + 3) / 4;
+    else limit = (9 * int'(code.n) - 4 * int'(code.e) + 15) / 16;
+
+    // the k most reliable positions that puncturing leaves
+    for (int i = umt_pkg::MAX_N - 1; i >= 0 && taken < code.k; i--) begin
+      int unsigned position = umt_model_tables::RELIABILITY[i];
+      if (position >= code.n || punctured[position]) continue;
+      if (int'(position) < limit) return 1'b1;
+      taken++;
+    end
+    return 1'b0;
+  endfunction
+
+  // validity, N, rate-matching mode and pre-freeze of a size
   static function int unsigned rate_match_state(int unsigned size, umt_pkg::al_e al);
     umt_scl_model::code_t code = umt_scl_model::code_params(size, al);
     if (code.k > code.e) return 0;
-    return 1 + 4 * code.n_log2 + int'(code.mode);
+    return 2 * (1 + 4 * code.n_log2 + int'(code.mode)) + int'(prefreeze_binds(size, al));
   endfunction
 
   task automatic punct_sizes();
@@ -167,7 +194,7 @@ class umt_corner_tests extends umt_dir_tests;
     load_prefix("punct_al4", slots);
     if (failed) return;
 
-    // both sides of every step in validity, N and mode are in the cases
+    // both sides of every step in validity, N, mode and pre-freeze are in the cases
     foreach (slots[i]) slot_pairs(slots[i], pairs);
     for (int al = 0; al <= 4; al++) begin
       for (int unsigned size = umt_pkg::MIN_A; size < umt_pkg::MAX_A; size++) begin
@@ -188,6 +215,8 @@ class umt_corner_tests extends umt_dir_tests;
   task automatic repetition_al16();
     umt_slot_txn slots[$];
     bit pairs[int unsigned];
+    bit sent_smallest = 1'b0;
+    bit sent_largest = 1'b0;
     load_prefix("repetition_al16", slots);
     load_prefix("repetition_al16_edges", slots);
     if (failed) return;
@@ -202,6 +231,17 @@ class umt_corner_tests extends umt_dir_tests;
     if (!pairs.exists({8'(umt_pkg::MIN_A), 3'(umt_pkg::AL16)}) ||
         !pairs.exists({8'(umt_pkg::MAX_A), 3'(umt_pkg::AL16)}))
       fail("repetition cases lack the smallest or the largest size at AL16");
+
+    // a DCI that the float reference decoded at each end
+    foreach (slots[i]) begin
+      foreach (slots[i].tx[t]) begin
+        if (!slots[i].tx[t].ref_ok) continue;
+        if (slots[i].tx[t].dci_size == umt_pkg::MIN_A) sent_smallest = 1'b1;
+        if (slots[i].tx[t].dci_size == umt_pkg::MAX_A) sent_largest = 1'b1;
+      end
+    end
+    if (!sent_smallest || !sent_largest)
+      fail("repetition cases send no DCI of the smallest or the largest size at AL16");
     if (failed) return;
     run_case_slots(slots);
   endtask
@@ -725,6 +765,56 @@ class umt_corner_tests extends umt_dir_tests;
       if (point.state[k] < 0) fail($sformatf("slot %0d: decode %0d gave no record", slot, k));
   endfunction
 
+  static function logic [31:0] job_key(umt_pkg::job_t job);
+    return {3'(job.desc), 8'(job.first_cce), 3'(job.al), 8'(job.dci_size), 10'd0};
+  endfunction
+
+  // the engine of each decode's job, from the job monitor's log; a decode aborted as
+  // never dispatched has no job, and every other decode has exactly one
+  function void slot_engines(int unsigned slot, logic [31:0] keys[$], umt_deadline_point point);
+    umt_job_entry_t jobs[$];
+    umt_verdict_entry_t verdicts[$];
+    int jobs_of[$];
+    point.engine.delete();
+    point.in_verdict.delete();
+    foreach (keys[k]) begin
+      point.engine.push_back(-1);
+      point.in_verdict.push_back(1'b0);
+      jobs_of.push_back(0);
+    end
+    umt_job_log::select(slot, jobs);
+    foreach (jobs[j]) begin
+      logic [31:0] key = job_key(jobs[j].job);
+      int index = -1;
+      foreach (keys[k]) if (keys[k] == key) index = k;
+      if (index < 0) begin
+        fail($sformatf("slot %0d: job of no decode on engine %0d", slot, jobs[j].engine));
+        continue;
+      end
+      point.engine[index] = int'(jobs[j].engine);
+      jobs_of[index]++;
+    end
+    foreach (keys[k]) begin
+      if (point.state[k] == umt_pkg::ABORT_QUEUED && jobs_of[k] != 0)
+        fail($sformatf("slot %0d: decode %0d aborted as never dispatched has a job", slot, k));
+      if (point.state[k] != umt_pkg::ABORT_QUEUED && jobs_of[k] != 1)
+        fail($sformatf("slot %0d: decode %0d has %0d jobs", slot, k, jobs_of[k]));
+    end
+
+    // a verdict the deadline fell into must end in the decode's records
+    umt_job_log::select_verdicts(slot, verdicts);
+    foreach (verdicts[v]) begin
+      if (!verdicts[v].ticked) continue;
+      foreach (keys[k]) begin
+        if (keys[k] != job_key(verdicts[v].job)) continue;
+        point.in_verdict[k] = 1'b1;
+        if (point.state[k] != STATE_DONE)
+          fail($sformatf("slot %0d: decode %0d was in its verdict at the deadline but gave ABORT stage %0d",
+                         slot, k, point.state[k]));
+      end
+    end
+  endfunction
+
   // one slot of the victim tables whose deadline follows its start by about offset cycles
   task automatic deadline_slot(umt_slot_txn tables, umt_slot_txn base, longint unsigned offset,
                                logic [31:0] keys[$], output umt_deadline_point point);
@@ -747,6 +837,7 @@ class umt_corner_tests extends umt_dir_tests;
     point.offset = port_tick - start;
     settle();
     slot_outcome(victim, keys, port_tick, point);
+    slot_engines(victim, keys, point);
     foreach (point.state[k]) if (point.state[k] >= 0 && point.state[k] != STATE_DONE) expected_aborts++;
     rd(umt_pkg::REG_ABORT_COUNT, aborts);
     if (aborts != expected_aborts)
@@ -759,7 +850,11 @@ class umt_corner_tests extends umt_dir_tests;
   task automatic deadline_mid_decode();
     umt_slot_txn base;
     umt_slot_txn tables;
-    umt_slot_txn skips;
+    umt_slot_txn skips = new();
+    byte part[$];
+    umt_dci_tx part_tx[$];
+    int unsigned stalled_slot;
+    int unsigned next_slot;
     logic [31:0] keys[$];
     umt_deadline_point calibration;
     umt_deadline_point points[$];
@@ -802,6 +897,10 @@ class umt_corner_tests extends umt_dir_tests;
       if (calibration.state[k] != STATE_DONE) fail($sformatf("calibration decode %0d aborted", k));
       done_at.push_back(calibration.offset + calibration.written[k]);
       if (done_at[k] > last_done) last_done = done_at[k];
+
+      // every engine is free at the start, so decode k of the first round goes to engine k
+      if (k < int'(engines) && calibration.engine[k] != k)
+        fail($sformatf("calibration decode %0d ran on engine %0d", k, calibration.engine[k]));
     end
     if (failed) return;
     $display("deadline_mid_decode: %0d decodes, last record %0d cycles after the start", pairs,
@@ -864,16 +963,17 @@ class umt_corner_tests extends umt_dir_tests;
         fail($sformatf("deadline %0d: %0d decodes aborted in setup and %0d in decode",
                        point.offset, in_setup, in_decode));
 
-      // coverage: each first-round decode runs on its own engine
+      // coverage per engine, as the job monitor saw the dispatch
       foreach (point.state[k]) begin
-        if (k < int'(engines)) begin
-          if (point.state[k] == STATE_DONE && point.written[k] > 4) seen[8*k+STATE_DONE] = 1'b1;
-          else if (point.state[k] != STATE_DONE) seen[8*k+point.state[k]] = 1'b1;
+        int engine = point.engine[k];
+        if (engine >= 0) begin
+          if (point.in_verdict[k]) seen[8*engine+STATE_DONE] = 1'b1;
+          else if (point.state[k] != STATE_DONE) seen[8*engine+point.state[k]] = 1'b1;
         end
         if (point.state[k] == umt_pkg::ABORT_QUEUED && dispatched > 0) queued_behind = 1'b1;
       end
     end
-    for (int e = 0; e < int'(engines); e++) begin
+    for (int e = 0; e < umt_pkg::NUM_ENGINES; e++) begin
       if (!seen.exists(8 * e + umt_pkg::ABORT_SETUP))
         fail($sformatf("engine %0d never aborted in setup", e));
       if (!seen.exists(8 * e + umt_pkg::ABORT_DECODE))
@@ -884,8 +984,12 @@ class umt_corner_tests extends umt_dir_tests;
     if (!queued_behind) fail("no decode was left queued behind busy engines");
     if (failed) return;
 
-    // under output stall, with the next slot's SKIP records waiting behind the aborts
-    skips = skip_tables(4);
+    // under output stall, with the next slot's SKIP records and decodes waiting behind
+    // the aborts; that slot streams CCEs 0 to 7 only, so its AL8 candidates are skipped
+    copy_tables(skips, base);
+    part = base.stream_llr[0];
+    part = part[0:8*umt_pkg::LLRS_PER_CCE-1];
+    foreach (base.tx[t]) if (base.tx[t].first_cce + (1 << int'(base.tx[t].al)) <= 8) part_tx.push_back(base.tx[t]);
     settle();
     write_tables(tables, 1'b0);
     wr_expect(umt_pkg::REG_COMMIT, 32'((env.seq.hw_slot + 1) % 65536), 0, "early COMMIT");
@@ -897,20 +1001,46 @@ class umt_corner_tests extends umt_dir_tests;
     wr_expect(umt_pkg::REG_COMMIT, 32'((env.seq.hw_slot + 1) % 65536), 0, "early COMMIT");
     tables_for[(env.seq.hw_slot+1)%65536] = skips;
     wait_ticks_apart(600);
+    stalled_slot = filling.slot;
     tick_slot();
+    next_slot = filling.slot;
+    filling.tx = part_tx;
+    send_cell(0, part);
     wait_cycles($urandom_range(400, 100));
     env.mem.stall = 1'b1;
     wait_ticks_apart(int'(done_at[pairs/2]));
     tick_slot();
     wait_cycles($urandom_range(3000, 500));
     env.mem.stall = 1'b0;
-    wait_ticks_apart(6000);
+    wait_ticks_apart(12000);
     tick_slot();
     settle();
     rd(umt_pkg::REG_ABORT_COUNT, aborts);
     if (aborts == 0) fail("no decode aborted under output stall");
     wr_expect(umt_pkg::REG_ABORT_COUNT, 0, 0, "ABORT_COUNT clear");
     expect_error(-1, "deadline under output stall");
+
+    // the slot started by that deadline decodes in full and writes its SKIP records
+    begin
+      int unsigned stalled_aborts = 0;
+      int unsigned next_aborts = 0;
+      int unsigned next_skips = 0;
+      int unsigned next_dcis = 0;
+      foreach (port_rec[i]) begin
+        umt_pkg::rec_hdr_t hdr = header(port_rec[i]);
+        if (int'(hdr.slot) == stalled_slot && hdr.rec_type == umt_pkg::REC_ABORT) stalled_aborts++;
+        if (int'(hdr.slot) != next_slot) continue;
+        if (hdr.rec_type == umt_pkg::REC_ABORT) next_aborts++;
+        if (hdr.rec_type == umt_pkg::REC_SKIP) next_skips++;
+        if (hdr.rec_type == umt_pkg::REC_DCI) next_dcis++;
+      end
+      if (stalled_aborts != aborts)
+        fail($sformatf("deadline under output stall: ABORT_COUNT %0d, %0d ABORT records", aborts,
+                       stalled_aborts));
+      if (next_aborts != 0 || next_skips == 0 || next_dcis < part_tx.size())
+        fail($sformatf("slot after the stalled deadline: %0d ABORT, %0d SKIP and %0d DCI records for %0d DCIs sent",
+                       next_aborts, next_skips, next_dcis, part_tx.size()));
+    end
 
     // the next slot decodes in full
     begin
@@ -946,18 +1076,50 @@ class umt_corner_tests extends umt_dir_tests;
     walk = next - 2;
   endfunction
 
+  // two ticks in consecutive cycles, which tick_slot cannot give because the sequencer's
+  // tick drops slot_tick_i for a cycle after each pulse; the bookkeeping is tick_slot's
+  task automatic tick_twice(output bit both_seen);
+    @(posedge sif.clk);
+    sif.slot_tick <= 1'b1;
+    @(posedge sif.clk);
+    both_seen = sif.slot_tick;
+    count_tick();
+    @(posedge sif.clk);
+    both_seen &= sif.slot_tick;
+    sif.slot_tick <= 1'b0;
+    count_tick();
+  endtask
+
+  function void count_tick();
+    env.seq.cycles_since_tick = 0;
+    env.seq.hw_slot = (env.seq.hw_slot + 1) % (1 << umt_pkg::SLOT_W);
+    closed = filling;
+    if (coreset_slot >= 0 && env.seq.hw_slot == coreset_slot) begin
+      working = coreset_next;
+      coreset_slot = -1;
+    end
+    filling = new_slot();
+    register_closed();
+  endfunction
+
   // one slot of the tables with its deadline about offset cycles after its start; a
-  // deadline before the end of the enumeration cuts the walk
+  // deadline before the end of the enumeration cuts the walk, and an offset of 1 places
+  // the deadline in the START cycle
   task automatic enum_deadline_slot(umt_slot_txn tables, umt_slot_txn base, longint unsigned offset,
                                     int unsigned pair_cycles[$], int unsigned walk,
                                     output longint unsigned measured, output bit cut,
-                                    output int unsigned pairs_seen);
+                                    output int unsigned pairs_seen,
+                                    output int unsigned abort_records);
     int unsigned victim;
     longint unsigned start;
     logic [31:0] aborts;
-    int unsigned abort_records = 0;
+    logic [31:0] slot_value;
     int unsigned min_pairs = 0;
     int unsigned max_pairs = 0;
+    int unsigned other_records = 0;
+    bit slot_end_seen = 1'b0;
+    umt_pkg::rec_slot_end_t slot_end;
+    abort_records = 0;
     settle();
     port_rec.delete();
     port_rec_cycle.delete();
@@ -965,11 +1127,22 @@ class umt_corner_tests extends umt_dir_tests;
     send_case(base);
     wait_ticks_apart(300);
     victim = filling.slot;
-    tick_slot();
-    start = port_tick;
-    wait_ticks_apart(int'(offset));
-    tick_slot();
-    measured = port_tick - start;
+    if (offset == 1) begin
+      bit both_seen;
+      tick_twice(both_seen);
+      if (!both_seen) fail("slot_tick_i was not high in two consecutive cycles");
+      measured = 1;
+      rd(umt_pkg::REG_SLOT, slot_value);
+      if (int'(slot_value[umt_pkg::SLOT_W-1:0]) != env.seq.hw_slot)
+        fail($sformatf("SLOT is %0d after two ticks in consecutive cycles, expected %0d",
+                       slot_value[umt_pkg::SLOT_W-1:0], env.seq.hw_slot));
+    end else begin
+      tick_slot();
+      start = port_tick;
+      wait_ticks_apart(int'(offset));
+      tick_slot();
+      measured = port_tick - start;
+    end
 
     // the enumeration ends in cycle T + W + 3; the scheduler chapter's walk timing puts a
     // pair walked by D - 3 into the slot and one walked from D on out of it, and the two
@@ -989,14 +1162,27 @@ class umt_corner_tests extends umt_dir_tests;
       umt_pkg::rec_hdr_t hdr = header(port_rec[i]);
       if (int'(hdr.slot) != victim) continue;
       if (hdr.rec_type == umt_pkg::REC_ABORT) abort_records++;
+      else if (hdr.rec_type != umt_pkg::REC_SLOT_END) other_records++;
       if (hdr.rec_type == umt_pkg::REC_SLOT_END) begin
-        umt_pkg::rec_slot_end_t slot_end = umt_pkg::rec_slot_end_t'(port_rec[i]);
+        slot_end = umt_pkg::rec_slot_end_t'(port_rec[i]);
+        slot_end_seen = 1'b1;
         pairs_seen = slot_end.pairs;
         if (slot_end.flags[UMT_SE_ENUM_DEADLINE] != cut)
           fail($sformatf("deadline %0d cycles after the start, walk of %0d cycles: ENUM_DEADLINE flag %0b",
                          measured, walk, slot_end.flags[UMT_SE_ENUM_DEADLINE]));
       end
     end
+    if (!slot_end_seen) fail($sformatf("deadline %0d cycles after the start: no SLOT_END", measured));
+
+    // in the START cycle the walk has not begun, so the slot is closed empty with the flag
+    // alone
+    if (offset == 1 && slot_end_seen &&
+        (slot_end.flags != 8'(1 << UMT_SE_ENUM_DEADLINE) || slot_end.pairs != 0 ||
+         slot_end.decodes != 0 || slot_end.skips != 0 || slot_end.aborts != 0 ||
+         slot_end.merged != 0 || abort_records != 0 || other_records != 0))
+      fail($sformatf("deadline in the START cycle: SLOT_END flags %b, %0d pairs, %0d decodes, %0d skips, %0d aborts, %0d merged, %0d other records",
+                     slot_end.flags, slot_end.pairs, slot_end.decodes, slot_end.skips,
+                     slot_end.aborts, slot_end.merged, abort_records + other_records));
     rd(umt_pkg::REG_ABORT_COUNT, aborts);
     if (aborts != abort_records)
       fail($sformatf("deadline %0d cycles after the start: ABORT_COUNT %0d, %0d ABORT records",
@@ -1007,6 +1193,8 @@ class umt_corner_tests extends umt_dir_tests;
                    int'((victim + 1) % 65536));
     else expect_error(-1, $sformatf("deadline %0d cycles after the start", measured));
   endtask
+
+  localparam longint unsigned FULL_OFFSET = 30000;
 
   // deadlines from the slot's start to past the end of its enumeration, densely around
   // that end; the scoreboard predicts a cut slot from the pairs it reports
@@ -1019,9 +1207,11 @@ class umt_corner_tests extends umt_dir_tests;
     int unsigned partial = 0;
     int unsigned whole_cut = 0;
     int unsigned after = 0;
+    int unsigned start_cycle = 0;
     longint unsigned measured;
     bit cut;
     int unsigned pairs_seen;
+    int unsigned abort_records;
 
     base = load_case("css_uss_css");
     if (base == null) return;
@@ -1039,17 +1229,30 @@ class umt_corner_tests extends umt_dir_tests;
     wait_ticks_apart(300);
     tick_slot();
 
+    // a deadline in the START cycle first and again after the sweep, each followed by a
+    // slot with a distant deadline that must decode in full
+    offsets.push_back(1);
+    offsets.push_back(FULL_OFFSET);
     for (longint unsigned offset = 2; offset + 6 < walk; offset += 3) offsets.push_back(offset);
     for (longint unsigned offset = walk - 6; offset <= walk + 8; offset++) offsets.push_back(offset);
+    offsets.push_back(1);
+    offsets.push_back(FULL_OFFSET);
     while (offsets.size() != 0) begin
-      enum_deadline_slot(tables, base, offsets.pop_front(), pair_cycles, walk, measured, cut, pairs_seen);
+      longint unsigned offset = offsets.pop_front();
+      enum_deadline_slot(tables, base, offset, pair_cycles, walk, measured, cut, pairs_seen,
+                         abort_records);
       $display("deadline_in_enum: deadline %0d cycles after the start, walk %0d cycles: %s, %0d of %0d pairs",
                measured, walk, cut ? "cut" : "not cut", pairs_seen, pair_cycles.size());
+      if (offset == 1 && cut && pairs_seen == 0) start_cycle++;
+      if (offset == FULL_OFFSET && (cut || pairs_seen != pair_cycles.size() || abort_records != 0))
+        fail($sformatf("slot after a deadline in the START cycle: %0d of %0d pairs, %0d ABORT records",
+                       pairs_seen, pair_cycles.size(), abort_records));
       if (cut && pairs_seen > 0 && pairs_seen < pair_cycles.size()) partial++;
       if (cut && pairs_seen == pair_cycles.size()) whole_cut++;
       if (!cut) after++;
       if (failed) return;
     end
+    if (start_cycle != 2) fail("a deadline in the START cycle did not close its slot empty");
     if (partial == 0) fail("no deadline cut the walk between two pairs");
     if (whole_cut == 0) fail("no deadline fell after the last pair and before the end of the enumeration");
     if (after == 0) fail("no deadline fell after the end of the enumeration");
@@ -1066,6 +1269,9 @@ class umt_corner_tests extends umt_dir_tests;
     longint unsigned flip_cycle;
     int unsigned late_dcis = 0;
     int unsigned dcis = 0;
+    umt_verdict_entry_t verdicts[$];
+    umt_job_entry_t jobs[$];
+    int unsigned finished_at_commit = 0;
 
     base = load_case("css_uss_css");
     other = load_case("css_uss_uss");
@@ -1106,6 +1312,8 @@ class umt_corner_tests extends umt_dir_tests;
     env.mem.stall = 1'b1;
     late_tables(rewritten, 1'b0);
     commit_cycle = port_cycle;
+    umt_job_log::select_verdicts(drained_slot, verdicts);
+    foreach (verdicts[v]) if (verdicts[v].done) finished_at_commit++;
     send_case(other);
     wait_ticks_apart($urandom_range(3000, 1800));
     tick_slot();
@@ -1138,6 +1346,11 @@ class umt_corner_tests extends umt_dir_tests;
     if (late_dcis == 0)
       fail($sformatf("none of the drained slot's %0d DCI records was written after the new tables were applied",
                      dcis));
+
+    // a decode of the drained slot still queued or running when the new tables were committed
+    umt_job_log::select(drained_slot, jobs);
+    if (finished_at_commit >= jobs.size())
+      fail($sformatf("all %0d decodes of the drained slot had ended before the commit", jobs.size()));
     expect_error(-1, "end of tables_rewrite_drain");
   endtask
 endclass
