@@ -21,9 +21,10 @@ Features not yet built
        survivors waived as equivalent by argument (m01, m32), on which eqy did not
        finish. The 32 rows of the first six draws other than m10 and m17 ran as one
        ``make mutants`` in 39 minutes on two cores of a shared machine. The whole table
-       has not run as one ``make mutants``. The top-level rows ran with the top-level
-       testbench from before a failed assertion ended the test in its FAILED line, and have
-       not been run with the present one. CI runs a reduced set, the
+       has not run as one ``make mutants``. Eight top-level rows killed by a check of
+       their test (m02, m11, m15, m16, m19, m27, m28, m40) ran only with the top-level
+       testbench from before a failed assertion ended the test in its FAILED line. CI runs
+       a reduced set, the
        first killed row of each unit testbench, because every fault needs its own
        testbench build.
    * - Layout

@@ -1414,9 +1414,11 @@ it on another line than the one recorded, with the same text on exactly one line
 file, 1 to 33 lines away. Their lines were corrected in the table, so every row now
 applies on its recorded line.
 
-The rows were first run in three batches, and then all 32 in one run, whose results the
-table gives. The load is the one-minute load average of the machine, read during each
-run.
+The rows were first run in three batches, and then all 32 in one run. After the
+top-level testbench changed, the seven rows of the CI set and the five top-level rows
+killed by an assertion were run once more. The table gives the results of that last run
+for the rows it ran and of the run of all 32 rows for the others. The load is the
+one-minute load average of the machine, read during each run.
 
 ======================== ====== =========== ======= =====================================
 Run                      Rows   Wall time   Load    Result
@@ -1425,10 +1427,10 @@ unit testbench rows      19     13 min      1 to 8  17 killed, m01 and m32 survi
                                                     (waived)
 top-level rows           13     33 min      4 to 9  11 killed, m11 and m12 did not build
 m11 and m12 again        2      6 min       3 to 6  2 killed
-CI set of the first      5      4 min       3 to 4  5 killed
-six draws
+CI set, first six draws  5      4 min       3 to 4  5 killed
 all 32 rows              32     39 min      3 to 7  30 killed, m01 and m32 survived
                                                     (waived)
+present testbench        12     18 min      4 to 7  12 killed
 ======================== ====== =========== ======= =====================================
 
 The builds of m11 and m12 in the second batch were ended by a signal from outside the
@@ -1441,10 +1443,14 @@ rows. In the batches the reference builds took 37 s to 102 s for the unit testbe
 compile job, and the run of all 32 rows reused them. A unit testbench row took 36 s to
 149 s to build and run, and a top-level row 212 s to 328 s.
 
-These runs used the top-level testbench from before a failed assertion ended the test in
-its FAILED line, when Verilator's own stop ended it instead. The RTL and the unit
-testbenches of those rows are the same in this revision. The top-level rows have not
-been run with the present top-level testbench.
+The runs before the last one used the top-level testbench from before a failed assertion
+ended the test in its FAILED line, when Verilator's own stop ended it instead. The RTL
+and the unit testbenches of those rows are the same in this revision. The last run,
+``make mutants MUTANTS="m03 m08 m10 m25 m29 m33 m41 m07 m12 m18 m21 m38"``, used the
+present testbench, and the script reports such a FAILED line with the name of the first
+assertion that failed. The other eight top-level rows (m02, m11, m15, m16, m19, m27,
+m28 and m40), killed by a check of their test, were not run again with the present
+top-level testbench.
 
 In the run of all 32 rows, 30 were killed and two, m01 and m32, survived. No row was
 gone, timed out, crashed or failed to build. Both survivors are equivalent and are the
@@ -1476,8 +1482,9 @@ in 1,057 s.
 Over the whole table 35 rows are killed, m42 survived and is proved equivalent, and m01
 and m32 survived and are waived. With these results ``MUTANT_SET=ci`` takes m03, m08,
 m10, m25, m29, m33 and m41, the first killed row of each unit testbench, as listed under
-Mutants in CI. ``make mutants MUTANT_SET=ci`` has not been run with the seven rows. Its
-five rows of the first six draws passed it before m10 and m41 joined the set.
+Mutants in CI. All seven were killed in the last run above. ``make mutants
+MUTANT_SET=ci`` itself ran only before m10 and m41 joined the set, with its other five
+rows, and passed.
 
 .. list-table::
    :header-rows: 1
@@ -1530,7 +1537,7 @@ five rows of the first six draws passed it before m10 and m41 joined the set.
      - stuck_0: ``assign rd_valid_o = '0;``
      - control
      - stream_framing, seed 24
-     - killed: assertion valid_after_grant in umt_llr_in
+     - killed: assertion valid_after_grant in umt_llr_in (1 assertion or model errors by cycle 20601)
    * - m08
      - umt_pm_sort.sv:287
      - relation: ``for (int unsigned entry = 1; entry <= LIST_SIZE; entry++) begin``
@@ -1560,7 +1567,7 @@ five rows of the first six draws passed it before m10 and m41 joined the set.
      - stuck_1: ``rd_addr |= '1;``
      - datapath
      - stream_framing, seed 24
-     - killed: assertion addr_in_range in the bank RAM of umt_llr_in
+     - killed: assertion addr_in_range in the bank RAM of umt_llr_in (1 assertion or model errors by cycle 20599)
    * - m13
      - umt_ratercv.sv:190
      - stuck_0: ``k_base_q <= '0;``
@@ -1597,7 +1604,7 @@ five rows of the first six draws passed it before m10 and m41 joined the set.
      - stuck_1: ``cce_zero_q[dec_bank_q]  <= '1;``
      - datapath
      - stream_framing, seed 24
-     - killed: assertion flags_need_valid in umt_llr_in
+     - killed: assertion flags_need_valid in umt_llr_in (1 assertion or model errors by cycle 504)
    * - m19
      - umt_out.sv:282
      - stuck_0: ``assign unissued = '0;``
@@ -1615,7 +1622,7 @@ five rows of the first six draws passed it before m10 and m41 joined the set.
      - invert_cond: ``if (!(!ar_held_q)) begin``
      - control
      - regs_access, seed 21
-     - killed: assertion ar_held_stable in umt_regs_axil
+     - killed: assertion ar_held_stable in umt_regs_axil (1 assertion or model errors by cycle 20)
    * - m25
      - umt_sched.sv:400
      - invert_cond: ``if (!(job_fire)) begin``
@@ -1681,7 +1688,7 @@ five rows of the first six draws passed it before m10 and m41 joined the set.
      - invert_cond: ``if (!(!wr_fire)) begin``
      - control
      - regs_access, seed 21
-     - killed: assertion armed_target_reachable in umt_regs
+     - killed: assertion armed_target_reachable in umt_regs (1 assertion or model errors by cycle 2791)
    * - m39
      - umt_codecfg.sv:124
      - relation: ``assign pass2 = (walk_q > rows);``
