@@ -1416,9 +1416,9 @@ applies on its recorded line.
 
 The rows were first run in three batches, and then all 32 in one run. After the
 top-level testbench changed, the seven rows of the CI set and the five top-level rows
-killed by an assertion were run once more. The table gives the results of that last run
-for the rows it ran and of the run of all 32 rows for the others. The load is the
-one-minute load average of the machine, read during each run.
+killed by an assertion were run once more in one run (present testbench). The table
+gives the results of that run for the rows it ran and of the run of all 32 rows for the
+others. The load is the one-minute load average of the machine, read during each run.
 
 ======================== ====== =========== ======= =====================================
 Run                      Rows   Wall time   Load    Result
@@ -1431,6 +1431,7 @@ CI set, first six draws  5      4 min       3 to 4  5 killed
 all 32 rows              32     39 min      3 to 7  30 killed, m01 and m32 survived
                                                     (waived)
 present testbench        12     18 min      4 to 7  12 killed
+``MUTANT_SET=ci``        7      5 min       4 to 7  7 killed, passed
 ======================== ====== =========== ======= =====================================
 
 The builds of m11 and m12 in the second batch were ended by a signal from outside the
@@ -1443,11 +1444,11 @@ rows. In the batches the reference builds took 37 s to 102 s for the unit testbe
 compile job, and the run of all 32 rows reused them. A unit testbench row took 36 s to
 149 s to build and run, and a top-level row 212 s to 328 s.
 
-The runs before the last one used the top-level testbench from before a failed assertion
-ended the test in its FAILED line, when Verilator's own stop ended it instead. The RTL
-and the unit testbenches of those rows are the same in this revision. The last run,
-``make mutants MUTANTS="m03 m08 m10 m25 m29 m33 m41 m07 m12 m18 m21 m38"``, used the
-present testbench, and the script reports such a FAILED line with the name of the first
+The runs before the present testbench run used the top-level testbench from before a
+failed assertion ended the test in its FAILED line, when Verilator's own stop ended it
+instead. The RTL and the unit testbenches of those rows are the same in this revision.
+The run ``make mutants MUTANTS="m03 m08 m10 m25 m29 m33 m41 m07 m12 m18 m21 m38"`` used
+the present testbench, and the script reports such a FAILED line with the name of the first
 assertion that failed. The other eight top-level rows (m02, m11, m15, m16, m19, m27,
 m28 and m40), killed by a check of their test, were not run again with the present
 top-level testbench.
@@ -1465,7 +1466,8 @@ after 20 minutes, most likely for memory. For m32, eqy was still partitioning
 ``umt_codecfg`` when it was stopped after 11 minutes. The two waivers therefore rest on
 argument, and no further row may be waived, so any new survivor needs a new test.
 
-m10 and m17 in umt_screen were not part of these runs. They survived css_uss seed 6 and
+m10 and m17 in umt_screen were not part of the batches or of the run of all 32 rows.
+They survived css_uss seed 6 and
 were then given to the screen unit testbench, which changes the inputs sampled at
 ``start_i`` in every other cycle and holds ``rec_ready_i`` low from ``start_i`` in one
 job phase. With ``make mutants MUTANTS="m10 m17" MUTANT_JOBS=1 MUTANT_BUILD_JOBS=1``
@@ -1482,9 +1484,8 @@ in 1,057 s.
 Over the whole table 35 rows are killed, m42 survived and is proved equivalent, and m01
 and m32 survived and are waived. With these results ``MUTANT_SET=ci`` takes m03, m08,
 m10, m25, m29, m33 and m41, the first killed row of each unit testbench, as listed under
-Mutants in CI. All seven were killed in the last run above. ``make mutants
-MUTANT_SET=ci`` itself ran only before m10 and m41 joined the set, with its other five
-rows, and passed.
+Mutants in CI. ``make mutants MUTANT_SET=ci`` took exactly these seven on this revision,
+killed all of them and passed (last line of the run table).
 
 .. list-table::
    :header-rows: 1
