@@ -16,10 +16,15 @@ Features not yet built
      - Reason
    * - Mutation runs
      - ``make mutants`` runs the planted faults of the verification chapter (section
-       Mutants), where the result of every fault is listed. Every one of the 34 rows has a
-       result: 32 kills and two survivors waived as equivalent by argument (m01, m32), on
-       which eqy did not finish. The whole table has never run as one
-       ``make mutants``, so its wall time is not measured. CI runs a reduced set, the
+       Mutants), where the result of every fault is listed. Every one of the 38 rows has a
+       result on the RTL of this revision: 35 kills, m42 proved equivalent by eqy, and two
+       survivors waived as equivalent by argument (m01, m32), on which eqy did not
+       finish. The 32 rows of the first six draws other than m10 and m17 ran as one
+       ``make mutants`` in 39 minutes on two cores of a shared machine. The whole table
+       has not run as one ``make mutants``. Eight top-level rows killed by a check of
+       their test (m02, m11, m15, m16, m19, m27, m28, m40) ran only with the top-level
+       testbench from before a failed assertion ended the test in its FAILED line. CI runs
+       a reduced set, the
        first killed row of each unit testbench, because every fault needs its own
        testbench build.
    * - Layout
