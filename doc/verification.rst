@@ -28,7 +28,8 @@ line and counts in the simulator's error count. The testbench raises the simulat
 error limit to 1,000 at the start, so the run goes on, and the watchdog process ends it
 at the next clock with a FAILED line that gives the count and points to the first
 ``%Error`` line. A run that reaches the limit is stopped by the simulator without a
-TEST line.
+TEST line. Every unit testbench holds a guard module that raises the limit in the same
+way and ends the run with the unit's FAILED line within a nanosecond of the first error.
 ``run_tests.sh`` counts a run as failed when its log has no TEST line or more than one,
 when the TEST line names another test than the one asked for (a misspelt ``+UMT_TEST``
 falls back to blind_slot), or when the exit code is nonzero, and gives the first error

@@ -480,7 +480,8 @@ def run(args):
     def report(row, verdict, detail, seconds, number):
         moved = "" if number in (None, int(row["line"])) else f" (now line {number})"
         waived = verdict == "survived" and row["waiver"]
-        shown = "survived, waived" if waived else verdict
+        proved = waived and "proves" in row["waiver"]
+        shown = "survived, proved equivalent" if proved else "survived, waived" if waived else verdict
         counts[shown] = counts.get(shown, 0) + 1
         text = (f"{row['id']} {row['unit']} {row['file']}:{row['line']}{moved} "
                 f"{row['test']} ({row['build']}): {shown} in {seconds:.0f} s")

@@ -183,4 +183,7 @@ module umt_codecfg_tb;
     $finish;
   end
 
+  umt_unit_guard #(
+      .NAME("codecfg")
+  ) u_guard ();
 endmodule

@@ -573,4 +573,7 @@ module umt_crc_tb;
     $finish;
   end
 
+  umt_unit_guard #(
+      .NAME("crc")
+  ) u_guard ();
 endmodule

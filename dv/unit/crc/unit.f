@@ -4,3 +4,5 @@ rtl/umt_pkg.sv
 rtl/umt_tables_pkg.sv
 rtl/umt_crc.sv
 dv/unit/crc/umt_crc_tb.sv
+dv/tb/umt_exit.cpp
+dv/unit/umt_unit_guard.sv

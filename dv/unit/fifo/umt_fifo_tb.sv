@@ -164,4 +164,7 @@ module umt_fifo_tb;
     $finish;
   end
 
+  umt_unit_guard #(
+      .NAME("fifo")
+  ) u_guard ();
 endmodule

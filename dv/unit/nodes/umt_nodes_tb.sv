@@ -673,4 +673,7 @@ module umt_nodes_tb;
     $finish;
   end
 
+  umt_unit_guard #(
+      .NAME("nodes")
+  ) u_guard ();
 endmodule

@@ -5,3 +5,5 @@ rtl/umt_nodes_least.sv
 rtl/umt_nodes_pattern.sv
 rtl/umt_nodes.sv
 dv/unit/nodes/umt_nodes_tb.sv
+dv/tb/umt_exit.cpp
+dv/unit/umt_unit_guard.sv

@@ -486,4 +486,7 @@ module umt_pm_sort_tb;
     $finish;
   end
 
+  umt_unit_guard #(
+      .NAME("pm_sort")
+  ) u_guard ();
 endmodule

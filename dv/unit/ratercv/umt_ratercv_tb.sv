@@ -685,4 +685,7 @@ module umt_ratercv_tb;
     $finish;
   end
 
+  umt_unit_guard #(
+      .NAME("ratercv")
+  ) u_guard ();
 endmodule

@@ -87,4 +87,8 @@ module umt_sched_tb;
     else $display("TEST sched FAILED: %0d errors, first at %s", env.errors, env.first_error);
     $finish;
   end
+
+  umt_unit_guard #(
+      .NAME("sched")
+  ) u_guard ();
 endmodule

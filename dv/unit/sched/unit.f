@@ -33,3 +33,5 @@ rtl/umt_sched_close.sv
 rtl/umt_sched.sv
 dv/unit/sched/umt_sched_if.sv
 dv/unit/sched/umt_sched_tb.sv
+dv/tb/umt_exit.cpp
+dv/unit/umt_unit_guard.sv

@@ -386,4 +386,7 @@ module umt_scl_core_tb;
     $finish;
   end
 
+  umt_unit_guard #(
+      .NAME("scl_core")
+  ) u_guard ();
 endmodule

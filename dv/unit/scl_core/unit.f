@@ -11,3 +11,5 @@ rtl/umt_psum.sv
 rtl/umt_scl_ctrl.sv
 rtl/umt_scl_core.sv
 dv/unit/scl_core/umt_scl_core_tb.sv
+dv/tb/umt_exit.cpp
+dv/unit/umt_unit_guard.sv

@@ -1017,4 +1017,7 @@ module umt_screen_tb;
     finish_run("watchdog");
   end
 
+  umt_unit_guard #(
+      .NAME("screen")
+  ) u_guard ();
 endmodule
