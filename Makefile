@@ -262,11 +262,12 @@ FORMAL_TASKS ?= umt_pm_sort:merge_first umt_pm_sort:merge_second umt_pm_sort:mer
 FORMAL_SIMS ?= pm_sort sched sched_merge sched_merge_stage
 FORMAL_SIM_pm_sort := --top-module umt_pm_sort_fv_tb +define+UMT_FV_STAGES rtl/umt_pkg.sv \
   rtl/umt_pm_sort.sv formal/umt_pm_sort_fv.sv formal/umt_pm_sort_fv_tb.sv
-FORMAL_SIM_sched := --top-module umt_sched_fv_tb -f rtl/umt_small.f formal/umt_fv_merge_ref.sv \
-  formal/umt_sched_fv.sv formal/umt_sched_fv_tb.sv
+FORMAL_SIM_sched := --top-module umt_sched_fv_tb -f rtl/umt_small.f formal/umt_fv_pkg.sv \
+  formal/umt_fv_merge_ref.sv formal/umt_sched_fv.sv formal/umt_sched_fv_tb.sv
 FORMAL_SIM_sched_merge := +define+UMT_FV_MERGE $(FORMAL_SIM_sched)
 FORMAL_SIM_sched_merge_stage := --top-module umt_sched_merge_fv_tb -f rtl/umt_small.f \
-  formal/umt_fv_merge_ref.sv formal/umt_sched_merge_fv.sv formal/umt_sched_merge_fv_tb.sv
+  formal/umt_fv_pkg.sv formal/umt_fv_merge_ref.sv formal/umt_sched_merge_fv.sv \
+  formal/umt_sched_merge_fv_tb.sv
 
 # every run reports into its own file and leaves a mark when it fails, so all runs still
 # take place and the summary comes out in list order

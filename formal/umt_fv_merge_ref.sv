@@ -1,6 +1,7 @@
 module umt_fv_merge_ref
   import umt_pkg::*;
   import umt_sched_pkg::*;
+  import umt_fv_pkg::*;
 #(
   parameter int unsigned TRACK_DEPTH = 8,
   localparam int unsigned TRACK_W = $clog2(TRACK_DEPTH + 1)
@@ -22,14 +23,6 @@ module umt_fv_merge_ref
 );
 
   localparam int unsigned DESC_IDX_W = $clog2(NUM_DESC);
-
-  typedef struct packed {
-    logic [CELL_W-1:0] cell_id;
-    logic [CCE_W-1:0] first_cce;
-    al_e al;
-    logic [A_W-1:0] dci_size;
-    logic [CINIT_W-1:0] cinit;
-  } cand_key_t;
 
   function automatic cand_key_t key_of(dec_entry_t entry);
     return '{cell_id: entry.cell_id, first_cce: entry.first_cce, al: entry.al,

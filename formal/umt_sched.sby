@@ -66,6 +66,7 @@ umt_sched_merge.sv
 umt_sched_dispatch.sv
 umt_sched_close.sv
 umt_sched.sv
+umt_fv_pkg.sv
 umt_fv_merge_ref.sv
 umt_sched_fv.sv
 umt_sched_merge_fv.sv
@@ -87,6 +88,7 @@ umt_sched_merge_fv.sv
 ../rtl/umt_sched_dispatch.sv
 ../rtl/umt_sched_close.sv
 ../rtl/umt_sched.sv
+umt_fv_pkg.sv
 umt_fv_merge_ref.sv
 umt_fv_reset.svh
 umt_sched_fv.sv

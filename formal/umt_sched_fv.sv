@@ -1,5 +1,6 @@
 module umt_sched_fv
   import umt_pkg::*;
+  import umt_fv_pkg::*;
 #(
   // scheduler sizes, the build's unless a proof shrinks them
   parameter int unsigned DESC_COUNT = NUM_DESC,
@@ -51,14 +52,6 @@ module umt_sched_fv
     logic parity;
     logic [DEC_W-1:0] idx;
   } held_t;
-
-  typedef struct packed {
-    logic [CELL_W-1:0] cell_id;
-    logic [CCE_W-1:0] first_cce;
-    al_e al;
-    logic [A_W-1:0] dci_size;
-    logic [CINIT_W-1:0] cinit;
-  } cand_key_t;
 
   // unit under proof
   desc_t [DESC_COUNT-1:0] desc_table_q;
