@@ -13,7 +13,9 @@ macros are compiled out for Yosys (``UMT_NO_ASSERT``) because those use implicat
 Every wrapper starts a trace in reset (``formal/umt_fv_reset.svh``), except the sorter
 stage proofs, which start from any state. The scheduler wrapper and the merge stage
 wrapper share one reference merge (``umt_fv_merge_ref``), which merges the valid pairs of
-a slot by key and gives the decode word that each key must end with.
+a slot by key and gives the decode word that each key must end with. The merge key type
+(``cand_key_t``: cell, first CCE, AL, DCI size and scrambling init) is defined once, in the
+package ``umt_fv_pkg``, for the reference merge and the scheduler wrapper.
 
 ``make formal`` builds and runs the four wrapper simulations in Verilator and runs every
 SymbiYosys task listed in ``FORMAL_TASKS``, ``FORMAL_JOBS`` at a time (``JOBS`` unless
@@ -229,36 +231,38 @@ merge_stage_cover three covers                as merge_stage                  sm
                                                                               bitwuzla
 ================= =========================== =============================== ========== =====
 
-The results below come from single ``sby`` runs of these tasks in ``formal/`` (the same
-call that ``make formal FORMAL_TASKS=unit:task`` makes) on a machine shared with other
-builds, eight cores at a load of 20 to 30, so every time is a wall time under that load.
-A run that was stopped before its last step gives the steps it finished, which is not a
-pass of the task. The results marked ``make formal JOBS=2`` come from the one run of
-the whole target, started at the task list's first entry. It had run one hour, with the
-order task in progress and six tasks and the four simulations still to come, when these
-figures were written (see the known issues).
+The results below come from ``make formal FORMAL_JOBS=1 FORMAL_TASKS=<unit>:<task>``
+(one task at a time), started on one core with ``taskset`` on a six-core machine at a
+load of about 7 from other builds. The sorter results marked ``make formal JOBS=2`` come
+from the one earlier run of the whole target, and the other sorter results without a note
+from earlier single runs, all on an eight-core machine at a load of 20 to 30 and on the
+same sorter wrapper and RTL. Every time is a wall time. A run that was stopped or timed
+out before its last step gives the steps it finished, which is not a pass of the task.
 
 ========================== ============================================================
 Run                        Result
 ========================== ============================================================
 sorter merge_last          PASS in 342 s in ``make formal JOBS=2``
-sorter merge_first         TIMEOUT at 2,400 s in ``make formal JOBS=2``, after about
-                           14 minutes of abc bmc3 in step 5; with the fault B[i] for
-                           B[7 - i] in a copy of the RTL it fails at step 5 in 15 s
+sorter merge_first         TIMEOUT at 2,400 s, not decided: Yosys took 144 s and abc
+                           bmc3 the remaining 37 minutes in step 5 (earlier also
+                           TIMEOUT at 2,400 s in ``make formal JOBS=2``); with the fault
+                           B[i] for B[7 - i] in a copy of the RTL it fails at step 5 in
+                           15 s
 sorter merge_second        PASS in 2,242 s in ``make formal JOBS=2``, of which 567 s
                            are abc bmc3 and the rest Yosys under the machine's load
-sorter order               not decided after 15 minutes of abc bmc3 in steps 3 to 5
+sorter order               TIMEOUT at 2,400 s with smtbmc yices, not decided: Yosys
+                           took 36 s and yices the rest in step 3, the first checked
+                           step (earlier not decided after 15 minutes of abc bmc3 in
+                           steps 3 to 5)
 sorter cover               PASS in 379 s, all three covers at step 16
-scheduler safety           PASS, bounded at depth 25, in 140 s in ``make formal JOBS=2``
-                           (380 s in a single run under heavier load)
-scheduler progress         PASS, bounded at depth 44, in 108 s in ``make formal JOBS=2``
-                           (363 s in a single run under heavier load)
-scheduler merge            PASS, bounded at depth 18, in 261 s
-scheduler cover            TIMEOUT at 1,200 s: end_with_skip at step 14, merged_end at
-                           step 16, merged_job at step 17 and two_slots at step 19 were
-                           reached, end_with_abort was not
-merge_stage                PASS, bounded at depth 8, in 334 s
-merge_stage_cover          PASS in 21 s, index forward at step 4, decode forward at
+scheduler safety           PASS, bounded at depth 25, in 184 s
+scheduler progress         PASS, bounded at depth 44, in 210 s
+scheduler merge            PASS, bounded at depth 18, in 131 s
+scheduler cover            PASS in 1,039 s, within its limit of 1,200 s: end_with_skip
+                           at step 14, merged_end at step 16, merged_job at step 17,
+                           two_slots at step 19 and end_with_abort at step 27
+merge_stage                PASS, bounded at depth 8, in 143 s
+merge_stage_cover          PASS in 13 s, index forward at step 4, decode forward at
                            step 5, three descriptors at step 6
 simulation, sorter         PASS, 20,000 cycles
 simulation, scheduler      PASS, 400,000 cycles, 397 SLOT_END records
@@ -266,6 +270,39 @@ simulation, scheduler      PASS, 400,000 cycles
 merge
 simulation, merge stage    PASS, 200,000 cycles
 ========================== ============================================================
+
+The six scheduler tasks and the three scheduler simulations ran as one
+``make formal FORMAL_JOBS=1`` in 1,885 s, after the merge key type moved to
+``umt_fv_pkg``. Every one of them gave the result listed before the move, except the
+scheduler cover task, which had earlier reached its time limit with end_with_abort
+unreached on the loaded eight-core machine and now reaches all five covers. Its margin
+under the limit is small, so it can still time out on a loaded machine.
+
+Sorter attempts
+~~~~~~~~~~~~~~~
+
+Beside the runs in the table, the two undecided sorter stages were tried as follows.
+
+merge_first was run again unchanged, alone on one core (table). A level-by-level form was
+also tried in a wrapper that was not kept: each of the four compare-exchange levels of the
+first layer checked alone, on the same two free key values, from the shape that the level
+before leaves one cycle earlier (every key low or high, the blocks of the level's size
+bitonic and in order, the same number of low keys). Composed, these would give merge_first.
+abc bmc3 was stopped after 7 minutes of its first checked step (step 2), so it was no
+quicker than the layer property. In both forms every compare-exchange compares keys that
+equal one of two free 23-bit values, which the solver must relate bit by bit. Fixing the two
+keys to constants would remove that cost, but it would also stop checking that each
+compare-exchange takes the minimum and maximum of the whole key, so that form was not
+used.
+
+order was run with smtbmc and yices in place of abc bmc3, from a copy of the task that
+differs only in its engine line, because a word-level solver might handle the saturating
+adds better. It did not finish step 3. Steps 3, 4 and 5 are the same check on different
+inputs, since the task starts from any state, so the task needs three such solver calls.
+The reorder stage places each entry by counting the entries that precede it, so the check
+rests on a counting argument (the eight positions of a path form a permutation). Such
+arguments are hard for SAT-based solvers in general, which is the likely cause. The engine
+of the task was left at abc bmc3.
 
 The simulation figures are from ``make formal-sim-pm_sort``, ``formal-sim-sched``,
 ``formal-sim-sched_merge`` and ``formal-sim-sched_merge_stage`` (the simulations of
@@ -327,8 +364,10 @@ holds the tables and the CORESET copy for a slot, so the wrapper now holds them 
 What the proofs leave out
 -------------------------
 
-* The end-to-end sorter properties are composed from the stage proofs by argument, and
-  the order stage is proved on narrowed metrics only.
+* The end-to-end sorter properties are composed from the stage proofs by argument. The
+  order and merge_first stage proofs are undecided, so those two stages rest on the
+  simulation and the pm_sort unit test, and the order stage is set up on narrowed metrics
+  only.
 * The scheduler tasks are bounded, at the depths in the table, on the reduced sizes above.
   The sizes of the builds, long slots and the SLOT_END after a deadline in the safety and
   merge tasks are left to simulation.

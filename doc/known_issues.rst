@@ -93,13 +93,16 @@ Formal
      - Status
    * - Sorter survivors are the L smallest and distinct
      - Proved stage by stage only, and two stage proofs are undecided. merge_second and
-       merge_last pass. merge_first reached its time limit of 2,400 s in
-       ``make formal JOBS=2`` in step 5, and order was not decided after 15 minutes of abc
-       bmc3, so the first merge layer and the add and reorder stage rest on the simulation
-       and on the pm_sort unit test. The end-to-end properties are composed from the
-       stages by argument, because umt_pm_sort takes no list size or metric width parameter
-       and an end-to-end BMC at list 8 with 16-bit metrics did not finish. The order stage
-       is checked on narrowed metrics only.
+       merge_last pass. merge_first reached its time limit of 2,400 s again when run alone
+       on one core (144 s of Yosys, then abc bmc3 in step 5 for the rest), and a
+       level-by-level form of it was stopped after 7 minutes without finishing its first
+       checked step. order was not decided either, with smtbmc and yices in place of abc
+       bmc3 (its first checked step unfinished at the time limit of 2,400 s) or earlier
+       with abc bmc3 (15 minutes under load). So the first merge layer and the add and
+       reorder stage rest on the simulation and on the pm_sort unit test. The end-to-end
+       properties are composed from the stages by argument, because umt_pm_sort takes no
+       list size or metric width parameter and an end-to-end BMC at list 8 with 16-bit
+       metrics did not finish. The order stage is checked on narrowed metrics only.
    * - Scheduler safety
      - Bounded only, at depth 25 on 2 descriptors, 4 candidates, 4 decodes, 32 CCEs and 2
        classes. That covers the first jobs of a slot (step 16) and their reports but no
@@ -113,14 +116,18 @@ Formal
    * - Scheduler merging, merge stage alone
      - Bounded only, at depth 8, which checks the pairs taken in the first five steps.
    * - Scheduler covers
-     - The cover task reaches its time limit of 1,200 s. Four of its five covers are
-       reached by step 19, and end_with_abort (a SLOT_END with both a verdict and an ABORT
-       record) is not.
+     - The cover task passes close to its time limit. Run alone on one core it reached all
+       five covers in 1,039 s against its limit of 1,200 s, end_with_abort (a SLOT_END with
+       both a verdict and an ABORT record) last at step 27. On a machine at a load of 20
+       to 30 it reached the limit with end_with_abort unreached.
    * - make formal run time
-     - Not measured in full. ``make formal JOBS=2`` ran for one hour on a machine at a load
-       of 20 to 30 and had finished five of its eleven tasks, against the 20 minutes aimed
-       for. Yosys alone takes up to 25 minutes per sorter stage task under that load. make
-       formal is not part of CI.
+     - Not measured in full. The six scheduler tasks and the three scheduler simulations
+       took 1,885 s one at a time on one core. merge_first and order each run to their
+       time limit of 2,400 s, and the sorter tasks and simulation were not run together
+       with the rest, so the whole target has not been timed. An earlier
+       ``make formal JOBS=2`` ran for one hour on a machine at a load of 20 to 30 and had
+       finished five of its eleven tasks, against the 20 minutes aimed for. make formal is
+       not part of CI.
 
 Failing tests
 -------------
