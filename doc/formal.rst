@@ -251,7 +251,7 @@ sorter merge_first         TIMEOUT at 2,400 s, not decided: Yosys took 144 s and
 sorter merge_second        PASS in 2,242 s in ``make formal JOBS=2``, of which 567 s
                            are abc bmc3 and the rest Yosys under the machine's load
 sorter order               TIMEOUT at 2,400 s with smtbmc yices, not decided: Yosys
-                           took 36 s and yices the rest in step 3, the first checked
+                           took 33 s and yices the rest in step 3, the first checked
                            step (earlier not decided after 15 minutes of abc bmc3 in
                            steps 3 to 5)
 sorter cover               PASS in 379 s, all three covers at step 16
