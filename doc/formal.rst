@@ -250,10 +250,11 @@ sorter merge_first         TIMEOUT at 2,400 s, not decided: Yosys took 144 s and
                            15 s
 sorter merge_second        PASS in 2,242 s in ``make formal JOBS=2``, of which 567 s
                            are abc bmc3 and the rest Yosys under the machine's load
-sorter order               TIMEOUT at 2,400 s with smtbmc yices, not decided: Yosys
-                           took 33 s and yices the rest in step 3, the first checked
-                           step (earlier not decided after 15 minutes of abc bmc3 in
-                           steps 3 to 5)
+sorter order               TIMEOUT at 2,400 s, not decided: Yosys took 81 s and abc
+                           bmc3 the remaining 38 minutes in step 3, the first checked
+                           step; with smtbmc yices in a copy of the task also TIMEOUT
+                           at 2,400 s in step 3 (33 s of Yosys); earlier not decided
+                           after 15 minutes of abc bmc3 under load
 sorter cover               PASS in 379 s, all three covers at step 16
 scheduler safety           PASS, bounded at depth 25, in 184 s
 scheduler progress         PASS, bounded at depth 44, in 210 s
@@ -302,7 +303,8 @@ inputs, since the task starts from any state, so the task needs three such solve
 The reorder stage places each entry by counting the entries that precede it, so the check
 rests on a counting argument (the eight positions of a path form a permutation). Such
 arguments are hard for SAT-based solvers in general, which is the likely cause. The engine
-of the task was left at abc bmc3.
+of the task was left at abc bmc3, and the unchanged task was then run once more, alone on
+one core (table), with the same outcome.
 
 The simulation figures are from ``make formal-sim-pm_sort``, ``formal-sim-sched``,
 ``formal-sim-sched_merge`` and ``formal-sim-sched_merge_stage`` (the simulations of

@@ -96,9 +96,9 @@ Formal
        merge_last pass. merge_first reached its time limit of 2,400 s again when run alone
        on one core (144 s of Yosys, then abc bmc3 in step 5 for the rest), and a
        level-by-level form of it was stopped after 7 minutes without finishing its first
-       checked step. order was not decided either, with smtbmc and yices in place of abc
-       bmc3 (its first checked step unfinished at the time limit of 2,400 s) or earlier
-       with abc bmc3 (15 minutes under load). So the first merge layer and the add and
+       checked step. order was not decided either: alone on one core, abc bmc3 and, in a
+       copy of the task, smtbmc with yices each reached the time limit of 2,400 s in the
+       first checked step (step 3). So the first merge layer and the add and
        reorder stage rest on the simulation and on the pm_sort unit test. The end-to-end
        properties are composed from the stages by argument, because umt_pm_sort takes no
        list size or metric width parameter and an end-to-end BMC at list 8 with 16-bit
