@@ -2001,11 +2001,12 @@ corner cases of the requirements, and the small build runs every test. blind_slo
 command. The tests that left a CI suite are listed in ``dv/tests/full_<build>.txt``,
 and ``make test-full BUILD=<build>`` runs them together with the CI suite.
 
-Every mutant needs its own testbench build, about eight minutes of one core for the
-top-level testbench in the small build and two to five minutes for a unit testbench, so
-the whole table does not fit the time. CI runs a reduced set, the first killed row of
-each unit whose test is a unit testbench (``MUTANT_SET=ci``, one row each of ratercv,
-pm_sort, nodes, sched and codecfg). ``make mutants`` runs the whole table outside CI.
+Every mutant needs its own testbench build at ``-O0`` with one compile job, 224 s for the
+small top-level testbench and 37 s to 102 s for a unit testbench in ``make mutants`` on
+the shared machine, so the whole table does not fit the time. CI runs a reduced set, the
+first killed row of each unit whose test is a unit testbench (``MUTANT_SET=ci``, one row
+each of ratercv, pm_sort, screen, sched, codecfg, nodes and crc). ``make mutants`` runs
+the whole table outside CI.
 
 The runner prints the wall time of every build and test run at the end of its output
 (``time run <test>_<seed>: N s``). With the testbench as it stood before the merge and
