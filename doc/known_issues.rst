@@ -24,9 +24,8 @@ Features not yet built
        has not run as one ``make mutants``. Eight top-level rows killed by a check of
        their test (m02, m11, m15, m16, m19, m27, m28, m40) ran only with the top-level
        testbench from before a failed assertion ended the test in its FAILED line. CI runs
-       a reduced set, the
-       first killed row of each unit testbench, because every fault needs its own
-       testbench build.
+       a reduced set, the first killed row of each unit testbench, because every fault
+       needs its own testbench build.
    * - Layout
      - ``make pnr BUILD=small`` has not been run on the block, and the gate-level check of
        the synthesized netlist from X has not been run.
