@@ -47,21 +47,19 @@ Targets not measured in full
        its instrumented builds and runs took 2,832 s of wall time on two cores, which
        the two-core CI budget cannot hold beside the plain suites.
    * - CI time
-     - Measured on an earlier revision only. A clean-clone run of ``.ci/run`` restricted
-       to two cores (``taskset -c 0,1``, with every other process on the other six cores)
-       passed in 3,372 s (56 minutes), 69 tests passed and none failed. That revision
-       lacked ring_read_ahead, the throughput slot inside decode_time (216 s of wall time
-       in the large build instead of about 56 s) and the quick exit, and its CI mutant
-       set ran the waived m01 where the present set runs a killed row of the same unit, so
-       the present suite takes somewhat longer on two cores, which has not been measured.
-       The final clean-clone run on eight cores, which shared the machine with the
-       accuracy runs for its first 20 minutes, took 2,744 s (46 minutes) and failed on
-       deadline_mid_decode in the large build (large suite 32 passed, small suite 43
-       passed, README command passed, lint, elab and the CI mutants passed). That test has
-       since been corrected (see Failing tests). After the correction ``make test
-       BUILD=large`` (33 passed, 0 failed) and ``make test BUILD=small`` (43 passed, 0
-       failed) were run on the final revision, but ``.ci/run`` as a whole was not, so no
-       eight-core time under 45 minutes has been shown.
+     - Two cores met, eight cores not measured on this revision. Clean-clone runs of
+       ``.ci/run`` with an empty HOME restricted to two cores (``taskset -c 0,1``, every
+       other process kept on the other four cores) passed in 3,311 s (55 minutes) before
+       the last testbench changes and in 4,064 s (68 minutes) after them, the second while
+       another ``.ci/run`` held the other four cores. The machine has six cores, so no
+       eight-core run was possible. The best figure is a clean-clone run on four cores
+       (``taskset -c 2-5``), which passed in 3,275 s (55 minutes) beside the second
+       two-core run. On eight cores ``.ci/run`` opens four lanes of two jobs, the same two
+       jobs that the large build's suite, its longest step, gets on four cores, so the
+       eight-core time may not be much shorter than that and whether it stays under 45
+       minutes is open. The previous revision, without the screen and crc testbenches
+       and with two corner tests fewer in the large suite, passed CI on eight cores in
+       2,346 s.
    * - Timing of the whole block
      - Missed: ``make synth`` has not completed on either build after four attempts on
        the small build. The first was killed under machine load, the second was still in

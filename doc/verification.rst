@@ -2014,7 +2014,17 @@ corner tests, the small build's top-level tests took 436 s of wall time in all, 
 at a time on a shared machine, the longest being blind_slot seed 12 (127 s),
 punct_sizes (64 s), decode_time (60 s) and coreset_shapes (52 s), so builds dominate
 the small suite. The split above was chosen from these figures, the structure of the
-tests and the eight-core figure. A clean-clone run of an earlier revision restricted to
-two cores (``taskset -c 0,1``) passed in 56 minutes, with the large testbench build
-(1,169 s at one job) its longest step. The known issues say how that revision differs
-from the present one.
+tests and the eight-core figure.
+
+Two clean-clone runs of ``.ci/run`` with an empty HOME, restricted to two cores
+(``taskset -c 0,1``) while every other process was kept on the machine's other four
+cores, passed on this revision's test set. The first, before the guard of the unit
+testbenches and the changed reset_mid_traffic and deadline_in_enum tests, took 3,311 s
+(55 minutes) with 83 tests passed and none failed, while other builds and proofs ran on
+the other cores. The second, on the tree with those changes, took 4,064 s (68 minutes),
+83 passed and none failed, while a second ``.ci/run`` occupied the other four cores.
+Every build and test step of the second run took 20% to 50% longer than in the first,
+and the large testbench build at one job (972 s and 1,063 s) was the longest step in
+both. The large build's suite, in one lane with one job, is the critical path. A third
+clean-clone run on four cores (``taskset -c 2-5``), beside the second, passed in 3,275 s
+(55 minutes). No eight-core run exists for this revision (known issues).

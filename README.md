@@ -65,7 +65,7 @@ builds. It then runs elab and the CI suite of each build, the command
 killed row of each unit whose test is a unit testbench (`make mutants MUTANT_SET=ci`), in
 two lanes that share the cores (four lanes from eight cores up). The CI suite of the
 large build (`dv/tests/suite_large.txt`) keeps the decode, ordering, ring and reset
-tests, and the small build runs every test, with blind_slot seed 11 taken by the README
+tests and the five corner cases of the requirements, and the small build runs every test, with blind_slot seed 11 taken by the README
 command. `make test-full BUILD=<build>` runs the CI suite together with
 `dv/tests/full_<build>.txt`, so no test leaves the project. The other mutants, `make
 coverage` and `make formal` are outside CI, because they do not fit its time on two
@@ -99,13 +99,14 @@ against py3gpp's encoder and Gold sequence where they apply.
 | Decode time alone and in the throughput slot, same, small | 1,248 cycles worst alone and over the 40 decodes of the full slot (AL4 1,219, AL8 and AL16 1,248) | 1,700 | `make test BUILD=small TEST=decode_time` |
 | Simulation speed, large | 361,494 cycles (isolated cases and the full slot) in 133.2 s of CPU time (2,710 cycles per CPU second), beside nine other large simulations | | `make test BUILD=large TEST=decode_time` |
 | Simulation speed, small | 360,920 cycles (isolated cases and the full slot) in 20.1 s of CPU time (17,950 cycles per CPU second) at a load of about 8. The verification chapter (section Simulation speed) gives the profile and the options tried | | `make test BUILD=small TEST=decode_time` |
+| CI on two cores, clean clone, empty HOME | passed, 83 tests, 4,064 s (68 minutes) with a second CI run on the other cores; 3,311 s (55 minutes) before the last testbench changes | 90 minutes | `taskset -c 0,1 .ci/run` |
 | Coverage, small build, CI suite and seven unit testbenches | lines 98.2% (3,544 of 3,610), branches 97.0% (1,348 of 1,390) of `rtl/`, 67 of 67 test plan cover points, 2,832 s wall time on two cores. The large build has not been run | 90%, 90%, all | `make coverage BUILD=small` |
 | Elaboration, large | 555,452 cells, 67,686 flops, 40 RAM macros, no latch, loop, undriven or multiply driven net | clean | `make elab BUILD=large` |
 | Elaboration, small | 135,997 cells, 16,920 flops, 20 RAM macros, no latch, loop, undriven or multiply driven net | clean | `make elab BUILD=small` |
 
 Not measured yet: synthesis and timing of the whole block, layout, coverage of the large
-build, and CI on two cores for this revision (an earlier one passed in 56 minutes). The
-known-issues list gives the status of each.
+build, and CI on eight cores for this revision. The known-issues list gives the status
+of each.
 
 ## Status
 
