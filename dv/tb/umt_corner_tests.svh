@@ -709,6 +709,12 @@ class umt_corner_tests extends umt_dir_tests;
     return txn;
   endfunction
 
+  // one decode as descriptor, first CCE, AL and size
+  static function logic [31:0] decode_key(int unsigned desc, int unsigned first_cce,
+                                          int unsigned al, int unsigned size);
+    return {3'(desc), 8'(first_cce), 3'(al), 8'(size), 10'd0};
+  endfunction
+
   // decode keys in dispatch order: highest AL first, enumeration order within an AL
   static function void dispatch_order(umt_slot_txn txn, ref logic [31:0] keys[$]);
     keys.delete();
@@ -718,11 +724,9 @@ class umt_corner_tests extends umt_dir_tests;
         for (int i = 0; i < int'(txn.desc[d].cand_count); i++) begin
           umt_pkg::cand_t cand = txn.cand[int'(txn.desc[d].cand_first) + i];
           if (int'(cand.al) != al) continue;
-          keys.push_back({3'(d), 8'(cand.first_cce), 3'(cand.al), 8'(txn.desc[d].dci_size0),
-                          10'd0});
+          keys.push_back(decode_key(d, cand.first_cce, cand.al, txn.desc[d].dci_size0));
           if (txn.desc[d].two_sizes)
-            keys.push_back({3'(d), 8'(cand.first_cce), 3'(cand.al), 8'(txn.desc[d].dci_size1),
-                            10'd0});
+            keys.push_back(decode_key(d, cand.first_cce, cand.al, txn.desc[d].dci_size1));
         end
       end
     end
@@ -730,8 +734,7 @@ class umt_corner_tests extends umt_dir_tests;
 
   static function logic [31:0] record_key(umt_pkg::rec_t rec);
     umt_pkg::rec_dci_t dci = umt_pkg::rec_dci_t'(rec);
-    return {3'(dci.cand.desc), 8'(dci.cand.first_cce), 3'(dci.cand.al), 8'(dci.cand.dci_size),
-            10'd0};
+    return decode_key(dci.cand.desc, dci.cand.first_cce, dci.cand.al, dci.cand.dci_size);
   endfunction
 
   // what became of each decode of the slot, from the records on the write port
@@ -766,7 +769,7 @@ class umt_corner_tests extends umt_dir_tests;
   endfunction
 
   static function logic [31:0] job_key(umt_pkg::job_t job);
-    return {3'(job.desc), 8'(job.first_cce), 3'(job.al), 8'(job.dci_size), 10'd0};
+    return decode_key(job.desc, job.first_cce, job.al, job.dci_size);
   endfunction
 
   // the engine of each decode's job, from the job monitor's log; a decode aborted as
