@@ -15,7 +15,13 @@ Structure
 Module           Contents
 ================ ======================================================================
 umt_scl_ctrl     Depth-first walk of the node class tree, one f or g step per cycle
-umt_scl_pe       Channel bank, stage memories, path pointers, read crossbar, f and g
+umt_scl_pe       Step control of the calc stage, path pointers and forwarding, with
+                 umt_scl_pe_chan, eight umt_scl_pe_path and eight umt_scl_pe_xbar
+umt_scl_pe_chan  Channel bank and its read for the root
+umt_scl_pe_path  One physical path: umt_scl_pe_lanes and umt_scl_pe_mem
+umt_scl_pe_lanes Operand registers, f and g lanes and output register of one path
+umt_scl_pe_mem   Stage memories of one path and their read
+umt_scl_pe_xbar  Operand read of one path through its stage pointer
 umt_nodes        Penalty sums for rate-0 and repetition nodes, rate-1 and SPC proposals
                  (chapter Fast nodes)
 umt_pm_sort      Selection of eight survivors with normalization
@@ -82,6 +88,43 @@ pointer to itself. This is safe because all paths write stage s in the same step
 a step reads only stage s + 1. Assertions check that an active path only reads a stage
 written in the current decode and that every pointer names its own path right after
 a write of its stage.
+
+PE array partition
+------------------
+
+umt_scl_pe is divided along the paths so that each part can be synthesized and laid out
+on its own. The eight instances of umt_scl_pe_path are identical. They take no parameter
+and hold no logic that depends on the path index, so one netlist serves them all.
+Physical path p is instance ``g_slice[p].u_path``. It writes its stage memories from its
+own lanes, reads the current read stage and chunk for the crossbar, and loads its operand
+registers from the channel read (root), the forwarded calc output or its crossbar output.
+A path of the large build maps to about 53,000 cells, more than one layout unit takes,
+so it is divided once more into its stage memories (umt_scl_pe_mem) and its lanes with
+the operand and output registers (umt_scl_pe_lanes). Both builds use the same division.
+The lanes form both g results (b + a and b - a, each saturated) before the partial-sum
+bit selects one. The bit comes from a register in umt_psum through a port of the lanes,
+so it passes through the last multiplexer only.
+Instance ``g_slice[l].u_xbar`` of umt_scl_pe_xbar selects the read of the physical path
+named by logical path l's pointer for the read stage. The parent keeps the calc-stage
+control registers, the pointers and the forward decision, so the read and calc stages of
+the step are the same as before the partition.
+
+================ ============ =============================================================
+Port             Direction    Meaning
+================ ============ =============================================================
+read_stage_i     in           stage read by the step (step stage + 1)
+read_chunk_i     in           chunk of the step
+read_a_o         out          first half of this path's read stage, chunk selected
+read_b_o         out          second half of the same
+xbar_a_i         in           operands through the crossbar for the logical path
+xbar_b_i         in           the same for the second operand
+ch_a_i, ch_b_i   in           root operands from umt_scl_pe_chan
+forward_a_i      in           take the first operand from the calc output
+forward_b_i      in           take the second operand from the calc output
+calc_valid_i     in           calc stage valid, with calc_g_i, calc_stage_i, calc_chunk_i
+beta_i           in           partial sums of the left sibling for g
+out_llr_o        out          output register for the node units
+================ ============ =============================================================
 
 Schedule
 --------

@@ -25,6 +25,11 @@ rtl/lib/macros/fakeram_256x128.sv
 rtl/lib/macros/fakeregfile_32x46.sv
 rtl/lib/macros/fakeregfile_64x64.sv
 rtl/lib/macros/fakeregfile_128x64.sv
+rtl/umt_scl_pe_chan.sv
+rtl/umt_scl_pe_mem.sv
+rtl/umt_scl_pe_lanes.sv
+rtl/umt_scl_pe_path.sv
+rtl/umt_scl_pe_xbar.sv
 rtl/umt_scl_pe.sv
 rtl/umt_psum.sv
 rtl/umt_nodes_sum.sv

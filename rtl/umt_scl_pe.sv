@@ -29,113 +29,48 @@ module umt_scl_pe
 );
   `include "umt_assert.svh"
 
-  localparam int unsigned ABS_W = INT_LLR_W - 1;
-  localparam int unsigned SUM_W = INT_LLR_W + 1;
-  localparam int signed SAT_HI = INT_LLR_MAX;
-  localparam int signed SAT_LO = -INT_LLR_MAX;
-
   typedef logic [LIST_SIZE-1:0][PATH_W-1:0] ptr_row_t;
 
+  logic [STAGE_W-1:0] read_stage;
+
+  assign read_stage = step_stage_i + STAGE_W'(1'b1);
+
   // channel bank
-  llr_t [MAX_N-1:0] ch_q;
-
-  // a sub-block holds N/32 positions, so the lane of a position depends on N
-  always_ff @(posedge clk_i) begin
-    if (ch_we_i) begin
-      for (int unsigned n_log2 = LOG_MAX_N - 2; n_log2 <= LOG_MAX_N; n_log2++) begin
-        if (n_log2_i == STAGE_W'(n_log2)) begin
-          for (int unsigned pos = 0; pos < (32'd1 << n_log2); pos++) begin
-            if (ch_idx_i == N_IDX_W'(pos - pos % ((32'd1 << n_log2) / NUM_SUBBLOCKS))) begin
-              ch_q[pos] <= ch_llr_i[pos%((32'd1<<n_log2)/NUM_SUBBLOCKS)];
-            end
-          end
-        end
-      end
-    end
-  end
-
-  // channel read, both halves of the root
   int_llr_t [NUM_PE-1:0] ch_a;
   int_llr_t [NUM_PE-1:0] ch_b;
 
-  always_comb begin
-    ch_a = '0;
-    ch_b = '0;
-    if (step_valid_i && step_root_i) begin
-      for (int unsigned chunk = 0; chunk < (32'd1 << CHUNK_W); chunk++) begin
-        if (step_chunk_i == CHUNK_W'(chunk)) begin
-          for (int unsigned lane = 0; lane < NUM_PE; lane++) begin
-            if (chunk * NUM_PE + lane < MAX_N / 2) begin
-              ch_a[lane] = INT_LLR_W'(ch_q[chunk*NUM_PE+lane]);
-            end
-          end
-          for (int unsigned n_log2 = LOG_MAX_N - 2; n_log2 <= LOG_MAX_N; n_log2++) begin
-            if (n_log2_i == STAGE_W'(n_log2)) begin
-              for (int unsigned lane = 0; lane < NUM_PE; lane++) begin
-                if (chunk * NUM_PE + lane < (32'd1 << (n_log2 - 1))) begin
-                  ch_b[lane] = INT_LLR_W'(ch_q[(32'd1<<(n_log2-1))+chunk*NUM_PE+lane]);
-                end
-              end
-            end
-          end
-        end
-      end
-    end
-  end
+  umt_scl_pe_chan u_chan (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .n_log2_i    (n_log2_i),
+      .we_i        (ch_we_i),
+      .idx_i       (ch_idx_i),
+      .llr_i       (ch_llr_i),
+      .read_i      (step_valid_i && step_root_i),
+      .read_chunk_i(step_chunk_i),
+      .read_a_o    (ch_a),
+      .read_b_o    (ch_b)
+  );
 
   // step pipeline: the read stage selects the operands, the calc stage applies f or g
   logic calc_valid_q;
   logic calc_g_q;
   logic [STAGE_W-1:0] calc_stage_q;
   logic [CHUNK_W-1:0] calc_chunk_q;
-  int_llr_t [LIST_SIZE-1:0][NUM_PE-1:0] calc_a_q;
-  int_llr_t [LIST_SIZE-1:0][NUM_PE-1:0] calc_b_q;
 
-  // stage memories, one per physical path and stage
-  int_llr_t [LIST_SIZE-1:0][NUM_PE-1:0] pe_out;
-  int_llr_t [NUM_PE-1:0] stage_a[NUM_STAGE][LIST_SIZE];
-  int_llr_t [NUM_PE-1:0] stage_b[NUM_STAGE][LIST_SIZE];
-  logic [STAGE_W-1:0] read_stage;
-
-  assign read_stage = step_stage_i + STAGE_W'(1'b1);
-  for (genvar phys = 0; phys < LIST_SIZE; phys++) begin : g_stage0
-    assign stage_a[0][phys] = '0;
-    assign stage_b[0][phys] = '0;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      calc_valid_q <= 1'b0;
+    end else begin
+      calc_valid_q <= step_valid_i;
+    end
   end
 
-  for (genvar stage = 1; stage < NUM_STAGE; stage++) begin : g_stage
-    localparam int unsigned SIZE = 1 << stage;
-    localparam int unsigned HALF = SIZE / 2;
-    localparam int unsigned READ_CHUNKS = (HALF > NUM_PE) ? HALF / NUM_PE : 1;
-
-    for (genvar phys = 0; phys < LIST_SIZE; phys++) begin : g_phys
-      int_llr_t [SIZE-1:0] mem_q;
-
-      always_ff @(posedge clk_i) begin
-        if (calc_valid_q && calc_stage_q == STAGE_W'(unsigned'(stage))) begin
-          for (int unsigned pos = 0; pos < SIZE; pos++) begin
-            if (calc_chunk_q == CHUNK_W'(pos / NUM_PE)) begin
-              mem_q[pos] <= pe_out[phys][pos%NUM_PE];
-            end
-          end
-        end
-      end
-
-      always_comb begin
-        stage_a[stage][phys] = '0;
-        stage_b[stage][phys] = '0;
-        for (int unsigned chunk = 0; chunk < READ_CHUNKS; chunk++) begin
-          if (step_chunk_i == CHUNK_W'(chunk)) begin
-            for (int unsigned lane = 0; lane < NUM_PE; lane++) begin
-              if (lane < HALF) begin
-                stage_a[stage][phys][lane] = mem_q[chunk*NUM_PE+lane];
-                stage_b[stage][phys][lane] = mem_q[HALF+chunk*NUM_PE+lane];
-              end
-            end
-          end
-        end
-      end
-
+  always_ff @(posedge clk_i) begin
+    if (step_valid_i) begin
+      calc_g_q <= step_g_i;
+      calc_stage_q <= step_stage_i;
+      calc_chunk_q <= step_chunk_i;
     end
   end
 
@@ -174,23 +109,12 @@ module umt_scl_pe
     end
   end
 
-  // crossbar
-  int_llr_t [LIST_SIZE-1:0][NUM_PE-1:0] in_a;
-  int_llr_t [LIST_SIZE-1:0][NUM_PE-1:0] in_b;
-  int_llr_t [LIST_SIZE-1:0][NUM_PE-1:0] phys_a;
-  int_llr_t [LIST_SIZE-1:0][NUM_PE-1:0] phys_b;
   ptr_row_t read_ptr;
 
   always_comb begin
-    phys_a   = '0;
-    phys_b   = '0;
     read_ptr = ptr_q[0];
     for (int unsigned stage = 1; stage < NUM_STAGE; stage++) begin
       if (read_stage == STAGE_W'(unsigned'(stage))) begin
-        for (int unsigned phys = 0; phys < LIST_SIZE; phys++) begin
-          phys_a[phys] = stage_a[stage][phys];
-          phys_b[phys] = stage_b[stage][phys];
-        end
         read_ptr = ptr_q[stage];
       end
     end
@@ -203,110 +127,54 @@ module umt_scl_pe
   logic forward;
   logic forward_a;
   logic forward_b;
-  int_llr_t [LIST_SIZE-1:0][NUM_PE-1:0] fwd_a;
-  int_llr_t [LIST_SIZE-1:0][NUM_PE-1:0] fwd_b;
 
   assign forward = calc_valid_q && !step_root_i && calc_stage_q == read_stage;
   assign forward_a = forward && read_stage <= STAGE_W'(LOG_PE);
   assign forward_b = forward && read_stage <= STAGE_W'(LOG_PE + 1);
 
-  always_comb begin
-    fwd_a = '0;
-    fwd_b = '0;
-    for (int unsigned stage = 1; stage <= LOG_PE + 1; stage++) begin
-      if (calc_stage_q == STAGE_W'(stage)) begin
-        for (int unsigned path = 0; path < LIST_SIZE; path++) begin
-          for (int unsigned lane = 0; lane < NUM_PE; lane++) begin
-            if (stage == LOG_PE + 1) begin
-              fwd_b[path][lane] = pe_out[path][lane];
-            end else if (lane < (32'd1 << (stage - 1))) begin
-              fwd_a[path][lane] = pe_out[path][lane];
-              fwd_b[path][lane] = pe_out[path][(32'd1<<(stage-1))+lane];
-            end
-          end
-        end
-      end
-    end
+  // path slices and crossbar
+  int_llr_t [LIST_SIZE-1:0][NUM_PE-1:0] phys_a;
+  int_llr_t [LIST_SIZE-1:0][NUM_PE-1:0] phys_b;
+  int_llr_t [LIST_SIZE-1:0][NUM_PE-1:0] xbar_a;
+  int_llr_t [LIST_SIZE-1:0][NUM_PE-1:0] xbar_b;
+
+  for (genvar path = 0; path < LIST_SIZE; path++) begin : g_slice
+    umt_scl_pe_xbar u_xbar (
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .ptr_i   (read_ptr[path]),
+        .phys_a_i(phys_a),
+        .phys_b_i(phys_b),
+        .a_o     (xbar_a[path]),
+        .b_o     (xbar_b[path])
+    );
+
+    umt_scl_pe_path u_path (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .step_valid_i(step_valid_i),
+        .step_root_i (step_root_i),
+        .read_stage_i(read_stage),
+        .read_chunk_i(step_chunk_i),
+        .read_a_o    (phys_a[path]),
+        .read_b_o    (phys_b[path]),
+        .xbar_a_i    (xbar_a[path]),
+        .xbar_b_i    (xbar_b[path]),
+        .ch_a_i      (ch_a),
+        .ch_b_i      (ch_b),
+        .forward_a_i (forward_a),
+        .forward_b_i (forward_b),
+        .calc_valid_i(calc_valid_q),
+        .calc_g_i    (calc_g_q),
+        .calc_stage_i(calc_stage_q),
+        .calc_chunk_i(calc_chunk_q),
+        .beta_i      (step_beta_i[path]),
+        .out_llr_o   (out_llr_o[path])
+    );
   end
 
-  always_comb begin
-    in_a = '0;
-    in_b = '0;
-    for (int unsigned path = 0; path < LIST_SIZE; path++) begin
-      if (step_root_i) begin
-        in_a[path] = ch_a;
-        in_b[path] = ch_b;
-      end else begin
-        in_a[path] = forward_a ? fwd_a[path] : phys_a[read_ptr[path]];
-        in_b[path] = forward_b ? fwd_b[path] : phys_b[read_ptr[path]];
-      end
-    end
-  end
-
-  // operand registers
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      calc_valid_q <= 1'b0;
-    end else begin
-      calc_valid_q <= step_valid_i;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (step_valid_i) begin
-      calc_g_q <= step_g_i;
-      calc_stage_q <= step_stage_i;
-      calc_chunk_q <= step_chunk_i;
-      calc_a_q <= in_a;
-      calc_b_q <= in_b;
-    end
-  end
-
-  // f and g
-  always_comb begin
-    logic [ABS_W-1:0] mag_a;
-    logic [ABS_W-1:0] mag_b;
-    logic [ABS_W-1:0] mag_min;
-    logic signed [SUM_W-1:0] sum;
-
-    pe_out = '0;
-    mag_a = '0;
-    mag_b = '0;
-    mag_min = '0;
-    sum = '0;
-    for (int unsigned path = 0; path < LIST_SIZE; path++) begin
-      for (int unsigned lane = 0; lane < NUM_PE; lane++) begin
-        mag_a = ABS_W'($unsigned(
-            (calc_a_q[path][lane] < 0) ? -calc_a_q[path][lane] : calc_a_q[path][lane]));
-        mag_b = ABS_W'($unsigned(
-            (calc_b_q[path][lane] < 0) ? -calc_b_q[path][lane] : calc_b_q[path][lane]));
-        mag_min = (mag_b < mag_a) ? mag_b : mag_a;
-        if (step_beta_i[path][lane]) begin
-          sum = SUM_W'(calc_b_q[path][lane]) - SUM_W'(calc_a_q[path][lane]);
-        end else begin
-          sum = SUM_W'(calc_b_q[path][lane]) + SUM_W'(calc_a_q[path][lane]);
-        end
-
-        if (calc_g_q) begin
-          if (sum > SUM_W'(SAT_HI)) begin
-            pe_out[path][lane] = INT_LLR_W'(SAT_HI);
-          end else if (sum < SUM_W'(SAT_LO)) begin
-            pe_out[path][lane] = INT_LLR_W'(SAT_LO);
-          end else begin
-            pe_out[path][lane] = INT_LLR_W'(sum);
-          end
-        end else if (calc_a_q[path][lane][INT_LLR_W-1] ^ calc_b_q[path][lane][INT_LLR_W-1]) begin
-          pe_out[path][lane] = -$signed({1'b0, mag_min});
-        end else begin
-          pe_out[path][lane] = $signed({1'b0, mag_min});
-        end
-      end
-    end
-  end
-
-  // output register for the node units
+  // output valid for the node units
   logic out_valid_q;
-  int_llr_t [LIST_SIZE-1:0][NUM_PE-1:0] out_llr_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -316,15 +184,8 @@ module umt_scl_pe
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (calc_valid_q) begin
-      out_llr_q <= pe_out;
-    end
-  end
-
   assign calc_valid_o = calc_valid_q;
-  assign out_valid_o = out_valid_q;
-  assign out_llr_o   = out_llr_q;
+  assign out_valid_o  = out_valid_q;
 
 `ifndef UMT_ASSERT_OFF
   // every stage read by an active path must have been written in this decode
@@ -371,9 +232,6 @@ module umt_scl_pe
               |-> calc_chunk_q != step_chunk_i
                   && calc_chunk_q != CHUNK_W'((32'd1 << (32'(read_stage) - 1 - LOG_PE)) + 32'(step_chunk_i)))
   `UMT_ASSERT(root_stage, step_valid_i |-> step_root_i == (read_stage == n_log2_i))
-  `UMT_ASSERT(n_known_on_write,
-              ch_we_i |-> n_log2_i >= STAGE_W'(LOG_MAX_N - 2) && n_log2_i <= STAGE_W'(LOG_MAX_N))
-  `UMT_ASSERT(ch_idx_in_code, ch_we_i |-> ch_idx_i <= N_IDX_W'((32'd1 << n_log2_i) - 32'd1))
 `endif
 
 endmodule
