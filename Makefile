@@ -47,7 +47,7 @@ ifeq ($(COVERAGE),1)
 OUT := $(COV_OUT)
 VERILATOR_SIM += --coverage-line --coverage-user +define+UMT_COVERAGE dv/coverage/coverage.vlt
 VERILATOR_TB += --coverage-line --coverage-user +define+UMT_COVERAGE dv/coverage/coverage.vlt
-TB_EXTRA := dv/tb/umt_coverage.svh
+TB_EXTRA := dv/tb/umt_coverage.svh dv/coverage/umt_coverage_exit.cpp
 endif
 
 ORFS = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(ROOT)/syn/config_$(BUILD).mk \
@@ -170,15 +170,16 @@ unit:
 	BUILD=$(BUILD) OUT=$(OUT) JOBS=$(JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT) MAKE="$(MAKE)" \
 	  BUILD_DIR=$(BUILD_DIR) dv/scripts/run_tests.sh unit $(UNIT) $(SEED)
 
-# coverage of the ci suite and the unit testbenches; make test judges their verdicts,
-# here a run only has to leave its coverage file
+# the ci suite and the unit testbenches on the instrumented build, judged as make test
+# judges them, then the coverage of those runs; either failing fails the target
 coverage:
 	@rm -rf $(COV_OUT)/data
 	@mkdir -p $(COV_OUT)/data
-	@BUILD=$(BUILD) OUT=$(COV_OUT) JOBS=$(JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT) MAKE="$(MAKE)" COVERAGE=1 \
-	  BUILD_DIR=$(BUILD_DIR) COV_DIR=$(COV_OUT)/data dv/scripts/run_tests.sh || \
-	  echo "coverage: some runs failed, make test BUILD=$(BUILD) judges them"
-	python3 dv/scripts/coverage.py --build $(BUILD) --data $(COV_OUT)/data --out $(COV_OUT)
+	@status=0; \
+	  BUILD=$(BUILD) OUT=$(COV_OUT) JOBS=$(JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT) MAKE="$(MAKE)" COVERAGE=1 \
+	    BUILD_DIR=$(BUILD_DIR) COV_DIR=$(COV_OUT)/data dv/scripts/run_tests.sh || status=1; \
+	  python3 dv/scripts/coverage.py --build $(BUILD) --data $(COV_OUT)/data --out $(COV_OUT) || status=1; \
+	  exit $$status
 
 # planted faults, each on its own copy of the RTL, at most MUTANT_JOBS at a time;
 # MUTANT_SET=unit keeps the rows that a unit testbench judges, ci the first killed one per unit

@@ -40,14 +40,17 @@ def expected_runs(build):
     return runs
 
 
-def known_failures(build):
-    known = set()
-    with open("dv/tests/known_failures.txt") as handle:
-        for line in handle:
-            words = line.split()
-            if len(words) >= 3 and words[0] == build:
-                known.add(words[1])
-    return known
+def read_unreachable(path):
+    points = {}
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            words = line.split(None, 1)
+            if not words or words[0].startswith("#"):
+                continue
+            if len(words) != 2:
+                raise Failure(f"{path}:{number}: needs a cover point and a reason")
+            points[words[0]] = f"{path}:{number}"
+    return points
 
 
 def parse_span(text, path):
@@ -143,18 +146,16 @@ def main():
     parser.add_argument("--data", required=True)
     parser.add_argument("--out", required=True)
     parser.add_argument("--exclusions", default="dv/coverage/exclusions.txt")
+    parser.add_argument("--unreachable", default="dv/coverage/unreachable_points.txt")
     args = parser.parse_args()
     errors = []
 
-    # every run of the suite must have left its file
-    known = known_failures(args.build)
+    # every run of the suite must have left its file, a known failure too
     files = []
     for name, run in expected_runs(args.build):
         path = os.path.join(args.data, run + ".dat")
         if os.path.isfile(path):
             files.append(path)
-        elif name in known:
-            print(f"coverage: {run} left no coverage file, a known failure of the {args.build} build")
         else:
             errors.append(f"{run} left no coverage file")
 
@@ -243,14 +244,26 @@ def main():
         for name in sorted(missed):
             handle.write(f"{name} {','.join(str(line) for line in sorted(missed[name]))}\n")
 
-    for title, points in (("test plan cover points", plan), ("design cover points", design)):
+    # points that no valid slot can hit leave the plan's count and must stay at zero
+    unreachable = read_unreachable(args.unreachable)
+    for name, where in sorted(unreachable.items()):
+        if name not in plan:
+            errors.append(f"{where}: {name} is not a cover point of the test plan")
+        elif plan[name]:
+            errors.append(f"{where}: {name} is listed as unreachable but was hit {plan[name]} times")
+    counted = {name: count for name, count in plan.items() if name not in unreachable}
+
+    for title, points in (("test plan cover points", counted), ("design cover points", design)):
         hits = sum(1 for count in points.values() if count)
         print(f"{title}: {hits} of {len(points)} hit")
         for name in sorted(points):
             print(f"  {'hit   ' if points[name] else 'missed'} {name} {points[name]}")
+    print(f"unreachable cover points of the test plan: {len(unreachable)}")
+    for name in sorted(unreachable):
+        print(f"  unreachable {name} {plan.get(name, 0)}")
     if not plan:
         errors.append("the database holds no cover point of the test plan")
-    missed_points = sum(1 for count in plan.values() if not count)
+    missed_points = sum(1 for count in counted.values() if not count)
     if missed_points:
         errors.append(f"{missed_points} cover points of the test plan were not hit")
 

@@ -7,7 +7,9 @@ module umt_coverage (
   localparam int unsigned NUM_MODES = 3;
   localparam int unsigned SMALL_DCI = 24;
 
-  // the record the writer takes, at most one a cycle
+  import "DPI-C" function void umt_coverage_exit();
+
+  // records as the AXI4 write port carries them, two beats each
   logic record_valid;
   rec_t record;
   rec_dci_t dci;
@@ -16,18 +18,22 @@ module umt_coverage (
   rec_abort_t abort;
   rec_slot_end_t slot_end;
   logic [2:0] record_type;
+  logic beat_fire;
+  logic second_beat_q;
+  logic [AXI_DATA_W-1:0] first_beat_q;
 
-  always_comb begin
-    record_valid = umt_tb.dut.u_out.sched_rec_valid_i && umt_tb.dut.u_out.sched_rec_ready_o;
-    record = umt_tb.dut.u_out.sched_rec_i;
-    for (int e = 0; e < NUM_ENGINES; e++) begin
-      if (umt_tb.dut.u_out.eng_rec_valid_i[e] && umt_tb.dut.u_out.eng_rec_ready_o[e]) begin
-        record_valid = 1'b1;
-        record = umt_tb.dut.u_out.eng_rec_i[e];
-      end
+  assign beat_fire = umt_tb.axi_bus.wvalid && umt_tb.axi_bus.wready;
+
+  always @(posedge clk) begin
+    if (!rst_n) second_beat_q <= 1'b0;
+    else if (beat_fire) begin
+      second_beat_q <= !second_beat_q;
+      first_beat_q  <= umt_tb.axi_bus.wdata;
     end
   end
 
+  assign record_valid = beat_fire && second_beat_q;
+  assign record = {umt_tb.axi_bus.wdata, first_beat_q};
   assign dci = rec_dci_t'(record);
   assign dtx = rec_dtx_t'(record);
   assign skip = rec_skip_t'(record);
@@ -73,10 +79,11 @@ module umt_coverage (
       bins class_budget = {SKIP_CLASS_BUDGET};
       bins al_invalid = {SKIP_AL_INVALID};
     }
-    abort_stage: coverpoint abort.stage iff (is_abort) {
-      bins queued = {ABORT_QUEUED};
-      bins setup = {ABORT_SETUP};
-      bins decode = {ABORT_DECODE};
+    merged: coverpoint slot_end.merged iff (is_slot_end) {
+      bins none = {0};
+      bins one = {1};
+      bins several = {[2:7]};
+      bins many = {[8:$]};
     }
   endgroup
 
@@ -92,6 +99,171 @@ module umt_coverage (
   endgroup
 
   pairs_cg pairs = new;
+
+  // pairs and descriptors of every slot the sequencer issued with its tables applied
+  typedef enum int unsigned {
+    SIZE_SHORT,
+    SIZE_MEDIUM,
+    SIZE_LONG
+  } size_class_e;
+
+  al_e drawn_al;
+  size_class_e drawn_size;
+  rm_mode_e drawn_mode;
+  int unsigned drawn_rntis;
+
+  covergroup drawn_pairs_cg;
+    al: coverpoint drawn_al {
+      bins al1 = {AL1};
+      bins al2 = {AL2};
+      bins al4 = {AL4};
+      bins al8 = {AL8};
+      bins al16 = {AL16};
+    }
+    size: coverpoint drawn_size {
+      bins a1_to_12 = {SIZE_SHORT};
+      bins a13_to_70 = {SIZE_MEDIUM};
+      bins a71_to_140 = {SIZE_LONG};
+    }
+    mode: coverpoint drawn_mode {
+      bins repetition = {RM_REPETITION};
+      bins puncturing = {RM_PUNCTURING};
+      bins shortening = {RM_SHORTENING};
+    }
+    size_x_al: cross size, al;
+    mode_x_al: cross mode, al;
+  endgroup
+
+  covergroup drawn_sets_cg;
+    rntis: coverpoint drawn_rntis {
+      bins empty = {0};
+      bins one = {1};
+      bins few = {[2:4]};
+      bins many = {[5:NUM_RNTI-1]};
+      bins all = {NUM_RNTI};
+    }
+  endgroup
+
+  drawn_pairs_cg drawn_pairs = new;
+  drawn_sets_cg drawn_sets = new;
+
+  function automatic size_class_e size_class(int unsigned size);
+    if (size <= 12) return SIZE_SHORT;
+    if (size <= 70) return SIZE_MEDIUM;
+    return SIZE_LONG;
+  endfunction
+
+  // only sizes the specification accepts at the candidate's level are drawn pairs
+  function automatic void sample_pair(al_e al, int unsigned size);
+    umt_scl_model::code_t code;
+    if (int'(al) > int'(AL16) || size == 0 || size > MAX_A) return;
+    code = umt_scl_model::code_params(size, al);
+    if (code.k > code.e) return;
+    drawn_al = al;
+    drawn_size = size_class(size);
+    drawn_mode = code.mode;
+    drawn_pairs.sample();
+  endfunction
+
+  function automatic void sample_slot(umt_slot_txn txn);
+    for (int d = 0; d < NUM_DESC; d++) begin
+      desc_t desc = txn.desc[d];
+      logic [NUM_RNTI-1:0] members;
+      if (!desc.valid) continue;
+      members = txn.rnti_set[desc.rnti_set];
+      drawn_rntis = 0;
+      for (int r = 0; r < NUM_RNTI; r++) if (members[r] && txn.pool[r].valid) drawn_rntis++;
+      drawn_sets.sample();
+      for (int i = 0; i < int'(desc.cand_count); i++) begin
+        int index = int'(desc.cand_first) + i;
+        if (index >= NUM_CAND) break;
+        sample_pair(txn.cand[index].al, int'(desc.dci_size0));
+        if (desc.two_sizes) sample_pair(txn.cand[index].al, int'(desc.dci_size1));
+      end
+    end
+  endfunction
+
+  int unsigned slots_seen = 0;
+
+  always @(posedge clk) begin
+    while (slots_seen < umt_slot_seq::keep_alive.size()) begin
+      if (umt_slot_seq::keep_alive[slots_seen].tables_applied)
+        sample_slot(umt_slot_seq::keep_alive[slots_seen]);
+      slots_seen++;
+    end
+  end
+
+  // write port stall cycles of every record, from its previous record to its second beat
+  int unsigned stall_cycles = 0;
+  int unsigned record_stall;
+
+  covergroup backpressure_cg;
+    level: coverpoint record_stall {
+      bins none = {0};
+      bins light = {[1:3]};
+      bins heavy = {[4:31]};
+      bins stalled = {[32:$]};
+    }
+  endgroup
+
+  backpressure_cg backpressure = new;
+
+  always @(posedge clk) begin
+    if (!rst_n) stall_cycles <= 0;
+    else if (record_valid) begin
+      record_stall = stall_cycles + 32'(umt_tb.axi_bus.awvalid && !umt_tb.axi_bus.awready);
+      backpressure.sample();
+      stall_cycles <= 0;
+    end else if ((umt_tb.axi_bus.awvalid && !umt_tb.axi_bus.awready) ||
+                 (umt_tb.axi_bus.wvalid && !umt_tb.axi_bus.wready)) begin
+      stall_cycles <= stall_cycles + 1;
+    end
+  end
+
+  // engine stage that the deadline meets: ABORT records for the first three, and a
+  // verdict that a tick arrived in for the last, since only the deadline tick can
+  typedef enum int unsigned {
+    PHASE_QUEUED,
+    PHASE_SETUP,
+    PHASE_DECODE,
+    PHASE_VERDICT
+  } phase_e;
+
+  phase_e deadline_phase;
+
+  covergroup deadline_cg;
+    phase: coverpoint deadline_phase {
+      bins queued = {PHASE_QUEUED};
+      bins setup = {PHASE_SETUP};
+      bins decode = {PHASE_DECODE};
+      bins verdict = {PHASE_VERDICT};
+    }
+  endgroup
+
+  deadline_cg deadline = new;
+
+  int unsigned verdicts_seen = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) verdicts_seen = 0;
+    if (32'(umt_job_log::verdicts.size()) < verdicts_seen) verdicts_seen = 0;
+    if (rst_n && record_valid && record_type == REC_ABORT) begin
+      case (abort.stage)
+        ABORT_QUEUED: deadline_phase = PHASE_QUEUED;
+        ABORT_SETUP: deadline_phase = PHASE_SETUP;
+        default: deadline_phase = PHASE_DECODE;
+      endcase
+      deadline.sample();
+    end
+    while (verdicts_seen < 32'(umt_job_log::verdicts.size()) &&
+           umt_job_log::verdicts[verdicts_seen].done) begin
+      if (umt_job_log::verdicts[verdicts_seen].ticked) begin
+        deadline_phase = PHASE_VERDICT;
+        deadline.sample();
+      end
+      verdicts_seen++;
+    end
+  end
 
   // rate matching mode of every job in setup
   logic [NUM_MODES-1:0] mode_seen;
@@ -233,6 +405,10 @@ module umt_coverage (
       $fell(rst_n) && clocks_out_of_reset > 0 && $past(umt_tb.axis_bus.tvalid));
   cover_reset_slot_closing: cover property (@(posedge clk)
       $fell(rst_n) && clocks_out_of_reset > 0 && $past(umt_tb.dut.u_sched.u_close.active_o));
+
+  // the coverage file is written here and the run ends without tearing the model down,
+  // because Verilator 5.052 can crash while it frees class handle queues at teardown
+  final umt_coverage_exit();
 endmodule
 
 bind umt_tb umt_coverage u_coverage (
