@@ -4,7 +4,9 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it and saw
 only the customer's requirements and the plan. Each row is a fault they showed with a
 concrete case, the fix now in the specification, and the test or run that covers it.
-A test marked planned is not written yet and appears in the known-issues list.
+A test is named as it stands in a suite file (the CI suite or the full list of a build,
+or the unit testbench list), and ``make test-full BUILD=large`` runs the tests that the
+large build's CI suite leaves to the small one. A run is named by its make target.
 
 Plan review
 -----------
@@ -25,26 +27,27 @@ Plan review
      - CORESET registers per cell copied with the bank, REG-word banks, REG gather in
        mapping order, Gold descrambling from the descriptor's c_init, c_init in the merge
        key.
-     - ratercv unit test over every CORESET shape; top-level coreset_shapes, css_uss
-       and merge_cinit (same pair and size, different c_init, never merged)
+     - ``ratercv`` unit testbench over every CORESET shape; ``coreset_shapes``,
+       ``css_uss`` and ``merge_cinit`` (same pair and size, different c_init, never
+       merged)
    * - 2
      - Puncturing at AL4 with A = 140 left index 127 as an information bit, because the
        pre-freeze of TS 38.212 clause 5.4.1.1 was missing. AL2 A = 39 to 70 and AL1
        A = 15 to 23 failed the same way.
      - high
      - umt_codecfg freezes the indices below ceil(3N/4 - E/2) or ceil(9N/16 - E/4).
-     - codecfg unit test against the frozen set of every valid A and AL, which
-       ``gen_tables.py`` builds from py3gpp's reliability sequence and sub-block pattern
-       and checks against py3gpp's information sets in repetition only; top-level
-       punct_sizes (both sides of every pre-freeze step, derived in the test) and
-       blind_slot
+     - ``codecfg`` unit testbench against the frozen set of every valid A and AL, built
+       by the table generator from py3gpp's reliability sequence and sub-block pattern
+       and checked against py3gpp's information sets in repetition only;
+       ``punct_sizes`` (both sides of every pre-freeze step, derived in the test) and
+       ``blind_slot``
    * - 3
      - A commit written in the tick's cycle stayed armed and applied slot n's tables to
        slot n+1's LLRs.
      - high
      - The commit names its slot and is judged against the slot counter. Records carry
        the hardware slot number.
-     - top-level commit_races and tables_rewrite_drain
+     - ``commit_races`` and ``tables_rewrite_drain``
    * - 4
      - SKIP records of slot n overtook the SLOT_END of slot n-1 while an engine still held
        a slot n-1 DCI, so records went out of order or the block hung.
@@ -52,83 +55,86 @@ Plan review
      - Fixed closing order per slot. SLOT_END only after every decode reported done or
        aborted. The record path admits a slot's engine records only while that slot is
        the oldest open one.
-     - sched unit test (deadline mid-decode, two closing slots, record backpressure);
-       top-level deadline_mid_decode (deadline under output stall with the next slot's
-       SKIP records and decodes waiting) and merge_deadline; formal end_order
-       (bounded); ordering checker on every top-level test
+     - ``sched`` unit testbench (deadline mid-decode, two closing slots, record
+       backpressure); ``deadline_mid_decode`` (deadline under output stall with the next
+       slot's SKIP records and decodes waiting) and ``merge_deadline``; end_order in the
+       scheduler safety task of ``make formal`` (bounded at depth 25); ordering checker
+       on every top-level test
    * - 5
      - The ring-full test used the write index, so a record in flight could overwrite an
        unread one.
      - high
      - Issue only while the issue index is less than one ring size ahead of the read
        index.
-     - top-level ring_full
+     - ``ring_full``
    * - 6
      - The screen rejected saturated input, so a strong genuine DCI became DTX.
      - high
      - Saturation is reported, not rejected. A sign-balance test rejects all +127 and all
        -127 input, and saturated noise fails the metric test.
-     - top-level clipped and noise_only_short (all-zero, all +127, all -127 and
-       random-sign saturated input); noise_only at full length (outside the suite)
+     - ``clipped`` and ``noise_only_short`` (all-zero, all +127, all -127 and
+       random-sign saturated input)
    * - 7
      - Decode time was measured on an isolated decode only. In a full slot the next job's
        channel bank was written a decode early and the time reached about 1,635 cycles.
      - high
      - The y buffer holds recovered LLRs, which are written into the channel bank only
        when the decode stage frees.
-     - top-level decode_time times every decode of the slot_throughput slot as well as
-       the isolated cases; slot_throughput
+     - ``decode_time`` (every decode of the throughput slot as well as the isolated
+       cases) and ``slot_throughput``
    * - 8
      - Two compare levels per cycle on 16-bit metric keys do not fit 1.74 ns, and one level
        per cycle made a split cost about 12 cycles, about 1,815 cycles in all.
      - high
      - Rate-1 and SPC nodes are decided in one selection from per-path 8 best children of
        13 flip patterns, then bitonic merges at one level per cycle.
-     - make synth-unit UNIT=umt_pm_sort and UNIT=umt_nodes; decode_time; bler_awgn
-       (outside the suite)
+     - ``make synth-unit UNIT=umt_pm_sort BUILD=small`` and ``make synth-unit
+       UNIT=umt_nodes BUILD=small`` (synthesis chapter); ``decode_time`` at AL4, AL8 and
+       AL16; ``bler_awgn_short`` checks AWGN decodes against the model. The BLER figures
+       themselves come from the full-length accuracy run, which is in no suite.
    * - 9
      - The split count was about 124, not 70, and the per-node ordering was not budgeted.
      - medium
      - Budget recounted from the node classes including the ordering.
-     - node-visit count in the SCL core chapter, from the scl_core unit test
+     - node-visit count printed by the ``scl_core`` unit testbench, kept beside the
+       budget in the SCL core chapter
    * - 10
      - Four engines starting AL16 setups together reached about 470 cycles of setup, and a
        512 x 10-bit y buffer was over the macro threshold.
      - medium
      - Setup stated as up to 4 x 96 contended REG reads. The y buffer is two 256-entry
        flop arrays.
-     - top-level slot_throughput (first dispatch after the tick and the last verdict of
-       a full slot)
+     - ``slot_throughput`` (first dispatch after the tick and the last verdict of a full
+       slot)
    * - 11
      - CRC tables built in setup were still needed two stages later and could be
        overwritten.
      - medium
      - umt_crc builds its tables at verdict entry.
-     - top-level blind_slot (decodes of different K back to back under output
-       backpressure)
+     - ``blind_slot`` (decodes of different K back to back under output backpressure)
    * - 12
      - A merged decode reported only the descriptor that created it.
      - medium
      - Per RNTI, the lowest descriptor that asked for it, with a flag for more than one.
-     - top-level shared_candidate (overlapping and disjoint RNTI sets over several
-       slots, owner and FLAG checked), merge_sizes and merge_list_full; sched unit test
-       with random shared tables
+     - ``shared_candidate`` (overlapping and disjoint RNTI sets over several slots,
+       owner and FLAG checked), ``merge_sizes`` and ``merge_list_full``; ``sched`` unit
+       testbench with random shared tables
    * - 13
      - A reset or disable in mid-block left llr_in unable to find the next block.
      - medium
      - Start-of-block bit in tuser. Beats are discarded until the next start-of-block.
-     - top-level stream_framing, reset_mid_traffic and reset_mid_traffic_regs
+     - ``stream_framing``, ``reset_mid_traffic`` and ``reset_mid_traffic_regs``
    * - 14
      - Overrun slots under a full ring each needed a SLOT_END record, so records grew
        without bound.
      - medium
      - Overrun slots are counted in the next SLOT_END.
-     - top-level overrun
+     - ``overrun``
    * - 15
      - After a write error firmware could read a stale record from the previous lap.
      - medium
      - Running sequence number in every record, first failing index captured.
-     - top-level write_error
+     - ``write_error``
 
 Second review
 -------------
@@ -148,25 +154,25 @@ Second review
      - high
      - Indices count modulo twice the ring size with a wrap bit. Equal means empty, a
        difference of one ring size means full.
-     - top-level ring_full
+     - ``ring_full``
    * - 17
      - Tables written for slot n+1 while slot n fills, as firmware naturally does, were
        discarded as late, and every grant was lost.
      - high
      - A pending table copy. A commit for the next slot moves the shadow into it at the
        next tick, and it becomes active one tick later.
-     - top-level commit_races
+     - ``commit_races``
    * - 18
      - A commit written just after its tick stayed armed until the next tick, so every
        table write for the following slot was refused and that slot was lost as well.
      - high
      - The commit is checked when written. A commit that cannot apply is refused at once
        with SLVERR and leaves the tables writable.
-     - top-level commit_races
+     - ``commit_races``
    * - 19
      - A tick between two CORESET register writes copied a mixture of old and new
        settings, so two cells wrote the same CCEs without an error.
      - high
      - CORESET registers are shadowed and copied as a complete set under their own
        commit, named by the first slot they apply to.
-     - top-level coreset_commit
+     - ``coreset_commit``
