@@ -1731,24 +1731,34 @@ killed all of them and passed (last line of the run table).
 Coverage
 --------
 
-``make coverage BUILD=<build>`` builds the top-level testbench and the unit testbenches a
-second time, with Verilator's line and user coverage (``--coverage-line
---coverage-user``), into ``build/<build>/cov``, apart from the plain testbench. It runs
-the build's CI suite and the unit testbenches through the test runner with the same
-seeds, and every run writes its own coverage file. ``dv/scripts/coverage.py`` merges the
-files with ``verilator_coverage``, prints the line and branch figures of every file in
-``rtl/`` and of the whole RTL, and lists every cover point of the test plan as hit or
-missed. The merged database (``merged.dat``), an lcov copy of it (``merged.info``) and
-the missed lines of every file (``missed_lines.txt``) are left in the same folder.
+``make coverage BUILD=<build>`` builds the top-level testbench and the unit testbenches
+with Verilator's line and user coverage (``--coverage-line --coverage-user``) into
+``build/<build>/cov``, apart from the plain testbench. It runs the build's CI suite and
+the unit testbenches through the test runner with the suite's seeds, judges every run
+exactly as ``make test`` does and prints the same ``N passed, N failed`` line. Every run
+writes its own coverage file. ``dv/scripts/coverage.py`` then merges the files with
+``verilator_coverage``, prints the line and branch figures of every file in ``rtl/`` and
+of the whole RTL, and lists every cover point of the test plan as hit, missed or
+unreachable. The merged database (``merged.dat``), an lcov copy of it (``merged.info``)
+and the missed lines of every file (``missed_lines.txt``) are left in the same folder.
 Testbench and model code carries no line points (``dv/coverage/coverage.vlt``).
 
-The target fails when the line or the branch figure of the whole RTL is below 90%, when
-a run leaves no coverage file (a crash or a time-out), when a line of the database or
-of the exclusion list cannot be parsed, when an exclusion matches no line, or when a
-cover point of the test plan was not hit or the database holds none. A run that leaves no file is excused
-only when its test is a known failure of the build. Test verdicts are judged by
-``make test``: the runner's verdicts are printed, but a failing test that still writes
-its coverage file does not fail the target.
+The target fails when a run fails as in ``make test``, when the line or the branch
+figure of the whole RTL is below 90%, when a run leaves no coverage file (a known
+failure as well, since its points would be missing), when ``verilator_coverage`` is
+missing or fails, when a line of the database or of an exclusion list cannot be parsed,
+when an exclusion matches no line, when a cover point of the test plan was not hit or
+the database holds none, or when a point listed as unreachable was hit or does not
+exist. Both parts always run, so a failing test still gives its coverage figures.
+
+The instrumented top-level testbench ends its run from a final block of the coverage
+module, which writes the coverage file and then exits without tearing the model down,
+as the plain testbench does. The normal teardown can crash in Verilator 5.052 (known
+issues) and would then fail a run that had passed.
+
+CI runs ``make coverage BUILD=small`` as the small build's suite step, so the small
+suite runs once, on the instrumented testbench. The large build's CI suite runs on the
+plain testbench, and its coverage is measured outside CI.
 
 Counting
 ~~~~~~~~
@@ -1762,10 +1772,11 @@ line        every source line of ``rtl/`` that a line or branch point lists as p
 branch      every arm of an ``if`` (an absent ``else`` is an arm), every case item
             including ``default``, and each side of a conditional operator. Arms at
             the same place in the source are merged over instances.
-cover point every bin of the covergroups and every cover property in
-            ``dv/tb/umt_coverage.svh``, hit when its count is nonzero. The cover
-            properties in the RTL (``UMT_COVER``) are listed beside them as design
-            cover points and do not count toward the test plan.
+cover point every bin of the covergroups, crosses included, and every cover
+            property in ``dv/tb/umt_coverage.svh``, hit when its count is nonzero,
+            less the unreachable points below. The cover properties in the RTL
+            (``UMT_COVER``) are listed beside them as design cover points and do not
+            count toward the test plan.
 =========== ==========================================================================
 
 Verilator instruments only the code that a build elaborates, so a generate branch that
@@ -1792,29 +1803,77 @@ sorter check flags    the request and survivor check flags of umt_pm_sort are re
                       while the assertions hold
 ===================== =============================================================
 
+Unreachable cover points
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/coverage/unreachable_points.txt`` lists the cover points of the test plan that no
+valid slot can hit, each with its reason. They are left out of the count, and the check
+fails when one of them is hit. All eight are crosses of rate-matching mode and AL, whose
+mode TS 38.212 clauses 5.3.1 and 5.4.1 fix for every K from 36 to 164 (A from 1
+to 140 with 24 CRC bits, A below 12 padded to 12).
+
+============================== =========================================================
+Bins                           Reason
+============================== =========================================================
+repetition at AL1, AL2, AL4    E (108, 216, 432) is below N (at least 128, 256, 512)
+shortening at AL4              every K meets 16 K <= 7 E = 3,024, so AL4 is punctured
+puncturing and shortening at   E (864, 1,728) is at least 512, the largest N, so AL8
+AL8 and AL16                   and AL16 are repeated
+============================== =========================================================
+
 Cover points of the test plan
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The test plan's cover points are written in ``dv/tb/umt_coverage.svh``, a module that
 is bound into the top-level testbench in the coverage build only, so the plain
-testbench is unchanged. It watches the records taken by the writer, the scheduler's
-merge stage, the error inputs of the status registers, the engines' code configuration
-and the bus interfaces, all through hierarchical references. Bins of one covergroup
-share a name prefix (``records_cg``, ``pairs_cg``). Verilator merges the counts of
-cover properties that come from one line of a generate loop, so every cover property is
-written on a line of its own.
+testbench is unchanged. Most points sample what the testbench itself sees: the records
+as the AXI4 write port carries them, the slots that the sequencer issued, the verdicts
+of the testbench's probe and the bus interfaces. The merge stage, the error inputs of
+the status registers, the engines' code configuration and the writer's ring state are
+read through hierarchical references into the block, because no port shows them. Bins
+of one covergroup share a name prefix. Verilator merges the counts of cover properties
+that come from one line of a generate loop, so every cover property is written on a
+line of its own.
+
+The covergroups of drawn slots take every slot that the sequencer issued with its
+tables applied. Every valid descriptor gives one sample of its RNTI set size (members
+whose pool entry is valid), and every (candidate, size) pair of it whose size the
+specification accepts at the candidate's level (A from 1 to 140 and K no larger than E)
+gives one sample of its AL, its size class and its rate-matching mode. The size classes
+are A of 1 to 12, 13 to 70 and 71 to 140, the ranges that the random slot builder
+weights, and the mode is the one that the reference model's ``code_params`` gives.
+The pair's other checks (CCE range, alignment, RNTI set) are not applied, so a pair
+that the block skips for another reason still counts.
+
+The deadline phase is the engine stage that a slot's deadline meets. ABORT records give
+the first three phases. The fourth is taken from the testbench's verdict probe, as a
+verdict during which a tick arrived. A slot's decodes start at the tick that follows its
+LLRs, so the only tick that can arrive during one of its verdicts is its deadline. The
+stall level of a record counts the cycles in which the AXI4 write port had an address
+or a data beat waiting for its ready, from the second beat of the previous record to
+the second beat of this one.
 
 =============================== ================================================= ========
 Point                           Hit when                                          Small
                                                                                   build
 =============================== ================================================= ========
-records_cg.record_type          the writer takes a DCI, DTX, SKIP, ABORT and      5 of 5
-                                SLOT_END record (five bins)
+records_cg.record_type          a DCI, DTX, SKIP, ABORT and SLOT_END record is    5 of 5
+                                written (five bins)
 records_cg.dci_al               a DCI record at AL1, AL2, AL4, AL8 and AL16       5 of 5
 records_cg.skip_reason          a SKIP record with each reason 1 to 9             9 of 9
-records_cg.abort_stage          an ABORT record of a decode still queued, in      3 of 3
-                                setup and in decode, so the deadline meets each
-                                engine stage
+records_cg.merged               a SLOT_END record with MERGED 0, 1, 2 to 7 and 8  4 of 4
+                                or more
+drawn_pairs_cg.al, .size,       a drawn pair at each AL, of each size class and   11 of 11
+.mode                           of each rate-matching mode
+drawn_pairs_cg.size_x_al        a drawn pair of each size class at each AL        15 of 15
+drawn_pairs_cg.mode_x_al        a drawn pair of each mode at each AL, less the    7 of 7
+                                eight unreachable bins below
+drawn_sets_cg.rntis             a valid descriptor whose RNTI set has 0, 1, 2 to  5 of 5
+                                4, 5 to 15 and 16 members
+backpressure_cg.level           a record whose stall level is 0, 1 to 3, 4 to 31  4 of 4
+                                and 32 or more cycles
+deadline_cg.phase               the deadline meets a decode still queued, in      4 of 4
+                                setup, in decode and in its verdict
 pairs_cg.size                   a pair of the first and of the second DCI size    2 of 2
                                 of a descriptor enters the merge stage
 cover_merge_miss, _hit          a pair opens a new decode, and a pair joins an    2 of 2
@@ -1826,13 +1885,11 @@ cover_dci_al16_small            a DCI record at AL16 with at most 24 payload    
 cover_dtx_metric, _mean,        a DTX record failing the metric, mean             4 of 4
 _zero, _balance                 magnitude, zero fraction and sign balance tests
 cover_slot_end_plain            a SLOT_END record with decodes and no flag        hit
-cover_slot_end_no_tables,       a SLOT_END record with the NO_TABLES,             5 of 5
-_late_commit, _enum_budget,     LATE_COMMIT, ENUM_BUDGET and DEADLINE flags, and
-_deadline, _overrun             one with an overrun count
-cover_error_<code>              each error code but ENUM_DEADLINE is raised       12 of 12
-                                (twelve points)
-cover_error_enum_deadline       the ENUM_DEADLINE error is raised                 not run
-cover_slot_end_enum_deadline    a SLOT_END record with the ENUM_DEADLINE flag     not run
+cover_slot_end_no_tables,       a SLOT_END record with the NO_TABLES,             6 of 6
+_late_commit, _enum_budget,     LATE_COMMIT, ENUM_BUDGET, DEADLINE and
+_deadline, _enum_deadline,      ENUM_DEADLINE flags, and one with an overrun
+_overrun                        count
+cover_error_<code>              each of the 13 error codes is raised              13 of 13
 cover_mode_repetition,          a job is configured for repetition, puncturing    3 of 3
 _puncturing, _shortening        and shortening
 cover_stream_stall              a stream beat waits for ``tready``                hit
@@ -1852,13 +1909,11 @@ _stream_beat, _slot_closing     answered, with a stream beat offered, and while
                                 a slot closes
 =============================== ================================================= ========
 
-The last column gives the points hit by the run under Results.
-``cover_error_enum_deadline`` and ``cover_slot_end_enum_deadline`` were added after that
-run and are not in its figures. On the instrumented small testbench (``make tb-build
-BUILD=small COVERAGE=1``), deadline_in_enum alone with seed 47 hit each of them 15 times,
-once for each of its 15 slots cut during enumeration. The changed reset_mid_traffic was
-run alone on the same testbench with seeds 1 to 17, and every seed hit the reset point
-it aims at, once.
+The last column gives the points hit by the run under Results, 116 in all. The three
+reset points count only a reset after a clock out of reset, so the random state before
+the first reset does not hit them. On an earlier revision of the instrumented small
+testbench, reset_mid_traffic was run alone with seeds 1 to 17, and every seed hit the
+reset point it aims at, once.
 
 =================== ======================= ===============================================
 Seeds               Aim                     Reset points hit
@@ -1870,41 +1925,41 @@ Seeds               Aim                     Reset points hit
                                             8, 11, 14 and 17
 =================== ======================= ===============================================
 
-The six runs aimed at a closing slot ended with exit code 139 after their PASSED line
-and after their coverage file was written, the teardown crash of the coverage build
-(known issues). deadline_in_enum now also drives the tick in the START cycle that the
-run under Results lists as not hit. Whether the branch arm counts it has not been
-checked, because the line and branch figures need the whole ``make coverage`` run.
+The six runs aimed at a closing slot ended with exit code 139 after their PASSED line,
+in the teardown that the coverage module's final block now skips.
 
 Results
 ~~~~~~~
 
-``make coverage BUILD=small JOBS=2`` was run on the present revision, restricted to two
-cores with ``taskset``, and passed. It ran the 36 top-level tests of the small CI suite
-and the seven unit testbenches then listed in ``dv/unit/units.txt`` (fifo, ratercv,
-codecfg, sched, pm_sort, nodes and scl_core). Every run passed and left its coverage
-file. Unit testbenches added to that list after this run are not in these figures. The
-large build's coverage has not been run, and its instrumented testbench has not been
-built.
+``make coverage BUILD=small JOBS=2`` was run on the tree of main at commit efb67e6 with
+the coverage changes of this section, on a shared machine at a one-minute load average
+of 16 to 29 on eight cores, and passed. It ran the 36 tests of the small CI suite and
+the nine unit testbenches of ``dv/unit/units.txt``, and all 45 passed and left their
+coverage files.
 
 ========================================== ========================= ==========
-Figure                                     Result                    Target
+Figure                                     Small build               Target
 ========================================== ========================= ==========
-lines of ``rtl/``, small build             3,544 of 3,610 (98.2%)    90%
-branches of ``rtl/``, small build          1,348 of 1,390 (97.0%)    90%
-test plan cover points, small build        67 of 67 hit              all
+lines of ``rtl/``                          3,544 of 3,610 (98.2%)    90%
+branches of ``rtl/``                       1,349 of 1,390 (97.1%)    90%
+test plan cover points                     116 of 116 hit            all
+unreachable test plan cover points         8, none hit               none hit
 design cover points (``UMT_COVER``)        20 of 23 hit
 lines and branches excluded                138 lines, 82 branches
+runs judged                                45 passed, 0 failed       all pass
+wall time                                  3,701 s
 ========================================== ========================= ==========
 
-The three reset points now count only a reset after a clock out of reset, and each was
-hit once, by reset_mid_traffic_regs. reset_mid_traffic (seed 9) hit none of them, so
-its one reset, placed at random up to 20,000 cycles into the second slot, met no record
-in flight, no stream beat and no closing slot. Points
-hit exactly once are the reset points, ``cover_error_enum_budget``,
-``cover_slot_end_enum_budget`` and the CLASS_BUDGET bin of ``skip_reason``. The design
-cover points that were not hit are ``read_contention`` in umt_llr_in (needs two
-engines) and ``count_with_clear`` and ``error_with_clear`` in umt_regs_status.
+The points hit exactly once are ``cover_reset_slot_closing``, ``cover_error_enum_budget``,
+``cover_slot_end_enum_budget``, the CLASS_BUDGET bin of ``skip_reason`` and the empty
+bin of ``drawn_sets_cg.rntis``. The design cover points that were not hit are
+``read_contention`` in umt_llr_in (needs two engines) and ``count_with_clear`` and
+``error_with_clear`` in umt_regs_status.
+
+Of the wall time, the instrumented top-level testbench took 656 s to build, the unit
+testbenches 56 s to 973 s each (2,179 s in all, nodes the longest), the top-level runs
+835 s one after another and the unit runs 26 s. With two jobs the runner starts one
+build or run at a time, so the runs used one core.
 
 These lines and branches were not hit. A branch arm is listed when its lines are hit
 elsewhere or it has none of its own (an absent ``else`` or one side of a conditional
@@ -1932,8 +1987,7 @@ umt_scl_pe              the out-of-range arms of the two lane checks of the chan
                         read. The first check holds for every chunk in both builds, and
                         the second fails only for a chunk past the root's size at
                         N = 128 or 256, which the controller never issues.
-umt_sched               the arm in which a second tick arrives in the START cycle, and
-                        an overrun in the cycle in which the previous slot's SLOT_END
+umt_sched               an overrun in the cycle in which the previous slot's SLOT_END
                         is queued
 umt_sched_enum          the hold arms of the walker and of both pipeline stages, taken
                         only while the SKIP record queue is full
@@ -1944,53 +1998,57 @@ seven other files       one ``default`` arm each, of a case on a state or a regi
                         (8 lines)
 ======================= ================================================================
 
-The missed lines are the same as in the previous run, on the RTL from before the
-scheduler's size parameters, the deadline during enumeration and the SCL core's step
-pipeline. The new branch arm is the tick in the START cycle in umt_sched, which came
-with the deadline during enumeration. The single info-bit leaf of umt_scl_core, which
-the step pipeline moved into the proposal load, is hit by the scl_core unit testbench
-only. Such a leaf needs an info bit whose partner of higher index is frozen, and none
-of the 644 valid (AL, A) codes of the specification has one (checked with the
+The missed lines are the same 66 as in the previous small-build run. The arm in which a
+second tick arrives in umt_sched's START cycle, missed then, is now hit by
+deadline_in_enum. The single info-bit leaf of umt_scl_core is hit by the scl_core unit
+testbench only. Such a leaf needs an info bit whose partner of higher index is frozen,
+and none of the 644 valid (AL, A) codes of the specification has one (checked with the
 frozen-set function of ``dv/scripts/gen_tables.py``), so no top-level decode meets it.
-The tick in the START cycle, the overrun in the closing cycle, a full SKIP record queue
-and a DURATION of 0 are reachable, and no test aims at them (known issues). Every other
-line or arm listed is elaboration-only, a ``return`` arm that Verilator does not count,
-a ``default`` arm, an arm the build's constants never select, or a saturation limit that
-no test reaches.
+The overrun in the closing cycle, a full SKIP record queue and a DURATION of 0 are
+reachable, and no test aims at them (known issues). Every other line or arm listed is
+elaboration-only, a ``return`` arm that Verilator does not count, a ``default`` arm, an
+arm the build's constants never select, or a saturation limit that no test reaches.
+None of them is excluded.
 
 Verilator 5.052 does not count an arm whose only statement is ``return``: in a small
 module whose function returns from each case item, every item stayed at zero while the
 function's results were used, so those lines are counted as missed although they run.
 The counts also include the evaluation of combinational logic from the random initial
-state before the first reset, so a point can be hit once by that alone. Neither the
-``default`` arms nor the elaboration-only functions are excluded.
+state before the first reset, so a point can be hit once by that alone.
 
-The run took 2,832 s of wall time and 1,970 s of CPU time, with the one-minute load
-average of the six-core machine between 2.8 and 9.7. The instrumented top-level
-testbench took 783 s to build, the unit testbenches 18 s to 390 s each (nodes and
-scl_core the longest), the top-level runs 869 s one after another and the unit runs
-21 s. decode_time used 35.5 s of CPU time instrumented, against the 20.1 s of the plain
-testbench given in the README at a similar load.
+Large build
+~~~~~~~~~~~
+
+``make coverage BUILD=large JOBS=2`` was started on the same tree (main at commit
+efb67e6) and had not finished when this revision was written, so the large build has no
+coverage figures yet.
 
 Continuous integration
 ----------------------
 
 ``.ci/run`` installs the apt packages and the Python environment it needs, runs
 ``make lint`` for both builds, and then runs these steps in two lanes that share the
-machine's cores (four lanes from eight cores up). A lane takes the next step when its
-step ends.
+machine's cores (four lanes from eight cores up). A lane takes the next step in the
+order of the table when its step ends.
 
 ================ ===================================================================
 Step             Command
 ================ ===================================================================
 test_large       ``make test BUILD=large``
-test_small       ``make test BUILD=small``, then in the same lane the README command
-                 ``make test BUILD=small SEED=11 TEST=blind_slot``, which rebuilds
-                 the same testbench
+test_small       ``make coverage BUILD=small``, the small CI suite and the unit
+                 testbenches on the instrumented testbenches, with their coverage
+readme           ``make test BUILD=small SEED=11 TEST=blind_slot``, the README command,
+                 which builds the plain small testbench
 mutants          ``make mutants MUTANT_SET=ci``
 elab_large       ``make elab BUILD=large``
 elab_small       ``make elab BUILD=small``
 ================ ===================================================================
+
+The small build's suite runs only on the instrumented testbench, where its runs are
+judged as ``make test`` judges them, so test_small fails on a failing test, a missing
+coverage file, a failing coverage tool, a line or branch figure below 90% or a cover
+point of the test plan that was not hit (section Coverage). CI also fails when the log
+of test_small holds no ``coverage: passed`` line.
 
 CI must finish within 90 minutes on two cores and 45 minutes on eight. The whole suite
 of both builds took 28 minutes on eight cores, so the CI suites were cut. Both builds
@@ -2028,3 +2086,18 @@ and the large testbench build at one job (972 s and 1,063 s) was the longest ste
 both. The large build's suite, in one lane with one job, is the critical path. A third
 clean-clone run on four cores (``taskset -c 2-5``), beside the second, passed in 3,275 s
 (55 minutes). No eight-core run exists for this revision (known issues).
+
+Those runs took the small suite on the plain testbench. Since the small suite runs on
+the instrumented testbench, ``.ci/run`` has not been run. Against the plain steps, CI
+now builds the instrumented top-level testbench in addition, runs the small tests on
+it, builds the unit testbenches instrumented and merges the coverage files. The README
+command, which used to rebuild the testbench that test_small had just built, now builds
+the plain one itself, which makes up for the plain build that test_small no longer
+makes. ``make coverage BUILD=small JOBS=2`` took 3,701 s (section Coverage), of which
+2,835 s were builds at two jobs and 861 s runs. CI gives a step one job on two cores,
+and builds take longer with one job than with two, so test_small will take more than
+that. An estimate taken from these figures, the earlier coverage run of the chapter
+(2,832 s at a lower load) and the 1.77 ratio of instrumented to plain CPU time of
+decode_time, adds about 35 minutes of step time to the two lanes, about 17 to 20 minutes
+to a balanced two-core run. That puts CI near 75 to 85 minutes on two cores, against
+the 90 minutes that CI must meet, and the load of the machine decides the rest.
