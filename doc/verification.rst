@@ -2096,8 +2096,8 @@ the plain one itself, which makes up for the plain build that test_small no long
 makes. ``make coverage BUILD=small JOBS=2`` took 3,701 s (section Coverage), of which
 2,835 s were builds at two jobs and 861 s runs. CI gives a step one job on two cores,
 and builds take longer with one job than with two, so test_small will take more than
-that. An estimate taken from these figures, the earlier coverage run of the chapter
-(2,832 s at a lower load) and the 1.77 ratio of instrumented to plain CPU time of
-decode_time, adds about 35 minutes of step time to the two lanes, about 17 to 20 minutes
-to a balanced two-core run. That puts CI near 75 to 85 minutes on two cores, against
+that. An estimate taken from these figures, an earlier ``make coverage BUILD=small``
+before the last testbench changes (2,832 s at a load of 3 to 10) and the 1.77 ratio of
+instrumented to plain CPU time of decode_time, adds about 35 minutes of step time to the
+two lanes, about 17 to 20 minutes to a balanced two-core run. That puts CI near 75 to 85 minutes on two cores, against
 the 90 minutes that CI must meet, and the load of the machine decides the rest.
