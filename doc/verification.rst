@@ -2100,4 +2100,6 @@ that. An estimate taken from these figures, an earlier ``make coverage BUILD=sma
 before the last testbench changes (2,832 s at a load of 3 to 10) and the 1.77 ratio of
 instrumented to plain CPU time of decode_time, adds about 35 minutes of step time to the
 two lanes, about 17 to 20 minutes to a balanced two-core run. That puts CI near 75 to 85 minutes on two cores, against
-the 90 minutes that CI must meet, and the load of the machine decides the rest.
+the 90 minutes that CI must meet, and the load of the machine decides the rest. On
+eight cores test_small gets two jobs, as in the measured run, so that step alone takes
+about 50 to 60 minutes and CI does not finish within 45 minutes there (known issues).
