@@ -1,41 +1,52 @@
 module umt_pm_sort
   import umt_pkg::*;
-(
-    input  logic                                            clk_i,
-    input  logic                                            rst_ni,
-    input  logic                                            in_valid_i,
-    input  logic [LIST_SIZE-1:0]                            parent_active_i,
-    input  pm_t  [LIST_SIZE-1:0]                            parent_metric_i,
-    input  logic [LIST_SIZE-1:0][LIST_SIZE-1:0]             prop_valid_i,
-    input  pm_t  [LIST_SIZE-1:0][LIST_SIZE-1:0]             prop_penalty_i,
-    input  logic [LIST_SIZE-1:0][LIST_SIZE-1:0][RANK_W-1:0] prop_rank_i,
-    output logic                                            out_valid_o,
-    output logic [LIST_SIZE-1:0]                            surv_active_o,
-    output logic [LIST_SIZE-1:0][   PATH_W-1:0]             surv_parent_o,
-    output logic [LIST_SIZE-1:0][   RANK_W-1:0]             surv_rank_o,
-    output pm_t  [LIST_SIZE-1:0]                            surv_metric_o,
-    output pm_t                                             min_metric_o
+#(
+    parameter  int unsigned PATH_COUNT  = LIST_SIZE,
+    parameter  int unsigned METRIC_BITS = PM_W,
+    localparam int unsigned INDEX_W     = $clog2(PATH_COUNT)
+) (
+    input  logic                                                     clk_i,
+    input  logic                                                     rst_ni,
+    input  logic                                                     in_valid_i,
+    input  logic [ PATH_COUNT-1:0]                                   parent_active_i,
+    input  logic [ PATH_COUNT-1:0][METRIC_BITS-1:0]                  parent_metric_i,
+    input  logic [ PATH_COUNT-1:0][ PATH_COUNT-1:0]                  prop_valid_i,
+    input  logic [ PATH_COUNT-1:0][ PATH_COUNT-1:0][METRIC_BITS-1:0] prop_penalty_i,
+    input  logic [ PATH_COUNT-1:0][ PATH_COUNT-1:0][    INDEX_W-1:0] prop_rank_i,
+    output logic                                                     out_valid_o,
+    output logic [ PATH_COUNT-1:0]                                   surv_active_o,
+    output logic [ PATH_COUNT-1:0][    INDEX_W-1:0]                  surv_parent_o,
+    output logic [ PATH_COUNT-1:0][    INDEX_W-1:0]                  surv_rank_o,
+    output logic [ PATH_COUNT-1:0][METRIC_BITS-1:0]                  surv_metric_o,
+    output logic [METRIC_BITS-1:0]                                   min_metric_o
 );
   `include "umt_assert.svh"
 
-  localparam int unsigned LIST_LOG2 = $clog2(LIST_SIZE);
+  localparam int unsigned LIST_LOG2 = $clog2(PATH_COUNT);
   localparam int unsigned MERGE_STEPS = LIST_LOG2 + 1;
   localparam int unsigned NET_LEVELS = LIST_LOG2 * MERGE_STEPS;
   localparam int unsigned HEAD_LEVEL = NET_LEVELS - MERGE_STEPS;
   localparam int unsigned NORM_DELAY = MERGE_STEPS - 1;
   localparam int unsigned LATENCY = NET_LEVELS + 2;
-  localparam pm_t PM_MAX = '1;
+
+  typedef logic [METRIC_BITS-1:0] sort_pm_t;
+
+  localparam sort_pm_t PM_MAX = '1;
+
+  `UMT_ASSERT_INIT(path_count_power_of_two, PATH_COUNT >= 2 && 2 ** LIST_LOG2 == PATH_COUNT)
+  `UMT_ASSERT_INIT(package_widths,
+                   PATH_COUNT != LIST_SIZE || (INDEX_W == PATH_W && INDEX_W == RANK_W))
 
   // absent sorts after every present proposal, and the rest of the key is unique
   typedef struct packed {
-    logic              absent;
-    pm_t               metric;
-    logic [PATH_W-1:0] parent;
-    logic [RANK_W-1:0] rank;
+    logic               absent;
+    sort_pm_t           metric;
+    logic [INDEX_W-1:0] parent;
+    logic [INDEX_W-1:0] rank;
   } key_t;
 
-  typedef key_t [LIST_SIZE-1:0] key_list_t;
-  typedef key_list_t [LIST_SIZE-1:0] key_grid_t;
+  typedef key_t [PATH_COUNT-1:0] key_list_t;
+  typedef key_list_t [PATH_COUNT-1:0] key_grid_t;
   typedef logic [LIST_LOG2-1:0] position_t;
 
   function automatic key_t key_min(key_t a, key_t b);
@@ -58,27 +69,27 @@ module umt_pm_sort
 
   // proposal metrics
   key_grid_t sum_key_d, sum_key_q;
-  logic [LIST_SIZE-1:0][LIST_SIZE-1:0] sum_top_d, sum_top_q;
-  logic [LIST_SIZE-1:0][LIST_SIZE-1:0][PM_W:0] sum_total;
+  logic [PATH_COUNT-1:0][PATH_COUNT-1:0] sum_top_d, sum_top_q;
+  logic [PATH_COUNT-1:0][PATH_COUNT-1:0][METRIC_BITS:0] sum_total;
 
   always_comb begin
     sum_total = '0;
     sum_key_d = '0;
     sum_top_d = '0;
     if (in_valid_i) begin
-      for (int unsigned path = 0; path < LIST_SIZE; path++) begin
-        for (int unsigned entry = 0; entry < LIST_SIZE; entry++) begin
+      for (int unsigned path = 0; path < PATH_COUNT; path++) begin
+        for (int unsigned entry = 0; entry < PATH_COUNT; entry++) begin
           sum_total[path][entry] = {1'b0, parent_metric_i[path]}
                                  + {1'b0, prop_penalty_i[path][entry]};
           sum_key_d[path][entry].absent = 1'b1;
           sum_key_d[path][entry].metric = PM_MAX;
-          sum_key_d[path][entry].parent = PATH_W'(path);
-          sum_key_d[path][entry].rank = RANK_W'(entry);
+          sum_key_d[path][entry].parent = INDEX_W'(path);
+          sum_key_d[path][entry].rank = INDEX_W'(entry);
           if (parent_active_i[path] && prop_valid_i[path][entry]) begin
             sum_key_d[path][entry].absent = 1'b0;
             sum_key_d[path][entry].rank   = prop_rank_i[path][entry];
-            if (!sum_total[path][entry][PM_W]) begin
-              sum_key_d[path][entry].metric = sum_total[path][entry][PM_W-1:0];
+            if (!sum_total[path][entry][METRIC_BITS]) begin
+              sum_key_d[path][entry].metric = sum_total[path][entry][METRIC_BITS-1:0];
             end
           end
           sum_top_d[path][entry] = !sum_key_d[path][entry].absent
@@ -101,17 +112,17 @@ module umt_pm_sort
   // one metric, so entries at the top metric are reordered by rank here. Every other
   // entry keeps its place.
   key_grid_t order_key_d;
-  logic [LIST_SIZE-1:0][LIST_SIZE-1:0] order_before;
-  position_t [LIST_SIZE-1:0][LIST_SIZE-1:0] order_position;
+  logic [PATH_COUNT-1:0][PATH_COUNT-1:0] order_before;
+  position_t [PATH_COUNT-1:0][PATH_COUNT-1:0] order_position;
 
   always_comb begin
     order_key_d = '0;
     order_before = '0;
     order_position = '0;
     if (valid_q[0]) begin
-      for (int unsigned path = 0; path < LIST_SIZE; path++) begin
-        for (int unsigned entry = 0; entry < LIST_SIZE; entry++) begin
-          for (int unsigned other = 0; other < LIST_SIZE; other++) begin
+      for (int unsigned path = 0; path < PATH_COUNT; path++) begin
+        for (int unsigned entry = 0; entry < PATH_COUNT; entry++) begin
+          for (int unsigned other = 0; other < PATH_COUNT; other++) begin
             if (other < entry) begin
               order_before[entry][other] = !(sum_top_q[path][other] && sum_top_q[path][entry]
                   && (sum_key_q[path][other].rank > sum_key_q[path][entry].rank));
@@ -127,15 +138,15 @@ module umt_pm_sort
           order_position[path][entry] = position_t'(entry);
           if (!sum_key_q[path][entry].absent) begin
             order_position[path][entry] = '0;
-            for (int unsigned other = 0; other < LIST_SIZE; other++) begin
+            for (int unsigned other = 0; other < PATH_COUNT; other++) begin
               order_position[path][entry] += position_t'(order_before[entry][other]);
             end
           end
         end
 
-        for (int unsigned place = 0; place < LIST_SIZE; place++) begin
+        for (int unsigned place = 0; place < PATH_COUNT; place++) begin
           order_key_d[path][place] = '0;
-          for (int unsigned entry = 0; entry < LIST_SIZE; entry++) begin
+          for (int unsigned entry = 0; entry < PATH_COUNT; entry++) begin
             if (order_position[path][entry] == position_t'(place)) begin
               order_key_d[path][place] |= sum_key_q[path][entry];
             end
@@ -160,9 +171,9 @@ module umt_pm_sort
   for (genvar level = 0; level < NET_LEVELS - 1; level++) begin : gen_level
     localparam int unsigned Layer = level / MERGE_STEPS;
     localparam int unsigned Step = level % MERGE_STEPS;
-    localparam int unsigned ListsIn = LIST_SIZE >> Layer;
+    localparam int unsigned ListsIn = PATH_COUNT >> Layer;
     localparam int unsigned ListsOut = (Step == 0) ? ListsIn / 2 : ListsIn;
-    localparam int unsigned Distance = (Step == 0) ? 0 : LIST_SIZE >> Step;
+    localparam int unsigned Distance = (Step == 0) ? 0 : PATH_COUNT >> Step;
 
     key_grid_t level_in;
 
@@ -176,10 +187,10 @@ module umt_pm_sort
       net_d[level] = '0;
       if (valid_q[level+1]) begin
         for (int unsigned list = 0; list < ListsOut; list++) begin
-          for (int unsigned entry = 0; entry < LIST_SIZE; entry++) begin
+          for (int unsigned entry = 0; entry < PATH_COUNT; entry++) begin
             if (Step == 0) begin
               net_d[level][list][entry] =
-                  key_min(level_in[2*list][entry], level_in[2*list+1][LIST_SIZE-1-entry]);
+                  key_min(level_in[2*list][entry], level_in[2*list+1][PATH_COUNT-1-entry]);
             end else if ((entry & Distance) == 0) begin
               net_d[level][list][entry] =
                   key_min(level_in[list][entry], level_in[list][entry+Distance]);
@@ -200,11 +211,16 @@ module umt_pm_sort
 
   // smallest metric from the heads of the last two lists
   key_t head_a, head_b;
-  pm_t head_min;
-  pm_t [NORM_DELAY-1:0] min_metric_q;
+  sort_pm_t head_min;
+  sort_pm_t [NORM_DELAY-1:0] min_metric_q;
 
-  assign head_a = net_q[HEAD_LEVEL-1][0][0];
-  assign head_b = net_q[HEAD_LEVEL-1][1][0];
+  if (HEAD_LEVEL == 0) begin : gen_head_order
+    assign head_a = order_key_q[0][0];
+    assign head_b = order_key_q[1][0];
+  end else begin : gen_head_net
+    assign head_a = net_q[HEAD_LEVEL-1][0][0];
+    assign head_b = net_q[HEAD_LEVEL-1][1][0];
+  end
 
   always_comb begin
     head_min = '0;
@@ -226,16 +242,16 @@ module umt_pm_sort
   // compare, so normalization costs no extra level.
   key_list_t last_in, last_norm;
   key_list_t surv_key_d, surv_key_q;
-  pm_t min_metric_d, min_metric_out_q;
+  sort_pm_t min_metric_d, min_metric_out_q;
 
   assign last_in = net_q[NET_LEVELS-2][0];
   assign min_metric_d = min_metric_q[NORM_DELAY-1];
 
   always_comb begin
-    last_norm = '0;
+    last_norm  = '0;
     surv_key_d = '0;
     if (valid_q[NET_LEVELS]) begin
-      for (int unsigned entry = 0; entry < LIST_SIZE; entry++) begin
+      for (int unsigned entry = 0; entry < PATH_COUNT; entry++) begin
         last_norm[entry] = last_in[entry];
         last_norm[entry].metric = last_in[entry].metric - min_metric_d;
         if (last_in[entry].absent) begin
@@ -244,7 +260,7 @@ module umt_pm_sort
         end
       end
 
-      for (int unsigned entry = 0; entry < LIST_SIZE; entry += 2) begin
+      for (int unsigned entry = 0; entry < PATH_COUNT; entry += 2) begin
         if (last_in[entry+1] < last_in[entry]) begin
           surv_key_d[entry]   = last_norm[entry+1];
           surv_key_d[entry+1] = last_norm[entry];
@@ -267,7 +283,7 @@ module umt_pm_sort
   assign min_metric_o = min_metric_out_q;
 
   always_comb begin
-    for (int unsigned slot = 0; slot < LIST_SIZE; slot++) begin
+    for (int unsigned slot = 0; slot < PATH_COUNT; slot++) begin
       surv_active_o[slot] = !surv_key_q[slot].absent;
       surv_parent_o[slot] = surv_key_q[slot].parent;
       surv_rank_o[slot]   = surv_key_q[slot].rank;
@@ -276,15 +292,15 @@ module umt_pm_sort
   end
 
   // request checks
-  logic [LIST_SIZE-1:0] request_contiguous, request_sorted, request_ranks_unique;
+  logic [PATH_COUNT-1:0] request_contiguous, request_sorted, request_ranks_unique;
 
   always_comb begin
     request_contiguous = '1;
     request_sorted = '1;
     request_ranks_unique = '1;
     if (in_valid_i) begin
-      for (int unsigned path = 0; path < LIST_SIZE; path++) begin
-        for (int unsigned entry = 1; entry < LIST_SIZE; entry++) begin
+      for (int unsigned path = 0; path < PATH_COUNT; path++) begin
+        for (int unsigned entry = 1; entry < PATH_COUNT; entry++) begin
           if (prop_valid_i[path][entry] && !prop_valid_i[path][entry-1]) begin
             request_contiguous[path] = 1'b0;
           end
@@ -304,7 +320,7 @@ module umt_pm_sort
     end
   end
 
-  for (genvar path = 0; path < LIST_SIZE; path++) begin : gen_request_check
+  for (genvar path = 0; path < PATH_COUNT; path++) begin : gen_request_check
     `UMT_ASSERT(proposals_contiguous,
                 in_valid_i && parent_active_i[path] |-> request_contiguous[path])
     `UMT_ASSERT(proposals_sorted, in_valid_i && parent_active_i[path] |-> request_sorted[path])
@@ -313,14 +329,14 @@ module umt_pm_sort
   end
 
   // survivor checks
-  logic [LIST_SIZE-1:0] surv_contiguous, surv_sorted, surv_unique;
+  logic [PATH_COUNT-1:0] surv_contiguous, surv_sorted, surv_unique;
 
   always_comb begin
     surv_contiguous = '1;
     surv_sorted = '1;
     surv_unique = '1;
     if (out_valid_o) begin
-      for (int unsigned slot = 0; slot < LIST_SIZE; slot++) begin
+      for (int unsigned slot = 0; slot < PATH_COUNT; slot++) begin
         if (slot > 0 && surv_active_o[slot]) begin
           surv_contiguous[slot] = surv_active_o[slot-1];
           surv_sorted[slot] = {surv_metric_o[slot-1], surv_parent_o[slot-1], surv_rank_o[slot-1]}
@@ -348,11 +364,11 @@ module umt_pm_sort
 `ifndef UMT_ASSERT_OFF
   // survivors are the smallest proposals, checked against the request held beside the pipe
   typedef struct packed {
-    logic [LIST_SIZE-1:0] parent_active;
-    pm_t [LIST_SIZE-1:0] parent_metric;
-    logic [LIST_SIZE-1:0][LIST_SIZE-1:0] prop_valid;
-    pm_t [LIST_SIZE-1:0][LIST_SIZE-1:0] prop_penalty;
-    logic [LIST_SIZE-1:0][LIST_SIZE-1:0][RANK_W-1:0] prop_rank;
+    logic [PATH_COUNT-1:0] parent_active;
+    sort_pm_t [PATH_COUNT-1:0] parent_metric;
+    logic [PATH_COUNT-1:0][PATH_COUNT-1:0] prop_valid;
+    sort_pm_t [PATH_COUNT-1:0][PATH_COUNT-1:0] prop_penalty;
+    logic [PATH_COUNT-1:0][PATH_COUNT-1:0][INDEX_W-1:0] prop_rank;
   } shadow_t;
 
   shadow_t [LATENCY-1:0] shadow_q;
@@ -384,8 +400,8 @@ module umt_pm_sort
   assign shadow = shadow_q[LATENCY-1];
 
   always_comb begin
-    logic [PM_W:0] total;
-    logic [PM_W+PATH_W+RANK_W-1:0] key, last_key;
+    logic [METRIC_BITS:0] total;
+    logic [METRIC_BITS+INDEX_W+INDEX_W-1:0] key, last_key;
     logic found, taken;
     int unsigned proposals, survivors;
 
@@ -398,39 +414,40 @@ module umt_pm_sort
     survivors = 0;
     last_key = '0;
     if (out_valid_o) begin
-      for (int unsigned slot = 0; slot < LIST_SIZE; slot++) begin
+      for (int unsigned slot = 0; slot < PATH_COUNT; slot++) begin
         if (surv_active_o[slot]) begin
           survivors++;
           last_key = {surv_metric_o[slot] + min_metric_o, surv_parent_o[slot], surv_rank_o[slot]};
         end
       end
 
-      for (int unsigned path = 0; path < LIST_SIZE; path++) begin
-        for (int unsigned entry = 0; entry < LIST_SIZE; entry++) begin
+      for (int unsigned path = 0; path < PATH_COUNT; path++) begin
+        for (int unsigned entry = 0; entry < PATH_COUNT; entry++) begin
           if (shadow.parent_active[path] && shadow.prop_valid[path][entry]) begin
             proposals++;
             total = {1'b0, shadow.parent_metric[path]} + {1'b0, shadow.prop_penalty[path][entry]};
-            if (total[PM_W]) total = {1'b0, PM_MAX};
-            key   = {total[PM_W-1:0], PATH_W'(path), shadow.prop_rank[path][entry]};
+            if (total[METRIC_BITS]) total = {1'b0, PM_MAX};
+            key   = {total[METRIC_BITS-1:0], INDEX_W'(path), shadow.prop_rank[path][entry]};
             taken = 1'b0;
-            for (int unsigned slot = 0; slot < LIST_SIZE; slot++) begin
-              if (surv_active_o[slot] && surv_parent_o[slot] == PATH_W'(path)
+            for (int unsigned slot = 0; slot < PATH_COUNT; slot++) begin
+              if (surv_active_o[slot] && surv_parent_o[slot] == INDEX_W'(path)
                   && surv_rank_o[slot] == shadow.prop_rank[path][entry]) begin
                 taken = 1'b1;
-                if (surv_metric_o[slot] + min_metric_o != total[PM_W-1:0]) smallest_ok = 1'b0;
+                if (surv_metric_o[slot] + min_metric_o != total[METRIC_BITS-1:0])
+                  smallest_ok = 1'b0;
               end
             end
-            if (!taken && survivors == LIST_SIZE && key < last_key) smallest_ok = 1'b0;
-            if (key[PM_W+PATH_W+RANK_W-1-:PM_W] < min_metric_o) smallest_ok = 1'b0;
+            if (!taken && survivors == PATH_COUNT && key < last_key) smallest_ok = 1'b0;
+            if (key[METRIC_BITS+INDEX_W+INDEX_W-1-:METRIC_BITS] < min_metric_o) smallest_ok = 1'b0;
           end
         end
       end
 
-      if (survivors != ((proposals < LIST_SIZE) ? proposals : LIST_SIZE)) smallest_ok = 1'b0;
+      if (survivors != ((proposals < PATH_COUNT) ? proposals : PATH_COUNT)) smallest_ok = 1'b0;
 
-      for (int unsigned slot = 0; slot < LIST_SIZE; slot++) begin
+      for (int unsigned slot = 0; slot < PATH_COUNT; slot++) begin
         found = 1'b0;
-        for (int unsigned entry = 0; entry < LIST_SIZE; entry++) begin
+        for (int unsigned entry = 0; entry < PATH_COUNT; entry++) begin
           if (shadow.parent_active[surv_parent_o[slot]]
               && shadow.prop_valid[surv_parent_o[slot]][entry]
               && shadow.prop_rank[surv_parent_o[slot]][entry] == surv_rank_o[slot]) begin
