@@ -1,45 +1,29 @@
 [tasks]
-order
-merge_first
-merge_second
-merge_last
+list2
+list4
 cover
 
 [options]
-order: mode bmc
-order: depth 6
-merge_first: mode bmc
-merge_first: depth 6
-merge_second: mode bmc
-merge_second: depth 6
-merge_last: mode bmc
-merge_last: depth 6
+list2: mode prove
+list2: depth 7
+list2: timeout 120
+list4: mode bmc
+list4: depth 10
+list4: timeout 1200
 cover: mode cover
-cover: depth 20
-timeout 2400
+cover: depth 11
+cover: timeout 300
 
 [engines]
-order: abc bmc3
-merge_first: abc bmc3
-merge_second: abc bmc3
-merge_last: abc bmc3
+list2: smtbmc yices
+list4: abc bmc3
 cover: smtbmc yices
 
 [script]
-order: read_slang -D FORMAL -D UMT_BUILD_SMALL -D UMT_NO_ASSERT -D UMT_FV_STAGES -D UMT_FV_FREE_START -G FREE_BITS=4 umt_pkg.sv umt_pm_sort.sv umt_pm_sort_fv.sv --top umt_pm_sort_fv
-merge_first: read_slang -D FORMAL -D UMT_BUILD_SMALL -D UMT_NO_ASSERT -D UMT_FV_STAGES -D UMT_FV_FREE_START -G ZERO_ONE=1 umt_pkg.sv umt_pm_sort.sv umt_pm_sort_fv.sv --top umt_pm_sort_fv
-merge_second: read_slang -D FORMAL -D UMT_BUILD_SMALL -D UMT_NO_ASSERT -D UMT_FV_STAGES -D UMT_FV_FREE_START -G ZERO_ONE=1 umt_pkg.sv umt_pm_sort.sv umt_pm_sort_fv.sv --top umt_pm_sort_fv
-merge_last: read_slang -D FORMAL -D UMT_BUILD_SMALL -D UMT_NO_ASSERT -D UMT_FV_STAGES -D UMT_FV_FREE_START -G KEY_FREE_BITS=2 umt_pkg.sv umt_pm_sort.sv umt_pm_sort_fv.sv --top umt_pm_sort_fv
-cover: read_slang -D FORMAL -D UMT_BUILD_SMALL -D UMT_NO_ASSERT -G FREE_BITS=8 umt_pkg.sv umt_pm_sort.sv umt_pm_sort_fv.sv --top umt_pm_sort_fv
+list2: read_slang -D FORMAL -D UMT_NO_ASSERT -G PATH_COUNT=2 -G METRIC_BITS=6 umt_pkg.sv umt_pm_sort.sv umt_pm_sort_fv.sv --top umt_pm_sort_fv
+list4: read_slang -D FORMAL -D UMT_NO_ASSERT -D UMT_FV_FREE_START -G PATH_COUNT=4 -G METRIC_BITS=6 umt_pkg.sv umt_pm_sort.sv umt_pm_sort_fv.sv --top umt_pm_sort_fv
+cover: read_slang -D FORMAL -D UMT_NO_ASSERT -G PATH_COUNT=4 -G METRIC_BITS=6 umt_pkg.sv umt_pm_sort.sv umt_pm_sort_fv.sv --top umt_pm_sort_fv
 prep -top umt_pm_sort_fv
-order: chformal -assert -remove umt_pm_sort_fv/*_a umt_pm_sort_fv/order_stage_a %d
-order: chformal -assume -remove umt_pm_sort_fv/merge_first_in_a umt_pm_sort_fv/merge_second_in_a umt_pm_sort_fv/merge_last_in_a
-merge_first: chformal -assert -remove umt_pm_sort_fv/*_a umt_pm_sort_fv/merge_first_a %d
-merge_first: chformal -assume -remove umt_pm_sort_fv/merge_second_in_a umt_pm_sort_fv/merge_last_in_a
-merge_second: chformal -assert -remove umt_pm_sort_fv/*_a umt_pm_sort_fv/merge_second_a %d
-merge_second: chformal -assume -remove umt_pm_sort_fv/merge_first_in_a umt_pm_sort_fv/merge_last_in_a
-merge_last: chformal -assert -remove umt_pm_sort_fv/*_a umt_pm_sort_fv/merge_last_a %d
-merge_last: chformal -assume -remove umt_pm_sort_fv/merge_first_in_a umt_pm_sort_fv/merge_second_in_a
 
 [files]
 ../rtl/umt_pkg.sv
