@@ -31,6 +31,8 @@ rtl/umt_nodes_sum.sv
 rtl/umt_nodes_least.sv
 rtl/umt_nodes_pattern.sv
 rtl/umt_nodes.sv
+rtl/umt_pm_sort_order.sv
+rtl/umt_pm_sort_merge.sv
 rtl/umt_pm_sort.sv
 rtl/umt_scl_ctrl.sv
 rtl/umt_scl_core.sv

@@ -24,10 +24,7 @@ module umt_pm_sort
 
   localparam int unsigned LIST_LOG2 = $clog2(PATH_COUNT);
   localparam int unsigned MERGE_STEPS = LIST_LOG2 + 1;
-  localparam int unsigned NET_LEVELS = LIST_LOG2 * MERGE_STEPS;
-  localparam int unsigned HEAD_LEVEL = NET_LEVELS - MERGE_STEPS;
-  localparam int unsigned NORM_DELAY = MERGE_STEPS - 1;
-  localparam int unsigned LATENCY = NET_LEVELS + 2;
+  localparam int unsigned LATENCY = LIST_LOG2 * MERGE_STEPS + 2;
 
   typedef logic [METRIC_BITS-1:0] sort_pm_t;
 
@@ -47,15 +44,6 @@ module umt_pm_sort
 
   typedef key_t [PATH_COUNT-1:0] key_list_t;
   typedef key_list_t [PATH_COUNT-1:0] key_grid_t;
-  typedef logic [LIST_LOG2-1:0] position_t;
-
-  function automatic key_t key_min(key_t a, key_t b);
-    return (a < b) ? a : b;
-  endfunction
-
-  function automatic key_t key_max(key_t a, key_t b);
-    return (a < b) ? b : a;
-  endfunction
 
   logic [LATENCY-1:0] valid_q;
 
@@ -67,227 +55,69 @@ module umt_pm_sort
     end
   end
 
-  // proposal metrics
-  key_grid_t sum_key_d, sum_key_q;
-  logic [PATH_COUNT-1:0][PATH_COUNT-1:0] sum_top_d, sum_top_q;
-  logic [PATH_COUNT-1:0][PATH_COUNT-1:0][METRIC_BITS:0] sum_total;
+  // proposal metrics and per-path order
+  key_grid_t [LIST_LOG2:0] layer_key;
 
-  always_comb begin
-    sum_total = '0;
-    sum_key_d = '0;
-    sum_top_d = '0;
-    if (in_valid_i) begin
-      for (int unsigned path = 0; path < PATH_COUNT; path++) begin
-        for (int unsigned entry = 0; entry < PATH_COUNT; entry++) begin
-          sum_total[path][entry] = {1'b0, parent_metric_i[path]}
-                                 + {1'b0, prop_penalty_i[path][entry]};
-          sum_key_d[path][entry].absent = 1'b1;
-          sum_key_d[path][entry].metric = PM_MAX;
-          sum_key_d[path][entry].parent = INDEX_W'(path);
-          sum_key_d[path][entry].rank = INDEX_W'(entry);
-          if (parent_active_i[path] && prop_valid_i[path][entry]) begin
-            sum_key_d[path][entry].absent = 1'b0;
-            sum_key_d[path][entry].rank   = prop_rank_i[path][entry];
-            if (!sum_total[path][entry][METRIC_BITS]) begin
-              sum_key_d[path][entry].metric = sum_total[path][entry][METRIC_BITS-1:0];
-            end
-          end
-          sum_top_d[path][entry] = !sum_key_d[path][entry].absent
-                                   && (sum_key_d[path][entry].metric == PM_MAX);
+  umt_pm_sort_order #(
+      .PATH_COUNT (PATH_COUNT),
+      .METRIC_BITS(METRIC_BITS)
+  ) u_order (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .load_i         ({valid_q[0], in_valid_i}),
+      .parent_active_i(parent_active_i),
+      .parent_metric_i(parent_metric_i),
+      .prop_valid_i   (prop_valid_i),
+      .prop_penalty_i (prop_penalty_i),
+      .prop_rank_i    (prop_rank_i),
+      .order_key_o    (layer_key[0])
+  );
+
+  // bitonic 2L-to-L merges, the last one normalizes
+  for (genvar layer = 0; layer < LIST_LOG2; layer++) begin : gen_layer
+    localparam int unsigned Merges = PATH_COUNT >> (layer + 1);
+
+    for (genvar list = 0; list < PATH_COUNT; list++) begin : gen_list
+      if (list < Merges) begin : gen_merge
+        sort_pm_t min_metric;
+
+        umt_pm_sort_merge #(
+            .PATH_COUNT (PATH_COUNT),
+            .METRIC_BITS(METRIC_BITS),
+            .NORMALIZE  (layer == LIST_LOG2 - 1)
+        ) u_merge (
+            .clk_i       (clk_i),
+            .rst_ni      (rst_ni),
+            .load_i      (valid_q[1+layer*MERGE_STEPS+:MERGE_STEPS]),
+            .first_i     (layer_key[layer][2*list]),
+            .second_i    (layer_key[layer][2*list+1]),
+            .merged_o    (layer_key[layer+1][list]),
+            .min_metric_o(min_metric)
+        );
+
+        if (layer == LIST_LOG2 - 1) begin : gen_survivors
+          assign min_metric_o = min_metric;
+        end else begin : gen_inner
+          logic unused_min_metric;
+          assign unused_min_metric = ^min_metric;
         end
+      end else begin : gen_unused
+        assign layer_key[layer+1][list] = '0;
       end
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (in_valid_i) begin
-      sum_key_q <= sum_key_d;
-      sum_top_q <= sum_top_d;
-    end
-  end
+  key_list_t surv_key;
 
-  // rank order within the saturated tail
-  //
-  // A path's list arrives sorted by (penalty, rank). Saturation can merge penalties into
-  // one metric, so entries at the top metric are reordered by rank here. Every other
-  // entry keeps its place.
-  key_grid_t order_key_d;
-  logic [PATH_COUNT-1:0][PATH_COUNT-1:0] order_before;
-  position_t [PATH_COUNT-1:0][PATH_COUNT-1:0] order_position;
-
-  always_comb begin
-    order_key_d = '0;
-    order_before = '0;
-    order_position = '0;
-    if (valid_q[0]) begin
-      for (int unsigned path = 0; path < PATH_COUNT; path++) begin
-        for (int unsigned entry = 0; entry < PATH_COUNT; entry++) begin
-          for (int unsigned other = 0; other < PATH_COUNT; other++) begin
-            if (other < entry) begin
-              order_before[entry][other] = !(sum_top_q[path][other] && sum_top_q[path][entry]
-                  && (sum_key_q[path][other].rank > sum_key_q[path][entry].rank));
-            end else begin
-              order_before[entry][other] = sum_top_q[path][other] && sum_top_q[path][entry]
-                  && (sum_key_q[path][other].rank < sum_key_q[path][entry].rank);
-            end
-            if (sum_key_q[path][other].absent) begin
-              order_before[entry][other] = 1'b0;
-            end
-          end
-
-          order_position[path][entry] = position_t'(entry);
-          if (!sum_key_q[path][entry].absent) begin
-            order_position[path][entry] = '0;
-            for (int unsigned other = 0; other < PATH_COUNT; other++) begin
-              order_position[path][entry] += position_t'(order_before[entry][other]);
-            end
-          end
-        end
-
-        for (int unsigned place = 0; place < PATH_COUNT; place++) begin
-          order_key_d[path][place] = '0;
-          for (int unsigned entry = 0; entry < PATH_COUNT; entry++) begin
-            if (order_position[path][entry] == position_t'(place)) begin
-              order_key_d[path][place] |= sum_key_q[path][entry];
-            end
-          end
-        end
-      end
-    end
-  end
-
-  key_grid_t order_key_q;
-
-  always_ff @(posedge clk_i) begin
-    if (valid_q[0]) begin
-      order_key_q <= order_key_d;
-    end
-  end
-
-  // bitonic 2L-to-L merges, one compare-exchange level per register
-  key_grid_t [NET_LEVELS-2:0] net_d;
-  key_grid_t [NET_LEVELS-2:0] net_q;
-
-  for (genvar level = 0; level < NET_LEVELS - 1; level++) begin : gen_level
-    localparam int unsigned Layer = level / MERGE_STEPS;
-    localparam int unsigned Step = level % MERGE_STEPS;
-    localparam int unsigned ListsIn = PATH_COUNT >> Layer;
-    localparam int unsigned ListsOut = (Step == 0) ? ListsIn / 2 : ListsIn;
-    localparam int unsigned Distance = (Step == 0) ? 0 : PATH_COUNT >> Step;
-
-    key_grid_t level_in;
-
-    if (level == 0) begin : gen_first
-      assign level_in = order_key_q;
-    end else begin : gen_next
-      assign level_in = net_q[level-1];
-    end
-
-    always_comb begin
-      net_d[level] = '0;
-      if (valid_q[level+1]) begin
-        for (int unsigned list = 0; list < ListsOut; list++) begin
-          for (int unsigned entry = 0; entry < PATH_COUNT; entry++) begin
-            if (Step == 0) begin
-              net_d[level][list][entry] =
-                  key_min(level_in[2*list][entry], level_in[2*list+1][PATH_COUNT-1-entry]);
-            end else if ((entry & Distance) == 0) begin
-              net_d[level][list][entry] =
-                  key_min(level_in[list][entry], level_in[list][entry+Distance]);
-              net_d[level][list][entry+Distance] =
-                  key_max(level_in[list][entry], level_in[list][entry+Distance]);
-            end
-          end
-        end
-      end
-    end
-
-    always_ff @(posedge clk_i) begin
-      if (valid_q[level+1]) begin
-        net_q[level] <= net_d[level];
-      end
-    end
-  end
-
-  // smallest metric from the heads of the last two lists
-  key_t head_a, head_b;
-  sort_pm_t head_min;
-  sort_pm_t [NORM_DELAY-1:0] min_metric_q;
-
-  if (HEAD_LEVEL == 0) begin : gen_head_order
-    assign head_a = order_key_q[0][0];
-    assign head_b = order_key_q[1][0];
-  end else begin : gen_head_net
-    assign head_a = net_q[HEAD_LEVEL-1][0][0];
-    assign head_b = net_q[HEAD_LEVEL-1][1][0];
-  end
-
-  always_comb begin
-    head_min = '0;
-    if (!head_a.absent || !head_b.absent) begin
-      head_min = (head_a < head_b) ? head_a.metric : head_b.metric;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    min_metric_q[0] <= head_min;
-    for (int unsigned stage = 1; stage < NORM_DELAY; stage++) begin
-      min_metric_q[stage] <= min_metric_q[stage-1];
-    end
-  end
-
-  // last level with normalization
-  //
-  // The subtraction runs on both inputs of each compare-exchange in parallel with the
-  // compare, so normalization costs no extra level.
-  key_list_t last_in, last_norm;
-  key_list_t surv_key_d, surv_key_q;
-  sort_pm_t min_metric_d, min_metric_out_q;
-
-  assign last_in = net_q[NET_LEVELS-2][0];
-  assign min_metric_d = min_metric_q[NORM_DELAY-1];
-
-  always_comb begin
-    last_norm  = '0;
-    surv_key_d = '0;
-    if (valid_q[NET_LEVELS]) begin
-      for (int unsigned entry = 0; entry < PATH_COUNT; entry++) begin
-        last_norm[entry] = last_in[entry];
-        last_norm[entry].metric = last_in[entry].metric - min_metric_d;
-        if (last_in[entry].absent) begin
-          last_norm[entry] = '0;
-          last_norm[entry].absent = 1'b1;
-        end
-      end
-
-      for (int unsigned entry = 0; entry < PATH_COUNT; entry += 2) begin
-        if (last_in[entry+1] < last_in[entry]) begin
-          surv_key_d[entry]   = last_norm[entry+1];
-          surv_key_d[entry+1] = last_norm[entry];
-        end else begin
-          surv_key_d[entry]   = last_norm[entry];
-          surv_key_d[entry+1] = last_norm[entry+1];
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (valid_q[NET_LEVELS]) begin
-      surv_key_q <= surv_key_d;
-      min_metric_out_q <= min_metric_d;
-    end
-  end
-
-  assign out_valid_o  = valid_q[LATENCY-1];
-  assign min_metric_o = min_metric_out_q;
+  assign surv_key = layer_key[LIST_LOG2][0];
+  assign out_valid_o = valid_q[LATENCY-1];
 
   always_comb begin
     for (int unsigned slot = 0; slot < PATH_COUNT; slot++) begin
-      surv_active_o[slot] = !surv_key_q[slot].absent;
-      surv_parent_o[slot] = surv_key_q[slot].parent;
-      surv_rank_o[slot]   = surv_key_q[slot].rank;
-      surv_metric_o[slot] = surv_key_q[slot].metric;
+      surv_active_o[slot] = !surv_key[slot].absent;
+      surv_parent_o[slot] = surv_key[slot].parent;
+      surv_rank_o[slot]   = surv_key[slot].rank;
+      surv_metric_o[slot] = surv_key[slot].metric;
     end
   end
 
