@@ -10,14 +10,14 @@ concurrent assertion for simulation. The units are read unchanged. Their own ass
 macros are compiled out for Yosys (``UMT_NO_ASSERT``) because those use implications that
 ``read_slang`` does not take. They stay on in simulation.
 
-Every wrapper starts a trace in reset (``formal/umt_fv_reset.svh``), except the sorter
-stage proofs, which start from any state. The scheduler wrapper and the merge stage
+Every wrapper starts a trace in reset (``formal/umt_fv_reset.svh``), except the sorter's
+list-4 proof, which starts from any state. The scheduler wrapper and the merge stage
 wrapper share one reference merge (``umt_fv_merge_ref``), which merges the valid pairs of
 a slot by key and gives the decode word that each key must end with. The merge key type
 (``cand_key_t``: cell, first CCE, AL, DCI size and scrambling init) is defined once, in the
 package ``umt_fv_pkg``, for the reference merge and the scheduler wrapper.
 
-``make formal`` builds and runs the four wrapper simulations in Verilator and runs every
+``make formal`` builds and runs the six wrapper simulations in Verilator and runs every
 SymbiYosys task listed in ``FORMAL_TASKS``, ``FORMAL_JOBS`` at a time (``JOBS`` unless
 set), longest first. It prints one line per run and fails when a simulation fails or a
 task ends in anything but PASS (a counterexample, a time-out or an error). Work files go
@@ -26,16 +26,25 @@ to ``build/formal``.
 Sorter
 ------
 
+The sorter is proved end to end at list 2 and at list 4, with 6-bit metrics. The unit
+takes the list size L and the metric width as parameters (``PATH_COUNT`` and
+``METRIC_BITS``, by default the package values 8 and 16), and the wrapper passes both on,
+so the proofs read the RTL of the design unchanged. The parent and rank fields are
+log2 L bits wide, and the latency (``LATENCY``) is log2 L (log2 L + 1) + 2 cycles: 4 at
+list 2, 8 at list 4 and 14 at list 8.
+
 The wrapper keeps a copy of every request beside the pipeline and compares the survivors
-with it ``LATENCY`` (14) cycles later. Requests follow the unit's input rules, which are
+with it ``LATENCY`` cycles later. Requests follow the unit's input rules, which are
 assumed: the valid entries of an active path are contiguous from entry 0 and sorted by
-(penalty, rank) without a repeat, and their ranks are unique.
+(penalty, rank) without a repeat, and their ranks are unique. Parent metrics, penalties,
+the entries of inactive paths and the entries past the valid ones are free.
 
 =============== ========================================================================
 Property        Statement, checked whenever ``out_valid_o`` is high
 =============== ========================================================================
-latency         ``out_valid_o`` is ``in_valid_i`` delayed by 14 cycles
-count           the number of active survivors is min(8, number of proposals)
+latency         ``out_valid_o`` is ``in_valid_i`` delayed by ``LATENCY`` cycles
+                (checked in every cycle)
+count           the number of active survivors is min(L, number of proposals)
 contiguous      active survivors occupy slots 0 upwards
 ascending       survivor keys (metric + m0, parent, rank) rise strictly with the slot
 distinct        no (parent, rank) pair appears twice among active survivors
@@ -48,56 +57,52 @@ inactive        an inactive slot has parent, rank and metric 0
 =============== ========================================================================
 
 Together, count, ascending, member and smallest state that the survivors are exactly the
-eight smallest keys in ascending order, and that fewer than eight proposals leave the
-remaining slots inactive.
+L smallest keys of the proposals of active paths, in ascending order, and that fewer than
+L proposals leave the remaining slots inactive. Since the key is unique, ascending also
+fixes the tie-break of the specification: equal metrics are ordered by parent slot and
+then by rank, and a proposal of an inactive path is never kept.
 
-These end-to-end properties are too large for the solvers at list 8 with 16-bit metrics,
-and the unit takes neither size as a parameter. The tool therefore checks the unit stage
-by stage (``UMT_FV_STAGES``), on its own pipeline registers ``order_key_q`` and ``net_q``:
+Both proofs are complete for all cycles, by the following argument. The unit is a
+pipeline without feedback: its valid bits and the wrapper's request copy are shift
+registers, and every data register is loaded only from the stage before it, in the cycle
+in which the valid bit of that stage is high. Whenever ``out_valid_o`` is high, the
+survivors were therefore computed from the request of ``LATENCY`` cycles before, whatever
+the state was before that request, and the other properties read only valid bits. Every
+value that a property reads in a cycle is a function of the inputs and resets of the
+``LATENCY`` cycles before it.
 
-=============== ========================================================================
-Stage property  Statement
-=============== ========================================================================
-order           after the add and reorder stage, each path's list holds exactly the keys
-                of its proposals with the saturated sums, in ascending order, and its
-                absent entries last
-merge_first     each output list of the first merge layer holds the eight smallest of
-                its two input lists four cycles earlier, in ascending order
-merge_second    the same for the second merge layer
-merge_last      the survivors hold the eight smallest present keys of the last two lists
-                in ascending order, as many as there are, contiguous from slot 0, with
-                survivor 0 at metric 0 and ``min_metric_o`` removed from each metric
-=============== ========================================================================
+* list2 is a k-induction (mode prove) with smtbmc and yices, started in reset, with an
+  induction length of 7. The induction step starts from any state, so by the argument
+  above it needs no invariant beyond the properties. The base case reaches the first
+  survivors of a request made right after reset (a property sampled at step k sees the
+  values of step k - 1, so they are checked at step 6).
+* list4 is a bounded check from any state (``UMT_FV_FREE_START``) with abc bmc3 at
+  depth 10. Every register of the unit and the wrapper starts free, and reset and the
+  inputs are free at every step. A step counter, the only register with a start value,
+  holds the properties off until step ``LATENCY`` (8), which the properties sampled at
+  step 9 see. Any cycle of any run from reset is reproduced at step 8 of such a trace
+  by the inputs and resets of the ``LATENCY`` cycles before it (reset held over the first
+  steps when the cycle lies closer to reset), so a pass covers every cycle of every run.
 
-On distinct keys a merge is checked without counting: its outputs rise strictly, each is
-one of its inputs, and an input that is not an output ranks after the last output. Each
-merge layer takes as an assumption what the stage before guarantees (both input lists
-ascending, no key in both).
+The cover task, at list 4 from reset, reaches a full list, a short list and a full list
+whose last survivor is saturated.
 
-A stage is checked in a cycle when the unit's own valid bits say that its output came
-from the input held one stage earlier, so the check needs no reset. The stage tasks
-therefore start from any state (``UMT_FV_FREE_START``), and a BMC of six steps covers
-every possible content of the registers and every input, which makes each stage result
-a proof for all cycles. Note that a concurrent assertion sampled by ``read_slang`` sees
-the values of the step before, so the depth is one more than the four-cycle window.
+Three planted faults, each in a copy of the RTL, fail both proofs: the exchange of the
+normalizing level inverted fails ascending, the first merge level fed B[i] in place of
+B[L - 1 - i] fails smallest, and the rank compare of the reorder stage inverted fails
+distinct and member. At list 2 each fails in the base case within 6 s, at list 4 each at
+step 9 within 2 minutes.
 
-A merge layer is a network of key minima and maxima, so its outputs depend on the order
-of its inputs alone, and both reductions below keep the proofs complete for that reason.
-The first two layers are proved on two key values (``ZERO_ONE``): every input key is one
-of a low and a high key of free value, the input lists ascend, and each output list must
-ascend and hold min(8, number of low inputs) low keys. By the 0-1 principle a network of
-minima and maxima that selects the eight smallest of every such input does so for every
-input. The last layer, which also normalizes and clears absent survivors, is proved on
-distinct keys whose metric bits above bit ``KEY_FREE_BITS`` (2) copy that bit. With the
-parent and rank fields still free, 16 distinct keys can be placed in every order. The
-order task narrows the request instead (``FREE_BITS`` 4), so it leaves out metrics in the
-middle of the range and carries across their middle bits.
+The same nine properties are concurrent assertions of the wrapper that Verilator runs in
+the sorter simulations at list 8 with 16-bit metrics (the design's instance), at list 4
+and at list 2, each with 6-bit metrics (``make formal-sim-pm_sort``,
+``formal-sim-pm_sort_list4`` and ``formal-sim-pm_sort_list2``). Each offers 20,000 random
+requests at up to one per cycle, with metrics near 0 and near saturation, short and empty
+lists, and a reset in mid-traffic followed by a request in the first cycle after it.
 
-Composed, the stages give the end-to-end properties: the eight smallest of the eight
-smallest of each half are the eight smallest of the whole. That composition is an
-argument, not a run of the tool. The end-to-end properties are checked by the simulation
-of the wrapper and by the pm_sort unit test, and the cover task shows a full list, a short
-list and a saturated survivor end to end.
+``make formal-ci`` runs the subset that fits CI: the list2 and cover tasks and the list-2
+simulation (``FORMAL_CI_TASKS`` and ``FORMAL_CI_SIMS``). ``make formal-ci JOBS=2`` took
+53 s from an empty build folder on the eight-core machine at a load of about 21.
 
 Scheduler
 ---------
@@ -200,21 +205,18 @@ Tasks and results
 -----------------
 
 Each task is listed with the configuration that ``formal/umt_pm_sort.sby`` and
-``formal/umt_sched.sby`` now hold. A sorter stage task is a proof for all cycles when it
-passes, because it runs from any state. A scheduler task is a bounded check of the depth
-given.
+``formal/umt_sched.sby`` now hold. The sorter tasks list2 and list4 are proofs for all
+cycles (section Sorter). A scheduler task is a bounded check of the depth given.
 
 ================= =========================== =============================== ========== =====
 Task              Properties                  Instance                        Engine     Depth
 ================= =========================== =============================== ========== =====
-sorter order      order                       any state, ``FREE_BITS`` 4      abc bmc3   6
-sorter            merge_first                 any state, two key values       abc bmc3   6
-merge_first
-sorter            merge_second                any state, two key values       abc bmc3   6
-merge_second
-sorter merge_last merge_last                  any state, ``KEY_FREE_BITS`` 2  abc bmc3   6
-sorter cover      full, short and saturated   from reset, ``FREE_BITS`` 8     smtbmc     20
-                  survivor lists                                              yices
+sorter list2      the nine sorter properties  list 2, 6-bit metrics, from     smtbmc     7
+                                              reset, k-induction              yices
+sorter list4      the nine sorter properties  list 4, 6-bit metrics, any      abc bmc3   10
+                                              state
+sorter cover      full, short and saturated   list 4, 6-bit metrics, from     smtbmc     11
+                  survivor lists              reset                           yices
 scheduler safety  every property but          2 descriptors, 4 candidates,    abc bmc3   25
                   end_in_time and merging     4 decodes, 32 CCEs, 2 classes,
                                               ``TICK_MIN`` 32
@@ -233,29 +235,20 @@ merge_stage_cover three covers                as merge_stage                  sm
 
 The results below come from ``make formal FORMAL_JOBS=1 FORMAL_TASKS=<unit>:<task>``
 (one task at a time), started on one core with ``taskset`` on a six-core machine at a
-load of about 7 from other builds. The sorter results marked ``make formal JOBS=2`` come
-from the one earlier run of the whole target, and the other sorter results without a note
-from earlier single runs, all on an eight-core machine at a load of 20 to 30 and on the
-same sorter wrapper and RTL. Every time is a wall time. A run that was stopped or timed
+load of about 7 from other builds. The sorter tasks ran the same way on an eight-core
+machine at a load of 20 to 27 from other builds, on the present wrapper and RTL. Every
+time is a wall time. A run that was stopped or timed
 out before its last step gives the steps it finished, which is not a pass of the task.
 
 ========================== ============================================================
 Run                        Result
 ========================== ============================================================
-sorter merge_last          PASS in 342 s in ``make formal JOBS=2``
-sorter merge_first         TIMEOUT at 2,400 s, not decided: Yosys took 144 s and abc
-                           bmc3 the remaining 37 minutes in step 5 (earlier also
-                           TIMEOUT at 2,400 s in ``make formal JOBS=2``); with the fault
-                           B[i] for B[7 - i] in a copy of the RTL it fails at step 5 in
-                           15 s
-sorter merge_second        PASS in 2,242 s in ``make formal JOBS=2``, of which 567 s
-                           are abc bmc3 and the rest Yosys under the machine's load
-sorter order               TIMEOUT at 2,400 s, not decided: Yosys took 81 s and abc
-                           bmc3 the remaining 38 minutes in step 3, the first checked
-                           step; with smtbmc yices in a copy of the task also TIMEOUT
-                           at 2,400 s in step 3 (33 s of Yosys); earlier not decided
-                           after 15 minutes of abc bmc3 under load
-sorter cover               PASS in 379 s, all three covers at step 16
+sorter list2               PASS in 10 s, within its limit of 120 s; base case and
+                           induction step both pass
+sorter list4               PASS in 833 s, within its limit of 1,800 s: 21 s of
+                           Yosys, then abc bmc3, nearly all of it in step 9
+sorter cover               PASS in 18 s, within its limit of 300 s, all three covers
+                           at step 10
 scheduler safety           PASS, bounded at depth 25, in 184 s
 scheduler progress         PASS, bounded at depth 44, in 210 s
 scheduler merge            PASS, bounded at depth 18, in 131 s
@@ -266,6 +259,8 @@ merge_stage                PASS, bounded at depth 8, in 143 s
 merge_stage_cover          PASS in 13 s, index forward at step 4, decode forward at
                            step 5, three descriptors at step 6
 simulation, sorter         PASS, 20,000 cycles
+simulation, sorter list 4  PASS, 20,000 cycles
+simulation, sorter list 2  PASS, 20,000 cycles
 simulation, scheduler      PASS, 400,000 cycles, 397 SLOT_END records
 simulation, scheduler      PASS, 400,000 cycles
 merge
@@ -282,31 +277,20 @@ under the limit is small, so it can still time out on a loaded machine.
 Sorter attempts
 ~~~~~~~~~~~~~~~
 
-Beside the runs in the table, the two undecided sorter stages were tried as follows.
+Before the list-4 task took its present form, list 4 was tried with the same wrapper
+started in reset, on the unit before it was split into modules. A k-induction with
+smtbmc and yices (depth 10) passed its base case in 3 s and was stopped after 26 minutes
+in the induction step. abc pdr was stopped after about 5 minutes, still timing out on
+single properties in frame 10. The bounded check from any state needs one solver call on
+the same logic, and abc bmc3 finished it in 390 s on that unit.
 
-merge_first was run again unchanged, alone on one core (table). A level-by-level form was
-also tried in a wrapper that was not kept: each of the four compare-exchange levels of the
-first layer checked alone, on the same two free key values, from the shape that the level
-before leaves one cycle earlier (every key low or high, the blocks of the level's size
-bitonic and in order, the same number of low keys). Composed, these would give merge_first.
-abc bmc3 was stopped after 7 minutes of its first checked step (step 2), so it was no
-quicker than the layer property. In both forms every compare-exchange compares keys that
-equal one of two free 23-bit values, which the solver must relate bit by bit. Fixing the two
-keys to constants would remove that cost, but it would also stop checking that each
-compare-exchange takes the minimum and maximum of the whole key, so that form was not
-used.
+The same bounded check was also tried once at list 8 with 4-bit metrics (depth 16), from
+a copy of the task. Yosys took 5 minutes and abc bmc3 then spent the rest of the
+2,400 s time limit in step 15, the first checked step, without a result. The list-8
+instance is therefore not proved.
 
-order was run with smtbmc and yices in place of abc bmc3, from a copy of the task that
-differs only in its engine line, because a word-level solver might handle the saturating
-adds better. It did not finish step 3. Steps 3, 4 and 5 are the same check on different
-inputs, since the task starts from any state, so the task needs three such solver calls.
-The reorder stage places each entry by counting the entries that precede it, so the check
-rests on a counting argument (the eight positions of a path form a permutation). Such
-arguments are hard for SAT-based solvers in general, which is the likely cause. The engine
-of the task was left at abc bmc3, and the unchanged task was then run once more, alone on
-one core (table), with the same outcome.
-
-The simulation figures are from ``make formal-sim-pm_sort``, ``formal-sim-sched``,
+The simulation figures are from ``make formal-sim-pm_sort``, ``formal-sim-pm_sort_list4``,
+``formal-sim-pm_sort_list2``, ``formal-sim-sched``,
 ``formal-sim-sched_merge`` and ``formal-sim-sched_merge_stage`` (the simulations of
 ``make formal``) on the present wrappers and RTL.
 
@@ -325,10 +309,8 @@ run cost far more solver time per step. It uses ticks as close as 4 cycles and
 includes a deadline after the first dispatch (step 16). A slot closed later rests on the
 simulation.
 
-The simulations run the same checks with random stimulus. The sorter testbench offers
-20,000 random requests at up to one per cycle, with metrics near 0 and near saturation,
-short and empty lists, and a reset in mid-traffic followed by a request in the first cycle
-after it, and it runs the stage checks too. The scheduler testbench runs 400,000 cycles
+The simulations run the same checks with random stimulus. The sorter simulations are
+described in section Sorter. The scheduler testbench runs 400,000 cycles
 with full-size random tables drawn for every tick, few distinct sizes and scrambling inits
 so that candidates repeat, ticks 40 to 6,000 cycles apart, engine stages that hold a job
 for up to 64 cycles, record stalls of up to 8 cycles, and a reset in mid-traffic followed
@@ -336,12 +318,6 @@ by a tick. It checks end_in_time with a bound of 2,400 cycles, which covers the 
 flight at the deadline and up to 128 SKIP and ABORT records at 11 cycles each. The merge
 check is built separately (``UMT_FV_MERGE``), so a failure of it does not hide the others.
 The merge stage testbench runs 200,000 cycles with up to 60 pairs per slot.
-
-Two deliberate faults in a copy of the sorter were found by these checks. Exchanging the
-outputs of the last compare-exchange (survivors 0 and 1 swapped) failed ascending and
-normalized at step 16 of an end-to-end BMC of an earlier wrapper. Feeding the first merge
-level B[i] instead of B[7 - i] fails merge_first at step 5 of the stage proof, both on
-distinct narrowed keys (9 s of abc bmc3) and on two key values (15 s).
 
 Counterexamples
 ---------------
@@ -366,10 +342,9 @@ holds the tables and the CORESET copy for a slot, so the wrapper now holds them 
 What the proofs leave out
 -------------------------
 
-* The end-to-end sorter properties are composed from the stage proofs by argument. The
-  order and merge_first stage proofs are undecided, so those two stages rest on the
-  simulation and the pm_sort unit test, and the order stage is set up on narrowed metrics
-  only.
+* The sorter is proved at list 2 and list 4 with 6-bit metrics. The design's instance
+  (list 8, 16-bit metrics) is the same RTL with other parameter values, and it rests on
+  the list-8 simulation of the wrapper and on the pm_sort unit test.
 * The scheduler tasks are bounded, at the depths in the table, on the reduced sizes above.
   The sizes of the builds, long slots and the SLOT_END after a deadline in the safety and
   merge tasks are left to simulation.

@@ -18,6 +18,21 @@ valid entries of its path, carries a flag above the metric and sorts after every
 real proposal. Each path delivers its list sorted by (penalty, rank), so the lists
 enter the network already sorted and only merges are needed.
 
+The list size L and the metric width are parameters. The design leaves both at their
+package values, and the formal proofs use smaller ones.
+
+=============== ======================= ===============================================
+Parameter       Default                 Description
+=============== ======================= ===============================================
+``PATH_COUNT``  ``LIST_SIZE`` (8)       list size L, a power of two from 2
+``METRIC_BITS`` ``PM_W`` (16)           metric and penalty width
+=============== ======================= ===============================================
+
+The parent and rank fields are log2 L bits wide, which at the defaults equals
+``PATH_W`` and ``RANK_W`` of the package (an elaboration check holds them equal).
+
+At the defaults the pipeline has these stages:
+
 ============ ======= ================================================================
 Stage        Cycles  Work
 ============ ======= ================================================================
@@ -28,12 +43,18 @@ Merge 4 to 2 4       two 2L-to-L merges
 Merge 2 to 1 4       last merge, normalization in its last level
 ============ ======= ================================================================
 
-A 2L-to-L merge takes two ascending lists A and B of eight keys. The first level
-forms min(A[i], B[7-i]), which is a bitonic sequence holding the eight smallest keys
-of both lists. Three half-cleaner levels (distances 4, 2 and 1) then sort it. Every
-level is one compare-exchange on the 23-bit key followed by a register, so the
-latency is 14 cycles (``LATENCY``). ``out_valid_o`` is ``in_valid_i`` delayed by
-``LATENCY`` cycles.
+The unit is built from three modules. ``umt_pm_sort_order`` holds the add and reorder
+stages. ``umt_pm_sort_merge`` is one 2L-to-L merge, instantiated L - 1 times in a tree,
+and the instance at the root (``NORMALIZE`` set) also normalizes. ``umt_pm_sort`` holds
+the valid pipeline, the tree and the checks of requests and survivors.
+
+A 2L-to-L merge takes two ascending lists A and B of L keys. The first level forms
+min(A[i], B[L-1-i]), which is a bitonic sequence holding the L smallest keys of both
+lists. log2 L half-cleaner levels (distances L/2 down to 1) then sort it. Every level is
+one compare-exchange on the key followed by a register, so the latency (``LATENCY``) is
+log2 L (log2 L + 1) + 2 cycles, 14 at list 8. ``out_valid_o`` is ``in_valid_i``
+delayed by ``LATENCY`` cycles. The data registers have no reset and load only while
+their stage is valid.
 
 The reorder stage is needed because saturation can make proposals of one path with
 different penalties equal in metric. A path's list is then no longer sorted by the
@@ -42,7 +63,7 @@ information bit). The stage places every entry by counting the entries that prec
 it, which only reorders entries that both sit at 65535.
 
 The smallest metric m0 is taken from the heads of the two lists entering the last
-merge, three cycles before the output. The last level subtracts m0 from both inputs
+merge, log2 L cycles before the output. The last level subtracts m0 from both inputs
 of every compare-exchange in parallel with the compare, so normalization adds no
 cycle. ``min_metric_o`` is 0 when there is no proposal.
 
@@ -53,7 +74,8 @@ Port                         Direction Description
 ``parent_active_i[l]``       in        Path l is active
 ``parent_metric_i[l]``       in        Metric of path l
 ``prop_valid_i[l][j]``       in        Entry j of path l exists, contiguous from 0
-``prop_penalty_i[l][j]``     in        Penalty of entry j, saturated to 16 bits
+``prop_penalty_i[l][j]``     in        Penalty of entry j, saturated to the metric
+                                       width
 ``prop_rank_i[l][j]``        in        Rank of entry j, unique within the path
 ``out_valid_o``              out       Survivors valid, ``LATENCY`` cycles later
 ``surv_active_o[s]``         out       Slot s holds a survivor, contiguous from 0
@@ -85,29 +107,39 @@ holding every survivor) and 20,000 random selections at one per cycle with
 occasional gaps, then a reset with selections in flight and a request in the first
 cycle after it.
 
+The testbench runs the design's instance (list 8, 16-bit metrics) only, because its
+directed cases and the model's selection function are written for list 8. The other
+sizes are covered by the formal proofs and the wrapper simulations at list 2 and 4
+(formal chapter, section Sorter).
+
 Assertions in ``umt_pm_sort`` check that the survivors are exactly the smallest
 proposals of the request (against a copy of the request carried beside the
 pipeline in simulation), sorted, contiguous, never a repeated (parent, rank) pair,
-and that survivor 0 is normalized to 0.
+and that survivor 0 is normalized to 0. ``umt_pm_sort_order`` checks that every path
+leaves the reorder stage in ascending key order, and ``umt_pm_sort_merge`` that both
+lists of a merge ascend on entry and the merged list ascends on exit.
 
 Timing and area
 ---------------
 
-Each unit was synthesized alone in the large build with the project's flow settings
-and timed at 1.74 ns at the slow corner with the project's timing script. Inputs
-carry 600 ps of external delay, as in the project constraints. The figures are
-before placement. They were measured before the pipeline registers gained load enables
-(each stage now holds its value while idle, which speeds up simulation) and have not
-been measured again since.
+The unit was synthesized alone in the small build with the project's flow settings
+(``make synth-unit UNIT=umt_pm_sort BUILD=small``), which keeps every module of the
+hierarchy and maps each on its own, and timed at 1.74 ns at the slow corner with the
+project's timing script. Inputs carry 600 ps of external delay, as in the project
+constraints. The figures are before placement.
 
-======================================== =========== ======== ============ ===========
-Command                                  Area (um2)  Cells    Worst slack  Worst reg
-                                                                           to reg
-======================================== =========== ======== ============ ===========
-``make synth-unit UNIT=umt_pm_sort``     7,362       52,539   +384 ps      +884 ps
-======================================== =========== ======== ============ ===========
+=================================== ========= ======== ======================
+Module                              Instances Cells    Area (um2)
+=================================== ========= ======== ======================
+``umt_pm_sort_order``               1         28,097   3,877
+``umt_pm_sort_merge``               6         5,671    759 each
+``umt_pm_sort_merge``, normalizing  1         6,331    833
+``umt_pm_sort`` alone               1         37       7
+Whole unit                                    68,491   9,269
+=================================== ========= ======== ======================
 
-In ``umt_pm_sort`` the worst path is the saturating add behind the input ports, and
-the reorder stage is the worst register-to-register path, so every compare-exchange
-level of the merge network has more slack than its 884 ps. One level per cycle on
-the 23-bit key therefore meets the clock with room for placement.
+The unit holds 7,910 flops. The worst slack is +434 ps, on the path from
+``parent_metric_i`` through the saturating add. The worst register-to-register slack is
++913 ps, from the add stage through the reorder stage, and every compare-exchange level
+of the merges has at least +1,062 ps. One level per cycle on the 23-bit key therefore
+meets the clock with room for placement.
