@@ -286,8 +286,9 @@ the same logic, and abc bmc3 finished it in 390 s on that unit.
 
 The same bounded check was also tried once at list 8 with 4-bit metrics (depth 16), from
 a copy of the task. Yosys took 5 minutes and abc bmc3 then spent the rest of the
-2,400 s time limit in step 15, the first checked step, without a result. The list-8
-instance is therefore not proved.
+2,400 s time limit in step 15, the first checked step, without a result. A second try
+with 2-bit metrics, otherwise the same, took 1 minute of Yosys and also spent the rest of
+its 2,400 s in step 15. The list-8 instance is therefore not proved.
 
 The simulation figures are from ``make formal-sim-pm_sort``, ``formal-sim-pm_sort_list4``,
 ``formal-sim-pm_sort_list2``, ``formal-sim-sched``,
