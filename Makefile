@@ -55,7 +55,7 @@ ORFS = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(ROOT)/syn/co
   UMT_VERILOG_FILES="$(SYNTH_FILES)" UMT_DEFINES="$(addprefix -D ,$(BUILD_DEFINES))"
 
 .PHONY: all lint lint-lib elab test test-full unit tb-build unit-build synth synth-report synth-unit pnr \
-  clean check-top check-flow formal mutants coverage
+  clean check-top check-flow formal formal-ci mutants coverage
 
 all: lint elab test
 
@@ -260,6 +260,9 @@ FORMAL_TASKS ?= umt_pm_sort:merge_first umt_pm_sort:merge_second umt_pm_sort:mer
   umt_pm_sort:order umt_sched:progress umt_sched:safety umt_sched:cover umt_sched:merge_stage \
   umt_sched:merge umt_pm_sort:cover umt_sched:merge_stage_cover
 FORMAL_SIMS ?= pm_sort sched sched_merge sched_merge_stage
+# subset for CI, a few minutes on two cores
+FORMAL_CI_TASKS ?= umt_sched:merge_stage umt_sched:merge_stage_cover
+FORMAL_CI_SIMS ?= sched_merge_stage
 FORMAL_SIM_pm_sort := --top-module umt_pm_sort_fv_tb +define+UMT_FV_STAGES rtl/umt_pkg.sv \
   rtl/umt_pm_sort.sv formal/umt_pm_sort_fv.sv formal/umt_pm_sort_fv_tb.sv
 FORMAL_SIM_sched := --top-module umt_sched_fv_tb -f rtl/umt_small.f formal/umt_fv_pkg.sv \
@@ -312,6 +315,9 @@ formal:
 	    { echo "formal sim $$sim: no result"; touch $(FORMAL_OUT)/failed; }; done
 	@test ! -e $(FORMAL_OUT)/failed || { echo "formal: failed"; exit 1; }
 	@echo "formal: every task passed"
+
+formal-ci:
+	@$(MAKE) --no-print-directory formal FORMAL_TASKS="$(FORMAL_CI_TASKS)" FORMAL_SIMS="$(FORMAL_CI_SIMS)"
 
 clean:
 	rm -rf $(BUILD_DIR)/large $(BUILD_DIR)/small

@@ -16,7 +16,16 @@ module umt_sched_fv
   parameter int unsigned READY_BOUND = 0,
   // zero leaves the slot-end bound unchecked
   parameter int unsigned END_BOUND = 0,
-  parameter int unsigned TRACK_DEPTH = DECODE_COUNT
+  parameter int unsigned TRACK_DEPTH = DECODE_COUNT,
+  // table values narrowed for a proof: rntis below RNTI_LIMIT, CINIT_BITS low cinit bits,
+  // and with PASS_DATA 0 the fields that only ride on the job held at zero
+  parameter int unsigned RNTI_LIMIT = NUM_RNTI,
+  parameter int unsigned CINIT_BITS = CINIT_W,
+  parameter bit PASS_DATA = 1'b1,
+  // slot numbers wrap at 2^SLOT_BITS, enough to tell apart the slots of one trace
+  parameter int unsigned SLOT_BITS = SLOT_W,
+  // engines take every step at once and records leave at once
+  parameter bit FREE_RUN = 1'b0
 ) (
   input logic clk_i,
   input logic rst_ni,
@@ -63,8 +72,13 @@ module umt_sched_fv
   logic [CCE_COUNT-1:0] cce_valid_q;
   logic [CCE_COUNT-1:0] cce_zero_q;
   logic [CCE_COUNT-1:0] cce_sat_q;
+  desc_t desc_held;
   desc_t desc;
   cand_t cand;
+  logic [NUM_RNTI_SETS-1:0][NUM_RNTI-1:0] rnti_set;
+  rnti_entry_t [NUM_RNTI-1:0] rnti_pool;
+  screen_cfg_t screen;
+  coreset_t [NUM_CELLS-1:0] dec_coreset;
 
   logic [DESC_W-1:0] desc_idx;
   logic [CAND_W-1:0] cand_idx;
@@ -104,10 +118,10 @@ module umt_sched_fv
     .desc_i          (desc),
     .cand_idx_o      (cand_idx),
     .cand_i          (cand),
-    .rnti_set_i      (rnti_set_q),
-    .rnti_pool_i     (rnti_pool_q),
-    .screen_i        (screen_q),
-    .dec_coreset_i   (dec_coreset_q),
+    .rnti_set_i      (rnti_set),
+    .rnti_pool_i     (rnti_pool),
+    .screen_i        (screen),
+    .dec_coreset_i   (dec_coreset),
     .cce_valid_i     (cce_valid_q),
     .cce_zero_i      (cce_zero_q),
     .cce_sat_i       (cce_sat_q),
@@ -131,6 +145,9 @@ module umt_sched_fv
 `include "umt_fv_reset.svh"
 
   // tables and bank flags as the scheduler sees them, fixed for a slot at its tick
+  localparam logic [NUM_RNTI-1:0] RNTI_KEEP = NUM_RNTI'((64'(1) << RNTI_LIMIT) - 1);
+  localparam logic [CINIT_W-1:0] CINIT_KEEP = CINIT_W'((64'(1) << CINIT_BITS) - 1);
+
   always_ff @(posedge clk_i) begin
     if (slot_tick_i) begin
       desc_table_q <= desc_table_i;
@@ -145,7 +162,31 @@ module umt_sched_fv
     end
   end
 
-  assign desc = desc_table_q[desc_idx[$clog2(DESC_COUNT)-1:0]];
+  // narrowing is applied after the holding registers, so the solver sees constants
+
+  always_comb begin
+    desc = desc_held;
+    desc.cinit = desc_held.cinit & CINIT_KEEP;
+    for (int s = 0; s < NUM_RNTI_SETS; s++) begin
+      rnti_set[s] = rnti_set_q[s] & RNTI_KEEP;
+    end
+    for (int r = 0; r < NUM_RNTI; r++) begin
+      rnti_pool[r].valid = rnti_pool_q[r].valid;
+      rnti_pool[r].value = PASS_DATA ? rnti_pool_q[r].value : '0;
+    end
+    screen = PASS_DATA ? screen_q : '0;
+    for (int c = 0; c < NUM_CELLS; c++) begin
+      dec_coreset[c] = PASS_DATA ? dec_coreset_q[c] : '0;
+      dec_coreset[c].base16 = dec_coreset_q[c].base16;
+      dec_coreset[c].num_cce = dec_coreset_q[c].num_cce;
+    end
+  end
+
+  if (DESC_COUNT > 1) begin : g_desc_pick
+    assign desc_held = desc_table_q[desc_idx[$clog2(DESC_COUNT)-1:0]];
+  end else begin : g_desc_one
+    assign desc_held = desc_table_q[0];
+  end
   assign cand = cand_table_q[cand_idx[$clog2(CAND_COUNT)-1:0]];
 
   // slot numbers and tick spacing
@@ -159,7 +200,7 @@ module umt_sched_fv
       tick_seen_q <= 1'b0;
     end else begin
       if (slot_tick_i) begin
-        slot_count_q <= slot_count_q + 1'b1;
+        slot_count_q <= slot_t'(SLOT_BITS'(slot_count_q + 1'b1));
         since_tick_q <= '0;
         tick_seen_q <= 1'b1;
       end else if (since_tick_q != '1) begin
@@ -177,7 +218,7 @@ module umt_sched_fv
   // record output, ready within READY_BOUND cycles when that is set
   logic [WAIT_W-1:0] ready_wait_q;
 
-  assign rec_ready = rec_ready_i || (READY_BOUND != 0 && ready_wait_q >= WAIT_W'(READY_BOUND));
+  assign rec_ready = rec_ready_i || FREE_RUN || (READY_BOUND != 0 && ready_wait_q >= WAIT_W'(READY_BOUND));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -199,13 +240,13 @@ module umt_sched_fv
 
   always_comb begin
     for (int e = 0; e < NUM_ENGINES; e++) begin
-      job_ready[e] = engine_free_i[e] && !setup_q[e].valid;
+      job_ready[e] = (engine_free_i[e] || FREE_RUN) && !setup_q[e].valid;
       accept[e] = job_valid[e] && job_ready[e];
       setup_move[e] = setup_q[e].valid && !decode_q[e].valid && !abort &&
-                      (setup_go_i[e] || forced(setup_age_q[e]));
+                      (setup_go_i[e] || FREE_RUN || forced(setup_age_q[e]));
       decode_move[e] = decode_q[e].valid && !verdict_q[e].valid && !abort &&
-                       (decode_go_i[e] || forced(decode_age_q[e]));
-      verdict_done[e] = verdict_q[e].valid && (verdict_go_i[e] || forced(verdict_age_q[e]));
+                       (decode_go_i[e] || FREE_RUN || forced(decode_age_q[e]));
+      verdict_done[e] = verdict_q[e].valid && (verdict_go_i[e] || FREE_RUN || forced(verdict_age_q[e]));
 
       report_valid[e][0] = verdict_done[e];
       report[e][0] = '{aborted: 1'b0, stage: ABORT_QUEUED, slot_parity: verdict_q[e].parity,
@@ -431,10 +472,11 @@ module umt_sched_fv
   logic [3:0][FIELD_W-1:0] dones_q;
   logic rec_type_ok;
   logic rec_slot_ok;
+  logic rec_order_ok;
   logic end_order_ok;
   logic end_counts_ok;
   logic end_outstanding;
-  slot_t end_step;
+  logic [SLOT_BITS-1:0] end_step;
 
   assign rec_end = rec_slot_end_t'(rec);
   assign rec_pop = rec_valid && rec_ready;
@@ -442,8 +484,9 @@ module umt_sched_fv
   assign rec_type_ok = rec_is_end || rec_end.hdr.rec_type == REC_SKIP ||
                        rec_end.hdr.rec_type == REC_ABORT;
   assign rec_slot_ok = !open_valid_q || rec_end.hdr.slot == open_slot_q;
-  assign end_step = rec_end.hdr.slot - end_slot_q;
-  assign end_order_ok = !end_seen_q || (end_step != '0 && !end_step[SLOT_W-1]);
+  assign rec_order_ok = rec_end.hdr.rec_type != REC_SKIP || aborts_seen_q == '0;
+  assign end_step = SLOT_BITS'(rec_end.hdr.slot - end_slot_q);
+  assign end_order_ok = !end_seen_q || (end_step != '0 && !end_step[SLOT_BITS-1]);
   assign end_counts_ok = rec_end.skips == skips_seen_q && rec_end.aborts == aborts_seen_q &&
                          rec_end.decodes == dones_q[rec_end.hdr.slot[1:0]] + aborts_seen_q;
 
@@ -497,6 +540,43 @@ module umt_sched_fv
     end
   end
 
+  // slots seen through to their slot end, for the covers of a whole slot
+  logic [3:0] slot_sent_q;
+  logic [3:0] slot_aborted_q;
+  logic ended_sent_q;
+  logic ended_aborted_q;
+  logic next_first_job;
+
+  assign next_first_job = job_fire && sent_fresh && ended_sent_q && end_seen_q &&
+                          job.slot == end_slot_q + 1'b1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_sent_q <= '0;
+      slot_aborted_q <= '0;
+      ended_sent_q <= 1'b0;
+      ended_aborted_q <= 1'b0;
+    end else begin
+      if (job_fire) begin
+        slot_sent_q[job.slot[1:0]] <= 1'b1;
+      end
+      for (int e = 0; e < NUM_ENGINES; e++) begin
+        if (setup_abort_q[e].valid) begin
+          slot_aborted_q[setup_abort_q[e].slot[1:0]] <= 1'b1;
+        end
+        if (decode_abort_q[e].valid) begin
+          slot_aborted_q[decode_abort_q[e].slot[1:0]] <= 1'b1;
+        end
+      end
+      if (rec_pop && rec_is_end) begin
+        ended_sent_q <= slot_sent_q[rec_end.hdr.slot[1:0]];
+        ended_aborted_q <= slot_aborted_q[rec_end.hdr.slot[1:0]];
+        slot_sent_q[rec_end.hdr.slot[1:0]] <= 1'b0;
+        slot_aborted_q[rec_end.hdr.slot[1:0]] <= 1'b0;
+      end
+    end
+  end
+
   // properties, one expression each
   no_dispatch_at_tick_a : assert property (@(posedge clk_i)
       !rst_ni || !slot_tick_i || job_valid == '0);
@@ -510,6 +590,7 @@ module umt_sched_fv
       !rst_ni || !rec_pop || !rec_is_end || !end_outstanding);
   record_type_a : assert property (@(posedge clk_i) !rst_ni || !rec_pop || rec_type_ok);
   record_slot_a : assert property (@(posedge clk_i) !rst_ni || !rec_pop || rec_slot_ok);
+  record_order_a : assert property (@(posedge clk_i) !rst_ni || !rec_pop || rec_order_ok);
   end_order_a : assert property (@(posedge clk_i)
       !rst_ni || !rec_pop || !rec_is_end || end_order_ok);
   end_counts_a : assert property (@(posedge clk_i)
@@ -536,6 +617,10 @@ module umt_sched_fv
       rst_ni && job_fire && (job.desc_mask & (job.desc_mask - 1'b1)) != '0);
   merged_end_r : cover property (@(posedge clk_i)
       rst_ni && rec_pop && rec_is_end && rec_end.merged != '0 && rec_end.aborts != '0);
+  next_after_verdict_r : cover property (@(posedge clk_i)
+      rst_ni && next_first_job && !ended_aborted_q);
+  next_after_abort_r : cover property (@(posedge clk_i)
+      rst_ni && next_first_job && ended_aborted_q);
 
 `ifndef FORMAL
   // the same properties as concurrent assertions
@@ -552,6 +637,8 @@ module umt_sched_fv
       rec_pop && rec_is_end |-> !end_outstanding);
   record_type_c : assert property (@(posedge clk_i) disable iff (!rst_ni) rec_pop |-> rec_type_ok);
   record_slot_c : assert property (@(posedge clk_i) disable iff (!rst_ni) rec_pop |-> rec_slot_ok);
+  record_order_c : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rec_pop |-> rec_order_ok);
   end_order_c : assert property (@(posedge clk_i) disable iff (!rst_ni)
       rec_pop && rec_is_end |-> end_order_ok);
   end_counts_c : assert property (@(posedge clk_i) disable iff (!rst_ni)
