@@ -187,7 +187,11 @@ module umt_sched_fv
   end else begin : g_desc_one
     assign desc_held = desc_table_q[0];
   end
-  assign cand = cand_table_q[cand_idx[$clog2(CAND_COUNT)-1:0]];
+  if (CAND_COUNT > 1) begin : g_cand_pick
+    assign cand = cand_table_q[cand_idx[$clog2(CAND_COUNT)-1:0]];
+  end else begin : g_cand_one
+    assign cand = cand_table_q[0];
+  end
 
   // slot numbers and tick spacing
   logic [WAIT_W-1:0] since_tick_q;
