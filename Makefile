@@ -256,14 +256,18 @@ pnr: check-flow check-top
 # formal, small build; simulations and tasks run FORMAL_JOBS at a time, in list order
 FORMAL_OUT := $(abspath $(BUILD_DIR))/formal
 FORMAL_JOBS ?= $(JOBS)
-FORMAL_TASKS ?= umt_sched:safety umt_sched:progress umt_sched:merge umt_sched:cover \
-  umt_sched:merge_stage umt_sched:safety_prove umt_sched:merge_cover umt_sched:merge_stage_cover \
-  umt_pm_sort:merge_first umt_pm_sort:merge_second umt_pm_sort:merge_last umt_pm_sort:order \
-  umt_pm_sort:cover
-FORMAL_SIMS ?= pm_sort sched sched_merge sched_merge_stage
-# subset for CI, a few minutes on two cores
-FORMAL_CI_TASKS ?= umt_sched:merge_stage umt_sched:safety_prove umt_sched:merge_stage_cover
-FORMAL_CI_SIMS ?= sched_merge_stage
+FORMAL_SCHED_TASKS := umt_sched:safety umt_sched:progress umt_sched:merge umt_sched:cover \
+  umt_sched:slot_cover umt_sched:merge_stage umt_sched:safety_prove umt_sched:merge_cover \
+  umt_sched:merge_stage_cover
+FORMAL_SCHED_SIMS := sched sched_merge sched_merge_stage
+FORMAL_TASKS ?= $(FORMAL_SCHED_TASKS) umt_pm_sort:merge_first umt_pm_sort:merge_second \
+  umt_pm_sort:merge_last umt_pm_sort:order umt_pm_sort:cover
+FORMAL_SIMS ?= pm_sort $(FORMAL_SCHED_SIMS)
+# subset for ci, a few minutes on two cores
+FORMAL_SCHED_CI_TASKS := umt_sched:merge_stage umt_sched:safety_prove umt_sched:merge_stage_cover
+FORMAL_SCHED_CI_SIMS := sched_merge_stage
+FORMAL_CI_TASKS ?= $(FORMAL_SCHED_CI_TASKS)
+FORMAL_CI_SIMS ?= $(FORMAL_SCHED_CI_SIMS)
 FORMAL_SIM_pm_sort := --top-module umt_pm_sort_fv_tb +define+UMT_FV_STAGES rtl/umt_pkg.sv \
   rtl/umt_pm_sort.sv formal/umt_pm_sort_fv.sv formal/umt_pm_sort_fv_tb.sv
 FORMAL_SIM_sched := --top-module umt_sched_fv_tb -f rtl/umt_small.f formal/umt_fv_pkg.sv \

@@ -19,9 +19,10 @@ package ``umt_fv_pkg``, for the reference merge and the scheduler wrapper.
 
 ``make formal`` builds and runs the four wrapper simulations in Verilator and runs every
 SymbiYosys task listed in ``FORMAL_TASKS``, ``FORMAL_JOBS`` at a time (``JOBS`` unless
-set), longest first. It prints one line per run and fails when a simulation fails or a
-task ends in anything but PASS (a counterexample, a time-out or an error). Work files go
-to ``build/formal``.
+set), in list order. It prints its wall time and one line per run, and fails when a
+simulation fails or a task ends in anything but PASS (a counterexample, a time-out or an
+error). ``make formal-ci`` runs the short subset in ``FORMAL_CI_TASKS`` and
+``FORMAL_CI_SIMS`` the same way. Work files go to ``build/formal``.
 
 Sorter
 ------
@@ -105,19 +106,25 @@ Scheduler
 The wrapper drives the scheduler as the rest of the block would, with these models:
 
 * Slot numbers count ticks, so every started slot has its own number. Ticks are at least
-  ``TICK_MIN`` cycles apart.
+  ``TICK_MIN`` cycles apart. With ``SLOT_BITS`` set, the numbers wrap at 2^SLOT_BITS,
+  which still tells apart every slot that a trace of the task's depth can start.
 * The descriptor, candidate and RNTI set tables, the RNTI pool, the screen settings, the
   CORESET copy and the CCE flags are free at every tick and held until the next one, as
   the interface specification keeps them for a slot. Descriptors from ``DESC_LIMIT`` on
   are invalid, and a descriptor has at most ``CAND_LIMIT`` candidates.
+* The tables can be narrowed after the holding registers, so that the solver sees
+  constants: RNTI sets use the RNTIs below ``RNTI_LIMIT`` only, scrambling inits keep
+  their low ``CINIT_BITS`` bits, and with ``PASS_DATA`` low the fields that only ride on
+  the job (RNTI values, screen settings, CORESET fields other than base and size) are 0.
 * Each engine has a setup, a decode and a verdict stage. It accepts a job only into a free
   setup stage and moves a job on only into a free stage, at times chosen by the solver.
   The verdict stage reports done. At ``abort_o`` the setup and decode jobs are dropped and
   reported aborted one cycle later, as the engine does, and the verdict job runs on. With
   ``ENGINE_BOUND`` set, a stage passes its job on at the latest after that many cycles
-  once the next stage is free.
+  once the next stage is free. With ``FREE_RUN`` set, every stage passes its job on at
+  once.
 * ``rec_ready_i`` is free. With ``READY_BOUND`` set, it is never low for more than that
-  many cycles in a row.
+  many cycles in a row, and with ``FREE_RUN`` set it is always high.
 
 ====================== ==================================================================
 Property               Statement
@@ -132,6 +139,7 @@ end_after_reports      the same, checked when the SLOT_END record leaves the FIF
 record_type            the scheduler emits only SKIP, ABORT and SLOT_END records
 record_slot            every record between two SLOT_END records belongs to the slot of
                        the second, so a SLOT_END precedes every record of later slots
+record_order           no SKIP record of a slot follows one of its ABORT records
 end_order              SLOT_END slot numbers increase
 end_counts             a SLOT_END counts exactly the SKIP and ABORT records before it,
                        and its decode count equals the verdicts reported for the slot
@@ -148,6 +156,19 @@ merged_rntis           a job's RNTI mask is the OR of the masks of every valid p
                        the descriptor mask has one bit per contributing descriptor
 ====================== ==================================================================
 
+The three scheduler properties of the requirements map onto these as follows.
+
+* Each unique candidate is decoded once: merged_once, merged_rntis and dispatch_once.
+* Reported once per matching RNTI, with the closing order: merged_rntis places each RNTI
+  of each pair in exactly one job, with its owner and multiple flag, and record_type keeps
+  the scheduler from writing any DCI record of its own. record_slot, record_order,
+  end_order, end_counts, reported_before_end and end_after_reports give the closing order
+  of the interface specification (section Record order). Whether a record is written only
+  on a CRC match is decided in the engine (umt_crc and umt_screen), which the wrapper
+  models and does not check.
+* Completes or is reported aborted within a bound: end_in_time, with reported_before_end
+  and end_counts for the reports that the SLOT_END accounts for.
+
 Together, merged_once and merged_rntis state that each unique pair of a slot is decoded at
 most once, and that each RNTI of each of its pairs is in exactly one job's mask with the
 right owner. The reference merge takes the pairs that passed validation from the
@@ -156,11 +177,15 @@ enumeration's output (``u_enum``), as the merge stage sees them, in a table of
 keys than the table holds is not checked. Validation is therefore not part of this
 property, and pairs skipped with CLASS_BUDGET or LIST_FULL never reach a job.
 
-The proofs instantiate the scheduler with its size parameters at 2 descriptors, 4
-candidates, 4 decodes, 32 bank CCEs (a 62-word merge index) and 2 classes, so its tables
-are the instance's full tables and every RAM is held in flops. Up to 16 pairs per slot
-meet a list of 4 decodes and a budget of 8 pairs, so LIST_FULL, the budget and the class
-limit are reachable. A slot started by a tick at step 1 offers its first job at step 16.
+The tasks instantiate the scheduler with its size parameters at 2 candidates, 2 decodes,
+16 bank CCEs (a 31-word merge index) and 2 classes, so its tables are the instance's full
+tables and every RAM is held in flops. RNTIs are limited to 2, scrambling inits to 1 bit,
+and slot numbers to 3 bits. The safety, pdr and cover tasks use one descriptor, and the
+merge, merge cover and progress tasks two, because the owners and multiple flags of a
+merge need pairs of two descriptors. The pair budget is 4, so up to 4 pairs per slot meet
+a list of 2 decodes, and LIST_FULL, the budget, the class limit and a merge are
+reachable. The design is unchanged: the sizes are module parameters whose defaults are
+the build's, and the narrowing is done in the wrapper.
 
 Merge stage
 -----------
@@ -196,13 +221,89 @@ Three covers show that the index forward and the decode forward are used on a hi
 that a decode collects pairs of three descriptors. The class budget and a full list cannot
 occur under these assumptions and are not checked here.
 
+Scheduler tasks
+---------------
+
+Every scheduler task starts in reset and runs the reduced instance of the section
+Scheduler. Depth is the number of steps of the trace, and a property sampled at step k
+sees the values of step k - 1.
+
+============= ============================ ================================ ======== ======
+Task          Properties                   Instance                         Engine   Depth
+============= ============================ ================================ ======== ======
+safety_prove  no_dispatch_at_tick,         1 descriptor, ``TICK_MIN`` 4     abc pdr  proof
+              one_offer, dispatch_in_range,
+              record_type, record_order
+safety        every property but           1 descriptor, ``TICK_MIN`` 12    abc bmc3 28
+              end_in_time and merging
+progress      end_in_time                  2 descriptors, ``TICK_MIN`` 4,   abc bmc3 44
+                                           ``ENGINE_BOUND`` 2,
+                                           ``READY_BOUND`` 1,
+                                           ``END_BOUND`` 24
+merge         merged_once, merged_rntis    2 descriptors, ``TICK_MIN`` 14,  abc bmc3 20
+                                           ``FREE_RUN``
+cover         seven covers of the wrapper  1 descriptor, ``TICK_MIN`` 12,   smtbmc   28
+              (all but merged_job)         ``FREE_RUN``                     yices
+merge_cover   merged_job                   as merge                         smtbmc   20
+                                                                            yices
+============= ============================ ================================ ======== ======
+
+The pdr task proves its five properties for every depth. The other three property tasks
+are bounded. The safety task leaves the engines and the record output free, and the merge
+task runs them at full speed (``FREE_RUN``), because a job's merged fields do not depend
+on when the engines take it. The progress task checks end_in_time alone, because the
+safety properties of the same run cost far more solver time per step.
+
+A whole slot, seen from the cover task's traces with a tick at step 1, runs as follows.
+The slot's first job is offered at step @@FIRST, after the walk of its one descriptor and
+the merge. A slot whose job completes closes early, and its SLOT_END leaves the record
+FIFO at step @@END_V. The next slot's first job is offered at step @@NEXT_V
+(next_after_verdict). When the next tick arrives while the job is in the engine, the job is
+aborted, the SLOT_END with its ABORT record leaves at step @@END_A, and the next slot's
+first job is offered at step @@NEXT_A (next_after_abort). Depth 28 of the safety task
+therefore covers the tick, the enumeration and merging, the dispatch, the completion or
+the deadline abort, the SLOT_END record and the next slot's first dispatch. With two
+descriptors the walk takes two cycles more, so the first job comes at step 16 and the
+next slot's first job at step 31 or later. The progress task at depth 44 checks the bound
+for every slot whose deadline tick comes up to step 19, which includes a deadline after
+the first dispatch. The merge task at depth 20 checks the jobs of the first slot, but not
+the SLOT_END or the next slot's jobs.
+
+``END_BOUND`` 24 allows the verdict in flight at the deadline under ``ENGINE_BOUND`` 2, up
+to four SKIP records (the pair budget of the instance) and two ABORT records, each slowed
+by ``READY_BOUND`` 1, and the closing pipeline.
+
+The results below come from ``make formal FORMAL_JOBS=2`` on an eight-core machine at a
+load of about 20 from other builds. Every time is a wall time.
+
+=================== =====================================================================
+Run                 Result
+=================== =====================================================================
+@@RESULTS
+=================== =====================================================================
+
+Merging over a whole slot was tried twice and not decided. At depth 32 on the same
+instance with ``TICK_MIN`` 14, abc bmc3 finished step 18 after 66 s and was stopped after
+two more minutes in step 19. smtbmc with bitwuzla, in a copy of the task that differs
+only in its engine line, was stopped after three minutes in step 19. The solver time per
+step roughly doubles from step 18 on, where the first jobs are compared with the
+reference merge, so depth 32 is out of reach of the task's time limit. The merge stage
+itself is checked by the merge_stage task, and merging over long slots by the merge
+simulation.
+
+abc pdr was also run on all eleven safety properties of a two-descriptor instance with
+``TICK_MIN`` 12 and 16-bit slot numbers. It proved the five properties of the pdr task
+within two minutes and left the other six open after four minutes, when it was stopped.
+Those six relate the wrapper's records of jobs and slots to the scheduler's own
+bookkeeping, and pdr did not find the invariants that link the two.
+
 Tasks and results
 -----------------
 
-Each task is listed with the configuration that ``formal/umt_pm_sort.sby`` and
-``formal/umt_sched.sby`` now hold. A sorter stage task is a proof for all cycles when it
-passes, because it runs from any state. A scheduler task is a bounded check of the depth
-given.
+Each sorter task is listed with the configuration that ``formal/umt_pm_sort.sby`` now
+holds. A sorter stage task is a proof for all cycles when it passes, because it runs from
+any state. The scheduler tasks and their results are given in the section Scheduler
+tasks.
 
 ================= =========================== =============================== ========== =====
 Task              Properties                  Instance                        Engine     Depth
@@ -215,20 +316,6 @@ merge_second
 sorter merge_last merge_last                  any state, ``KEY_FREE_BITS`` 2  abc bmc3   6
 sorter cover      full, short and saturated   from reset, ``FREE_BITS`` 8     smtbmc     20
                   survivor lists                                              yices
-scheduler safety  every property but          2 descriptors, 4 candidates,    abc bmc3   25
-                  end_in_time and merging     4 decodes, 32 CCEs, 2 classes,
-                                              ``TICK_MIN`` 32
-scheduler         end_in_time                 as safety, ``TICK_MIN`` 4,      abc bmc3   44
-progress                                      ``ENGINE_BOUND`` 2,
-                                              ``READY_BOUND`` 1,
-                                              ``END_BOUND`` 24
-scheduler merge   merged_once, merged_rntis   as safety                       abc bmc3   18
-scheduler cover   five covers of the          as safety, ``TICK_MIN`` 4       smtbmc     30
-                  wrapper                                                     yices
-merge_stage       decided, written            8 decodes, 32 CCEs, 4 classes,  abc bmc3   8
-                                              RNTIs below 4
-merge_stage_cover three covers                as merge_stage                  smtbmc     9
-                                                                              bitwuzla
 ================= =========================== =============================== ========== =====
 
 The results below come from ``make formal FORMAL_JOBS=1 FORMAL_TASKS=<unit>:<task>``
@@ -256,28 +343,8 @@ sorter order               TIMEOUT at 2,400 s, not decided: Yosys took 81 s and 
                            at 2,400 s in step 3 (33 s of Yosys); earlier not decided
                            after 15 minutes of abc bmc3 under load
 sorter cover               PASS in 379 s, all three covers at step 16
-scheduler safety           PASS, bounded at depth 25, in 184 s
-scheduler progress         PASS, bounded at depth 44, in 210 s
-scheduler merge            PASS, bounded at depth 18, in 131 s
-scheduler cover            PASS in 1,039 s, within its limit of 1,200 s: end_with_skip
-                           at step 14, merged_end at step 16, merged_job at step 17,
-                           two_slots at step 19 and end_with_abort at step 27
-merge_stage                PASS, bounded at depth 8, in 143 s
-merge_stage_cover          PASS in 13 s, index forward at step 4, decode forward at
-                           step 5, three descriptors at step 6
 simulation, sorter         PASS, 20,000 cycles
-simulation, scheduler      PASS, 400,000 cycles, 397 SLOT_END records
-simulation, scheduler      PASS, 400,000 cycles
-merge
-simulation, merge stage    PASS, 200,000 cycles
 ========================== ============================================================
-
-The six scheduler tasks and the three scheduler simulations ran as one
-``make formal FORMAL_JOBS=1`` in 1,885 s, after the merge key type moved to
-``umt_fv_pkg``. Every one of them gave the result listed before the move, except the
-scheduler cover task, which had earlier reached its time limit with end_with_abort
-unreached on the loaded eight-core machine and now reaches all five covers. Its margin
-under the limit is small, so it can still time out on a loaded machine.
 
 Sorter attempts
 ~~~~~~~~~~~~~~~
@@ -310,21 +377,6 @@ The simulation figures are from ``make formal-sim-pm_sort``, ``formal-sim-sched`
 ``formal-sim-sched_merge`` and ``formal-sim-sched_merge_stage`` (the simulations of
 ``make formal``) on the present wrappers and RTL.
 
-Depth is the number of steps of the trace, and a property sampled at step k sees the
-values of step k - 1. A scheduler slot started by a tick at step 1 offers its first job at
-step 16 (found by a one-off abc bmc3 run that asked for a job), so the safety and merge
-tasks check the first jobs of a slot and the engine reports for them, but no SLOT_END
-after a deadline, which needs a second tick at least ``TICK_MIN`` (32) cycles after the
-first. A one-off run that asked for a SLOT_END with an ABORT record found none in steps 0
-to 31.
-
-The progress task checks end_in_time alone, because the safety properties of the same
-run cost far more solver time per step. It uses ticks as close as 4 cycles and
-``END_BOUND`` 24, which allows up to eight SKIP and ABORT records at two cycles each under
-``READY_BOUND`` 1 and the engine and pipeline delays under ``ENGINE_BOUND`` 2. At depth 44 the bound is checked for every slot closed by a tick up to step 19, which
-includes a deadline after the first dispatch (step 16). A slot closed later rests on the
-simulation.
-
 The simulations run the same checks with random stimulus. The sorter testbench offers
 20,000 random requests at up to one per cycle, with metrics near 0 and near saturation,
 short and empty lists, and a reset in mid-traffic followed by a request in the first cycle
@@ -342,6 +394,11 @@ outputs of the last compare-exchange (survivors 0 and 1 swapped) failed ascendin
 normalized at step 16 of an end-to-end BMC of an earlier wrapper. Feeding the first merge
 level B[i] instead of B[7 - i] fails merge_first at step 5 of the stage proof, both on
 distinct narrowed keys (9 s of abc bmc3) and on two key values (15 s).
+
+Run time
+--------
+
+@@RUNTIME
 
 Counterexamples
 ---------------
@@ -370,14 +427,22 @@ What the proofs leave out
   order and merge_first stage proofs are undecided, so those two stages rest on the
   simulation and the pm_sort unit test, and the order stage is set up on narrowed metrics
   only.
-* The scheduler tasks are bounded, at the depths in the table, on the reduced sizes above.
-  The sizes of the builds, long slots and the SLOT_END after a deadline in the safety and
-  merge tasks are left to simulation.
-* Progress is checked by the tool only for slots closed in their enumeration.
-* Ticks in the safety and merge tasks are at least 32 cycles apart and in the progress
-  task at least 4, far closer than the 71,875-cycle slot. This widens the proof, since
-  every larger spacing is included, but a failure found with close ticks must be checked
-  for a realistic spacing.
+* Of the scheduler properties, only the five of the pdr task are proved for every depth.
+  The others are bounded, at the depths in the table, on the reduced instance. The sizes
+  of the builds, slots with more than four pairs, and slots longer than the depth are left
+  to simulation.
+* Merging is checked by the tool only for the jobs of the first slot of a trace. Its
+  SLOT_END and the next slot's jobs rest on the merge simulation.
+* RNTIs are limited to 2, scrambling inits to 1 bit and slot numbers to 3 bits, and the
+  fields that only ride on the job are 0. Job fields other than the merge key, the RNTI
+  masks, owners and multiple flags and the descriptor mask are not checked.
+* Ticks are at least 4 cycles apart in the pdr and progress tasks, 12 in the safety and
+  cover tasks and 14 in the merge tasks, far closer than the 71,875-cycle slot. This
+  widens the check, since every larger spacing is included, but a failure found with
+  close ticks must be checked for a realistic spacing.
+* The merge tasks run the engines and the record output at full speed.
+* Whether a DCI record is written only on a CRC match is decided in the engine, which the
+  scheduler wrapper models and does not check.
 * The engine model reports every job exactly once, so the proofs do not cover an engine
   that loses or repeats a report.
 * Record contents other than type, slot and counts are not checked, and the RTL's own

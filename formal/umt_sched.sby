@@ -6,6 +6,7 @@ progress
 merge_stage
 merge_stage_cover
 cover
+slot_cover
 merge_cover
 
 [options]
@@ -23,6 +24,9 @@ merge_stage_cover: mode cover
 merge_stage_cover: depth 9
 cover: mode cover
 cover: depth 28
+slot_cover: mode cover
+slot_cover: depth 28
+slot_cover: timeout 1200
 merge_cover: mode cover
 merge_cover: depth 20
 merge_cover: timeout 1200
@@ -41,6 +45,7 @@ progress: abc bmc3
 merge_stage: abc bmc3
 merge_stage_cover: smtbmc bitwuzla
 cover: smtbmc yices
+slot_cover: smtbmc yices
 merge_cover: smtbmc yices
 
 [script]
@@ -49,7 +54,8 @@ safety: read_slang -D FORMAL -D UMT_BUILD_SMALL -D UMT_NO_ASSERT -G DESC_COUNT=1
 merge: read_slang -D FORMAL -D UMT_BUILD_SMALL -D UMT_NO_ASSERT -D UMT_FV_MERGE -G DESC_COUNT=2 -G CAND_COUNT=2 -G DECODE_COUNT=2 -G CCE_COUNT=16 -G CLASS_COUNT=2 -G TRACK_DEPTH=4 -G RNTI_LIMIT=2 -G CINIT_BITS=1 -G PASS_DATA=0 -G SLOT_BITS=3 -G TICK_MIN=14 -G FREE_RUN=1 -F files.f --top umt_sched_fv
 merge_cover: read_slang -D FORMAL -D UMT_BUILD_SMALL -D UMT_NO_ASSERT -G DESC_COUNT=2 -G CAND_COUNT=2 -G DECODE_COUNT=2 -G CCE_COUNT=16 -G CLASS_COUNT=2 -G TRACK_DEPTH=4 -G RNTI_LIMIT=2 -G CINIT_BITS=1 -G PASS_DATA=0 -G SLOT_BITS=3 -G TICK_MIN=14 -G FREE_RUN=1 -F files.f --top umt_sched_fv
 progress: read_slang -D FORMAL -D UMT_BUILD_SMALL -D UMT_NO_ASSERT -G DESC_COUNT=2 -G CAND_COUNT=2 -G DECODE_COUNT=2 -G CCE_COUNT=16 -G CLASS_COUNT=2 -G TRACK_DEPTH=4 -G RNTI_LIMIT=2 -G CINIT_BITS=1 -G PASS_DATA=0 -G SLOT_BITS=3 -G TICK_MIN=4 -G ENGINE_BOUND=2 -G READY_BOUND=1 -G END_BOUND=24 -F files.f --top umt_sched_fv
-cover: read_slang -D FORMAL -D UMT_BUILD_SMALL -D UMT_NO_ASSERT -G DESC_COUNT=1 -G CAND_COUNT=2 -G DECODE_COUNT=2 -G CCE_COUNT=16 -G CLASS_COUNT=2 -G TRACK_DEPTH=4 -G RNTI_LIMIT=2 -G CINIT_BITS=1 -G PASS_DATA=0 -G SLOT_BITS=3 -G TICK_MIN=12 -G FREE_RUN=1 -F files.f --top umt_sched_fv
+cover: read_slang -D FORMAL -D UMT_BUILD_SMALL -D UMT_NO_ASSERT -G DESC_COUNT=1 -G CAND_COUNT=2 -G DECODE_COUNT=2 -G CCE_COUNT=16 -G CLASS_COUNT=2 -G TRACK_DEPTH=4 -G RNTI_LIMIT=2 -G CINIT_BITS=1 -G PASS_DATA=0 -G SLOT_BITS=3 -G TICK_MIN=4 -G FREE_RUN=1 -F files.f --top umt_sched_fv
+slot_cover: read_slang -D FORMAL -D UMT_BUILD_SMALL -D UMT_NO_ASSERT -G DESC_COUNT=1 -G CAND_COUNT=2 -G DECODE_COUNT=2 -G CCE_COUNT=16 -G CLASS_COUNT=2 -G TRACK_DEPTH=4 -G RNTI_LIMIT=2 -G CINIT_BITS=1 -G PASS_DATA=0 -G SLOT_BITS=3 -G TICK_MIN=13 -G TICK_MAX=13 -G FREE_RUN=1 -F files.f --top umt_sched_fv
 merge_stage: read_slang -D FORMAL -D UMT_BUILD_SMALL -D UMT_NO_ASSERT -G DECODE_COUNT=8 -G CCE_COUNT=32 -G CLASS_COUNT=4 -G RNTI_LIMIT=4 -F files.f --top umt_sched_merge_fv
 merge_stage_cover: read_slang -D FORMAL -D UMT_BUILD_SMALL -D UMT_NO_ASSERT -G DECODE_COUNT=8 -G CCE_COUNT=32 -G CLASS_COUNT=4 -G RNTI_LIMIT=4 -F files.f --top umt_sched_merge_fv
 safety_prove: prep -top umt_sched_fv
@@ -59,10 +65,12 @@ progress: prep -top umt_sched_fv
 merge_stage: prep -top umt_sched_merge_fv
 merge_stage_cover: prep -top umt_sched_merge_fv
 cover: prep -top umt_sched_fv
+slot_cover: prep -top umt_sched_fv
 merge_cover: prep -top umt_sched_fv
 safety_prove: chformal -assert -remove umt_sched_fv/*_a umt_sched_fv/one_offer_a umt_sched_fv/no_dispatch_at_tick_a %u umt_sched_fv/dispatch_in_range_a %u umt_sched_fv/record_type_a %u umt_sched_fv/record_order_a %u %d
 merge: chformal -assert -remove umt_sched_fv/*_a umt_sched_fv/merged_*_a %d
-cover: chformal -cover -remove umt_sched_fv/merged_job_r
+cover: chformal -cover -remove umt_sched_fv/merged_job_r umt_sched_fv/next_after_verdict_r %u umt_sched_fv/next_after_abort_r %u
+slot_cover: chformal -cover -remove umt_sched_fv/*_r umt_sched_fv/next_after_abort_r %d
 merge_cover: chformal -cover -remove umt_sched_fv/*_r umt_sched_fv/merged_job_r %d
 progress: chformal -assert -remove umt_sched_fv/*_a umt_sched_fv/g_progress.end_in_time_a %d
 

@@ -9,6 +9,9 @@ module umt_sched_fv
   parameter int unsigned CCE_COUNT = BANK_CCES,
   parameter int unsigned CLASS_COUNT = umt_sched_pkg::NUM_CLASSES,
   parameter int unsigned TICK_MIN = 8,
+  // zero leaves ticks free; otherwise the first comes right after reset and the others
+  // at most TICK_MAX cycles apart
+  parameter int unsigned TICK_MAX = 0,
   parameter int unsigned DESC_LIMIT = DESC_COUNT,
   parameter int unsigned CAND_LIMIT = CAND_COUNT,
   // zero leaves the engines and the record output free to stall for ever
@@ -215,6 +218,10 @@ module umt_sched_fv
 
   tick_spacing_a : assume property (@(posedge clk_i)
       !rst_ni || !slot_tick_i || !tick_seen_q || since_tick_q >= WAIT_W'(TICK_MIN - 1));
+  if (TICK_MAX != 0) begin : g_tick_max
+    tick_max_a : assume property (@(posedge clk_i)
+        !rst_ni || slot_tick_i || (tick_seen_q && since_tick_q < WAIT_W'(TICK_MAX - 1)));
+  end
   desc_limit_a : assume property (@(posedge clk_i)
       32'(desc_idx) < DESC_LIMIT || !desc.valid);
   cand_limit_a : assume property (@(posedge clk_i) 32'(desc.cand_count) <= CAND_LIMIT);
