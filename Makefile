@@ -256,13 +256,15 @@ pnr: check-flow check-top
 # formal, small build; simulations and tasks run FORMAL_JOBS at a time, in list order
 FORMAL_OUT := $(abspath $(BUILD_DIR))/formal
 FORMAL_JOBS ?= $(JOBS)
-FORMAL_SCHED_TASKS := umt_sched:safety umt_sched:progress umt_sched:merge umt_sched:cover \
+FORMAL_SORT_TASKS := umt_pm_sort:merge_first umt_pm_sort:merge_second umt_pm_sort:merge_last \
+  umt_pm_sort:order umt_pm_sort:cover
+FORMAL_SORT_SIMS := pm_sort
+FORMAL_SCHED_TASKS := umt_sched:progress umt_sched:merge umt_sched:cover \
   umt_sched:slot_cover umt_sched:merge_stage umt_sched:safety_prove umt_sched:merge_cover \
   umt_sched:merge_stage_cover
 FORMAL_SCHED_SIMS := sched sched_merge sched_merge_stage
-FORMAL_TASKS ?= $(FORMAL_SCHED_TASKS) umt_pm_sort:merge_first umt_pm_sort:merge_second \
-  umt_pm_sort:merge_last umt_pm_sort:order umt_pm_sort:cover
-FORMAL_SIMS ?= pm_sort $(FORMAL_SCHED_SIMS)
+FORMAL_TASKS ?= umt_sched:safety $(FORMAL_SORT_TASKS) $(FORMAL_SCHED_TASKS)
+FORMAL_SIMS ?= $(FORMAL_SORT_SIMS) $(FORMAL_SCHED_SIMS)
 # subset for ci, a few minutes on two cores
 FORMAL_SCHED_CI_TASKS := umt_sched:merge_stage umt_sched:safety_prove umt_sched:merge_stage_cover
 FORMAL_SCHED_CI_SIMS := sched_merge_stage

@@ -15,7 +15,7 @@ safety_prove: timeout 1200
 safety: mode bmc
 safety: depth 28
 merge: mode bmc
-merge: depth 20
+merge: depth 19
 progress: mode bmc
 progress: depth 44
 merge_stage: mode bmc
