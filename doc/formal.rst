@@ -240,10 +240,13 @@ progress      end_in_time                  2 descriptors, ``TICK_MIN`` 4,   abc 
                                            ``ENGINE_BOUND`` 2,
                                            ``READY_BOUND`` 1,
                                            ``END_BOUND`` 24
-merge         merged_once, merged_rntis    2 descriptors, ``TICK_MIN`` 14,  abc bmc3 20
+merge         merged_once, merged_rntis    2 descriptors, ``TICK_MIN`` 14,  abc bmc3 19
                                            ``FREE_RUN``
-cover         seven covers of the wrapper  1 descriptor, ``TICK_MIN`` 12,   smtbmc   28
-              (all but merged_job)         ``FREE_RUN``                     yices
+cover         end_with_skip, merged_end,   1 descriptor, ``TICK_MIN`` 4,    smtbmc   28
+              two_slots, end_with_abort    ``FREE_RUN``                     yices
+slot_cover    next_after_abort             1 descriptor, ticks exactly 13   smtbmc   28
+                                           cycles apart (``TICK_MIN`` and   yices
+                                           ``TICK_MAX`` 13), ``FREE_RUN``
 merge_cover   merged_job                   as merge                         smtbmc   20
                                                                             yices
 ============= ============================ ================================ ======== ======
@@ -254,20 +257,25 @@ task runs them at full speed (``FREE_RUN``), because a job's merged fields do no
 on when the engines take it. The progress task checks end_in_time alone, because the
 safety properties of the same run cost far more solver time per step.
 
-A whole slot, seen from the cover task's traces with a tick at step 1, runs as follows.
-The slot's first job is offered at step @@FIRST, after the walk of its one descriptor and
-the merge. A slot whose job completes closes early, and its SLOT_END leaves the record
-FIFO at step @@END_V. The next slot's first job is offered at step @@NEXT_V
-(next_after_verdict). When the next tick arrives while the job is in the engine, the job is
-aborted, the SLOT_END with its ABORT record leaves at step @@END_A, and the next slot's
-first job is offered at step @@NEXT_A (next_after_abort). Depth 28 of the safety task
-therefore covers the tick, the enumeration and merging, the dispatch, the completion or
-the deadline abort, the SLOT_END record and the next slot's first dispatch. With two
-descriptors the walk takes two cycles more, so the first job comes at step 16 and the
-next slot's first job at step 31 or later. The progress task at depth 44 checks the bound
-for every slot whose deadline tick comes up to step 19, which includes a deadline after
-the first dispatch. The merge task at depth 20 checks the jobs of the first slot, but not
-the SLOT_END or the next slot's jobs.
+A whole slot runs as follows in the trace of slot_cover, with reset at step 0. The tick
+comes at step 1, the walk of the one descriptor and the merge follow, and the slot's
+first job is taken by the engine at step 13. The next tick, at step 14, is the slot's
+deadline and aborts the job in the engine's setup stage. The ABORT record leaves the
+record FIFO at step 20 and the SLOT_END at step 22, and the next slot's first job is taken
+at step 26, which the cover reports at step 27. Depth 28 of the safety task therefore
+covers the tick, the enumeration and merging, the dispatch, the deadline abort, the
+SLOT_END record and the next slot's first dispatch. The covers are reached with the ticks
+and engines of the cover tasks, which the safety task also allows.
+
+A slot whose job completes takes longer, because the engine needs three cycles and a tick
+before the verdict stage would abort the job. By the cycle counts of the scheduler
+chapter, its next slot's first job comes at step 28 or later, so depth 28 checks such a
+slot through its SLOT_END but not the next dispatch. That trace was not run. With two
+descriptors the walk takes two cycles more, so the first job comes at step 15. The
+progress task at depth 44 checks the bound for every slot whose deadline tick comes up to
+step 19, which includes a deadline after the first dispatch. The merge task at depth 19
+checks the first job of the first slot, but not the later jobs, the SLOT_END or the next
+slot.
 
 ``END_BOUND`` 24 allows the verdict in flight at the deadline under ``ENGINE_BOUND`` 2, up
 to four SKIP records (the pair budget of the instance) and two ABORT records, each slowed
@@ -284,12 +292,13 @@ Run                 Result
 
 Merging over a whole slot was tried twice and not decided. At depth 32 on the same
 instance with ``TICK_MIN`` 14, abc bmc3 finished step 18 after 66 s and was stopped after
-two more minutes in step 19. smtbmc with bitwuzla, in a copy of the task that differs
-only in its engine line, was stopped after three minutes in step 19. The solver time per
-step roughly doubles from step 18 on, where the first jobs are compared with the
-reference merge, so depth 32 is out of reach of the task's time limit. The merge stage
-itself is checked by the merge_stage task, and merging over long slots by the merge
-simulation.
+two more minutes in step 19. At depth 20, a later run of abc bmc3 finished step 18 after
+70 s and was stopped after four more minutes in step 19. smtbmc with bitwuzla, in a copy
+of the task that differs only in its engine line, was stopped after two minutes in step
+19. The solver time per step grows about fourfold from step 17 on, where the first job is
+compared with the reference merge, so depth 32 is far out of reach of the task's time
+limit. The merge stage itself is checked by the merge_stage task, and merging over long
+slots by the merge simulation.
 
 abc pdr was also run on all eleven safety properties of a two-descriptor instance with
 ``TICK_MIN`` 12 and 16-bit slot numbers. It proved the five properties of the pdr task

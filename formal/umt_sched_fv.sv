@@ -166,7 +166,6 @@ module umt_sched_fv
   end
 
   // narrowing is applied after the holding registers, so the solver sees constants
-
   always_comb begin
     desc = desc_held;
     desc.cinit = desc_held.cinit & CINIT_KEEP;
@@ -229,7 +228,8 @@ module umt_sched_fv
   // record output, ready within READY_BOUND cycles when that is set
   logic [WAIT_W-1:0] ready_wait_q;
 
-  assign rec_ready = rec_ready_i || FREE_RUN || (READY_BOUND != 0 && ready_wait_q >= WAIT_W'(READY_BOUND));
+  assign rec_ready = rec_ready_i || FREE_RUN ||
+                     (READY_BOUND != 0 && ready_wait_q >= WAIT_W'(READY_BOUND));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -257,7 +257,8 @@ module umt_sched_fv
                       (setup_go_i[e] || FREE_RUN || forced(setup_age_q[e]));
       decode_move[e] = decode_q[e].valid && !verdict_q[e].valid && !abort &&
                        (decode_go_i[e] || FREE_RUN || forced(decode_age_q[e]));
-      verdict_done[e] = verdict_q[e].valid && (verdict_go_i[e] || FREE_RUN || forced(verdict_age_q[e]));
+      verdict_done[e] = verdict_q[e].valid &&
+                        (verdict_go_i[e] || FREE_RUN || forced(verdict_age_q[e]));
 
       report_valid[e][0] = verdict_done[e];
       report[e][0] = '{aborted: 1'b0, stage: ABORT_QUEUED, slot_parity: verdict_q[e].parity,
