@@ -224,35 +224,42 @@ occur under these assumptions and are not checked here.
 Scheduler tasks
 ---------------
 
-Every scheduler task starts in reset and runs the reduced instance of the section
-Scheduler. Depth is the number of steps of the trace, and a property sampled at step k
-sees the values of step k - 1.
+Every task starts in reset. The tasks of the scheduler wrapper run the reduced instance of
+the section Scheduler, and the merge stage tasks that of the section Merge stage. Depth is
+the number of steps of the trace, and a property sampled at step k sees the values of step
+k - 1.
 
-============= ============================ ================================ ======== ======
-Task          Properties                   Instance                         Engine   Depth
-============= ============================ ================================ ======== ======
-safety_prove  no_dispatch_at_tick,         1 descriptor, ``TICK_MIN`` 4     abc pdr  proof
-              one_offer, dispatch_in_range,
-              record_type, record_order
-safety        every property but           1 descriptor, ``TICK_MIN`` 12    abc bmc3 28
-              end_in_time and merging
-progress      end_in_time                  2 descriptors, ``TICK_MIN`` 4,   abc bmc3 44
-                                           ``ENGINE_BOUND`` 2,
-                                           ``READY_BOUND`` 1,
-                                           ``END_BOUND`` 24
-merge         merged_once, merged_rntis    2 descriptors, ``TICK_MIN`` 14,  abc bmc3 19
-                                           ``FREE_RUN``
-cover         end_with_skip, merged_end,   1 descriptor, ``TICK_MIN`` 4,    smtbmc   28
-              two_slots, end_with_abort    ``FREE_RUN``                     yices
-slot_cover    next_after_abort             1 descriptor, ticks exactly 13   smtbmc   28
-                                           cycles apart (``TICK_MIN`` and   yices
-                                           ``TICK_MAX`` 13), ``FREE_RUN``
-merge_cover   merged_job                   as merge                         smtbmc   20
-                                                                            yices
-============= ============================ ================================ ======== ======
+================= ========================== =============================== ======== =====
+Task              Properties                 Instance                        Engine   Depth
+================= ========================== =============================== ======== =====
+safety_prove      no_dispatch_at_tick,       1 descriptor, ``TICK_MIN`` 4    abc pdr  proof
+                  one_offer,
+                  dispatch_in_range,
+                  record_type, record_order
+safety            every property but         1 descriptor, ``TICK_MIN`` 12   abc bmc3 28
+                  end_in_time and merging
+progress          end_in_time                2 descriptors, ``TICK_MIN`` 4,  abc bmc3 44
+                                             ``ENGINE_BOUND`` 2,
+                                             ``READY_BOUND`` 1,
+                                             ``END_BOUND`` 24
+merge             merged_once, merged_rntis  2 descriptors, ``TICK_MIN`` 14, abc bmc3 19
+                                             ``FREE_RUN``
+cover             end_with_skip, merged_end, 1 descriptor, ``TICK_MIN`` 4,   smtbmc   28
+                  two_slots, end_with_abort  ``FREE_RUN``                    yices
+slot_cover        next_after_abort           1 descriptor, ticks exactly 13  smtbmc   28
+                                             cycles apart (``TICK_MIN`` and  yices
+                                             ``TICK_MAX`` 13), ``FREE_RUN``
+merge_cover       merged_job                 as merge                        smtbmc   20
+                                                                             yices
+merge_stage       decided, written           merge stage wrapper, 8          abc bmc3 8
+                                             decodes, 32 CCEs, 4 classes,
+                                             RNTIs below 4
+merge_stage_cover three covers               as merge_stage                  smtbmc   9
+                                                                             bitwuzla
+================= ========================== =============================== ======== =====
 
-The pdr task proves its five properties for every depth. The other three property tasks
-are bounded. The safety task leaves the engines and the record output free, and the merge
+The pdr task proves its five properties for every depth. The safety, progress, merge and
+merge_stage tasks are bounded. The safety task leaves the engines and the record output free, and the merge
 task runs them at full speed (``FREE_RUN``), because a job's merged fields do not depend
 on when the engines take it. The progress task checks end_in_time alone, because the
 safety properties of the same run cost far more solver time per step.
@@ -272,8 +279,8 @@ before the verdict stage would abort the job. By the cycle counts of the schedul
 chapter, its next slot's first job comes at step 28 or later, so depth 28 checks such a
 slot through its SLOT_END but not the next dispatch. That trace was not run. With two
 descriptors the walk takes two cycles more, so the first job comes at step 15. The
-progress task at depth 44 checks the bound for every slot whose deadline tick comes up to
-step 19, which includes a deadline after the first dispatch. The merge task at depth 19
+progress task at depth 44 checks the bound for every slot whose deadline tick comes by
+step 17, which includes a deadline after the first dispatch. The merge task at depth 19
 checks the first job of the first slot, but not the later jobs, the SLOT_END or the next
 slot.
 
@@ -287,18 +294,36 @@ load of about 20 from other builds. Every time is a wall time.
 =================== =====================================================================
 Run                 Result
 =================== =====================================================================
-@@RESULTS
+safety_prove        PASS in 33 s, all five properties proved, record_order last (pdr
+                    frame 23)
+safety              PASS, bounded at depth 28, in 1,562 s
+progress            PASS, bounded at depth 44, in 224 s
+merge               PASS, bounded at depth 19, in 144 s
+cover               PASS in 596 s, within its limit of 1,200 s: end_with_skip at step
+                    14, merged_end at step 16, two_slots at step 19, end_with_abort at
+                    step 25
+slot_cover          PASS in 127 s, next_after_abort at step 27
+merge_cover         PASS in 34 s, merged_job at step 17
+merge_stage         PASS, bounded at depth 8, in 261 s
+merge_stage_cover   PASS in 21 s, index forward at step 4, decode forward at step 5,
+                    three descriptors at step 6
+simulation,         PASS, 400,000 cycles, 397 SLOT_END records
+scheduler
+simulation,         PASS, 400,000 cycles
+scheduler merge
+simulation, merge   PASS, 200,000 cycles
+stage
 =================== =====================================================================
 
-Merging over a whole slot was tried twice and not decided. At depth 32 on the same
-instance with ``TICK_MIN`` 14, abc bmc3 finished step 18 after 66 s and was stopped after
-two more minutes in step 19. At depth 20, a later run of abc bmc3 finished step 18 after
-70 s and was stopped after four more minutes in step 19. smtbmc with bitwuzla, in a copy
-of the task that differs only in its engine line, was stopped after two minutes in step
-19. The solver time per step grows about fourfold from step 17 on, where the first job is
-compared with the reference merge, so depth 32 is far out of reach of the task's time
-limit. The merge stage itself is checked by the merge_stage task, and merging over long
-slots by the merge simulation.
+Merging over a whole slot was tried with two engines and not decided. At depth 32 on the
+same instance with ``TICK_MIN`` 14, abc bmc3 finished step 18 after 66 s and was stopped
+after two more minutes in step 19. At depth 20, a later run of abc bmc3 finished step 18
+after 70 s and was stopped after four more minutes in step 19. smtbmc with bitwuzla, in a
+copy of the task that differs only in its engine line, was stopped after two minutes in
+step 19. The solver time per step grows about fourfold from step 17 on, where the first
+job is compared with the reference merge, so depth 32 is far out of reach of the task's
+time limit. The merge stage itself is checked by the merge_stage task, and merging over
+long slots by the merge simulation.
 
 abc pdr was also run on all eleven safety properties of a two-descriptor instance with
 ``TICK_MIN`` 12 and 16-bit slot numbers. It proved the five properties of the pdr task
@@ -407,7 +432,16 @@ distinct narrowed keys (9 s of abc bmc3) and on two key values (15 s).
 Run time
 --------
 
-@@RUNTIME
+``make formal FORMAL_JOBS=2 JOBS=2`` ran the nine scheduler tasks, the three sorter
+tasks (list4, list2 and cover) and the six wrapper simulations in 1,969 s (33 minutes)
+and passed, on an eight-core machine at a load of about 20 from other builds. The
+scheduler safety task took 1,562 s of it, and the other tasks ran beside it two at a
+time.
+
+``make formal-ci FORMAL_JOBS=2 JOBS=2`` runs the sorter's list2 and cover tasks, the
+scheduler's merge_stage, safety_prove and merge_stage_cover tasks and the pm_sort_list2
+and sched_merge_stage simulations. It passed in 234 s on the same machine and load, with
+merge_stage (226 s) as its longest task.
 
 Counterexamples
 ---------------
