@@ -440,8 +440,9 @@ time.
 
 ``make formal-ci FORMAL_JOBS=2 JOBS=2`` runs the sorter's list2 and cover tasks, the
 scheduler's merge_stage, safety_prove and merge_stage_cover tasks and the pm_sort_list2
-and sched_merge_stage simulations. It passed in 234 s on the same machine and load, with
-merge_stage (226 s) as its longest task.
+and sched_merge_stage simulations. It passed in 234 s on the same machine and load from a
+fresh clone, with merge_stage (226 s) as its longest task, and in 176 s when held to two
+cores with ``taskset -c 0,1``, with the simulation objects of the first run reused.
 
 Counterexamples
 ---------------
