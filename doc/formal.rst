@@ -480,10 +480,10 @@ What the proofs leave out
 * RNTIs are limited to 2, scrambling inits to 1 bit and slot numbers to 3 bits, and the
   fields that only ride on the job are 0. Job fields other than the merge key, the RNTI
   masks, owners and multiple flags and the descriptor mask are not checked.
-* Ticks are at least 4 cycles apart in the pdr and progress tasks, 12 in the safety and
-  cover tasks and 14 in the merge tasks, far closer than the 71,875-cycle slot. This
-  widens the check, since every larger spacing is included, but a failure found with
-  close ticks must be checked for a realistic spacing.
+* Ticks are at least 4 cycles apart in the pdr, progress and cover tasks, 12 in the safety
+  task and 14 in the merge tasks, and exactly 13 in slot_cover, far closer than the
+  71,875-cycle slot. This widens the check, since every larger spacing is included, but a
+  failure found with close ticks must be checked for a realistic spacing.
 * The merge tasks run the engines and the record output at full speed.
 * Whether a DCI record is written only on a CRC match is decided in the engine, which the
   scheduler wrapper models and does not check.
