@@ -254,22 +254,27 @@ pnr: check-flow check-top
 	  echo "router drc violations: $$(grep -c '^violation type' $$drc)"; \
 	  grep '^UMT_PNR' $$logs/umt_pnr.log | sed 's/^UMT_PNR //'
 
-# formal, small build; simulations and tasks run FORMAL_JOBS at a time, longest first
+# formal, small build; simulations and tasks run FORMAL_JOBS at a time, in list order
 FORMAL_OUT := $(abspath $(BUILD_DIR))/formal
 FORMAL_JOBS ?= $(JOBS)
 FORMAL_SORT_TASKS := umt_pm_sort:list4 umt_pm_sort:list2 umt_pm_sort:cover
-FORMAL_TASKS ?= $(FORMAL_SORT_TASKS) umt_sched:progress umt_sched:safety umt_sched:cover \
-  umt_sched:merge_stage umt_sched:merge umt_sched:merge_stage_cover
 FORMAL_SORT_SIMS := pm_sort pm_sort_list4 pm_sort_list2
-FORMAL_SIMS ?= $(FORMAL_SORT_SIMS) sched sched_merge sched_merge_stage
+FORMAL_SCHED_TASKS := umt_sched:progress umt_sched:merge umt_sched:cover \
+  umt_sched:slot_cover umt_sched:merge_stage umt_sched:safety_prove umt_sched:merge_cover \
+  umt_sched:merge_stage_cover
+FORMAL_SCHED_SIMS := sched sched_merge sched_merge_stage
+FORMAL_TASKS ?= umt_sched:safety $(FORMAL_SORT_TASKS) $(FORMAL_SCHED_TASKS)
+FORMAL_SIMS ?= $(FORMAL_SORT_SIMS) $(FORMAL_SCHED_SIMS)
 FORMAL_SORT_FILES := rtl/umt_pkg.sv $(shell grep -E '^rtl/umt_pm_sort.*\.sv$$' rtl/umt_large.f) \
   formal/umt_pm_sort_fv.sv formal/umt_pm_sort_fv_tb.sv
 FORMAL_SIM_pm_sort := --top-module umt_pm_sort_fv_tb $(FORMAL_SORT_FILES)
 FORMAL_SIM_pm_sort_list4 := -GPATH_COUNT=4 -GMETRIC_BITS=6 $(FORMAL_SIM_pm_sort)
 FORMAL_SIM_pm_sort_list2 := -GPATH_COUNT=2 -GMETRIC_BITS=6 $(FORMAL_SIM_pm_sort)
-# the subset that ci runs
-FORMAL_CI_TASKS := umt_pm_sort:list2 umt_pm_sort:cover
-FORMAL_CI_SIMS := pm_sort_list2
+# subset for ci, a few minutes on two cores
+FORMAL_SCHED_CI_TASKS := umt_sched:merge_stage umt_sched:safety_prove umt_sched:merge_stage_cover
+FORMAL_SCHED_CI_SIMS := sched_merge_stage
+FORMAL_CI_TASKS ?= umt_pm_sort:list2 umt_pm_sort:cover $(FORMAL_SCHED_CI_TASKS)
+FORMAL_CI_SIMS ?= pm_sort_list2 $(FORMAL_SCHED_CI_SIMS)
 FORMAL_SIM_sched := --top-module umt_sched_fv_tb -f rtl/umt_small.f formal/umt_fv_pkg.sv \
   formal/umt_fv_merge_ref.sv formal/umt_sched_fv.sv formal/umt_sched_fv_tb.sv
 FORMAL_SIM_sched_merge := +define+UMT_FV_MERGE $(FORMAL_SIM_sched)
