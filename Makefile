@@ -54,8 +54,8 @@ ORFS = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(ROOT)/syn/co
   FLOW_HOME=$(FLOW_HOME) WORK_HOME=$(ORFS_WORK) UMT_ROOT=$(ROOT) UMT_BUILD=$(BUILD) \
   UMT_VERILOG_FILES="$(SYNTH_FILES)" UMT_DEFINES="$(addprefix -D ,$(BUILD_DEFINES))"
 
-.PHONY: all lint lint-lib elab test test-full unit tb-build unit-build synth synth-report synth-unit pnr \
-  clean check-top check-flow formal mutants coverage
+.PHONY: all lint lint-lib elab test test-full unit tb-build unit-build synth synth-report synth-unit \
+  synth-steps synth-link pnr clean check-top check-flow formal mutants coverage
 
 all: lint elab test
 
@@ -199,46 +199,98 @@ check-flow:
 	@test -n "$(FLOW_HOME)" -a -f "$(FLOW_HOME)/Makefile" || \
 	  { echo "synth: FLOW_HOME does not point at the OpenROAD flow"; exit 1; }
 
-# the timing log lists this many worst endpoints for the path tables
+# the build's synthesis parts, its timing models and the part parameters that may differ
+include syn/parts.mk
+
+# the timing logs list this many worst endpoints for the path tables
 STA_PATHS ?= 20000
+# part runs at a time
+SYNTH_JOBS ?= 3
+
+SYNTH_OUT := $(OUT)/synth
+UNIT_OUT := $(OUT)/synth_unit
+PART_NETLIST = $(SYNTH_WORK)/results/asap7/$(1)_$(BUILD)/base/1_2_yosys.v
+parts_before = $(if $(filter $(1),$(firstword $(2))),,$(firstword $(2)) \
+  $(call parts_before,$(1),$(wordlist 2,$(words $(2)),$(2))))
 
 define synth_report
-	@report=$(ORFS_WORK)/reports/asap7/$(1)_$(BUILD)/base/synth_stat.txt; \
-	test -f $$report || { echo "synth: $$report is missing"; exit 1; }; \
-	test -f $(ORFS_WORK)/sta_$(1).log || { echo "synth: $(ORFS_WORK)/sta_$(1).log is missing"; exit 1; }; \
-	echo "synth $(1) $(BUILD), from $$report and $(ORFS_WORK)/sta_$(1).log:"; \
-	python3 syn/synth_summary.py $$report $(ORFS_WORK)/sta_$(1).log $(1)
+	python3 syn/synth_summary.py --work $(1) --build $(BUILD) --top $(2) --parts $(3) \
+	  --models $(filter $(UMT_SYNTH_MODELS),$(3)) --target "$(4)"
 endef
 
-define synth_run
-	rm -rf $(foreach d,logs objects reports results,$(ORFS_WORK)/$(d)/asap7/$(1)_$(BUILD)) \
-	  $(ORFS_WORK)/sta_$(1).log
-	@mkdir -p $(ORFS_WORK)
-	$(ORFS) DESIGN_NAME=$(1) UMT_TOP_PARAMS="$(2)" synth
-	@netlist=$$(ls $(ORFS_WORK)/results/asap7/$(1)_$(BUILD)/base/1_synth.v \
-	  $(ORFS_WORK)/results/asap7/$(1)_$(BUILD)/base/1_2_yosys.v 2>/dev/null | head -1); \
-	test -n "$$netlist" || { echo "synth: no netlist for $(1)"; exit 1; }; \
-	libs=$$($(ORFS) -s DESIGN_NAME=$(1) print-WC_LIB_FILES | sed 's/^WC_LIB_FILES: *//'); \
-	UMT_ROOT=$(ROOT) UMT_STA_TOP=$(1) UMT_STA_NETLIST=$$netlist UMT_STA_LIBS="$$libs" \
-	  UMT_STA_PATHS=$(STA_PATHS) sta -no_init -no_splash -exit syn/sta.tcl \
-	  > $(ORFS_WORK)/sta_$(1).log 2>&1 || \
-	  { tail -20 $(ORFS_WORK)/sta_$(1).log; exit 1; }
-	$(call synth_report,$(1))
+# every part is synthesized in parallel, then linked, then timed bottom-up
+define synth_flow
+	@rm -rf $(1) && mkdir -p $(1)
+	@echo "synth: parts $(3), $(SYNTH_JOBS) at a time, in $(1)"
+	@start=$$(date +%s); \
+	  /usr/bin/time -f %M -o $(1)/peak_kb $(MAKE) --no-print-directory -j$(SYNTH_JOBS) synth-steps \
+	    BUILD=$(BUILD) SYNTH_WORK=$(1) SYNTH_TOP=$(2) SYNTH_PARTS="$(3)" SYNTH_TOP_PARAMS="$(5)"; \
+	  status=$$?; echo $$(( $$(date +%s) - start )) > $(1)/wall_s; \
+	  test $$status = 0 || { echo "synth: failed after $$(( $$(date +%s) - start )) s, logs in $(1)"; exit 1; }
+	$(call synth_report,$(1),$(2),$(3),$(4))
 endef
 
-synth: ORFS_WORK := $(OUT)/orfs
 synth: check-flow check-top
-	$(call synth_run,$(TOP),)
+	$(call synth_flow,$(SYNTH_OUT),$(TOP),$(UMT_SYNTH_PARTS_$(BUILD)),make synth BUILD=$(BUILD),)
 
 # figures of the last synth run, from its reports, without running it again
-synth-report: ORFS_WORK := $(OUT)/orfs
 synth-report:
-	$(call synth_report,$(TOP))
+	$(call synth_report,$(SYNTH_OUT),$(TOP),$(UMT_SYNTH_PARTS_$(BUILD)),make synth BUILD=$(BUILD))
 
-synth-unit: ORFS_WORK := $(OUT)/orfs_unit
+# one module with the same settings; UNIT_PARTS names modules below it to synthesize as parts
+UNIT_PARTS ?=
 synth-unit: check-flow
 	@test -n "$(UNIT)" || { echo "synth-unit: set UNIT to a module name"; exit 1; }
-	$(call synth_run,$(UNIT),$(UNIT_PARAMS))
+	$(call synth_flow,$(UNIT_OUT),$(UNIT),$(UNIT_PARTS) $(UNIT),make synth-unit UNIT=$(UNIT)$(if \
+	  $(UNIT_PARTS), UNIT_PARTS="$(UNIT_PARTS)") BUILD=$(BUILD),$(UNIT_PARAMS))
+
+# steps of one synthesis flow, run by synth_flow
+ORFS_WORK = $(SYNTH_WORK)
+
+synth-steps: $(foreach part,$(SYNTH_PARTS),synth-sta-$(part))
+
+$(SYNTH_WORK)/synth_%.done:
+	@echo "synth: part $* started at $$(date +%T)"
+	@$(ORFS) DESIGN_NAME=$* SYNTH_BLACKBOXES="$(filter-out $*,$(SYNTH_PARTS))" \
+	  UMT_TOP_PARAMS="$(if $(filter $*,$(SYNTH_TOP)),$(SYNTH_TOP_PARAMS))" \
+	  $(call PART_NETLIST,$*) > $(SYNTH_WORK)/synth_$*.log 2>&1 || \
+	  { tail -20 $(SYNTH_WORK)/synth_$*.log; echo "synth: part $* failed, log $(SYNTH_WORK)/synth_$*.log"; exit 1; }
+	@echo "synth: part $* done at $$(date +%T)"
+	@touch $@
+
+# the probe elaborates one black-boxed instance of each part with the part's own parameters
+synth-link: $(foreach part,$(SYNTH_PARTS),$(SYNTH_WORK)/synth_$(part).done)
+	@{ echo "module umt_synth_probe;"; \
+	  for part in $(filter-out $(SYNTH_TOP),$(SYNTH_PARTS)); do echo "  $$part u_$$part ();"; done; \
+	  echo "endmodule"; } > $(SYNTH_WORK)/probe.sv
+	@yosys -q -l $(SYNTH_WORK)/probe.log -p "read_slang -D SYNTHESIS --compat=vcs --ignore-assertions \
+	  -I$(ROOT)/rtl $(addprefix -D ,$(BUILD_DEFINES)) $(SYNTH_FILES) $(SYNTH_WORK)/probe.sv \
+	  --top umt_synth_probe $(addprefix --blackboxed-module ,$(SYNTH_PARTS)); \
+	  write_verilog -noattr -nohex -nodec $(SYNTH_WORK)/probe.v" > /dev/null || \
+	  { echo "synth: the parameter probe failed, log $(SYNTH_WORK)/probe.log"; exit 1; }
+	python3 syn/synth_link.py --work $(SYNTH_WORK) --build $(BUILD) --top $(SYNTH_TOP) \
+	  --parts $(SYNTH_PARTS) --models $(filter $(UMT_SYNTH_MODELS),$(SYNTH_PARTS)) \
+	  --free-params $(UMT_SYNTH_FREE_PARAMS) --probe $(SYNTH_WORK)/probe.v
+	@$(ORFS) -s DESIGN_NAME=$(SYNTH_TOP) print-WC_LIB_FILES | sed 's/^WC_LIB_FILES: *//' \
+	  > $(SYNTH_WORK)/libs.txt
+
+# a part is timed after the models of the parts listed before it
+define sta_order
+synth-sta-$(1): synth-link $(foreach model,$(filter $(UMT_SYNTH_MODELS),$(call \
+  parts_before,$(1),$(SYNTH_PARTS))),synth-sta-$(model))
+endef
+$(foreach part,$(SYNTH_PARTS),$(eval $(call sta_order,$(part))))
+
+synth-sta-%:
+	@echo "synth: timing $* started at $$(date +%T)"
+	@UMT_ROOT=$(ROOT) UMT_STA_TOP=$* UMT_STA_LINK=$(SYNTH_WORK)/link/$*.txt \
+	  UMT_STA_LIBS="$$(cat $(SYNTH_WORK)/libs.txt)" UMT_STA_PATHS=$(STA_PATHS) \
+	  UMT_STA_PORTS=$(if $(filter $*,$(SYNTH_TOP)),1,0) \
+	  UMT_STA_MODEL=$(if $(filter $*,$(UMT_SYNTH_MODELS)),$(SYNTH_WORK)/model_$*.lib) \
+	  /usr/bin/time -f "UMT_STA_RUN %e s %M KB" sta -no_init -no_splash -exit syn/sta.tcl \
+	  > $(SYNTH_WORK)/sta_$*.log 2>&1 || \
+	  { tail -20 $(SYNTH_WORK)/sta_$*.log; echo "synth: timing of $* failed"; exit 1; }
+	@echo "synth: timing $* done at $$(date +%T)"
 
 pnr: ORFS_WORK := $(OUT)/orfs
 pnr: check-flow check-top

@@ -1,15 +1,20 @@
 #!/usr/bin/env python3
-"""Synthesis figures of one run, from its Yosys statistics and its timing log.
+"""Synthesis figures of one flow run, from the parts' statistics and timing logs.
 
-A missing report, section or line, or a line that does not parse, gives exit code 1.
+A missing report, section or line, a line that does not parse, a path pin outside every
+known instance or a named path group without a path gives exit code 1.
 """
 
+import argparse
+import os
 import re
 import sys
 
 FLOP = re.compile(r"^(ASYNC_)?DFF|^DHL|^DLL|^SDF")
 MACRO = re.compile(r"^fake(ram|regfile)")
 NUMBER = r"[0-9][0-9.eE+-]*"
+GROUPS = ("scl_read_stage", "scl_calc_stage", "slot_tick_to_tables")
+CLOSE_SLACK_PS = 150.0
 
 # instance path of a unit below umt_top, deepest first
 ENGINE_UNITS = [
@@ -43,18 +48,24 @@ def read(path):
     return []
 
 
-def parse_stat(lines):
-    """Local cells, area, flops and macros of every module."""
+def join(*names):
+    return ".".join(name for name in names if name)
+
+
+def full_pin(prefix, pin):
+    return f"{prefix}/{pin}" if prefix else pin
+
+
+def parse_stat(lines, parts):
+    """Local cells, area, flops and macros of every module, part instances left out."""
     modules = {}
     current = None
     in_cells = False
-    hierarchy = False
     for line in lines:
         header = re.match(r"^=== (.*) ===$", line)
         if header:
             name = header.group(1).lstrip("\\")
-            hierarchy = name == "design hierarchy"
-            current = None if hierarchy else name
+            current = None if name == "design hierarchy" else name
             in_cells = False
             if current is not None:
                 modules[current] = {"cells": None, "area": None, "flops": 0, "macros": 0}
@@ -80,10 +91,12 @@ def parse_stat(lines):
                     module["flops"] += count
                 if MACRO.search(cell):
                     module["macros"] += count
+                if cell in parts:
+                    module["cells"] -= count
             elif line.strip():
                 in_cells = False
     if not modules:
-        fail("no module sections in the statistics report")
+        fail("no module sections in a statistics report")
     for name, module in modules.items():
         if module["area"] is None:
             fail(f"no chip area for module {name}")
@@ -92,22 +105,17 @@ def parse_stat(lines):
     return modules
 
 
-def instance_path(module, top):
-    """umt_nodes$umt_top.g_engine[0].u_engine.u_core.u_nodes gives the part after the top."""
-    if module == top:
+def module_path(module, part):
+    """umt_nodes$umt_engine.u_core.u_nodes in part umt_engine is u_core.u_nodes."""
+    if module == part:
         return ""
-    if "$" not in module:
+    if "$" not in module or not module.split("$", 1)[1].startswith(part + "."):
         return None
-    path = module.split("$", 1)[1]
-    if path == top:
-        return ""
-    if not path.startswith(top + "."):
-        return None
-    return path[len(top) + 1 :]
+    return module.split("$", 1)[1][len(part) + 1 :]
 
 
 def unit_of(path):
-    """(engine index or None, unit row) of an instance path below the top."""
+    """(engine index or None, unit row) of an instance path below umt_top."""
     engine = re.match(r"^g_engine\[([0-9]+)\]\.u_engine(?:\.(.*))?$", path)
     if engine:
         rest = engine.group(2) or ""
@@ -120,57 +128,60 @@ def unit_of(path):
     return None, "top, other"
 
 
-def pin_unit(pin):
-    """Unit of a timing path pin, from its hierarchical instance name."""
-    if "/" not in pin:
-        return "port"
-    path = pin.rsplit("/", 1)[0].replace("/", ".").replace("\\", "")
-    engine, name = unit_of(path)
-    return name if engine is None else f"{name} (engine {engine})"
-
-
-def register_stem(pin):
-    """Register name of a pin in a single-unit run, without bit index and cell suffix."""
-    name = pin.rsplit("/", 1)[0].replace("\\", "")
-    name = re.sub(r"\$_[A-Za-z0-9_]*_$", "", name)
-    return re.sub(r"\[[0-9]+\]", "", name)
-
-
-def parse_sta(lines):
+def parse_sta(path):
+    """Timing figures, paths and named groups of one part's timing log."""
     timing = None
     paths = []
+    groups = {}
+    ports = {}
+    run = None
     count = None
-    for line in lines:
+    for line in read(path):
+        if line.startswith("Warning") and re.match(r"^Warning (19[89]|20[01]):", line):
+            fail(f"{path}: unlinked instance or port: {line}")
+        fields = line.split()
         if line.startswith("UMT_TIMING "):
             match = re.match(
                 rf"^UMT_TIMING worst_setup_slack_ps (-?{NUMBER}) tns_ps (-?{NUMBER}) "
-                r"violating_endpoints ([0-9]+)$",
-                line,
-            )
+                r"violating_endpoints ([0-9]+)$", line)
             if not match:
-                fail(f"unparsed timing line: {line}")
+                fail(f"{path}: unparsed timing line: {line}")
             timing = (float(match.group(1)), float(match.group(2)), int(match.group(3)))
+        elif line.startswith(("UMT_PATH ", "UMT_GROUP ", "UMT_PORT ")):
+            tag = fields[0]
+            key = fields[1] if tag != "UMT_PATH" else None
+            rest = fields[1:] if tag == "UMT_PATH" else fields[2:]
+            if rest == ["none"] and tag != "UMT_PATH":
+                (groups if tag == "UMT_GROUP" else ports)[key] = None
+                continue
+            if len(rest) != 4 or not re.match(rf"^-?{NUMBER}$", rest[0]) or not rest[1].isdigit():
+                fail(f"{path}: unparsed line: {line}")
+            entry = (float(rest[0]), int(rest[1]), rest[2], rest[3])
+            if tag == "UMT_PATH":
+                paths.append(entry)
+            else:
+                (groups if tag == "UMT_GROUP" else ports)[key] = entry
         elif line.startswith("UMT_PATH_END "):
-            match = re.match(r"^UMT_PATH_END ([0-9]+)$", line)
-            if not match:
-                fail(f"unparsed line: {line}")
-            count = int(match.group(1))
-        elif line.startswith("UMT_PATH "):
-            fields = line.split()
-            if len(fields) != 4:
-                fail(f"unparsed path line: {line}")
-            try:
-                slack = float(fields[1])
-            except ValueError:
-                fail(f"unparsed path slack: {line}")
-            paths.append((slack, fields[2], fields[3]))
-    if timing is None:
-        fail("no UMT_TIMING line in the timing log")
-    if count is None:
-        fail("no UMT_PATH_END line in the timing log")
+            count = int(fields[1])
+        elif line.startswith("UMT_STA_RUN "):
+            run = (float(fields[1]), int(fields[3]))
+    if timing is None or count is None or run is None:
+        fail(f"{path}: timing, path list or run time missing")
     if count != len(paths):
-        fail(f"the timing log lists {len(paths)} paths, not {count}")
-    return timing, paths
+        fail(f"{path} lists {len(paths)} paths, not {count}")
+    return {"timing": timing, "paths": paths, "groups": groups, "ports": ports, "run": run}
+
+
+def run_figures(log):
+    """Wall seconds and peak KB of a flow step log, from its time line."""
+    for line in reversed(read(log)):
+        match = re.match(r"^Elapsed time: (?:([0-9]+):)?([0-9]+):([0-9.]+)\[h:\]min:sec\..*"
+                         r"Peak memory: ([0-9]+)KB\.$", line)
+        if match:
+            hours, minutes, seconds, peak = match.groups()
+            return int(hours or 0) * 3600 + int(minutes) * 60 + float(seconds), int(peak)
+    fail(f"no time line in {log}")
+    return None
 
 
 def table(rows, header):
@@ -184,95 +195,179 @@ def table(rows, header):
     print(line)
 
 
+def clock(seconds):
+    return f"{int(seconds) // 3600}:{int(seconds) // 60 % 60:02d}:{int(seconds) % 60:02d}"
+
+
 def main():
-    if len(sys.argv) != 4:
-        fail("usage: synth_summary.py STAT_REPORT STA_LOG TOP")
-    stat_path, sta_path, top = sys.argv[1:]
-    modules = parse_stat(read(stat_path))
-    timing, paths = parse_sta(read(sta_path))
+    parser = argparse.ArgumentParser()
+    for name in ("--work", "--build", "--top", "--target"):
+        parser.add_argument(name, required=True)
+    parser.add_argument("--parts", nargs="+", required=True)
+    parser.add_argument("--models", nargs="*", default=[])
+    args = parser.parse_args()
+    work, top, parts = args.work, args.top, args.parts
 
-    units = {}
-    engines = set()
+    def part_file(kind, part, name):
+        return os.path.join(work, kind, "asap7", f"{part}_{args.build}", "base", name)
+
+    # instances of every part below the top
+    children = {part: [] for part in parts}
+    for line in read(os.path.join(work, "link", "instances.txt")):
+        fields = line.split()
+        if len(fields) != 4 or fields[0] not in children:
+            fail(f"unparsed instance line: {line}")
+        children[fields[0]].append(fields[1:])
+    prefixes = {part: [] for part in parts}
+
+    def place(part, prefix):
+        prefixes[part].append(prefix)
+        for module, name, child in children[part]:
+            place(child, join(prefix, module_path(module, part), name))
+
+    place(top, "")
+
+    # cells, area, flops and macros of every module instance
     total = {"cells": 0, "area": 0.0, "flops": 0, "macros": 0}
-    for module, figures in modules.items():
-        path = instance_path(module, top)
-        if path is None:
-            continue
-        for key in total:
-            total[key] += figures[key]
-        if top != "umt_top":
-            continue
-        engine, name = unit_of(path)
-        if engine is not None:
-            engines.add(engine)
-        entry = units.setdefault(name, {})
-        slot = entry.setdefault(engine, {"cells": 0, "area": 0.0, "flops": 0, "macros": 0})
-        for key in total:
-            slot[key] += figures[key]
-    if total["cells"] == 0:
-        fail(f"no cells counted below {top}")
+    units, known, own = {}, set(), {}
+    for part in parts:
+        if not prefixes[part]:
+            fail(f"part {part} has no instance below {top}")
+        modules = parse_stat(read(part_file("reports", part, "synth_stat.txt")), set(parts))
+        own[part] = {key: sum(m[key] for m in modules.values()) for key in total}
+        for module, figures in modules.items():
+            path = module_path(module, part)
+            if path is None:
+                fail(f"module {module} of part {part} has no instance path")
+            for prefix in prefixes[part]:
+                full = join(prefix, path)
+                known.add(full)
+                for key in total:
+                    total[key] += figures[key]
+                if top != "umt_top":
+                    continue
+                engine, name = unit_of(full)
+                slot = units.setdefault(name, {}).setdefault(
+                    engine, {"cells": 0, "area": 0.0, "flops": 0, "macros": 0})
+                for key in total:
+                    slot[key] += figures[key]
+    models = {prefix: part for part in args.models for prefix in prefixes[part]}
 
+    def pin_unit(pin, part):
+        """Unit of a pin in a part's timing log."""
+        names = pin.replace("\\", "").split("/")
+        if len(names) == 1:
+            return "port" if part == top else None
+        owner = join(prefixes[part][0], ".".join(names[:-1]))
+        if owner in models:
+            return f"{models[owner]} model"
+        parent = join(prefixes[part][0], ".".join(names[:-2]))
+        if parent not in known:
+            return None
+        if top != "umt_top":
+            return parent or top
+        return unit_of(parent)[1]
+
+    # timing of every part; the top and the modelled parts each time their own endpoints
+    timing = {part: parse_sta(os.path.join(work, f"sta_{part}.log")) for part in parts}
+    worst = min(timing[part]["timing"][0] for part in parts)
+    roots = [top] + [part for part in args.models if part != top]
+    tns = sum(timing[part]["timing"][1] * len(prefixes[part]) for part in roots)
+    violating = sum(timing[part]["timing"][2] * len(prefixes[part]) for part in roots)
+
+    print(f"{args.target}:")
     print(f"cells {total['cells']}, area {total['area']:.1f} um2, flops {total['flops']}, "
           f"RAM macros {total['macros']}")
-    worst, tns, violating = timing
     print(f"slow corner at 1740 ps: worst setup slack {worst:.1f} ps, total negative slack "
-          f"{tns:.1f} ps, {violating} violating endpoints")
+          f"{tns:.1f} ps, {violating} failing endpoints")
+    wall = float(read(os.path.join(work, "wall_s"))[0])
+    peak = int(read(os.path.join(work, "peak_kb"))[-1])
+    print(f"wall time {clock(wall)}, peak memory {peak / 1048576:.1f} GB (largest process)")
+
+    rows = []
+    for part in parts:
+        seconds, kilobytes = 0.0, 0
+        for step in ("1_1_yosys_canonicalize.log", "1_2_yosys.log"):
+            step_seconds, step_kb = run_figures(part_file("logs", part, step))
+            seconds, kilobytes = seconds + step_seconds, max(kilobytes, step_kb)
+        sta_seconds, sta_kb = timing[part]["run"]
+        rows.append((part, len(prefixes[part]), own[part]["cells"], own[part]["flops"],
+                     f"{timing[part]['timing'][0]:.1f}", clock(seconds),
+                     f"{kilobytes / 1048576:.2f}", clock(sta_seconds), f"{sta_kb / 1048576:.2f}"))
+    print("\nparts, each synthesized once; cells and flops of one instance without its sub-parts")
+    table(rows, ("part", "instances", "cells", "flops", "worst slack ps", "synthesis",
+                 "GB", "timing", "GB"))
 
     if top == "umt_top":
+        engines = sorted(e for entry in units.values() for e in entry if e is not None)
         if not engines:
-            fail("no engine found in the statistics report")
+            fail("no engine found in the statistics reports")
         for name in ROW_ORDER:
             if name not in units and name != "top, other":
-                fail(f"no module of unit '{name}' in the statistics report")
+                fail(f"no module of unit '{name}' in the statistics reports")
+        first = engines[0]
         rows = []
-        first = min(engines)
         for name in ROW_ORDER:
-            if name not in units:
+            entry = units.get(name)
+            if entry is None:
                 continue
-            entry = units[name]
-            if first in entry:
-                one = entry[first]
-                every = {key: sum(slot[key] for slot in entry.values()) for key in total}
-                rows.append((name, one["cells"], f"{one['area']:.1f}", one["flops"],
-                             one["macros"], every["cells"], f"{every['area']:.1f}"))
-            else:
-                one = entry[None]
-                rows.append((name, one["cells"], f"{one['area']:.1f}", one["flops"],
-                             one["macros"], one["cells"], f"{one['area']:.1f}"))
-        print(f"\nper unit, engine {first} and all {len(engines)} engines")
-        table(rows, ("unit", "cells", "area um2", "flops", "macros", "cells, all",
-                     "area, all"))
+            one = entry[first] if first in entry else entry[None]
+            every = {key: sum(slot[key] for slot in entry.values()) for key in total}
+            rows.append((name, one["cells"], f"{one['area']:.1f}", one["flops"], one["macros"],
+                         every["cells"], f"{every['area']:.1f}"))
+        print(f"\nper unit, engine {first} and all {len(set(engines))} engines")
+        table(rows, ("unit", "cells", "area um2", "flops", "macros", "cells, all", "area, all"))
 
-    if not paths:
-        fail("no timing paths in the timing log")
-    # the whole block groups paths by unit, a single unit by register
-    if top == "umt_top":
-        label, place = "unit", pin_unit
-    else:
-        label, place = "register", register_stem
-    groups = {}
-    for slack, start, end in paths:
-        if "/" not in start or "/" not in end:
+    # register paths of all parts, one per pair of start and end unit
+    groups, close = {}, {}
+    for part in parts:
+        for slack, depth, start, end in timing[part]["paths"]:
+            units_of = (pin_unit(start, part), pin_unit(end, part))
+            if None in units_of:
+                fail(f"sta_{part}.log: cannot place {start} or {end} in a unit")
+            if "port" in units_of:
+                continue
+            row = (slack, depth, full_pin(prefixes[part][0], start), full_pin(prefixes[part][0], end))
+            if units_of not in groups or slack < groups[units_of][0]:
+                groups[units_of] = row
+            if slack < CLOSE_SLACK_PS:
+                close.setdefault(row[2:], row)
+    if not groups:
+        fail("no register-to-register path in the timing logs")
+    print("\nten worst register paths, one per pair of start and end unit, from the worst "
+          "endpoints of every part")
+    table([(f"{row[0]:.1f}", row[1], start, end, row[2], row[3])
+           for (start, end), row in sorted(groups.items(), key=lambda item: item[1][0])[:10]],
+          ("slack ps", "depth", "start unit", "end unit", "start pin", "end pin"))
+
+    print("\nnamed paths")
+    rows = []
+    for name in GROUPS:
+        found = [(timing[part]["groups"][name], part) for part in parts
+                 if name in timing[part]["groups"]]
+        if not found and top != "umt_top":
             continue
-        key = (re.sub(r" \(engine [0-9]+\)", "", place(start)),
-               re.sub(r" \(engine [0-9]+\)", "", place(end)))
-        if key not in groups or slack < groups[key][0]:
-            groups[key] = (slack, start, end)
-    worst_groups = sorted(groups.items(), key=lambda item: item[1][0])[:10]
-    print(f"\nten worst register paths, one per (start {label}, end {label}), from the "
-          f"{len(paths)} worst endpoints")
-    table([(f"{slack:.1f}", place(start), place(end), start, end)
-           for _, (slack, start, end) in worst_groups],
-          ("slack ps", f"start {label}", f"end {label}", "start pin", "end pin"))
+        if not found:
+            fail(f"path group {name} was not reported by any part")
+        if any(entry is None for entry, _ in found):
+            fail(f"path group {name} has no path")
+        (slack, depth, start, end), part = min(found)
+        rows.append((name, f"{slack:.1f}", depth, part, full_pin(prefixes[part][0], start),
+                     full_pin(prefixes[part][0], end)))
+    table(rows, ("group", "slack ps", "depth", "part", "start pin", "end pin"))
 
-    for label, select in (("input", lambda s, e: "/" not in s),
-                          ("output", lambda s, e: "/" not in e)):
-        chosen = [path for path in paths if select(path[1], path[2])]
-        if chosen:
-            slack, start, end = min(chosen)
-            print(f"worst {label} path: {slack:.1f} ps, {start} to {end}")
-        else:
-            print(f"worst {label} path: none among the {len(paths)} worst endpoints")
+    for name in ("input", "output"):
+        entry = timing[top]["ports"].get(name)
+        if entry is None:
+            fail(f"no worst {name} port path in sta_{top}.log")
+        print(f"worst {name} port path: {entry[0]:.1f} ps, depth {entry[1]}, "
+              f"{entry[2]} to {entry[3]}")
+
+    print(f"\nregister paths under {CLOSE_SLACK_PS:.0f} ps: {len(close)}")
+    if close:
+        table([(f"{row[0]:.1f}", row[1], row[2], row[3])
+               for row in sorted(close.values())[:20]],
+              ("slack ps", "depth", "start pin", "end pin"))
 
 
 if __name__ == "__main__":
