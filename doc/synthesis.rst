@@ -2,8 +2,10 @@ Synthesis and timing
 ====================
 
 The block is synthesized with the OpenROAD flow for ASAP7 and timed before placement at
-the slow corner. ``make synth BUILD=small`` and ``make synth BUILD=large`` run the whole
-block, and ``make synth-unit UNIT=<module>`` runs one module with the same settings.
+the slow corner. It is synthesized in parts, from the lowest part up, so that a module
+instantiated several times (the four engines of the large build) is mapped once.
+``make synth BUILD=small`` and ``make synth BUILD=large`` run the whole block, and
+``make synth-unit UNIT=<module>`` runs one module with the same settings.
 
 Flow settings
 -------------
@@ -13,7 +15,7 @@ Setting                     Value
 =========================== ==========================================================
 Front end                   slang (``SYNTH_HDL_FRONTEND``), unroll limit 1,000,000
 Coarse synthesis            ``SYNTH_ARGS = -noabc``, no adder map file
-Hierarchy                   kept for every module (``SYNTH_HIERARCHICAL = 1``,
+Hierarchy                   kept for every module of a part (``SYNTH_HIERARCHICAL = 1``,
                             ``SYNTH_MINIMUM_KEEP_SIZE = 0``)
 Technology mapping          the flow's abc speed script, clock period 1,740 ps
 RAM                         fakeram and fakeregfile macros behind the RAM wrappers
@@ -24,46 +26,108 @@ Exceptions                  paths from ``rst_ni`` are false before placement, be
                             the reset net is not buffered until placement
 =========================== ==========================================================
 
-The hierarchy is kept so that the statistics report gives the cells of every unit. slang
-names every instance as a module of its own (``umt_nodes$umt_top.g_engine[0].u_engine.
-u_core.u_nodes``), so each module of the report is one instance and its path names the
-unit. Logic is not optimized across a kept boundary, so constant inputs and unused
-outputs of a unit cost cells that a flat run would remove.
+Parts
+-----
+
+The parts of each build are listed lowest first in the synthesis part list
+(``UMT_SYNTH_PARTS_small`` and ``UMT_SYNTH_PARTS_large``). Each part is one run of the
+flow with the part as its top and every other part black-boxed (``SYNTH_BLACKBOXES``,
+passed to slang as ``--blackboxed-module``). The runs are independent, so they run in
+parallel, ``SYNTH_JOBS`` at a time (3 by default). A part is added by naming its module
+in the list at its place in the hierarchy.
+
+========================  ============================================  ==================
+Build                     Parts, lowest first                           Timing model
+========================  ============================================  ==================
+small                     umt_scl_pe, umt_psum, umt_engine, umt_top     umt_engine
+large                     umt_scl_pe, umt_psum, umt_engine, umt_top     umt_engine
+========================  ============================================  ==================
+
+slang writes a black-boxed instance with every parameter of the module, and OpenSTA
+reads no instance parameters. Before timing, every part instance in a parent's netlist
+is therefore checked against the part's own run and written out without its
+parameters. The parameters that the part's run elaborated come from a probe, in which
+slang elaborates one black-boxed instance of every part with no parameter set. An
+instance whose parameters differ from the probe's ends the target with an error, except
+for the parameters in ``UMT_SYNTH_FREE_PARAMS``. The only one is ``ENGINE_ID`` of
+umt_engine, which only an elaboration check reads. A parent netlist that defines a
+part, a part that is not instantiated below the top and a hierarchy loop are errors as
+well.
+
+The timing run of a part links its own netlist with the netlists of its sub-parts, so
+its paths run through every sub-part as they do in the block. OpenSTA links with
+``-no_black_boxes``, so an instance without a netlist or model ends the run. A port
+that the part does not have or a connection of the wrong width gives an OpenSTA
+warning, which the summary treats as an error.
+
+A part in ``UMT_SYNTH_MODELS`` is read by its parents as a timing model instead of its
+netlist. Its own timing run writes the model (``write_timing_model``) with setup and
+hold constraints of its inputs and the delays to its outputs. This keeps the timing run
+of the top small. The four engines of the large build, linked from their netlists,
+would give OpenSTA several million instances.
+
+Timing
+------
+
+The top is timed with the block constraints. Every other part is timed for its register
+paths only, with the paths from its inputs and to its outputs false, because its parent
+times its ports, either through its netlist or through its model. The figures of the
+block come from the top and from the modelled parts, each of which times its own
+endpoints once:
+
+* the worst setup slack is the worst of every part's timing run;
+* the total negative slack and the number of failing endpoints are those of the top
+  plus those of each modelled part times its number of instances. A setup check at a
+  model input counts as one endpoint.
+
+Three path groups are named and reported on their own. A group whose registers are in
+the block but which has no path ends the target with an error.
+
+=======================  ==============================================================
+Group                    Paths
+=======================  ==============================================================
+scl_read_stage           into the umt_scl_pe operand registers (``calc_a_q``,
+                         ``calc_b_q``), where the read stage selects the operands
+scl_calc_stage           from the operand registers through f and g into the stage
+                         memories (``mem_q``)
+slot_tick_to_tables      from the port register of ``slot_tick_i`` (``slot_tick_q``)
+                         through the write enables of the umt_regs tables
+                         (``u_regs/u_tables/*_we_i``)
+=======================  ==============================================================
 
 Reported figures
 ----------------
 
-After synthesis ``make synth`` runs the timing script and then prints, from the two
-reports alone:
+After the timing runs the target prints, from the reports alone:
 
-* cells, area, flops and RAM macros of the design;
-* worst setup slack, total negative slack and the number of violating endpoints;
+* cells, area, flops and RAM macros of the block, counting every instance of a part;
+* worst setup slack, total negative slack and the number of failing endpoints;
+* the wall time of the target and the peak memory of its largest process;
+* for each part its instances, cells and flops without its sub-parts, its worst slack,
+  and the wall time and peak memory of its synthesis and timing runs;
 * for the whole block, a table per unit (ratercv, codecfg, the SCL core with pe, ctrl,
   nodes, pm_sort and psum, crc, screen and the rest of the engine, then sched, regs,
   llr_in, out and the rest of umt_top) with cells, area, flops and RAM macros of engine
   0 and cells and area of all engines;
-* the ten worst register paths, one per pair of start and end unit, taken from the
-  20,000 worst endpoints (``STA_PATHS``), where a RAM macro counts as a register;
-* the worst path from an input port and to an output port among those endpoints.
+* the ten worst register paths, one per pair of start and end unit, with their logic
+  depth (cells between the registers), taken from the 20,000 worst endpoints of each
+  part (``STA_PATHS``), where a RAM macro counts as a register;
+* the three named path groups;
+* the worst path from an input port and to an output port;
+* every register path under 150 ps of slack, up to twenty.
 
 A flop is a cell whose name starts with DFF, ASYNC_DFF, DHL, DLL or SDF, and a RAM macro a
-fakeram or fakeregfile cell. A missing report, a missing section of either report, a
-line that does not parse or a unit of the table without a module ends the target with
-an error. ``make synth-report`` prints the same figures again from the reports of the
-last ``make synth`` run of the build, without running it.
+fakeram or fakeregfile cell. A pin of a path is placed in the unit of the instance that
+holds its cell. A pin on a model is placed in the modelled part. A failed part run, a
+missing netlist, report or section, a line that does not parse, a pin outside every
+known instance, an empty path table and a named group without a path end the target
+with an error. ``make synth-report`` prints the figures of the last ``make synth`` run
+of the build again.
 
 Results
 -------
 
-No whole-block run has completed yet, so this section has no figures for either build.
-
-The small build was started twice with the flow above. The first run was stopped while
-Yosys was still in its coarse passes, to switch it to the kept hierarchy. The second
-run was still in the coarse passes after about 80 minutes on a shared machine with a load
-of about 40 on 8 cores when it was lost with the shell that ran it. Its Yosys process
-held 0.6 GB after 14 minutes, and its peak was not recorded. The large build has about four times the cells of the small one at elaboration
-(775,923 against 185,625, ``make elab``), most of them in four copies of umt_nodes, so
-its run would take well over an hour. It has not been started.
+No run of the parts flow has completed yet.
 
 Units synthesized alone
 -----------------------
@@ -71,11 +135,7 @@ Units synthesized alone
 A unit synthesized alone has its ports on the block's port constraints (600 ps input
 and output delay), so its port paths are only indicative. Its register-to-register
 paths do not depend on them. The sorter and umt_nodes figures are in the path-metric sorter
-chapter. A run of ``make synth-unit UNIT=umt_scl_pe BUILD=small`` was stopped in
-technology mapping for lack of time and gave no figures. A run of
-``make synth-unit UNIT=umt_scl_core BUILD=small`` with the step pipeline was stopped
-after 75 minutes on a shared machine with a load of about 40 on 8 cores, while
-technology mapping was still in the umt_nodes modules, and it gave no figures either.
+chapter. These runs were made before the parts flow, with the unit as the only part.
 
 ================================================  =======  ==========  =====  ===========  ================
 Command                                           Cells    Area (um2)  Flops  Worst slack  Worst reg to reg

@@ -340,7 +340,6 @@ def main():
            for (start, end), row in sorted(groups.items(), key=lambda item: item[1][0])[:10]],
           ("slack ps", "depth", "start unit", "end unit", "start pin", "end pin"))
 
-    print("\nnamed paths")
     rows = []
     for name in GROUPS:
         found = [(timing[part]["groups"][name], part) for part in parts
@@ -352,9 +351,12 @@ def main():
         if any(entry is None for entry, _ in found):
             fail(f"path group {name} has no path")
         (slack, depth, start, end), part = min(found)
+        if not rows:
+            print("\nnamed paths")
         rows.append((name, f"{slack:.1f}", depth, part, full_pin(prefixes[part][0], start),
                      full_pin(prefixes[part][0], end)))
-    table(rows, ("group", "slack ps", "depth", "part", "start pin", "end pin"))
+    if rows:
+        table(rows, ("group", "slack ps", "depth", "part", "start pin", "end pin"))
 
     for name in ("input", "output"):
         entry = timing[top]["ports"].get(name)
