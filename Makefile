@@ -290,6 +290,8 @@ synth-sta-%:
 	  /usr/bin/time -f "UMT_STA_RUN %e s %M KB" sta -no_init -no_splash -exit syn/sta.tcl \
 	  > $(SYNTH_WORK)/sta_$*.log 2>&1 || \
 	  { tail -20 $(SYNTH_WORK)/sta_$*.log; echo "synth: timing of $* failed"; exit 1; }
+	@! grep -E '^Warning (19[89]|20[01]):' $(SYNTH_WORK)/sta_$*.log || \
+	  { echo "synth: $* links an instance without its part or with other ports"; exit 1; }
 	@echo "synth: timing $* done at $$(date +%T)"
 
 pnr: ORFS_WORK := $(OUT)/orfs
