@@ -64,7 +64,11 @@ A part in ``UMT_SYNTH_MODELS`` is read by its parents as a timing model instead 
 netlist. Its own timing run writes the model (``write_timing_model``) with setup and
 hold constraints of its inputs and the delays to its outputs. This keeps the timing run
 of the top small. The four engines of the large build, linked from their netlists,
-would give OpenSTA several million instances.
+would give OpenSTA several million instances at about 4 kB each. The setup constraint
+of a model input does not depend on the input slew, so a path into a model can differ
+from the linked netlist by a few picoseconds (+970.0 ps against +960.7 ps for the
+screen-to-CRC path of umt_engine_verdict with umt_crc as a modelled part, from
+``make synth-unit UNIT=umt_engine_verdict UNIT_PARTS=umt_crc BUILD=small``).
 
 Timing
 ------
@@ -110,8 +114,10 @@ After the timing runs the target prints, from the reports alone:
   llr_in, out and the rest of umt_top) with cells, area, flops and RAM macros of engine
   0 and cells and area of all engines;
 * the ten worst register paths, one per pair of start and end unit, with their logic
-  depth (cells between the registers), taken from the 20,000 worst endpoints of each
-  part (``STA_PATHS``), where a RAM macro counts as a register;
+  depth (cells between the registers, buffers included), taken from the 20,000 worst
+  endpoints of each part (``STA_PATHS``), where a RAM macro counts as a register and a
+  model pin as the end of the path. The depth of a path into or out of a model counts
+  the cells outside the model only;
 * the three named path groups;
 * the worst path from an input port and to an output port;
 * every register path under 150 ps of slack, up to twenty.
