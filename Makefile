@@ -212,6 +212,7 @@ UNIT_OUT := $(OUT)/synth_unit
 PART_NETLIST = $(SYNTH_WORK)/results/asap7/$(1)_$(BUILD)/base/1_2_yosys.v
 parts_before = $(if $(filter $(1),$(firstword $(2))),,$(firstword $(2)) \
   $(call parts_before,$(1),$(wordlist 2,$(words $(2)),$(2))))
+reverse = $(if $(1),$(call reverse,$(wordlist 2,$(words $(1)),$(1))) $(firstword $(1)))
 
 define synth_report
 	python3 syn/synth_summary.py --work $(1) --build $(BUILD) --top $(2) --parts $(3) \
@@ -258,8 +259,9 @@ $(SYNTH_WORK)/synth_%.done:
 	@echo "synth: part $* done at $$(date +%T)"
 	@touch $@
 
-# the probe elaborates one black-boxed instance of each part with the part's own parameters
-synth-link: $(foreach part,$(SYNTH_PARTS),$(SYNTH_WORK)/synth_$(part).done)
+# the higher parts are usually the larger, so they start first. The probe elaborates one
+# black-boxed instance of each part with the part's own parameters.
+synth-link: $(foreach part,$(call reverse,$(SYNTH_PARTS)),$(SYNTH_WORK)/synth_$(part).done)
 	@{ echo "module umt_synth_probe;"; \
 	  for part in $(filter-out $(SYNTH_TOP),$(SYNTH_PARTS)); do echo "  $$part u_$$part ();"; done; \
 	  echo "endmodule"; } > $(SYNTH_WORK)/probe.sv

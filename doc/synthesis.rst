@@ -33,14 +33,16 @@ The parts of each build are listed lowest first in the synthesis part list
 (``UMT_SYNTH_PARTS_small`` and ``UMT_SYNTH_PARTS_large``). Each part is one run of the
 flow with the part as its top and every other part black-boxed (``SYNTH_BLACKBOXES``,
 passed to slang as ``--blackboxed-module``). The runs are independent, so they run in
-parallel, ``SYNTH_JOBS`` at a time (3 by default). A part is added by naming its module
+parallel, ``SYNTH_JOBS`` at a time (3 by default), the highest part first. A part is added by naming its module
 in the list at its place in the hierarchy.
 
 ========================  ============================================  ==================
 Build                     Parts, lowest first                           Timing model
 ========================  ============================================  ==================
-small                     umt_scl_pe, umt_psum, umt_engine, umt_top     umt_engine
-large                     umt_scl_pe, umt_psum, umt_engine, umt_top     umt_engine
+small                     umt_scl_pe_path, umt_scl_pe, umt_psum,        umt_engine
+                          umt_engine, umt_top
+large                     umt_scl_pe_path, umt_scl_pe, umt_psum,        umt_engine
+                          umt_engine, umt_top
 ========================  ============================================  ==================
 
 slang writes a black-boxed instance with every parameter of the module, and OpenSTA
