@@ -68,9 +68,10 @@ hold constraints of its inputs and the delays to its outputs. This keeps the tim
 of the top small. The four engines of the large build, linked from their netlists,
 would give OpenSTA several million instances at about 4 kB each. The setup constraint
 of a model input does not depend on the input slew, so a path into a model can differ
-from the linked netlist by a few picoseconds (+970.0 ps against +960.7 ps for the
-screen-to-CRC path of umt_engine_verdict with umt_crc as a modelled part, from
-``make synth-unit UNIT=umt_engine_verdict UNIT_PARTS=umt_crc BUILD=small``).
+from the linked netlist by a few picoseconds. The screen-to-CRC path of
+umt_engine_verdict has +960.7 ps with umt_crc linked and +970.0 ps with umt_crc modelled
+(the timing steps of ``make synth-unit UNIT=umt_engine_verdict UNIT_PARTS=umt_crc
+BUILD=small``, run a second time with ``UMT_SYNTH_MODELS=umt_crc``).
 
 Timing
 ------
@@ -135,7 +136,27 @@ of the build again.
 Results
 -------
 
-No run of the parts flow has completed yet.
+No whole-block run of the parts flow has completed yet, so this section has no block
+figures for either build. The known-issues list gives the status.
+
+The flow was proven on umt_engine_verdict with umt_crc as a part, by
+``make synth-unit UNIT=umt_engine_verdict UNIT_PARTS=umt_crc BUILD=small``:
+
+==========================  ============  =========  =====  =============  ==========  ======
+Part                        Instances     Cells      Flops  Worst slack    Synthesis   Peak
+==========================  ============  =========  =====  =============  ==========  ======
+umt_crc                     1             39,187     4,653  +925.6 ps      4 min 4 s   0.23 GB
+umt_engine_verdict          1             17,824     2,946  +600.7 ps      2 min 25 s  0.18 GB
+==========================  ============  =========  =====  =============  ==========  ======
+
+The block has 57,011 cells, 7,589 um2 and 7,599 flops, against 57,136 cells from one run
+of the whole unit with the single-run flow, because each part is optimized without its
+parent's constants. The worst register path (+925.6 ps) runs inside umt_crc into the
+syndrome register, and the worst path of the unit (+600.7 ps) from ``load_i`` into
+umt_crc. Timing took 15 s and 0.28 GB for umt_crc and 25 s and 0.35 GB for the unit with
+umt_crc linked (57,014 instances). At about 4 kB an instance, the large engine with its
+sub-parts linked needs a few GB and the whole large block linked flat well over
+16 GB, which is why the engine is modelled.
 
 Units synthesized alone
 -----------------------
