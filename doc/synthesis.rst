@@ -149,9 +149,9 @@ umt_crc                     1             39,187     4,653  +925.6 ps      4 min
 umt_engine_verdict          1             17,824     2,946  +600.7 ps      2 min 25 s  0.18 GB
 ==========================  ============  =========  =====  =============  ==========  ======
 
-The block has 57,011 cells, 7,589 um2 and 7,599 flops, against 57,136 cells from one run
-of the whole unit with the single-run flow, because each part is optimized without its
-parent's constants. The worst register path (+925.6 ps) runs inside umt_crc into the
+The unit has 57,011 cells, 7,589 um2 and 7,599 flops. ``make synth-unit
+UNIT=umt_engine_verdict BUILD=small``, with the unit as its only part, gave 57,136 cells,
+because each part is optimized without its parent's constants. The worst register path (+925.6 ps) runs inside umt_crc into the
 syndrome register, and the worst path of the unit (+600.7 ps) from ``load_i`` into
 umt_crc. Timing took 15 s and 0.28 GB for umt_crc and 25 s and 0.35 GB for the unit with
 umt_crc linked (57,014 instances). At about 4 kB an instance, the large engine with its
