@@ -342,14 +342,14 @@ def main():
 
     rows = []
     for name in GROUPS:
-        found = [(timing[part]["groups"][name], part) for part in parts
-                 if name in timing[part]["groups"]]
-        if not found and top != "umt_top":
+        # a part whose ports are false can hold the registers of a group but not its path
+        reported = [part for part in parts if name in timing[part]["groups"]]
+        found = [(timing[part]["groups"][name], part) for part in reported
+                 if timing[part]["groups"][name] is not None]
+        if not reported and top != "umt_top":
             continue
         if not found:
-            fail(f"path group {name} was not reported by any part")
-        if any(entry is None for entry, _ in found):
-            fail(f"path group {name} has no path")
+            fail(f"path group {name} has no path in any part")
         (slack, depth, start, end), part = min(found)
         if not rows:
             print("\nnamed paths")
