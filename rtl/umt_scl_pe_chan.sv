@@ -1,10 +1,11 @@
 module umt_scl_pe_chan
   import umt_pkg::*;
 #(
-    localparam int unsigned LOG_PE   = $clog2(NUM_PE),
-    localparam int unsigned CHUNK_W  = (LOG_MAX_N - 1 > LOG_PE + 1) ? LOG_MAX_N - 1 - LOG_PE : 1,
-    localparam int unsigned STAGE_W  = 4,
-    localparam int unsigned CH_LANES = MAX_N / NUM_SUBBLOCKS
+    localparam int unsigned LOG_PE = $clog2(NUM_PE),
+    localparam int unsigned CHUNK_W = (LOG_MAX_N - 1 > LOG_PE + 1) ? LOG_MAX_N - 1 - LOG_PE : 1,
+    localparam int unsigned STAGE_W = 4,
+    localparam int unsigned CH_LANES = MAX_N / NUM_SUBBLOCKS,
+    localparam int unsigned NUM_CHUNKS = 1 << CHUNK_W
 ) (
     input  logic                    clk_i,
     input  logic                    rst_ni,
@@ -36,31 +37,35 @@ module umt_scl_pe_chan
     end
   end
 
-  // both halves of the root
+  // both halves of the root, every chunk
+  int_llr_t [NUM_CHUNKS-1:0][NUM_PE-1:0] first_half;
+  int_llr_t [NUM_CHUNKS-1:0][NUM_PE-1:0] second_half;
+
   always_comb begin
-    read_a_o = '0;
-    read_b_o = '0;
-    if (read_i) begin
-      for (int unsigned chunk = 0; chunk < (32'd1 << CHUNK_W); chunk++) begin
-        if (read_chunk_i == CHUNK_W'(chunk)) begin
+    first_half  = '0;
+    second_half = '0;
+    for (int unsigned chunk = 0; chunk < NUM_CHUNKS; chunk++) begin
+      for (int unsigned lane = 0; lane < NUM_PE; lane++) begin
+        if (chunk * NUM_PE + lane < MAX_N / 2) begin
+          first_half[chunk][lane] = INT_LLR_W'(ch_q[chunk*NUM_PE+lane]);
+        end
+      end
+      for (int unsigned n_log2 = LOG_MAX_N - 2; n_log2 <= LOG_MAX_N; n_log2++) begin
+        if (n_log2_i == STAGE_W'(n_log2)) begin
           for (int unsigned lane = 0; lane < NUM_PE; lane++) begin
-            if (chunk * NUM_PE + lane < MAX_N / 2) begin
-              read_a_o[lane] = INT_LLR_W'(ch_q[chunk*NUM_PE+lane]);
-            end
-          end
-          for (int unsigned n_log2 = LOG_MAX_N - 2; n_log2 <= LOG_MAX_N; n_log2++) begin
-            if (n_log2_i == STAGE_W'(n_log2)) begin
-              for (int unsigned lane = 0; lane < NUM_PE; lane++) begin
-                if (chunk * NUM_PE + lane < (32'd1 << (n_log2 - 1))) begin
-                  read_b_o[lane] = INT_LLR_W'(ch_q[(32'd1<<(n_log2-1))+chunk*NUM_PE+lane]);
-                end
-              end
+            if (chunk * NUM_PE + lane < (32'd1 << (n_log2 - 1))) begin
+              second_half[chunk][lane] = INT_LLR_W'(ch_q[(32'd1<<(n_log2-1))+chunk*NUM_PE+lane]);
             end
           end
         end
       end
     end
   end
+
+  // The chunk comes last, as one indexed select, because it changes every step while N
+  // holds for the whole decode.
+  assign read_a_o = read_i ? first_half[read_chunk_i] : '0;
+  assign read_b_o = read_i ? second_half[read_chunk_i] : '0;
 
   `UMT_ASSERT(n_known_on_write,
               we_i |-> n_log2_i >= STAGE_W'(LOG_MAX_N - 2) && n_log2_i <= STAGE_W'(LOG_MAX_N))
