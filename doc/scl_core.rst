@@ -25,7 +25,11 @@ umt_scl_pe_xbar  Operand read of one path through its stage pointer
 umt_nodes        Penalty sums for rate-0 and repetition nodes, rate-1 and SPC proposals
                  (chapter Fast nodes)
 umt_pm_sort      Selection of eight survivors with normalization
-umt_psum         Partial sums and information bits per path, copied at each selection
+umt_psum         Information bit count and mask and the copy pointers, with
+                 umt_psum_xbar and eight umt_psum_path
+umt_psum_path    Partial sums and information bits of one path, their update and the
+                 registered beta read for g
+umt_psum_xbar    Parent copy of the partial sums and information bits of all paths
 umt_scl_core     Proposal register, survivor decode, metrics and offset
 ================ ======================================================================
 
@@ -125,6 +129,19 @@ calc_valid_i     in           calc stage valid, with calc_g_i, calc_stage_i, cal
 beta_i           in           partial sums of the left sibling for g
 out_llr_o        out          output register for the node units
 ================ ============ =============================================================
+
+Partial-sum partition
+---------------------
+
+umt_psum is divided in the same way. Instance ``g_slice[l].u_path`` of umt_psum_path holds
+path l's partial sums (511 bits) and information bits (164 bits), reads the beta of a g
+step, combines a node's beta into the partial sums of its ancestors and appends the
+information bits. The eight instances are identical and take no parameter. umt_psum
+computes the copy pointer of every path (its parent in the cycle that applies a
+selection, the path itself otherwise) and the information mask from the bit count, and
+umt_psum_xbar passes each path the partial sums and information bits named by its
+pointer. A path uses the crossbar output only while an update is applied, so the
+crossbar does not gate it with the update valid.
 
 Schedule
 --------

@@ -31,156 +31,75 @@ module umt_psum
 
   localparam int unsigned LOG_NODE_MAX = $clog2(NODE_MAX_R1);
   localparam int unsigned SHIFT_W = MAX_K + NODE_MAX_R1;
-
-  // left-child partial sums of stage s hold 2^s bits, packed from bit 0
   localparam int unsigned PSUM_W = (32'd1 << NUM_STAGE) - 1;
 
-  function automatic int unsigned stage_base(int unsigned stage);
-    return (32'd1 << stage) - 1;
-  endfunction
-
-  logic [LIST_SIZE-1:0][PSUM_W-1:0] left_q;
-  logic [LIST_SIZE-1:0][PSUM_W-1:0] left_d;
-  logic [LIST_SIZE-1:0][MAX_K-1:0] info_q;
-  logic [LIST_SIZE-1:0][MAX_K-1:0] info_d;
-  logic [K_W-1:0] info_count_q;
-
-  // read port for g, registered so the beta meets its step in the calc stage
-  logic [LIST_SIZE-1:0][NUM_PE-1:0] rd_beta_d, rd_beta_q;
-
-  always_comb begin
-    rd_beta_d = '0;
-    for (int unsigned stage = 0; stage < NUM_STAGE; stage++) begin
-      if (rd_stage_i == STAGE_W'(stage)) begin
-        for (int unsigned chunk = 0; chunk < (32'd1 << CHUNK_W); chunk++) begin
-          if (rd_chunk_i == CHUNK_W'(chunk)) begin
-            for (int unsigned path = 0; path < LIST_SIZE; path++) begin
-              for (int unsigned lane = 0; lane < NUM_PE; lane++) begin
-                if (chunk * NUM_PE + lane < (32'd1 << stage)) begin
-                  rd_beta_d[path][lane] = left_q[path][stage_base(stage)+chunk*NUM_PE+lane];
-                end
-              end
-            end
-          end
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (rd_valid_i) begin
-      rd_beta_q <= rd_beta_d;
-    end
-  end
-
-  assign rd_beta_o = rd_beta_q;
-
-  // parent copy and combine up to the first left ancestor
-  logic [LIST_SIZE-1:0][PSUM_W-1:0] source;
-  logic [LIST_SIZE-1:0][PSUM_W-1:0] chain;
-  logic [LIST_SIZE-1:0][MAX_K-1:0] info_source;
+  logic [  K_W-1:0] info_count_q;
   logic [MAX_K-1:0] info_mask;
 
-  always_comb begin
-    source = '0;
-    info_source = '0;
-    if (upd_valid_i) begin
-      for (int unsigned path = 0; path < LIST_SIZE; path++) begin
-        if (upd_copy_i) begin
-          source[path] = left_q[upd_parent_i[path]];
-          info_source[path] = info_q[upd_parent_i[path]];
-        end else begin
-          source[path] = left_q[path];
-          info_source[path] = info_q[path];
-        end
-      end
-    end
-  end
-
-  // the chain feeds only a store, so it is left at zero otherwise to keep simulation fast
-  always_comb begin
-    chain = '0;
-    if (upd_valid_i && upd_store_i) begin
-      for (int unsigned path = 0; path < LIST_SIZE; path++) begin
-        for (int unsigned stage = 0; stage < NUM_STAGE; stage++) begin
-          if (upd_stage_i == STAGE_W'(stage)) begin
-            for (int unsigned bit_idx = 0; bit_idx < (32'd1 << stage); bit_idx++) begin
-              if (upd_broadcast_i || stage > LOG_NODE_MAX) begin
-                chain[path][stage_base(stage)+bit_idx] = upd_beta_i[path][0];
-              end else begin
-                chain[path][stage_base(stage)+bit_idx] = upd_beta_i[path][bit_idx%NODE_MAX_R1];
-              end
-            end
-          end else if (stage > 0) begin
-            for (int unsigned bit_idx = 0; bit_idx < (32'd1 << (stage - 1)); bit_idx++) begin
-              chain[path][stage_base(stage)+bit_idx] = source[path][stage_base(stage-1)+bit_idx] ^
-                  chain[path][stage_base(stage-1)+bit_idx];
-              chain[path][stage_base(stage)+(32'd1<<(stage-1))+bit_idx] =
-                  chain[path][stage_base(stage-1)+bit_idx];
-            end
-          end
-        end
-      end
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      info_count_q <= '0;
+    end else if (start_i) begin
+      info_count_q <= '0;
+    end else if (upd_valid_i) begin
+      info_count_q <= info_count_q + K_W'(upd_info_len_i);
     end
   end
 
   assign info_mask = MAX_K'(((SHIFT_W'(1'b1) << upd_info_len_i) - SHIFT_W'(1'b1)) << info_count_q);
 
-  logic [LIST_SIZE-1:0][MAX_K-1:0] info_shifted;
+  // a survivor takes its parent's state at a selection and keeps its own otherwise
+  logic [LIST_SIZE-1:0][PATH_W-1:0] copy_ptr;
 
   always_comb begin
     for (int unsigned path = 0; path < LIST_SIZE; path++) begin
-      info_shifted[path] = MAX_K'(SHIFT_W'(upd_info_i[path]) << info_count_q);
+      copy_ptr[path] = upd_copy_i ? upd_parent_i[path] : PATH_W'(path);
     end
   end
 
-  always_comb begin
-    left_d = left_q;
-    info_d = info_q;
-    if (upd_valid_i) begin
-      for (int unsigned path = 0; path < LIST_SIZE; path++) begin
-        left_d[path] = source[path];
-        for (int unsigned stage = 0; stage < NUM_STAGE; stage++) begin
-          if (upd_store_i && upd_target_i == STAGE_W'(stage)) begin
-            for (int unsigned bit_idx = 0; bit_idx < (32'd1 << stage); bit_idx++) begin
-              left_d[path][stage_base(stage)+bit_idx] = chain[path][stage_base(stage)+bit_idx];
-            end
-          end
-        end
+  logic [LIST_SIZE-1:0][PSUM_W-1:0] left;
+  logic [LIST_SIZE-1:0][PSUM_W-1:0] source;
+  logic [LIST_SIZE-1:0][ MAX_K-1:0] info_source;
 
-        info_d[path] = (info_source[path] & ~info_mask) | (info_shifted[path] & info_mask);
-      end
-    end
+  umt_psum_xbar u_xbar (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .ptr_i (copy_ptr),
+      .left_i(left),
+      .info_i(info_o),
+      .left_o(source),
+      .info_o(info_source)
+  );
+
+  for (genvar path = 0; path < LIST_SIZE; path++) begin : g_slice
+    umt_psum_path u_path (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .start_i        (start_i),
+        .rd_valid_i     (rd_valid_i),
+        .rd_stage_i     (rd_stage_i),
+        .rd_chunk_i     (rd_chunk_i),
+        .rd_beta_o      (rd_beta_o[path]),
+        .upd_valid_i    (upd_valid_i),
+        .upd_stage_i    (upd_stage_i),
+        .upd_target_i   (upd_target_i),
+        .upd_store_i    (upd_store_i),
+        .upd_broadcast_i(upd_broadcast_i),
+        .upd_beta_i     (upd_beta_i[path]),
+        .upd_info_i     (upd_info_i[path]),
+        .info_mask_i    (info_mask),
+        .info_count_i   (info_count_q),
+        .source_i       (source[path]),
+        .info_source_i  (info_source[path]),
+        .left_o         (left[path]),
+        .info_o         (info_o[path])
+    );
   end
 
-  always_ff @(posedge clk_i) begin
-    left_q <= left_d;
-  end
-
-  // info bits are control-visible at done, so they clear at start
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      info_q <= '0;
-      info_count_q <= '0;
-    end else if (start_i) begin
-      info_q <= '0;
-      info_count_q <= '0;
-    end else begin
-      info_q <= info_d;
-      if (upd_valid_i) begin
-        info_count_q <= info_count_q + K_W'(upd_info_len_i);
-      end
-    end
-  end
-
-  assign info_o = info_q;
   assign info_count_o = info_count_q;
 
-  `UMT_ASSERT(target_above_stage, upd_valid_i && upd_store_i |-> upd_target_i >= upd_stage_i)
-  `UMT_ASSERT(target_in_tree, upd_valid_i && upd_store_i |-> upd_target_i < STAGE_W'(NUM_STAGE))
   `UMT_ASSERT(info_in_range, upd_valid_i |-> 32'(info_count_q) + 32'(upd_info_len_i) <= MAX_K)
   `UMT_ASSERT(narrow_beta_fits,
               upd_valid_i && !upd_broadcast_i |-> upd_stage_i <= STAGE_W'(LOG_NODE_MAX))
-  `UMT_ASSERT(no_update_at_start, !(start_i && upd_valid_i))
 
 endmodule
