@@ -110,8 +110,9 @@ bit selects one. The bit comes from a register in umt_psum through a port of the
 so it passes through the last multiplexer only.
 Instance ``g_slice[l].u_xbar`` of umt_scl_pe_xbar selects the read of the physical path
 named by logical path l's pointer for the read stage. The parent keeps the calc-stage
-control registers, the pointers and the forward decision, so the read and calc stages of
-the step are the same as before the partition.
+valid, stage and chunk, the pointers and the forward decision. Every path registers its
+own copy of the g flag of the step, so that no single flop drives the lanes of all
+paths. The read and calc stages of the step are the same as before the partition.
 
 ================ ============ =============================================================
 Port             Direction    Meaning
@@ -125,7 +126,8 @@ xbar_b_i         in           the same for the second operand
 ch_a_i, ch_b_i   in           root operands from umt_scl_pe_chan
 forward_a_i      in           take the first operand from the calc output
 forward_b_i      in           take the second operand from the calc output
-calc_valid_i     in           calc stage valid, with calc_g_i, calc_stage_i, calc_chunk_i
+step_g_i         in           g step, registered by the path for its calc stage
+calc_valid_i     in           calc stage valid, with calc_stage_i and calc_chunk_i
 beta_i           in           partial sums of the left sibling for g
 out_llr_o        out          output register for the node units
 ================ ============ =============================================================
@@ -176,10 +178,35 @@ The step was split into the read and calc stages because the decision read alone
 umt_psum synthesized by itself, took about 700 ps (it missed 1.74 ns by 165 ps between
 two 600 ps port delays), which leaves too little of the cycle for the crossbar read, f or
 g and the stage write. That judgement rests on the unit figure, not on a timing run of
-the whole step. With its read registered,
-umt_psum meets 1.74 ns with +276 ps (``make synth-unit UNIT=umt_psum BUILD=small``,
+the whole step. With its read registered, and before it was divided into paths,
+umt_psum met 1.74 ns with +276 ps (``make synth-unit UNIT=umt_psum BUILD=small``,
 119,716 cells). The whole core (``make synth-unit UNIT=umt_scl_core BUILD=small``) has
 not completed a synthesis run, so the two stages of the step have no timing figure.
+
+The parts of the PE array and of the partial sums were each synthesized alone with
+``make synth-unit UNIT=<module> BUILD=<build>``. Their ports carry the block's port
+constraints (600 ps input and output delay), so a path from an input to an output has
+540 ps and its figure is only indicative. umt_scl_pe_path contains umt_scl_pe_lanes and
+umt_scl_pe_mem, and its run times the paths between them as well.
+
+================ ===== ====== ===== =========== ============================================
+Module           Build Cells  Flops Worst slack Worst path
+================ ===== ====== ===== =========== ============================================
+umt_scl_pe_path  large 58,530 7,020 +209 ps     ``read_stage_i`` to ``read_a_o``
+umt_scl_pe_lanes large 35,315 1,920 +90 ps      ``calc_g_i`` to ``calc_llr_o``
+umt_scl_pe_mem   large 22,975 5,100 +207 ps     ``read_stage_i`` to ``read_b_o``
+umt_scl_pe_mem   small 24,110 5,100 +181 ps     ``read_chunk_i`` to ``read_a_o``
+umt_scl_pe_xbar  large 18,351 0     +226 ps     ``ptr_i`` to ``b_o``
+umt_scl_pe_xbar  small 9,176  0     +224 ps     ``ptr_i`` to ``a_o``
+umt_psum_path    large 6,787  739   +503 ps     ``upd_stage_i`` to the partial sums
+umt_psum_path    small 6,583  707   +497 ps     ``upd_stage_i`` to the partial sums
+================ ===== ====== ===== =========== ============================================
+
+Every kept module stays below 45,000 cells. The lanes of the large build have +90 ps
+between two ports, less than the 150 ps margin. Inside the path the same path runs from
+the calc-stage g flag of umt_scl_pe to the stage memories and is covered by the +209 ps
+of umt_scl_pe_path. A unit laid out alone with the block's port constraints would see
+the +90 ps.
 
 Memories
 --------

@@ -54,7 +54,6 @@ module umt_scl_pe
 
   // step pipeline: the read stage selects the operands, the calc stage applies f or g
   logic calc_valid_q;
-  logic calc_g_q;
   logic [STAGE_W-1:0] calc_stage_q;
   logic [CHUNK_W-1:0] calc_chunk_q;
 
@@ -68,7 +67,6 @@ module umt_scl_pe
 
   always_ff @(posedge clk_i) begin
     if (step_valid_i) begin
-      calc_g_q <= step_g_i;
       calc_stage_q <= step_stage_i;
       calc_chunk_q <= step_chunk_i;
     end
@@ -153,6 +151,7 @@ module umt_scl_pe
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
         .step_valid_i(step_valid_i),
+        .step_g_i    (step_g_i),
         .step_root_i (step_root_i),
         .read_stage_i(read_stage),
         .read_chunk_i(step_chunk_i),
@@ -165,7 +164,6 @@ module umt_scl_pe
         .forward_a_i (forward_a),
         .forward_b_i (forward_b),
         .calc_valid_i(calc_valid_q),
-        .calc_g_i    (calc_g_q),
         .calc_stage_i(calc_stage_q),
         .calc_chunk_i(calc_chunk_q),
         .beta_i      (step_beta_i[path]),

@@ -7,6 +7,7 @@ module umt_scl_pe_lanes
     input  logic                   clk_i,
     input  logic                   rst_ni,
     input  logic                   step_valid_i,
+    input  logic                   step_g_i,
     input  logic                   step_root_i,
     input  int_llr_t [ NUM_PE-1:0] xbar_a_i,
     input  int_llr_t [ NUM_PE-1:0] xbar_b_i,
@@ -15,7 +16,6 @@ module umt_scl_pe_lanes
     input  logic                   forward_a_i,
     input  logic                   forward_b_i,
     input  logic                   calc_valid_i,
-    input  logic                   calc_g_i,
     input  logic     [STAGE_W-1:0] calc_stage_i,
     input  logic     [ NUM_PE-1:0] beta_i,
     output int_llr_t [ NUM_PE-1:0] calc_llr_o,
@@ -67,8 +67,13 @@ module umt_scl_pe_lanes
     end
   end
 
+  // Each path keeps its own copy of the g flag to avoid one flop driving every lane
+  // of the array.
+  logic calc_g_q;
+
   always_ff @(posedge clk_i) begin
     if (step_valid_i) begin
+      calc_g_q <= step_g_i;
       calc_a_q <= in_a;
       calc_b_q <= in_b;
     end
@@ -113,7 +118,7 @@ module umt_scl_pe_lanes
       g_plus  = saturate(SUM_W'(calc_b_q[lane]) + SUM_W'(calc_a_q[lane]));
       g_minus = saturate(SUM_W'(calc_b_q[lane]) - SUM_W'(calc_a_q[lane]));
 
-      if (!calc_g_i) begin
+      if (!calc_g_q) begin
         pe_out[lane] = f_out;
       end else if (beta_i[lane]) begin
         pe_out[lane] = g_minus;
