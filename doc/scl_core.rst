@@ -25,11 +25,11 @@ umt_scl_pe_xbar  Operand read of one path through its stage pointer
 umt_nodes        Penalty sums for rate-0 and repetition nodes, rate-1 and SPC proposals
                  (chapter Fast nodes)
 umt_pm_sort      Selection of eight survivors with normalization
-umt_psum         Information bit count and mask and the copy pointers, with
+umt_psum         Information bit count and mask and the copy pointers, with eight
                  umt_psum_xbar and eight umt_psum_path
 umt_psum_path    Partial sums and information bits of one path, their update and the
                  registered beta read for g
-umt_psum_xbar    Parent copy of the partial sums and information bits of all paths
+umt_psum_xbar    Parent copy for one path through its copy pointer
 umt_scl_core     Proposal register, survivor decode, metrics and offset
 ================ ======================================================================
 
@@ -140,10 +140,12 @@ path l's partial sums (511 bits) and information bits (164 bits), reads the beta
 step, combines a node's beta into the partial sums of its ancestors and appends the
 information bits. The eight instances are identical and take no parameter. umt_psum
 computes the copy pointer of every path (its parent in the cycle that applies a
-selection, the path itself otherwise) and the information mask from the bit count, and
-umt_psum_xbar passes each path the partial sums and information bits named by its
-pointer. A path uses the crossbar output only while an update is applied, so the
-crossbar does not gate it with the update valid.
+selection, the path itself otherwise) and the information mask from the bit count.
+Instance ``g_slice[l].u_xbar`` of umt_psum_xbar passes path l the partial sums and
+information bits of the path named by its pointer. The whole crossbar in one module
+mapped to 73,366 cells (``make synth-unit UNIT=umt_psum_xbar BUILD=small``), so it is
+divided by path like the operand crossbar. A path uses the crossbar output only while
+an update is applied, so the crossbar does not gate it with the update valid.
 
 Schedule
 --------

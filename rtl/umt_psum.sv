@@ -61,17 +61,17 @@ module umt_psum
   logic [LIST_SIZE-1:0][PSUM_W-1:0] source;
   logic [LIST_SIZE-1:0][ MAX_K-1:0] info_source;
 
-  umt_psum_xbar u_xbar (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .ptr_i (copy_ptr),
-      .left_i(left),
-      .info_i(info_o),
-      .left_o(source),
-      .info_o(info_source)
-  );
-
   for (genvar path = 0; path < LIST_SIZE; path++) begin : g_slice
+    umt_psum_xbar u_xbar (
+        .clk_i (clk_i),
+        .rst_ni(rst_ni),
+        .ptr_i (copy_ptr[path]),
+        .left_i(left),
+        .info_i(info_o),
+        .left_o(source[path]),
+        .info_o(info_source[path])
+    );
+
     umt_psum_path u_path (
         .clk_i          (clk_i),
         .rst_ni         (rst_ni),

@@ -5,20 +5,16 @@ module umt_psum_xbar
 ) (
     input  logic                             clk_i,
     input  logic                             rst_ni,
-    input  logic [LIST_SIZE-1:0][PATH_W-1:0] ptr_i,
+    input  logic [   PATH_W-1:0]             ptr_i,
     input  logic [LIST_SIZE-1:0][PSUM_W-1:0] left_i,
     input  logic [LIST_SIZE-1:0][ MAX_K-1:0] info_i,
-    output logic [LIST_SIZE-1:0][PSUM_W-1:0] left_o,
-    output logic [LIST_SIZE-1:0][ MAX_K-1:0] info_o
+    output logic [   PSUM_W-1:0]             left_o,
+    output logic [    MAX_K-1:0]             info_o
 );
   `include "umt_assert.svh"
 
-  always_comb begin
-    for (int unsigned path = 0; path < LIST_SIZE; path++) begin
-      left_o[path] = left_i[ptr_i[path]];
-      info_o[path] = info_i[ptr_i[path]];
-    end
-  end
+  assign left_o = left_i[ptr_i];
+  assign info_o = info_i[ptr_i];
 
   `UMT_ASSERT_KNOWN(ptr_known, ptr_i)
 
