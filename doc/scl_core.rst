@@ -195,20 +195,30 @@ umt_scl_pe_mem, and its run times the paths between them as well.
 Module           Build Cells  Flops Worst slack Worst path
 ================ ===== ====== ===== =========== ============================================
 umt_scl_pe_path  large 58,530 7,020 +209 ps     ``read_stage_i`` to ``read_a_o``
-umt_scl_pe_lanes large 35,315 1,920 +90 ps      ``calc_g_i`` to ``calc_llr_o``
+umt_scl_pe_path  small 41,977 6,061 +180 ps     ``read_chunk_i`` to ``read_a_o``
+umt_scl_pe_lanes small 17,621 961   +187 ps     ``beta_i`` to ``calc_llr_o``
 umt_scl_pe_mem   large 22,975 5,100 +207 ps     ``read_stage_i`` to ``read_b_o``
 umt_scl_pe_mem   small 24,110 5,100 +181 ps     ``read_chunk_i`` to ``read_a_o``
+umt_scl_pe_chan  small 26,397 4,096 +102 ps     ``n_log2_i`` to ``read_b_o``
 umt_scl_pe_xbar  large 18,351 0     +226 ps     ``ptr_i`` to ``b_o``
 umt_scl_pe_xbar  small 9,176  0     +224 ps     ``ptr_i`` to ``a_o``
 umt_psum_path    large 6,787  739   +503 ps     ``upd_stage_i`` to the partial sums
 umt_psum_path    small 6,583  707   +497 ps     ``upd_stage_i`` to the partial sums
+umt_psum_xbar    small 9,677  0     +227 ps     ``ptr_i`` to ``left_o``
 ================ ===== ====== ===== =========== ============================================
 
-Every kept module stays below 45,000 cells. The lanes of the large build have +90 ps
-between two ports, less than the 150 ps margin. Inside the path the same path runs from
-the calc-stage g flag of umt_scl_pe to the stage memories and is covered by the +209 ps
-of umt_scl_pe_path. A unit laid out alone with the block's port constraints would see
-the +90 ps.
+Every kept module with logic of its own stays below 45,000 cells. umt_scl_pe_path only
+connects its two parts, so its count is theirs. The large-build run of umt_scl_pe_path was
+made before each path registered its own g flag, so it counts one flop fewer. In that
+run its lanes had 35,661 cells. Synthesized alone at that revision, the lanes of the
+large build had +90 ps from the g flag port (``calc_g_i``) to ``calc_llr_o``, which is
+less than the 150 ps margin and is why the flag is now registered in the path. The
+lanes of the large build have not been synthesized alone since that change. The
+channel bank misses the 150 ps margin between two ports. Before its read selected the
+chunk last it had +119 ps from ``read_chunk_i`` to ``read_b_o`` (24,493 cells). In the
+block ``n_log2_i`` holds for the whole decode and ``read_chunk_i`` comes from the
+controller, but no timing exception covers either, so the channel read is an open timing
+item.
 
 Memories
 --------
