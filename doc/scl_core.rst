@@ -25,7 +25,11 @@ umt_scl_pe_xbar  Operand read of one path through its stage pointer
 umt_nodes        Penalty sums for rate-0 and repetition nodes, rate-1 and SPC proposals
                  (chapter Fast nodes)
 umt_pm_sort      Selection of eight survivors with normalization
-umt_psum         Partial sums and information bits per path, copied at each selection
+umt_psum         Information bit count and mask and the copy pointers, with eight
+                 umt_psum_xbar and eight umt_psum_path
+umt_psum_path    Partial sums and information bits of one path, their update and the
+                 registered beta read for g
+umt_psum_xbar    Parent copy for one path through its copy pointer
 umt_scl_core     Proposal register, survivor decode, metrics and offset
 ================ ======================================================================
 
@@ -106,8 +110,9 @@ bit selects one. The bit comes from a register in umt_psum through a port of the
 so it passes through the last multiplexer only.
 Instance ``g_slice[l].u_xbar`` of umt_scl_pe_xbar selects the read of the physical path
 named by logical path l's pointer for the read stage. The parent keeps the calc-stage
-control registers, the pointers and the forward decision, so the read and calc stages of
-the step are the same as before the partition.
+valid, stage and chunk, the pointers and the forward decision. Every path registers its
+own copy of the g flag of the step, so that no single flop drives the lanes of all
+paths. The read and calc stages of the step are the same as before the partition.
 
 ================ ============ =============================================================
 Port             Direction    Meaning
@@ -121,10 +126,26 @@ xbar_b_i         in           the same for the second operand
 ch_a_i, ch_b_i   in           root operands from umt_scl_pe_chan
 forward_a_i      in           take the first operand from the calc output
 forward_b_i      in           take the second operand from the calc output
-calc_valid_i     in           calc stage valid, with calc_g_i, calc_stage_i, calc_chunk_i
+step_g_i         in           g step, registered by the path for its calc stage
+calc_valid_i     in           calc stage valid, with calc_stage_i and calc_chunk_i
 beta_i           in           partial sums of the left sibling for g
 out_llr_o        out          output register for the node units
 ================ ============ =============================================================
+
+Partial-sum partition
+---------------------
+
+umt_psum is divided in the same way. Instance ``g_slice[l].u_path`` of umt_psum_path holds
+path l's partial sums (511 bits) and information bits (164 bits), reads the beta of a g
+step, combines a node's beta into the partial sums of its ancestors and appends the
+information bits. The eight instances are identical and take no parameter. umt_psum
+computes the copy pointer of every path (its parent in the cycle that applies a
+selection, the path itself otherwise) and the information mask from the bit count.
+Instance ``g_slice[l].u_xbar`` of umt_psum_xbar passes path l the partial sums and
+information bits of the path named by its pointer. The whole crossbar in one module
+mapped to 73,366 cells (``make synth-unit UNIT=umt_psum_xbar BUILD=small``), so it is
+divided by path like the operand crossbar. A path uses the crossbar output only while
+an update is applied, so the crossbar does not gate it with the update valid.
 
 Schedule
 --------
@@ -159,10 +180,45 @@ The step was split into the read and calc stages because the decision read alone
 umt_psum synthesized by itself, took about 700 ps (it missed 1.74 ns by 165 ps between
 two 600 ps port delays), which leaves too little of the cycle for the crossbar read, f or
 g and the stage write. That judgement rests on the unit figure, not on a timing run of
-the whole step. With its read registered,
-umt_psum meets 1.74 ns with +276 ps (``make synth-unit UNIT=umt_psum BUILD=small``,
+the whole step. With its read registered, and before it was divided into paths,
+umt_psum met 1.74 ns with +276 ps (``make synth-unit UNIT=umt_psum BUILD=small``,
 119,716 cells). The whole core (``make synth-unit UNIT=umt_scl_core BUILD=small``) has
 not completed a synthesis run, so the two stages of the step have no timing figure.
+
+The parts of the PE array and of the partial sums were each synthesized alone with
+``make synth-unit UNIT=<module> BUILD=<build>``. Their ports carry the block's port
+constraints (600 ps input and output delay), so a path from an input to an output has
+540 ps and its figure is only indicative. umt_scl_pe_path contains umt_scl_pe_lanes and
+umt_scl_pe_mem, and its run times the paths between them as well.
+
+================ ===== ====== ===== =========== ============================================
+Module           Build Cells  Flops Worst slack Worst path
+================ ===== ====== ===== =========== ============================================
+umt_scl_pe_path  large 58,530 7,020 +209 ps     ``read_stage_i`` to ``read_a_o``
+umt_scl_pe_path  small 41,977 6,061 +180 ps     ``read_chunk_i`` to ``read_a_o``
+umt_scl_pe_lanes small 17,621 961   +187 ps     ``beta_i`` to ``calc_llr_o``
+umt_scl_pe_mem   large 22,975 5,100 +207 ps     ``read_stage_i`` to ``read_b_o``
+umt_scl_pe_mem   small 24,110 5,100 +181 ps     ``read_chunk_i`` to ``read_a_o``
+umt_scl_pe_chan  small 26,397 4,096 +102 ps     ``n_log2_i`` to ``read_b_o``
+umt_scl_pe_xbar  large 18,351 0     +226 ps     ``ptr_i`` to ``b_o``
+umt_scl_pe_xbar  small 9,176  0     +224 ps     ``ptr_i`` to ``a_o``
+umt_psum_path    large 6,787  739   +503 ps     ``upd_stage_i`` to the partial sums
+umt_psum_path    small 6,583  707   +497 ps     ``upd_stage_i`` to the partial sums
+umt_psum_xbar    small 9,677  0     +227 ps     ``ptr_i`` to ``left_o``
+================ ===== ====== ===== =========== ============================================
+
+Every kept module with logic of its own stays below 45,000 cells. umt_scl_pe_path only
+connects its two parts, so its count is theirs. The large-build run of umt_scl_pe_path was
+made before each path registered its own g flag, so it counts one flop fewer. In that
+run its lanes had 35,661 cells. Synthesized alone at that revision, the lanes of the
+large build had +90 ps from the g flag port (``calc_g_i``) to ``calc_llr_o``, which is
+less than the 150 ps margin and is why the flag is now registered in the path. The
+lanes of the large build have not been synthesized alone since that change. The
+channel bank misses the 150 ps margin between two ports. Before its read selected the
+chunk last it had +119 ps from ``read_chunk_i`` to ``read_b_o`` (24,493 cells). In the
+block ``n_log2_i`` holds for the whole decode and ``read_chunk_i`` comes from the
+controller, but no timing exception covers either, so the channel read is an open timing
+item.
 
 Memories
 --------
