@@ -183,7 +183,8 @@ Offset      Name              Access Fields
 0x068       RING_ERR_IDX      RO     [16:0] first failing ring index, [31] valid
 0x06C       RING_ISSUE_IDX    RO     [16:0] issue index
 0x800+16c   CORESET_CFG0[c]   RW     [3:0] BASE16 (base CCE / 16), [16:8] NUM_CCE (0 means
-                                     unconfigured)
+                                     unconfigured). A cell that overlaps a cell of lower
+                                     index is dropped (section Overlapping cells)
 0x804+16c   CORESET_CFG1[c]   RW     [1:0] DURATION (1 to 3 symbols, 0 is taken as 1),
                                      [4] INTERLEAVED, [10:8] BUNDLE (L), [14:12] IL_SIZE
                                      (R), [24:16] SHIFT
@@ -247,6 +248,8 @@ Code Name                 Set by
 10   AXI_WRITE            a record write response was SLVERR or DECERR
 11   OVERRUN              a slot was not decoded because the previous one was still closing
 12   ENUM_DEADLINE        a slot's deadline arrived before its enumeration had ended
+13   CELL_OVERLAP         a tick whose CORESET working set drops a cell (section
+                          Overlapping cells)
 ==== ==================== ============================================================
 
 LLR stream
@@ -274,7 +277,36 @@ of the new slot, and a block whose first beat it is uses the CORESET settings ap
 that tick.
 
 The block's global CCE index of cell x's CCE c is 16 BASE16[x] + c. A bank holds 256
-CCEs. Overlapping cells are not checked. Firmware must keep them apart.
+CCEs.
+
+Overlapping cells
+-----------------
+
+A cell is configured when its index is below NUM_CELLS and its NUM_CCE is not 0. It then
+covers the global CCEs 16 BASE16 to 16 BASE16 + NUM_CCE - 1, counted without wrapping at
+256. Two configured cells overlap when they cover a common global CCE. The check is made on
+the CORESET working set as it stands after each tick, which is the copy that the bank
+starting to fill at that tick uses for its stream and later for its decode. CORESET
+register writes are not checked for overlap, so firmware may pass through overlapping
+values while it rewrites the registers between ticks.
+
+For every overlapping pair, the cell with the higher index is dropped for that bank. Every
+pair is judged on the working set as written, so a cell is dropped even when the lower
+cell of its pair is itself dropped by a third cell. A dropped cell is treated as
+unconfigured, with two differences. Its stream blocks are discarded up to ``tlast``
+without setting STREAM_RANGE (STREAM_OPEN_AT_TICK and STREAM_FRAMING apply as to any
+block). When the bank's slot is decoded, every pair whose descriptor names the dropped
+cell is skipped with reason CELL_OVERLAP, which is checked before every other reason. No
+CCE of another cell is written by a dropped cell's stream, and no pair of a dropped cell
+reaches the merge, so the LLRs and decodes of the other cells are unaffected.
+
+A tick whose working set has a dropped cell raises CELL_OVERLAP in the cycle after the
+tick's cycle. With ``slot_tick_i`` high in cycle t, that is cycle t + 2, and ERR_FIRST
+records the new counter value, the slot whose LLRs fill the bank. The error is raised at
+every such tick, whether or not ENABLE is set, so it returns after a clear while the
+working set still overlaps. The skips of a dropped cell raise no other error. They are
+counted in PAIRS and SKIPS of the SLOT_END record like any other skip, so
+PAIRS = DECODES + SKIPS + MERGED still holds, and the record has no flag for them.
 
 LLR order
 ---------
@@ -311,6 +343,8 @@ SKIP reason:
 === ============== ====================================================================
 #   Reason         Fails when
 === ============== ====================================================================
+10  CELL_OVERLAP   the cell is dropped from the decode bank's CORESET set because it
+                   overlaps a cell of lower index (section Overlapping cells)
 9   AL_INVALID     AL code above 4
 1   CCE_RANGE      cell at or above NUM_CELLS, NUM_CCE is 0, or FIRST_CCE + AL > NUM_CCE
 2   ALIGN          FIRST_CCE is not a multiple of AL

@@ -102,7 +102,8 @@
 #define UMT_ERR_AXI_WRITE               10u
 #define UMT_ERR_OVERRUN                 11u
 #define UMT_ERR_ENUM_DEADLINE           12u
-#define UMT_NUM_ERR                     13u
+#define UMT_ERR_CELL_OVERLAP            13u
+#define UMT_NUM_ERR                     14u
 #define UMT_ERR_BIT(code)               (1u << (code))
 
 /* ERR_FIRST */
@@ -295,6 +296,7 @@
 #define UMT_SKIP_LIST_FULL              7u
 #define UMT_SKIP_CLASS_BUDGET           8u
 #define UMT_SKIP_AL_INVALID             9u
+#define UMT_SKIP_CELL_OVERLAP           10u
 
 /* ABORT */
 #define UMT_ABORT_STAGE_LSB             63
