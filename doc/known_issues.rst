@@ -150,12 +150,6 @@ Weaknesses
 
    * - Item
      - Reason
-   * - Overlapping cells in the merge index
-     - Firmware must keep cells apart. When two cells overlap, a pair can find its merge
-       index entry held by a decode of the other cell. It is then decoded on its own and
-       the entry stays with the first cell, so each later pair of the second cell with the
-       same merge key is decoded again instead of merged. Two cells are never merged.
-       Found by reading the RTL. No test has overlapping cells.
    * - Simulator crashes on class queues
      - Verilator 5.052 crashed on five testbench patterns: a slot handle freed while a
        mailbox still held it, a local queue of slot handles destroyed a second time when

@@ -61,13 +61,14 @@ HUNT        after reset and while ENABLE is 0; beats are dropped silently until 
 IDLE        between blocks; a beat without start-of-block sets STREAM_FRAMING
             and the state returns to HUNT
 OPEN        block being written
-DROP        block being discarded up to ``tlast`` (unconfigured cell, or open at a
-            tick)
+DROP        block being discarded up to ``tlast`` (unconfigured or dropped cell, or
+            open at a tick)
 =========== ======================================================================
 
 A start-of-block beat reads the cell's BASE16 and NUM_CCE from ``coreset_next_i`` and keeps
 them for the block. A cell index at or above NUM_CELLS or NUM_CCE 0 sets STREAM_RANGE
-and the block is discarded. In OPEN a beat whose first LLR lies at or beyond CCE NUM_CCE,
+and the block is discarded. A block for a cell whose overlap flag is set in
+``coreset_next_i`` is discarded without an error, because umt_regs reports the overlap. In OPEN a beat whose first LLR lies at or beyond CCE NUM_CCE,
 or at or beyond global CCE 256, is discarded and sets STREAM_RANGE. A beat that begins
 inside the last CCE is written, and its lanes after the CCE's end are ignored.
 

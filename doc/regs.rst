@@ -78,6 +78,24 @@ The active copy is read combinationally. ``desc_o`` and ``cand_o`` select the en
 each copy first and then the active copy, and read 0 for an index at or above the build's
 table size. ``rnti_set_o`` and ``rnti_pool_o`` present the whole active copy.
 
+CORESET overlap
+---------------
+
+The CORESET shadow carries one overlap flag per cell, which marks the higher cell of every
+pair of configured cells whose CCE ranges overlap (interface specification, section
+Overlapping cells). The flags are computed from the shadow registers and registered, so
+they follow a write one cycle late. A CORESET commit refuses register writes while it is
+armed, and a commit is applied no earlier than the cycle after it is accepted, so the flags
+have settled when the shadow is copied into the working set. The assertion
+``overlap_settled_when_armed`` checks this. The flags travel with the working set in
+``coreset_o`` and ``coreset_next_o``, and umt_llr_in copies them into the decode bank's
+set, where the enumerator reads them.
+
+A register holds the tick for one cycle. In the cycle after the tick's cycle, any overlap
+flag set in the working set raises CELL_OVERLAP, so ERR_FIRST records the new counter
+value. The error is raised at every tick while the working set overlaps, whatever
+ENABLE holds.
+
 Outputs to the other units
 --------------------------
 

@@ -100,6 +100,7 @@ module umt_llr_in
   logic   start_block;
   logic   write_beat;
   logic   cell_configured;
+  logic   cell_kept;
   logic   beat_past;
   logic   err_range;
   logic   err_open_at_tick;
@@ -116,6 +117,7 @@ module umt_llr_in
   assign start_base16 = coreset_next_i[beat_cell_q].base16;
   assign start_num_cce = coreset_next_i[beat_cell_q].num_cce;
   assign cell_configured = (32'(beat_cell_q) < NUM_CELLS) && (start_num_cce != '0);
+  assign cell_kept = cell_configured && !coreset_next_i[beat_cell_q].overlap;
   assign beat_past = (cce_q >= block_num_cce_q) || (gcce_q >= GCCE_W'(BANK_CCES));
 
   always_comb begin
@@ -167,13 +169,14 @@ module umt_llr_in
         default: ;
       endcase
 
+      // a cell dropped for overlap is discarded without a range error
       if (start_block) begin
-        write_beat = cell_configured;
+        write_beat = cell_kept;
         err_range  = !cell_configured;
         if (beat_last_q) begin
           frame_d = FRAME_IDLE;
         end else begin
-          frame_d = cell_configured ? FRAME_OPEN : FRAME_DROP;
+          frame_d = cell_kept ? FRAME_OPEN : FRAME_DROP;
         end
       end
     end
@@ -478,6 +481,7 @@ module umt_llr_in
   `UMT_ASSERT_KNOWN(valid_known, rd_valid_o)
 
   `UMT_COVER(open_at_tick, err_open_at_tick)
+  `UMT_COVER(overlap_block_dropped, start_block && cell_configured && !cell_kept)
   `UMT_COVER(sob_inside_block, err_framing && start_block)
   `UMT_COVER(beat_in_tick_cycle, beat_valid_q && slot_tick_i)
   `UMT_COVER(read_contention, rd_req_i != '0 && !$onehot(rd_req_i))

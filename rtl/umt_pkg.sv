@@ -156,7 +156,8 @@ package umt_pkg;
     SKIP_EMPTY_SET = 4'd6,
     SKIP_LIST_FULL = 4'd7,
     SKIP_CLASS_BUDGET = 4'd8,
-    SKIP_AL_INVALID = 4'd9
+    SKIP_AL_INVALID = 4'd9,
+    SKIP_CELL_OVERLAP = 4'd10
   } skip_e;
 
   // where an aborted decode stood
@@ -180,9 +181,10 @@ package umt_pkg;
     ERR_ENUM_BUDGET = 4'd9,
     ERR_AXI_WRITE = 4'd10,
     ERR_OVERRUN = 4'd11,
-    ERR_ENUM_DEADLINE = 4'd12
+    ERR_ENUM_DEADLINE = 4'd12,
+    ERR_CELL_OVERLAP = 4'd13
   } err_e;
-  localparam int unsigned NUM_ERR = 13;
+  localparam int unsigned NUM_ERR = 14;
 
   // register and table map (byte addresses)
   localparam logic [AXIL_ADDR_W-1:0] REG_ID = 16'h0000;
@@ -229,7 +231,7 @@ package umt_pkg;
   typedef logic [RING_IDX_W-1:0] ring_idx_t;
   typedef logic [REG_WORD_W-1:0] reg_word_t;
 
-  // per-cell coreset registers, copied with the bank
+  // per-cell coreset registers and overlap drop flag, copied with the bank
   typedef struct packed {
     logic [3:0] base16;
     logic [CCE_CNT_W-1:0] num_cce;
@@ -238,6 +240,7 @@ package umt_pkg;
     logic [2:0] bundle_size;
     logic [2:0] il_size;
     logic [8:0] shift_index;
+    logic overlap;
   } coreset_t;
 
   // search-space descriptor

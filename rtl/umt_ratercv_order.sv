@@ -353,9 +353,9 @@ module umt_ratercv_order
     end
   end
 
-  // the bank address already holds the cell base
-  logic unused_base;
-  assign unused_base = ^coreset_i.base16;
+  // the bank address already holds the cell base, and a dropped cell gets no job
+  logic unused_fields;
+  assign unused_fields = ^{coreset_i.base16, coreset_i.overlap};
 
   assign busy_o = (state_q != ST_IDLE) || req_q;
   assign req_o = req_q;

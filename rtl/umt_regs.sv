@@ -59,6 +59,7 @@ module umt_regs
   localparam int unsigned WORD_W = 2;
   localparam int unsigned WORD_ADDR_W = AXIL_ADDR_W - 2;
   localparam int unsigned CELL_IDX_W = (NUM_CELLS > 1) ? $clog2(NUM_CELLS) : 1;
+  localparam int unsigned SPAN_W = CCE_CNT_W + 1;
 
   localparam logic [AXIL_DATA_W-1:0] BUILD_VALUE = {
     8'(NUM_CAND / 4), 8'(NUM_DESC), 8'(NUM_PE), 4'(NUM_CELLS / 2), 1'b0, 3'(NUM_ENGINES)
@@ -127,6 +128,29 @@ module umt_regs
       end
     end
     return win;
+  endfunction
+
+  // the higher cell of every overlapping pair of configured cells
+  function automatic logic [NUM_CELLS-1:0] overlapped_cells(coreset_t [NUM_CELLS-1:0] cells);
+    logic [NUM_CELLS-1:0] dropped;
+    logic [SPAN_W-1:0] low_start;
+    logic [SPAN_W-1:0] low_end;
+    logic [SPAN_W-1:0] high_start;
+    logic [SPAN_W-1:0] high_end;
+    dropped = '0;
+    for (int unsigned high = 1; high < NUM_CELLS; high++) begin
+      for (int unsigned low = 0; low < high; low++) begin
+        low_start = SPAN_W'({cells[low].base16, 4'b0000});
+        low_end = low_start + SPAN_W'(cells[low].num_cce);
+        high_start = SPAN_W'({cells[high].base16, 4'b0000});
+        high_end = high_start + SPAN_W'(cells[high].num_cce);
+        if ((cells[low].num_cce != '0) && (cells[high].num_cce != '0) &&
+            (low_start < high_end) && (high_start < low_end)) begin
+          dropped[high] = 1'b1;
+        end
+      end
+    end
+    return dropped;
   endfunction
 
   // front end
@@ -249,6 +273,32 @@ module umt_regs
   assign cs_apply = slot_tick_i && cs_armed_q && (slot_post == cs_target_q);
   assign cs_armed_post = cs_armed_q && !cs_apply;
 
+  // the shadow's overlap flags lag its ranges by a cycle, which is safe because the shadow
+  // cannot change while a CORESET commit is armed
+  logic [NUM_CELLS-1:0] cs_overlap;
+  logic tick_q;
+  logic [NUM_CELLS-1:0] work_overlap;
+  logic err_overlap;
+
+  assign cs_overlap = overlapped_cells(cs_shadow_q);
+
+  // raised in the cycle after the tick, so ERR_FIRST records the slot that fills the bank
+  always_comb begin
+    for (int unsigned cell_index = 0; cell_index < NUM_CELLS; cell_index++) begin
+      work_overlap[cell_index] = cs_work_q[cell_index].overlap;
+    end
+  end
+
+  assign err_overlap = tick_q && (work_overlap != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tick_q <= 1'b0;
+    end else begin
+      tick_q <= slot_tick_i;
+    end
+  end
+
   // write decode
   window_t wr_win;
   logic wr_ok;
@@ -305,7 +355,10 @@ module umt_regs
   logic [AXIL_DATA_W-1:0] status_rd_data;
   logic [NUM_ERR-1:0] err_new;
 
-  assign err_new = err_set_i | err_local;
+  always_comb begin
+    err_new = err_set_i | err_local;
+    err_new[ERR_CELL_OVERLAP] = err_new[ERR_CELL_OVERLAP] || err_overlap;
+  end
 
   umt_regs_status u_status (
       .clk_i(clk_i),
@@ -405,6 +458,9 @@ module umt_regs
     late_valid_d = late_valid_q;
     late_slot_d = late_slot_q;
     cs_shadow_d = cs_shadow_q;
+    for (int unsigned cell_index = 0; cell_index < NUM_CELLS; cell_index++) begin
+      cs_shadow_d[cell_index].overlap = cs_overlap[cell_index];
+    end
     cs_work_d = cs_apply ? cs_shadow_q : cs_work_q;
     cs_armed_d = cs_armed_post;
     cs_target_d = cs_target_q;
@@ -548,6 +604,10 @@ module umt_regs
 
   assign rd_coreset = cs_shadow_q[rd_win.index[CELL_IDX_W-1:0]];
 
+  // the drop flag is not a register field
+  logic unused_overlap;
+  assign unused_overlap = rd_coreset.overlap;
+
   always_comb begin
     rd_data  = '0;
     rd_error = 1'b0;
@@ -616,7 +676,15 @@ module umt_regs
 
   // table roles and commit state
   slot_t cs_lead_q;
+  logic [NUM_CELLS-1:0] shadow_overlap;
+
   assign cs_lead_q = cs_target_q - slot_q;
+
+  always_comb begin
+    for (int unsigned cell_index = 0; cell_index < NUM_CELLS; cell_index++) begin
+      shadow_overlap[cell_index] = cs_shadow_q[cell_index].overlap;
+    end
+  end
 
   `UMT_ASSERT(
       copy_roles_distinct,
@@ -628,6 +696,7 @@ module umt_regs
   `UMT_ASSERT(armed_target_reachable,
               commit_armed_q |-> (commit_target_q == (commit_late_q ? slot_q : slot_q + 1'b1)))
   `UMT_ASSERT(coreset_target_ahead, cs_armed_q |-> (cs_lead_q != '0) && !cs_lead_q[SLOT_W-1])
+  `UMT_ASSERT(overlap_settled_when_armed, cs_armed_q |-> (shadow_overlap == cs_overlap))
   `UMT_ASSERT(table_we_not_armed, table_we |-> !armed_post)
   // protection bits are ignored, and only checked for unknown values
   `UMT_ASSERT(awprot_known, s_axil_awvalid_i |-> !$isunknown(s_axil_awprot_i))
@@ -640,5 +709,6 @@ module umt_regs
   `UMT_COVER(pending_and_early, slot_tick_i && pend_valid_q && commit_armed_q)
   `UMT_COVER(table_refused, err_local[ERR_TABLE_WR_ARMED])
   `UMT_COVER(coreset_applied, cs_apply)
+  `UMT_COVER(cell_overlap_raised, err_overlap)
 
 endmodule

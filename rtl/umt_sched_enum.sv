@@ -275,7 +275,9 @@ module umt_sched_enum
     check.cand_idx = s1_q.cand_idx;
     check.size_sel = s1_q.size_sel;
 
-    if (!al_ok) begin
+    if (cell_ok && dec_coreset_i[s1_q.desc.cell_id[CELL_IDX_W-1:0]].overlap) begin
+      check.reason = SKIP_CELL_OVERLAP;
+    end else if (!al_ok) begin
       check.reason = SKIP_AL_INVALID;
     end else if (!cell_ok || (cs_num_cce == '0) || (cce_end > (GLOBAL_W + 1)'(cs_num_cce)) ||
                  (global_end > (GLOBAL_W + 1)'(CCE_COUNT))) begin

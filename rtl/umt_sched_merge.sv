@@ -249,7 +249,8 @@ module umt_sched_merge
   assign merged_o = p1_hit;
   assign skip_valid_o = p1_valid_q && !p1_hit && !p1_new;
   assign list_full_o = p1_candidate && !p1_hit && p1_full;
-  assign invalid_o = skip_valid_o && !list_full_o && (p1_pair_q.reason != SKIP_CCE_MISSING);
+  assign invalid_o = skip_valid_o && !list_full_o && (p1_pair_q.reason != SKIP_CCE_MISSING) &&
+      (p1_pair_q.reason != SKIP_CELL_OVERLAP);
 
   always_comb begin
     skip_entry_o.cand = entry_cand(p1_pair_q.entry.cell_id, p1_pair_q.entry.al,
