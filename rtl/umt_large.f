@@ -44,6 +44,9 @@ rtl/umt_ratercv.sv
 rtl/umt_engine_verdict.sv
 rtl/umt_engine.sv
 rtl/umt_regs_axil.sv
+rtl/umt_regs_desc.sv
+rtl/umt_regs_cand.sv
+rtl/umt_regs_rnti.sv
 rtl/umt_regs_tables.sv
 rtl/umt_regs_status.sv
 rtl/umt_regs.sv

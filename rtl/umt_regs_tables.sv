@@ -33,28 +33,16 @@ module umt_regs_tables
 );
   `include "umt_assert.svh"
 
-  localparam int unsigned SET_IDX_W = $clog2(NUM_RNTI_SETS);
-  localparam int unsigned POOL_IDX_W = $clog2(NUM_RNTI);
   localparam int unsigned DESC_IDX_W = $clog2(NUM_DESC);
   localparam int unsigned CAND_IDX_W = $clog2(NUM_CAND);
-  localparam int unsigned DESC_BITS = $bits(desc_t);
   localparam int unsigned CAND_BITS = $bits(cand_t);
+  localparam int unsigned RNTI_BITS = $bits(rnti_entry_t);
 
   // descriptor words
   localparam logic [WORD_W-1:0] DESC_WORD_FLAGS = 2'd0;
   localparam logic [WORD_W-1:0] DESC_WORD_SIZES = 2'd1;
   localparam logic [WORD_W-1:0] DESC_WORD_CINIT = 2'd2;
   localparam logic [WORD_W-1:0] DESC_WORD_CANDS = 2'd3;
-
-  desc_t [NUM_COPIES-1:0][NUM_DESC-1:0] desc_q;
-  cand_t [NUM_COPIES-1:0][NUM_CAND-1:0] cand_q;
-  rnti_entry_t [NUM_COPIES-1:0][NUM_RNTI-1:0] pool_q;
-  logic [NUM_COPIES-1:0][NUM_RNTI_SETS-1:0][NUM_RNTI-1:0] set_q;
-
-  logic [DESC_IDX_W-1:0] wr_desc;
-  logic [CAND_IDX_W-1:0] wr_cand;
-  logic [POOL_IDX_W-1:0] wr_pool;
-  logic [SET_IDX_W-1:0] wr_set;
 
   // indices past a build's table size never reach the flops
   logic wr_desc_in_range;
@@ -67,59 +55,59 @@ module umt_regs_tables
   assign rd_desc_in_range = (32'(rd_index_i) < NUM_DESC);
   assign rd_cand_in_range = (32'(rd_index_i) < NUM_CAND);
 
-  assign wr_desc = wr_index_i[DESC_IDX_W-1:0];
-  assign wr_cand = wr_index_i[CAND_IDX_W-1:0];
-  assign wr_pool = wr_index_i[POOL_IDX_W-1:0];
-  assign wr_set = wr_index_i[SET_IDX_W-1:0];
+  // one module per table and copy
+  desc_t [NUM_COPIES-1:0] rd_desc_copy;
+  cand_t [NUM_COPIES-1:0] rd_cand_copy;
+  rnti_entry_t [NUM_COPIES-1:0] rd_pool_copy;
+  logic [NUM_COPIES-1:0][NUM_RNTI-1:0] rd_set_copy;
+  desc_t [NUM_COPIES-1:0] act_desc;
+  cand_t [NUM_COPIES-1:0] act_cand;
+  rnti_entry_t [NUM_COPIES-1:0][NUM_RNTI-1:0] pool_copy;
+  logic [NUM_COPIES-1:0][NUM_RNTI_SETS-1:0][NUM_RNTI-1:0] set_copy;
 
-  // shadow writes
   for (genvar k = 0; k < NUM_COPIES; k++) begin : g_copy
     logic write_here;
 
     assign write_here = (int'(write_copy_i) == k);
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        desc_q[k] <= '0;
-        cand_q[k] <= '0;
-        pool_q[k] <= '0;
-        set_q[k]  <= '0;
-      end else if (write_here) begin
-        if (desc_we_i && wr_desc_in_range) begin
-          case (wr_word_i)
-            DESC_WORD_FLAGS: begin
-              desc_q[k][wr_desc].valid <= wr_data_i[0];
-              desc_q[k][wr_desc].two_sizes <= wr_data_i[1];
-              desc_q[k][wr_desc].cell_id <= wr_data_i[6:4];
-              desc_q[k][wr_desc].rnti_set <= wr_data_i[11:8];
-            end
-            DESC_WORD_SIZES: begin
-              desc_q[k][wr_desc].dci_size0 <= wr_data_i[7:0];
-              desc_q[k][wr_desc].dci_size1 <= wr_data_i[15:8];
-            end
-            DESC_WORD_CINIT: begin
-              desc_q[k][wr_desc].cinit <= wr_data_i[30:0];
-            end
-            DESC_WORD_CANDS: begin
-              desc_q[k][wr_desc].cand_first <= wr_data_i[7:0];
-              desc_q[k][wr_desc].cand_count <= wr_data_i[16:8];
-            end
-            default: ;
-          endcase
-        end
-        if (cand_we_i && wr_cand_in_range) begin
-          cand_q[k][wr_cand].first_cce <= wr_data_i[7:0];
-          cand_q[k][wr_cand].al <= al_e'(wr_data_i[10:8]);
-        end
-        if (rnti_we_i) begin
-          pool_q[k][wr_pool].value <= wr_data_i[15:0];
-          pool_q[k][wr_pool].valid <= wr_data_i[16];
-        end
-        if (set_we_i) begin
-          set_q[k][wr_set] <= wr_data_i[NUM_RNTI-1:0];
-        end
-      end
-    end
+    umt_regs_desc u_desc (
+        .clk_i(clk_i),
+        .rst_ni(rst_ni),
+        .we_i(write_here && desc_we_i && wr_desc_in_range),
+        .wr_index_i(wr_index_i[DESC_IDX_W-1:0]),
+        .wr_word_i(wr_word_i),
+        .wr_data_i(wr_data_i),
+        .rd_index_i(rd_index_i[DESC_IDX_W-1:0]),
+        .rd_desc_o(rd_desc_copy[k]),
+        .act_index_i(desc_idx_i[DESC_IDX_W-1:0]),
+        .act_desc_o(act_desc[k])
+    );
+
+    umt_regs_cand u_cand (
+        .clk_i(clk_i),
+        .rst_ni(rst_ni),
+        .we_i(write_here && cand_we_i && wr_cand_in_range),
+        .wr_index_i(wr_index_i[CAND_IDX_W-1:0]),
+        .wr_data_i(wr_data_i[CAND_BITS-1:0]),
+        .rd_index_i(rd_index_i[CAND_IDX_W-1:0]),
+        .rd_cand_o(rd_cand_copy[k]),
+        .act_index_i(cand_idx_i[CAND_IDX_W-1:0]),
+        .act_cand_o(act_cand[k])
+    );
+
+    umt_regs_rnti u_rnti (
+        .clk_i(clk_i),
+        .rst_ni(rst_ni),
+        .pool_we_i(write_here && rnti_we_i),
+        .set_we_i(write_here && set_we_i),
+        .wr_index_i(wr_index_i[RNTI_IDX_W-1:0]),
+        .wr_data_i(wr_data_i[RNTI_BITS-1:0]),
+        .rd_index_i(rd_index_i[RNTI_IDX_W-1:0]),
+        .rd_pool_o(rd_pool_copy[k]),
+        .rd_set_o(rd_set_copy[k]),
+        .pool_o(pool_copy[k]),
+        .set_o(set_copy[k])
+    );
   end
 
   // shadow read for the register port
@@ -128,10 +116,10 @@ module umt_regs_tables
   rnti_entry_t rd_pool;
   logic [NUM_RNTI-1:0] rd_set;
 
-  assign rd_desc = desc_q[read_copy_i][rd_index_i[DESC_IDX_W-1:0]];
-  assign rd_cand = cand_q[read_copy_i][rd_index_i[CAND_IDX_W-1:0]];
-  assign rd_pool = pool_q[read_copy_i][rd_index_i[POOL_IDX_W-1:0]];
-  assign rd_set  = set_q[read_copy_i][rd_index_i[SET_IDX_W-1:0]];
+  assign rd_desc = rd_desc_copy[read_copy_i];
+  assign rd_cand = rd_cand_copy[read_copy_i];
+  assign rd_pool = rd_pool_copy[read_copy_i];
+  assign rd_set  = rd_set_copy[read_copy_i];
 
   always_comb begin
     rd_data_o = '0;
@@ -168,29 +156,20 @@ module umt_regs_tables
     end
   end
 
-  // active copy to the scheduler and engines, indexed inside each copy first
-  desc_t [NUM_COPIES-1:0] act_desc;
-  cand_t [NUM_COPIES-1:0] act_cand;
+  // active copy to the scheduler and engines
   logic desc_idx_in_range;
   logic cand_idx_in_range;
 
   assign desc_idx_in_range = (32'(desc_idx_i) < NUM_DESC);
   assign cand_idx_in_range = (32'(cand_idx_i) < NUM_CAND);
 
-  for (genvar k = 0; k < NUM_COPIES; k++) begin : g_active
-    assign act_desc[k] = desc_q[k][desc_idx_i[DESC_IDX_W-1:0]];
-    assign act_cand[k] = cand_q[k][cand_idx_i[CAND_IDX_W-1:0]];
-  end
-
   assign desc_o = desc_idx_in_range ? act_desc[active_copy_i] : '0;
   assign cand_o = cand_idx_in_range ? act_cand[active_copy_i] : '0;
-  assign rnti_set_o = set_q[active_copy_i];
-  assign rnti_pool_o = pool_q[active_copy_i];
+  assign rnti_set_o = set_copy[active_copy_i];
+  assign rnti_pool_o = pool_copy[active_copy_i];
 
   `UMT_ASSERT_INIT(desc_fits, NUM_DESC <= (1 << DESC_W))
   `UMT_ASSERT_INIT(cand_fits, NUM_CAND <= (1 << CAND_W))
-  `UMT_ASSERT_INIT(desc_copy_flops, DESC_BITS * NUM_DESC <= 4096)
-  `UMT_ASSERT_INIT(cand_copy_flops, CAND_BITS * NUM_CAND <= 4096)
   `UMT_ASSERT(
       copies_in_range,
       (write_copy_i < COPY_W'(NUM_COPIES)) && (read_copy_i < COPY_W'(NUM_COPIES)) && (active_copy_i < COPY_W'(NUM_COPIES)))
