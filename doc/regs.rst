@@ -2,7 +2,7 @@ Register unit
 =============
 
 umt_regs holds every software-visible register and the search-space tables. It is built
-from four modules.
+from seven modules.
 
 ================ ======================================================================
 Module           Contents
@@ -10,8 +10,11 @@ Module           Contents
 umt_regs         CTRL, SLOT, the commit logic and role pointers, the CORESET shadow and
                  working set, screen settings, write checks and the read multiplexer
 umt_regs_axil    AXI4-Lite slave
-umt_regs_tables  the three copies of the descriptor, candidate, RNTI pool and RNTI set
-                 tables
+umt_regs_tables  copy selection, range checks and the table read word for the register
+                 port, around three instances of each table module
+umt_regs_desc    one copy of the descriptor table
+umt_regs_cand    one copy of the candidate table
+umt_regs_rnti    one copy of the RNTI pool and the RNTI set masks
 umt_regs_status  ERR_STATUS, ERR_FIRST, the counters, the interrupt and the ring
                  registers
 ================ ======================================================================
@@ -88,8 +91,9 @@ they follow a write one cycle late. A CORESET commit refuses register writes whi
 armed, and a commit is applied no earlier than the cycle after it is accepted, so the flags
 have settled when the shadow is copied into the working set. The assertion
 ``overlap_settled_when_armed`` checks this. The flags travel with the working set in
-``coreset_o`` and ``coreset_next_o``, and umt_llr_in copies them into the decode bank's
-set, where the enumerator reads them.
+``coreset_o`` and ``coreset_next_o``, where umt_llr_in reads them for the filling bank.
+The enumerator applies the same package function (``overlapped_cells``) to the decode
+bank's copy, so both judge the same register values.
 
 A register holds the tick for one cycle. In the cycle after the tick's cycle, any overlap
 flag set in the working set raises CELL_OVERLAP, so ERR_FIRST records the new counter

@@ -243,6 +243,29 @@ package umt_pkg;
     logic overlap;
   } coreset_t;
 
+  // the higher cell of every overlapping pair of configured cells
+  function automatic logic [NUM_CELLS-1:0] overlapped_cells(coreset_t [NUM_CELLS-1:0] cells);
+    logic [NUM_CELLS-1:0] dropped;
+    logic [CCE_CNT_W:0] low_start;
+    logic [CCE_CNT_W:0] low_end;
+    logic [CCE_CNT_W:0] high_start;
+    logic [CCE_CNT_W:0] high_end;
+    dropped = '0;
+    for (int unsigned high = 1; high < NUM_CELLS; high++) begin
+      for (int unsigned low = 0; low < high; low++) begin
+        low_start = (CCE_CNT_W + 1)'({cells[low].base16, 4'b0000});
+        low_end = low_start + (CCE_CNT_W + 1)'(cells[low].num_cce);
+        high_start = (CCE_CNT_W + 1)'({cells[high].base16, 4'b0000});
+        high_end = high_start + (CCE_CNT_W + 1)'(cells[high].num_cce);
+        if ((cells[low].num_cce != '0) && (cells[high].num_cce != '0) &&
+            (low_start < high_end) && (high_start < low_end)) begin
+          dropped[high] = 1'b1;
+        end
+      end
+    end
+    return dropped;
+  endfunction
+
   // search-space descriptor
   typedef struct packed {
     logic valid;

@@ -59,7 +59,6 @@ module umt_regs
   localparam int unsigned WORD_W = 2;
   localparam int unsigned WORD_ADDR_W = AXIL_ADDR_W - 2;
   localparam int unsigned CELL_IDX_W = (NUM_CELLS > 1) ? $clog2(NUM_CELLS) : 1;
-  localparam int unsigned SPAN_W = CCE_CNT_W + 1;
 
   localparam logic [AXIL_DATA_W-1:0] BUILD_VALUE = {
     8'(NUM_CAND / 4), 8'(NUM_DESC), 8'(NUM_PE), 4'(NUM_CELLS / 2), 1'b0, 3'(NUM_ENGINES)
@@ -128,29 +127,6 @@ module umt_regs
       end
     end
     return win;
-  endfunction
-
-  // the higher cell of every overlapping pair of configured cells
-  function automatic logic [NUM_CELLS-1:0] overlapped_cells(coreset_t [NUM_CELLS-1:0] cells);
-    logic [NUM_CELLS-1:0] dropped;
-    logic [SPAN_W-1:0] low_start;
-    logic [SPAN_W-1:0] low_end;
-    logic [SPAN_W-1:0] high_start;
-    logic [SPAN_W-1:0] high_end;
-    dropped = '0;
-    for (int unsigned high = 1; high < NUM_CELLS; high++) begin
-      for (int unsigned low = 0; low < high; low++) begin
-        low_start = SPAN_W'({cells[low].base16, 4'b0000});
-        low_end = low_start + SPAN_W'(cells[low].num_cce);
-        high_start = SPAN_W'({cells[high].base16, 4'b0000});
-        high_end = high_start + SPAN_W'(cells[high].num_cce);
-        if ((cells[low].num_cce != '0) && (cells[high].num_cce != '0) &&
-            (low_start < high_end) && (high_start < low_end)) begin
-          dropped[high] = 1'b1;
-        end
-      end
-    end
-    return dropped;
   endfunction
 
   // front end

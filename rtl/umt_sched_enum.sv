@@ -228,6 +228,9 @@ module umt_sched_enum
 
   // stage 2: validation
   sched_pair_t check;
+  logic [NUM_CELLS-1:0] cell_overlap;
+
+  assign cell_overlap = overlapped_cells(dec_coreset_i);
 
   always_comb begin
     logic [3:0] cs_base16;
@@ -275,7 +278,7 @@ module umt_sched_enum
     check.cand_idx = s1_q.cand_idx;
     check.size_sel = s1_q.size_sel;
 
-    if (cell_ok && dec_coreset_i[s1_q.desc.cell_id[CELL_IDX_W-1:0]].overlap) begin
+    if (cell_ok && cell_overlap[s1_q.desc.cell_id[CELL_IDX_W-1:0]]) begin
       check.reason = SKIP_CELL_OVERLAP;
     end else if (!al_ok) begin
       check.reason = SKIP_AL_INVALID;
