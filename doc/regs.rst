@@ -157,3 +157,15 @@ ring configuration              ENABLE is 1 or busy is 1, or a RING_SIZE value i
 A refused write changes nothing else, and an armed commit stays armed. A write to a
 read-only register is ignored and returns OKAY. COMMIT and CORESET_COMMIT read back the
 target of the last accepted commit.
+
+Synthesis
+---------
+
+As one module, umt_regs_tables mapped to 125,670 cells in the large build, and the whole
+unit to 131,459 cells (``make synth-unit UNIT=umt_regs BUILD=large``). Because every
+kept module is mapped and laid out alone, each table copy is now a module of its own, and
+umt_regs_tables keeps only the copy selection and the read word. The worst path of that
+run was -37.7 ps from ``desc_idx_i`` to ``desc_o``, a path with no register in the unit
+and 600 ps of port delay at each end. In the block both ends are scheduler registers. The
+worst paths into the overlap flags of the CORESET shadow had +1,127 ps, and into the
+CELL_OVERLAP bit of ERR_STATUS +1,045 ps from a port.
