@@ -2,7 +2,7 @@ Register unit
 =============
 
 umt_regs holds every software-visible register and the search-space tables. It is built
-from four modules.
+from seven modules.
 
 ================ ======================================================================
 Module           Contents
@@ -10,8 +10,11 @@ Module           Contents
 umt_regs         CTRL, SLOT, the commit logic and role pointers, the CORESET shadow and
                  working set, screen settings, write checks and the read multiplexer
 umt_regs_axil    AXI4-Lite slave
-umt_regs_tables  the three copies of the descriptor, candidate, RNTI pool and RNTI set
-                 tables
+umt_regs_tables  copy selection, range checks and the table read word for the register
+                 port, around three instances of each table module
+umt_regs_desc    one copy of the descriptor table
+umt_regs_cand    one copy of the candidate table
+umt_regs_rnti    one copy of the RNTI pool and the RNTI set masks
 umt_regs_status  ERR_STATUS, ERR_FIRST, the counters, the interrupt and the ring
                  registers
 ================ ======================================================================
@@ -78,6 +81,25 @@ The active copy is read combinationally. ``desc_o`` and ``cand_o`` select the en
 each copy first and then the active copy, and read 0 for an index at or above the build's
 table size. ``rnti_set_o`` and ``rnti_pool_o`` present the whole active copy.
 
+CORESET overlap
+---------------
+
+The CORESET shadow carries one overlap flag per cell, which marks the higher cell of every
+pair of configured cells whose CCE ranges overlap (interface specification, section
+Overlapping cells). The flags are computed from the shadow registers and registered, so
+they follow a write one cycle late. A CORESET commit refuses register writes while it is
+armed, and a commit is applied no earlier than the cycle after it is accepted, so the flags
+have settled when the shadow is copied into the working set. The assertion
+``overlap_settled_when_armed`` checks this. The flags travel with the working set in
+``coreset_o`` and ``coreset_next_o``, where umt_llr_in reads them for the filling bank.
+The enumerator applies the same package function (``overlapped_cells``) to the decode
+bank's copy, so both judge the same register values.
+
+A register holds the tick for one cycle. In the cycle after the tick's cycle, any overlap
+flag set in the working set raises CELL_OVERLAP, so ERR_FIRST records the new counter
+value. The error is raised at every tick while the working set overlaps, whatever
+ENABLE holds.
+
 Outputs to the other units
 --------------------------
 
@@ -135,3 +157,15 @@ ring configuration              ENABLE is 1 or busy is 1, or a RING_SIZE value i
 A refused write changes nothing else, and an armed commit stays armed. A write to a
 read-only register is ignored and returns OKAY. COMMIT and CORESET_COMMIT read back the
 target of the last accepted commit.
+
+Synthesis
+---------
+
+As one module, umt_regs_tables mapped to 125,670 cells in the large build, and the whole
+unit to 131,459 cells (``make synth-unit UNIT=umt_regs BUILD=large``). Because every
+kept module is mapped and laid out alone, each table copy is now a module of its own, and
+umt_regs_tables keeps only the copy selection and the read word. The worst path of that
+run was -37.7 ps from ``desc_idx_i`` to ``desc_o``, a path with no register in the unit
+and 600 ps of port delay at each end. In the block both ends are scheduler registers. The
+worst paths into the overlap flags of the CORESET shadow had +1,127 ps, and into the
+CELL_OVERLAP bit of ERR_STATUS +1,045 ps from a port.

@@ -156,7 +156,8 @@ package umt_pkg;
     SKIP_EMPTY_SET = 4'd6,
     SKIP_LIST_FULL = 4'd7,
     SKIP_CLASS_BUDGET = 4'd8,
-    SKIP_AL_INVALID = 4'd9
+    SKIP_AL_INVALID = 4'd9,
+    SKIP_CELL_OVERLAP = 4'd10
   } skip_e;
 
   // where an aborted decode stood
@@ -180,9 +181,10 @@ package umt_pkg;
     ERR_ENUM_BUDGET = 4'd9,
     ERR_AXI_WRITE = 4'd10,
     ERR_OVERRUN = 4'd11,
-    ERR_ENUM_DEADLINE = 4'd12
+    ERR_ENUM_DEADLINE = 4'd12,
+    ERR_CELL_OVERLAP = 4'd13
   } err_e;
-  localparam int unsigned NUM_ERR = 13;
+  localparam int unsigned NUM_ERR = 14;
 
   // register and table map (byte addresses)
   localparam logic [AXIL_ADDR_W-1:0] REG_ID = 16'h0000;
@@ -229,7 +231,7 @@ package umt_pkg;
   typedef logic [RING_IDX_W-1:0] ring_idx_t;
   typedef logic [REG_WORD_W-1:0] reg_word_t;
 
-  // per-cell coreset registers, copied with the bank
+  // per-cell coreset registers and overlap drop flag, copied with the bank
   typedef struct packed {
     logic [3:0] base16;
     logic [CCE_CNT_W-1:0] num_cce;
@@ -238,7 +240,31 @@ package umt_pkg;
     logic [2:0] bundle_size;
     logic [2:0] il_size;
     logic [8:0] shift_index;
+    logic overlap;
   } coreset_t;
+
+  // the higher cell of every overlapping pair of configured cells
+  function automatic logic [NUM_CELLS-1:0] overlapped_cells(coreset_t [NUM_CELLS-1:0] cells);
+    logic [NUM_CELLS-1:0] dropped;
+    logic [CCE_CNT_W:0] low_start;
+    logic [CCE_CNT_W:0] low_end;
+    logic [CCE_CNT_W:0] high_start;
+    logic [CCE_CNT_W:0] high_end;
+    dropped = '0;
+    for (int unsigned high = 1; high < NUM_CELLS; high++) begin
+      for (int unsigned low = 0; low < high; low++) begin
+        low_start = (CCE_CNT_W + 1)'({cells[low].base16, 4'b0000});
+        low_end = low_start + (CCE_CNT_W + 1)'(cells[low].num_cce);
+        high_start = (CCE_CNT_W + 1)'({cells[high].base16, 4'b0000});
+        high_end = high_start + (CCE_CNT_W + 1)'(cells[high].num_cce);
+        if ((cells[low].num_cce != '0) && (cells[high].num_cce != '0) &&
+            (low_start < high_end) && (high_start < low_end)) begin
+          dropped[high] = 1'b1;
+        end
+      end
+    end
+    return dropped;
+  endfunction
 
   // search-space descriptor
   typedef struct packed {

@@ -249,6 +249,32 @@ module umt_regs
   assign cs_apply = slot_tick_i && cs_armed_q && (slot_post == cs_target_q);
   assign cs_armed_post = cs_armed_q && !cs_apply;
 
+  // the shadow's overlap flags lag its ranges by a cycle, which is safe because the shadow
+  // cannot change while a CORESET commit is armed
+  logic [NUM_CELLS-1:0] cs_overlap;
+  logic tick_q;
+  logic [NUM_CELLS-1:0] work_overlap;
+  logic err_overlap;
+
+  assign cs_overlap = overlapped_cells(cs_shadow_q);
+
+  // raised in the cycle after the tick, so ERR_FIRST records the slot that fills the bank
+  always_comb begin
+    for (int unsigned cell_index = 0; cell_index < NUM_CELLS; cell_index++) begin
+      work_overlap[cell_index] = cs_work_q[cell_index].overlap;
+    end
+  end
+
+  assign err_overlap = tick_q && (work_overlap != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tick_q <= 1'b0;
+    end else begin
+      tick_q <= slot_tick_i;
+    end
+  end
+
   // write decode
   window_t wr_win;
   logic wr_ok;
@@ -305,7 +331,10 @@ module umt_regs
   logic [AXIL_DATA_W-1:0] status_rd_data;
   logic [NUM_ERR-1:0] err_new;
 
-  assign err_new = err_set_i | err_local;
+  always_comb begin
+    err_new = err_set_i | err_local;
+    err_new[ERR_CELL_OVERLAP] = err_new[ERR_CELL_OVERLAP] || err_overlap;
+  end
 
   umt_regs_status u_status (
       .clk_i(clk_i),
@@ -405,6 +434,9 @@ module umt_regs
     late_valid_d = late_valid_q;
     late_slot_d = late_slot_q;
     cs_shadow_d = cs_shadow_q;
+    for (int unsigned cell_index = 0; cell_index < NUM_CELLS; cell_index++) begin
+      cs_shadow_d[cell_index].overlap = cs_overlap[cell_index];
+    end
     cs_work_d = cs_apply ? cs_shadow_q : cs_work_q;
     cs_armed_d = cs_armed_post;
     cs_target_d = cs_target_q;
@@ -548,6 +580,10 @@ module umt_regs
 
   assign rd_coreset = cs_shadow_q[rd_win.index[CELL_IDX_W-1:0]];
 
+  // the drop flag is not a register field
+  logic unused_overlap;
+  assign unused_overlap = rd_coreset.overlap;
+
   always_comb begin
     rd_data  = '0;
     rd_error = 1'b0;
@@ -616,7 +652,15 @@ module umt_regs
 
   // table roles and commit state
   slot_t cs_lead_q;
+  logic [NUM_CELLS-1:0] shadow_overlap;
+
   assign cs_lead_q = cs_target_q - slot_q;
+
+  always_comb begin
+    for (int unsigned cell_index = 0; cell_index < NUM_CELLS; cell_index++) begin
+      shadow_overlap[cell_index] = cs_shadow_q[cell_index].overlap;
+    end
+  end
 
   `UMT_ASSERT(
       copy_roles_distinct,
@@ -628,6 +672,7 @@ module umt_regs
   `UMT_ASSERT(armed_target_reachable,
               commit_armed_q |-> (commit_target_q == (commit_late_q ? slot_q : slot_q + 1'b1)))
   `UMT_ASSERT(coreset_target_ahead, cs_armed_q |-> (cs_lead_q != '0) && !cs_lead_q[SLOT_W-1])
+  `UMT_ASSERT(overlap_settled_when_armed, cs_armed_q |-> (shadow_overlap == cs_overlap))
   `UMT_ASSERT(table_we_not_armed, table_we |-> !armed_post)
   // protection bits are ignored, and only checked for unknown values
   `UMT_ASSERT(awprot_known, s_axil_awvalid_i |-> !$isunknown(s_axil_awprot_i))
@@ -640,5 +685,6 @@ module umt_regs
   `UMT_COVER(pending_and_early, slot_tick_i && pend_valid_q && commit_armed_q)
   `UMT_COVER(table_refused, err_local[ERR_TABLE_WR_ARMED])
   `UMT_COVER(coreset_applied, cs_apply)
+  `UMT_COVER(cell_overlap_raised, err_overlap)
 
 endmodule
