@@ -89,7 +89,8 @@ Slot prediction
 ``umt_model::predict`` builds the decode bank from the cells' streamed LLRs, walks the
 descriptors in the scheduler's order, validates each (candidate, size) pair in the
 interface specification's check order, merges pairs with the same cell, first CCE, AL,
-size and scrambling init, and decodes every unique decode. The result is a
+size and scrambling init, and decodes every unique decode. A CORESET DURATION of 0 is mapped as one
+symbol. The result is a
 ``umt_model_slot`` holding the SKIP records in enumeration order, the unique decodes
 with their DCI and DTX records, the pair and merge counts and the flags. Sequence
 numbers are left at 0 because the writer assigns them.
@@ -171,8 +172,8 @@ Tests
 Tests are selected with ``+UMT_TEST``, take their seed from ``+UMT_SEED`` and read the
 case files from ``+UMT_CASES``. Each prints one line, ``TEST <name> PASSED`` or
 ``TEST <name> FAILED: <reason>``. The tests below are in ``umt_tests``, and a name that
-it does not know is passed to ``umt_dir_tests``, then to ``umt_corner_tests`` and then to
-``umt_acc_tests``.
+it does not know is passed to ``umt_dir_tests``, then to ``umt_corner_tests``, to
+``umt_edge_tests`` and then to ``umt_acc_tests``.
 
 =================== ======================================================================
 Test                Stimulus
@@ -866,8 +867,9 @@ Code Name                 Tests                   Response or record also checke
                                                   2 x NUM_CAND
 10   AXI_WRITE            error_codes,            RING_ERR_IDX valid and cleared with the
                           write_error             bit, a record lost to firmware
-11   OVERRUN              error_codes, overrun    OVERRUN_COUNT, SLOT_END overrun fields
-                                                  against the missing slot numbers
+11   OVERRUN              error_codes, overrun,   OVERRUN_COUNT, SLOT_END overrun fields
+                          overrun_at_close        against the missing slot numbers, a tick
+                                                  in the cycle of the last SLOT_END queued
 12   ENUM_DEADLINE        deadline_in_enum        SLOT_END with the ENUM_DEADLINE flag, the
                                                   pairs cut off give no record
 ==== ==================== ======================= =======================================
@@ -875,6 +877,78 @@ Code Name                 Tests                   Response or record also checke
 commit_races, coreset_commit, stream_framing, write_error and overrun check the bit and
 ERR_FIRST but not the interrupt. The SKIP, DTX, DCI and SLOT_END records of every slot
 are compared with the reference model by the scoreboard.
+
+Edge tests
+----------
+
+The class ``umt_edge_tests`` extends ``umt_corner_tests`` and holds the tests aimed at
+single cycles of the scheduler and at the CORESET registers.
+
+================== ====================================================================
+Test               Stimulus and checks
+================== ====================================================================
+overrun_at_close   a tick swept over every cycle around the queueing of the last
+                   SLOT_END of a closing slot past its deadline, see Overrun at the
+                   close
+skip_store_full    three slots behind a stalled write port, so that the SKIP records of
+                   two slots fill the skip store, see SKIP records held back
+coreset_duration0  the coreset_shape2 and coreset_shape3 cases (one symbol, interleaved,
+                   L = 2 and L = 6), each in a slot with DURATION 0 and then in a slot
+                   with DURATION 1. CORESET_CFG1 must read back 0, every DCI that the
+                   floating-point reference decoded must come back in both slots, and
+                   both slots must give the same records
+================== ====================================================================
+
+Overrun at the close
+~~~~~~~~~~~~~~~~~~~~
+
+The memory model holds AWREADY and WREADY low while slots without tables are ticked 300
+cycles apart, until OVERRUN_COUNT is no longer 0. Both slot contexts then hold a slot
+past its deadline that cannot queue its SLOT_END. The port is released, with both ready
+signals always high and a fixed write response delay, and ``slot_tick_i`` follows k
+cycles later. The test's own firmware reads the records. A first tick 1,500 cycles
+after the release calibrates the sweep: the last SLOT_END before the tick is written
+after it was queued, so k runs from 0 to two cycles past that write. At every k the test
+checks the SLOT_END records (NO_TABLES, no other record, overrun fields against the
+missing slot numbers), OVERRUN_COUNT against the overrun fields, and the OVERRUN error
+with its interrupt, and it finds where the tick's overrun went:
+
+* into a SLOT_END queued after the tick, when the slot that the tick would start is
+  missing and the SLOT_END records before it count one overrun more than OVERRUN_COUNT
+  held before the release;
+* into the following SLOT_END, the rule for an overrun counted in the cycle in which a
+  SLOT_END is queued, when the slot is missing and the SLOT_END of the next slot
+  carries it;
+* nowhere, when the slot is decoded.
+
+The outcomes must come in this order as k grows, k = 0 must be overrun, the last k must
+start a slot, and exactly one k must give the second outcome.
+
+SKIP records held back
+~~~~~~~~~~~~~~~~~~~~~~
+
+The scheduler holds back a pair while it has no room for a SKIP record (interface
+specification, section Scheduling). The scheduler chapter gives the skip store 4 x
+NUM_CAND entries, which two slots can just fill, because a slot enumerates at most 2 x
+NUM_CAND pairs. The test fills it with the write port stalled (AWREADY and WREADY low)
+from before the first of three slots:
+
+* a fill slot of ten AL1 decodes with DTX reporting and one pair on a CCE that is never
+  streamed. Its verdict records take the record writer's buffer of eight and part of
+  the engine record FIFOs, and its SKIP and SLOT_END records the scheduler's record
+  FIFO of two, so the slot closes and the next slot's records cannot leave the store;
+* a slot of 2 x NUM_CAND pairs on a cell that streams nothing, every pair skipped as
+  CCE_MISSING;
+* a last slot of 2 x NUM_CAND pairs, enumerated while the second slot's records are held.
+
+The port is released 4 x NUM_CAND + 600 cycles after the last slot starts, and the slots
+must then close. The test runs two rounds. In the first the last slot skips every pair,
+and in the second its last pair in walk order is a decode on another cell. The
+scoreboard compares every SKIP record in enumeration order and every SLOT_END with the
+model, and the order checker checks the record order. The test requires 4 x NUM_CAND + 1
+SKIP records in the first round and 4 x NUM_CAND in the second, one job for the decode
+and no error. It prints whether the job of the last pair was accepted only after the
+release, which would show that pair held back.
 
 Slot throughput and decode time
 -------------------------------

@@ -215,7 +215,8 @@ class umt_scl_model;
   // global REG addresses (global CCE x 6 + REG slot) in the candidate's mapping order
   static function void candidate_regs(input umt_pkg::coreset_t coreset, input int unsigned first_cce,
                                       input umt_pkg::al_e al, output int unsigned reg_addr[$]);
-    int unsigned duration = coreset.duration;
+    // the register map takes a DURATION of 0 as one symbol
+    int unsigned duration = (coreset.duration == 0) ? 1 : coreset.duration;
     int unsigned bundle = coreset.interleaved ? coreset.bundle_size : 6;
     int unsigned per_cce = 6 / bundle;
     int unsigned reg_index[$];

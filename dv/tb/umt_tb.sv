@@ -10,6 +10,7 @@
 `include "umt_env.svh"
 `include "umt_dir_tests.svh"
 `include "umt_corner_tests.svh"
+`include "umt_edge_tests.svh"
 `include "umt_acc_tests.svh"
 `include "umt_merge_tests.svh"
 `include "umt_encoder.svh"

@@ -1,0 +1,431 @@
+`ifndef UMT_EDGE_TESTS_SVH
+`define UMT_EDGE_TESTS_SVH
+
+class umt_edge_tests extends umt_corner_tests;
+  // where the overrun of a tick near the close of the last closing slot went
+  localparam int OVERRUN_EARLY = 0;
+  localparam int OVERRUN_FOLLOWING = 1;
+  localparam int OVERRUN_NONE = 2;
+
+  localparam int unsigned EDGE_SLOT_CYCLES = 20000;
+
+  // sweep points of overrun_at_close, kept across waits
+  int unsigned sweep_offset[$];
+  int sweep_outcome[$];
+
+  function new(umt_env environment);
+    super.new(environment);
+  endfunction
+
+  task automatic run(input string name, output bit known, output bit test_failed,
+                     output string test_reason);
+    super.run("", known, test_failed, test_reason);
+    known = 1'b1;
+    failed = 1'b0;
+    reason = "";
+    case (name)
+      "overrun_at_close": overrun_at_close();
+      "skip_store_full": skip_store_full();
+      "coreset_duration0": coreset_duration0();
+      default: known = 1'b0;
+    endcase
+    if (known && !failed && ring_errors != 0) fail(ring_first_error);
+    test_failed = failed;
+    test_reason = reason;
+  endtask
+
+  static function int unsigned slot_after(int unsigned slot, int unsigned count);
+    return (slot + count) % (1 << umt_pkg::SLOT_W);
+  endfunction
+
+  // overrun at the close
+
+  // slots without tables tick with the write port stalled until one is overrun; the port
+  // is released and offset cycles later a tick comes while the last closing slot queues its
+  // SLOT_END, before it or after it
+  task automatic overrun_point(input int unsigned offset, output int outcome,
+                               output longint unsigned last_close);
+    logic [31:0] value;
+    int unsigned ticks = 0;
+    int unsigned counted;
+    int unsigned target;
+    int unsigned first;
+    int unsigned slot_ends;
+    int unsigned overruns;
+    int unsigned early = 0;
+    int unsigned following = 0;
+    bit target_seen = 1'b0;
+    bit following_seen = 1'b0;
+    longint unsigned tick_at;
+    string what = $sformatf("tick %0d cycles after the release", offset);
+
+    outcome = -1;
+    last_close = 0;
+    wait_cycles(200);
+    fw_consume();
+    got.delete();
+    got_resp.delete();
+    got_index.delete();
+    port_rec.delete();
+    port_rec_cycle.delete();
+    first = env.seq.hw_slot;
+    env.mem.stall = 1'b1;
+    value = 0;
+    while (value == 0 && ticks < 40) begin
+      wait_ticks_apart(300);
+      tick_slot();
+      ticks++;
+      wait_cycles(100);
+      rd(umt_pkg::REG_OVERRUN_COUNT, value);
+    end
+    if (value == 0) begin
+      fail($sformatf("%s: OVERRUN_COUNT still 0 after %0d ticks with the port stalled", what, ticks));
+      env.mem.stall = 1'b0;
+      return;
+    end
+    counted = value;
+
+    // the tick that follows the release starts the slot the counter names, unless overrun
+    target = env.seq.hw_slot;
+    wait_cycles(50);
+    env.mem.stall = 1'b0;
+    repeat (offset) @(posedge sif.clk);
+    sif.slot_tick <= 1'b1;
+    @(posedge sif.clk);
+    sif.slot_tick <= 1'b0;
+    count_tick();
+    wait_cycles(4);
+    tick_at = port_tick;
+
+    // one more slot, whose SLOT_END takes an overrun counted with the last close
+    wait_ticks_apart(3000);
+    tick_slot();
+    wait_cycles(400);
+    fw_consume();
+    check_got(0, 1'b0, int'(first), slot_ends, overruns);
+    rd(umt_pkg::REG_OVERRUN_COUNT, value);
+    if (value != overruns)
+      fail($sformatf("%s: OVERRUN_COUNT %0d, SLOT_END records report %0d", what, value, overruns));
+
+    foreach (got[i]) begin
+      umt_pkg::rec_hdr_t hdr = header(got[i]);
+      umt_pkg::rec_slot_end_t slot_end = umt_pkg::rec_slot_end_t'(got[i]);
+      int unsigned distance = (int'(hdr.slot) - int'(target) + 65536) % 65536;
+      if (hdr.rec_type != umt_pkg::REC_SLOT_END) continue;
+      if (distance == 0) begin
+        target_seen = 1'b1;
+        if (slot_end.overrun != 0)
+          fail($sformatf("%s: %s", what, umt_scoreboard::describe(got[i])));
+      end else if (distance == 1) begin
+        following_seen = 1'b1;
+        following = slot_end.overrun;
+      end else if (distance < 32768) begin
+        fail($sformatf("%s: SLOT_END of a slot after the last tick: %s", what,
+                       umt_scoreboard::describe(got[i])));
+      end else begin
+        early += slot_end.overrun;
+      end
+    end
+
+    // the write of the last SLOT_END before the tick, counted back from the tick
+    foreach (port_rec[i]) begin
+      umt_pkg::rec_hdr_t hdr = header(port_rec[i]);
+      int unsigned distance = (int'(hdr.slot) - int'(target) + 65536) % 65536;
+      if (hdr.rec_type == umt_pkg::REC_SLOT_END && distance >= 32768 && port_rec_cycle[i] > last_close)
+        last_close = port_rec_cycle[i];
+    end
+    last_close = (last_close + offset + 1 > tick_at) ? last_close + offset + 1 - tick_at : 0;
+
+    if (!following_seen) fail($sformatf("%s: no SLOT_END of slot %0d", what, slot_after(target, 1)));
+    else if (target_seen && following == 0 && early == counted) outcome = OVERRUN_NONE;
+    else if (!target_seen && following == 1 && early == counted) outcome = OVERRUN_FOLLOWING;
+    else if (!target_seen && following == 0 && early == counted + 1) outcome = OVERRUN_EARLY;
+    else
+      fail($sformatf("%s: slot %0d %0s, %0d overruns before it with %0d counted, %0d in the next SLOT_END",
+                     what, target, target_seen ? "decoded" : "not decoded", early, counted, following));
+    expect_error(umt_pkg::ERR_OVERRUN, what);
+    wr_expect(umt_pkg::REG_OVERRUN_COUNT, 0, 0, "OVERRUN_COUNT clear");
+  endtask
+
+  task automatic overrun_at_close();
+    longint unsigned last_close;
+    int outcome;
+    int unsigned span;
+    int previous = OVERRUN_EARLY;
+    int unsigned following = 0;
+
+    env.seq.irq_enable = 3'b100;
+    env.mem.aw_ready_percent = 100;
+    env.mem.w_ready_percent = 100;
+    env.mem.min_resp_delay = 2;
+    env.mem.max_resp_delay = 2;
+    env.fw_hold = 1'b1;
+    bring_up(8);
+    issue_slots = 1'b0;
+    ring_check = 1'b1;
+    wait_ticks_apart(300);
+    tick_slot();
+    wait_cycles(400);
+    fw_consume();
+    expect_error(-1, "after bring-up");
+
+    // a tick long after the release gives the write of the last SLOT_END, which bounds the
+    // cycle in which it was queued
+    overrun_point(1500, outcome, last_close);
+    if (failed) return;
+    if (outcome != OVERRUN_NONE) fail("a tick 1,500 cycles after the release was overrun");
+    span = int'(last_close) + 2;
+    $display("overrun_at_close: last SLOT_END written %0d cycles after the release", last_close);
+    if (span > 400) fail($sformatf("last SLOT_END written %0d cycles after the release", last_close));
+    if (failed) return;
+
+    for (int unsigned offset = 0; offset <= span; offset++) begin
+      overrun_point(offset, outcome, last_close);
+      if (failed) return;
+      sweep_offset.push_back(offset);
+      sweep_outcome.push_back(outcome);
+    end
+
+    // the overrun goes into a SLOT_END queued after the tick, then into the following one
+    // for a tick in the cycle of the last queue, then no slot is lost
+    for (int n = 0; n < sweep_outcome.size(); n++) begin
+      $display("overrun_at_close: tick %0d cycles after the release: %0s", sweep_offset[n],
+               (sweep_outcome[n] == OVERRUN_EARLY) ? "overrun in the closing SLOT_END" :
+               (sweep_outcome[n] == OVERRUN_FOLLOWING) ? "overrun in the following SLOT_END" :
+               "slot decoded");
+      if (sweep_outcome[n] < previous)
+        fail($sformatf("tick %0d cycles after the release: outcome %0d after %0d", sweep_offset[n],
+                       sweep_outcome[n], previous));
+      if (sweep_outcome[n] == OVERRUN_FOLLOWING) following++;
+      previous = sweep_outcome[n];
+    end
+    if (sweep_outcome[0] != OVERRUN_EARLY) fail("the tick in the release cycle was not overrun");
+    if (sweep_outcome[sweep_outcome.size()-1] != OVERRUN_NONE)
+      fail("the tick after the last SLOT_END was written was overrun");
+    if (following == 0) fail("no tick met the cycle in which the last closing slot queued its SLOT_END");
+    if (following > 1) fail($sformatf("%0d tick cycles put the overrun into the following SLOT_END", following));
+    ring_check = 1'b0;
+    env.fw_hold = 1'b0;
+  endtask
+
+  // SKIP records held in the skip store
+
+  // one cell of sixteen CCEs, candidate i on CCE i mod 16 at AL1
+  static function umt_slot_txn store_tables();
+    umt_slot_txn txn = new();
+    txn.pool[0] = '{valid: 1'b1, value: 16'h5A5A};
+    txn.pool[3] = '{valid: 1'b1, value: 16'h0C0C};
+    txn.rnti_set[0] = 16'h0009;
+    for (int i = 0; i < umt_pkg::NUM_CAND; i++)
+      txn.cand[i] = '{first_cce: umt_pkg::CCE_W'(i % 16), al: umt_pkg::AL1};
+    for (int d = 0; d < 3; d++) begin
+      txn.desc[d].rnti_set = 0;
+      txn.desc[d].dci_size0 = 8'd20;
+      txn.desc[d].dci_size1 = 8'd30;
+      txn.desc[d].cinit = 31'h0000_2B67;
+    end
+    return txn;
+  endfunction
+
+  // three slots behind the stalled port: the fill slot, a slot of 2 x NUM_CAND skipped
+  // pairs whose records cannot leave the skip store, and the last slot, enumerated while
+  // they are held; with a decode, the last pair of the walk shows whether it was held
+  task automatic store_round(umt_slot_txn fill, umt_slot_txn skips, umt_slot_txn last,
+                             bit last_decodes);
+    umt_job_entry_t jobs[$];
+    byte values[$];
+    int unsigned skips_before = env.scoreboard.skips_matched;
+    int unsigned last_slot;
+    int unsigned expected_skips;
+    bit held;
+
+    expected_skips = 1 + 4 * umt_pkg::NUM_CAND - (last_decodes ? 1 : 0);
+    settle();
+    env.mem.stall = 1'b1;
+    late_tables(fill, 1'b0);
+    noise(values, 12);
+    send_cell(1, values);
+    wait_ticks_apart(2000);
+    tick_slot();
+    late_tables(skips, 1'b0);
+    wait_ticks_apart(EDGE_SLOT_CYCLES);
+    tick_slot();
+    late_tables(last, 1'b0);
+    values.delete();
+    noise(values, 16);
+    send_cell(1, values);
+    wait_ticks_apart(EDGE_SLOT_CYCLES);
+    last_slot = filling.slot;
+    tick_slot();
+
+    // without a hold the last pair is walked in cycle T + 2 x NUM_CAND + 8 and its job
+    // follows a few cycles after the end of the enumeration
+    wait_cycles(4 * umt_pkg::NUM_CAND + 600);
+    umt_job_log::select(last_slot, jobs);
+    held = jobs.size() == 0;
+    env.mem.stall = 1'b0;
+    if (last_decodes)
+      $display("skip_store_full: last pair of slot %0d %0s until the port was released", last_slot,
+               held ? "held" : "not held");
+    wait_ticks_apart(EDGE_SLOT_CYCLES);
+    tick_slot();
+    settle();
+    umt_job_log::select(last_slot, jobs);
+    if (jobs.size() != (last_decodes ? 1 : 0))
+      fail($sformatf("slot %0d: %0d jobs", last_slot, jobs.size()));
+    if (env.scoreboard.skips_matched - skips_before != expected_skips)
+      fail($sformatf("slot %0d and the two before it: %0d SKIP records matched, expected %0d",
+                     last_slot, env.scoreboard.skips_matched - skips_before, expected_skips));
+    expect_error(-1, $sformatf("SKIP records of slot %0d held behind the stalled port", last_slot));
+  endtask
+
+  task automatic skip_store_full();
+    umt_pkg::coreset_t cells[umt_pkg::NUM_CELLS];
+    umt_slot_txn fill = store_tables();
+    umt_slot_txn skips = store_tables();
+    umt_slot_txn last = store_tables();
+
+    // ten decodes on cell 1 fill the writer's buffer and part of the engine record FIFOs,
+    // and a pair on a CCE that never arrives leaves a SKIP record and SLOT_END in the
+    // scheduler's record FIFO
+    fill.desc[0].valid = 1'b1;
+    fill.desc[0].cell_id = 1;
+    fill.desc[0].cand_count = 11;
+    fill.cand[10].first_cce = 8'd12;
+
+    // 2 x NUM_CAND pairs on cell 0, which streams nothing
+    skips.desc[0].valid = 1'b1;
+    skips.desc[0].two_sizes = 1'b1;
+    skips.desc[0].cand_count = umt_pkg::CAND_CNT_W'(umt_pkg::NUM_CAND);
+
+    // 2 x NUM_CAND - 1 skipped pairs, then a decode on cell 1 as the last pair of the walk
+    last.desc[0].valid = 1'b1;
+    last.desc[0].two_sizes = 1'b1;
+    last.desc[0].cand_count = umt_pkg::CAND_CNT_W'(umt_pkg::NUM_CAND - 1);
+    last.desc[1].valid = 1'b1;
+    last.desc[1].cand_first = umt_pkg::CAND_W'(umt_pkg::NUM_CAND - 1);
+    last.desc[1].cand_count = 1;
+    last.desc[2] = last.desc[1];
+    last.desc[2].cell_id = 1;
+
+    env.seq.irq_enable = 3'b100;
+    env.mem.aw_ready_percent = 100;
+    env.mem.w_ready_percent = 100;
+    env.mem.min_resp_delay = 0;
+    env.mem.max_resp_delay = 4;
+    env.fw_min_delay = 20;
+    env.fw_max_delay = 200;
+    env.fw_max_batch = 256;
+    bring_up(11);
+    issue_slots = 1'b1;
+    foreach (cells[c]) cells[c] = '0;
+    cells[0] = plain_coreset(0, 16);
+    cells[1] = plain_coreset(1, 16);
+    write_coresets(cells);
+    commit_coresets(cells, env.seq.hw_slot + 1);
+    wait_ticks_apart(300);
+    tick_slot();
+    settle();
+    expect_error(-1, "after bring-up");
+
+    // the last slot skips every pair, then it ends in a decode
+    store_round(fill, skips, skips, 1'b0);
+    store_round(fill, skips, last, 1'b1);
+  endtask
+
+  // CORESET DURATION 0
+
+  task automatic coreset_duration0();
+    string shapes[2] = '{"coreset_shape2", "coreset_shape3"};
+    int unsigned found_before;
+
+    env.seq.irq_enable = 3'b100;
+    env.scoreboard.keep_records = 1'b1;
+    bring_up(6);
+    issue_slots = 1'b1;
+    wait_ticks_apart(300);
+    tick_slot();
+    foreach (shapes[s]) begin
+      umt_slot_txn base = load_case(shapes[s]);
+      umt_pkg::coreset_t zero[umt_pkg::NUM_CELLS];
+      int unsigned slot_zero;
+      int unsigned slot_one;
+      int unsigned expected_found = 0;
+      if (base == null) return;
+      if (base.coreset[0].duration != 1) begin
+        fail($sformatf("%s is not a one-symbol CORESET", shapes[s]));
+        return;
+      end
+      foreach (base.tx[t]) if (base.tx[t].ref_ok) expected_found++;
+      found_before = env.scoreboard.tx_found;
+
+      // the same case with DURATION 0, then with DURATION 1
+      zero = base.coreset;
+      zero[0].duration = 2'd0;
+      write_coresets(zero);
+      rd_expect(16'(umt_pkg::CORESET_BASE + 4), umt_slot_seq::coreset_cfg1(zero[0]), CORESET1_MASK,
+                "CORESET_CFG1 with DURATION 0");
+      commit_coresets(zero, env.seq.hw_slot + 1);
+      wait_ticks_apart(300);
+      tick_slot();
+      slot_zero = filling.slot;
+      late_tables(base);
+      send_case(base);
+      write_coresets(base.coreset);
+      commit_coresets(base.coreset, env.seq.hw_slot + 1);
+      wait_ticks_apart(EDGE_SLOT_CYCLES);
+      tick_slot();
+      slot_one = filling.slot;
+      late_tables(base);
+      send_case(base);
+      wait_ticks_apart(EDGE_SLOT_CYCLES);
+      tick_slot();
+      wait_ticks_apart(EDGE_SLOT_CYCLES);
+      tick_slot();
+      settle();
+      if (failed) return;
+
+      if (env.scoreboard.tx_found - found_before < 2 * expected_found)
+        fail($sformatf("%s: %0d of the %0d DCIs sent twice found", shapes[s],
+                       env.scoreboard.tx_found - found_before, 2 * expected_found));
+      same_records(slot_zero, slot_one, shapes[s]);
+      expect_error(-1, {shapes[s], " with DURATION 0"});
+    end
+    env.scoreboard.keep_records = 1'b0;
+  endtask
+
+  // two slots gave the same records apart from slot and sequence numbers, verdicts in any
+  // order
+  function void same_records(int unsigned first, int unsigned second, string what);
+    umt_pkg::rec_t left[$];
+    umt_pkg::rec_t right[$];
+    bit used[int];
+    if (!env.scoreboard.kept.exists(first) || !env.scoreboard.kept.exists(second)) begin
+      fail($sformatf("%s: records of slot %0d or %0d not kept", what, first, second));
+      return;
+    end
+    left = env.scoreboard.kept[first];
+    right = env.scoreboard.kept[second];
+    foreach (left[i]) left[i] = plain_record(left[i]);
+    foreach (right[i]) right[i] = plain_record(right[i]);
+    if (left.size() != right.size())
+      fail($sformatf("%s: %0d records with DURATION 0, %0d with DURATION 1", what, left.size(),
+                     right.size()));
+    foreach (left[i]) begin
+      int match = -1;
+      foreach (right[j]) if (match < 0 && !used.exists(j) && right[j] == left[i]) match = j;
+      if (match < 0) fail($sformatf("%s: with DURATION 0 only: %s", what, umt_scoreboard::describe(left[i])));
+      else used[match] = 1'b1;
+    end
+  endfunction
+
+  static function umt_pkg::rec_t plain_record(umt_pkg::rec_t rec);
+    umt_pkg::rec_hdr_t hdr = rec[$bits(umt_pkg::rec_hdr_t)-1:0];
+    hdr.seq = '0;
+    hdr.slot = '0;
+    rec[$bits(umt_pkg::rec_hdr_t)-1:0] = hdr;
+    return rec;
+  endfunction
+endclass
+
+`endif
