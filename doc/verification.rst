@@ -89,7 +89,10 @@ Slot prediction
 ``umt_model::predict`` builds the decode bank from the cells' streamed LLRs, walks the
 descriptors in the scheduler's order, validates each (candidate, size) pair in the
 interface specification's check order, merges pairs with the same cell, first CCE, AL,
-size and scrambling init, and decodes every unique decode. A CORESET DURATION of 0 is mapped as one
+size and scrambling init, and decodes every unique decode. Cells are dropped as the interface
+specification's section Overlapping cells states, judged on the slot's CORESET set. A
+dropped cell's stream is left out of the decode bank, and every pair of it is skipped
+with CELL_OVERLAP before any other check. A CORESET DURATION of 0 is mapped as one
 symbol. The result is a
 ``umt_model_slot`` holding the SKIP records in enumeration order, the unique decodes
 with their DCI and DTX records, the pair and merge counts and the flags. Sequence
@@ -839,7 +842,9 @@ enabled, and that both clear again with ERR_STATUS. The slot in ERR_FIRST is che
 where the rule fixes it: the counter value of the register write for codes 0 to 4 and 6,
 and the slot number plus one for codes 7 to 9, which enumeration raises after the tick
 that starts the slot's decode, and for code 12, which the deadline raises in its tick's
-cycle, before the counter moves on. Codes 5, 10 and 11 are checked without the slot.
+cycle, before the counter moves on. For code 13 it is the counter value after the tick
+that copies the overlapping CORESET set, the slot whose LLRs fill the bank. Codes 5, 10
+and 11 are checked without the slot.
 
 ==== ==================== ======================= =======================================
 Code Name                 Tests                   Response or record also checked
@@ -872,6 +877,9 @@ Code Name                 Tests                   Response or record also checke
                                                   in the cycle of the last SLOT_END queued
 12   ENUM_DEADLINE        deadline_in_enum        SLOT_END with the ENUM_DEADLINE flag, the
                                                   pairs cut off give no record
+13   CELL_OVERLAP         cell_overlap            raised again at the next overlapping
+                                                  tick, SKIP records with reason 10, no
+                                                  STREAM_RANGE
 ==== ==================== ======================= =======================================
 
 commit_races, coreset_commit, stream_framing, write_error and overrun check the bit and
@@ -882,7 +890,7 @@ Edge tests
 ----------
 
 The class ``umt_edge_tests`` extends ``umt_corner_tests`` and holds the tests aimed at
-single cycles of the scheduler and at the CORESET registers.
+single cycles of the scheduler and at rules of the CORESET set.
 
 ================== ====================================================================
 Test               Stimulus and checks
@@ -897,6 +905,8 @@ coreset_duration0  the coreset_shape2 and coreset_shape3 cases (one symbol, inte
                    with DURATION 1. CORESET_CFG1 must read back 0, every DCI that the
                    floating-point reference decoded must come back in both slots, and
                    both slots must give the same records
+cell_overlap       overlapping cells in two slots between a slot of one cell and a slot
+                   with every cell apart, see Overlapping cells
 ================== ====================================================================
 
 Overrun at the close
@@ -949,6 +959,31 @@ model, and the order checker checks the record order. The test requires 4 x NUM_
 SKIP records in the first round and 4 x NUM_CAND in the second, one job for the decode
 and no error. It prints whether the job of the last pair was accepted only after the
 release, which would show that pair held back.
+
+Overlapping cells
+~~~~~~~~~~~~~~~~~
+
+cell_overlap takes the CSS case, one cell of 16 CCEs at global CCE 0, and copies its
+descriptors onto cell 1 and, in the large build, cell 2. It runs four slots:
+
+1. the case on cell 0 alone, the reference;
+2. two slots in which cell 1 covers global CCEs 0 to 31 and cell 2 covers 16 to 31,
+   which meets cell 1 but not cell 0. Cell 0 streams the case first and every other cell
+   streams noise after it, which would overwrite cell 0's CCEs if it were kept;
+3. a slot with cell c at global CCE 16 c, every cell streaming the case.
+
+The test requires the CELL_OVERLAP error, with ERR_FIRST naming the slot whose LLRs fill
+the bank and with the error interrupt, after each tick into the overlapping set, and no
+error after the tick into the set without overlap, so the discarded blocks set no
+STREAM_RANGE. In both overlapping slots the verdict records of cell 0 must equal those
+of the reference slot, every SKIP record must name a dropped cell with reason
+CELL_OVERLAP, one for each pair of the dropped cells, no other record may name a dropped
+cell, and SLOT_END must count those pairs in SKIPS and PAIRS with no flag. Cell 2 is
+dropped although the lower cell of its pair is dropped too. In the last slot every cell
+must report every DCI that the floating-point reference decoded, with as many verdict
+records as cell 0 alone. The scoreboard compares every record with the model. Against
+the RTL of this revision, which does not drop overlapping cells, cell_overlap fails
+(known issues).
 
 Slot throughput and decode time
 -------------------------------

@@ -127,7 +127,26 @@ class umt_model;
     return (16 * int'(coreset.base16) + cce) % umt_pkg::BANK_CCES;
   endfunction
 
+  // cells dropped for the bank: the higher cell of every pair of configured cells whose
+  // global CCE ranges meet, ranges taken without wrapping at the bank's end
+  static function void dropped_cells(umt_slot_txn txn, output bit dropped[umt_pkg::NUM_CELLS]);
+    foreach (dropped[c]) dropped[c] = 1'b0;
+    for (int unsigned high = 1; high < umt_pkg::NUM_CELLS; high++) begin
+      int unsigned high_first = 16 * int'(txn.coreset[high].base16);
+      int unsigned high_end = high_first + int'(txn.coreset[high].num_cce);
+      if (txn.coreset[high].num_cce == 0) continue;
+      for (int unsigned low = 0; low < high; low++) begin
+        int unsigned low_first = 16 * int'(txn.coreset[low].base16);
+        int unsigned low_end = low_first + int'(txn.coreset[low].num_cce);
+        if (txn.coreset[low].num_cce == 0) continue;
+        if (low_first < high_end && high_first < low_end) dropped[high] = 1'b1;
+      end
+    end
+  endfunction
+
   function void fill_bank(umt_slot_txn txn);
+    bit dropped[umt_pkg::NUM_CELLS];
+    dropped_cells(txn, dropped);
     foreach (bank[i]) bank[i] = 0;
     foreach (cce_valid[g]) begin
       cce_valid[g] = 1'b0;
@@ -136,7 +155,7 @@ class umt_model;
     end
     for (int unsigned c = 0; c < umt_pkg::NUM_CELLS; c++) begin
       int unsigned count = txn.llr[c].size() / umt_pkg::LLRS_PER_CCE;
-      if (txn.coreset[c].num_cce == 0) continue;
+      if (txn.coreset[c].num_cce == 0 || dropped[c]) continue;
       if (count > txn.coreset[c].num_cce) count = txn.coreset[c].num_cce;
 
       // cces past the bank's end are discarded at the port
@@ -182,6 +201,7 @@ class umt_model;
   function umt_model_slot enumerate(umt_slot_txn txn);
     umt_model_slot outcome = new();
     logic [umt_pkg::A_W+umt_pkg::CINIT_W-1:0] classes[umt_pkg::NUM_CELLS][$];
+    bit dropped[umt_pkg::NUM_CELLS];
     bit stop = 1'b0;
     outcome.slot = txn.slot;
     outcome.decoded = 1'b1;
@@ -191,6 +211,7 @@ class umt_model;
     outcome.pairs = 0;
     outcome.merged = 0;
     if (!txn.tables_applied) return outcome;
+    dropped_cells(txn, dropped);
 
     // a deadline inside the walk flags the slot even when only empty descriptors were left
     if (txn.enum_pairs >= 0) begin
@@ -232,7 +253,9 @@ class umt_model;
           class_key = {umt_pkg::A_W'(size), desc.cinit};
 
           // checks in the specification's order
-          if (int'(cand.al) > 4) reason = umt_pkg::SKIP_AL_INVALID;
+          if (desc.cell_id < umt_pkg::NUM_CELLS && dropped[desc.cell_id])
+            reason = umt_pkg::skip_e'(UMT_SKIP_CELL_OVERLAP);
+          else if (int'(cand.al) > 4) reason = umt_pkg::SKIP_AL_INVALID;
           else if (desc.cell_id >= umt_pkg::NUM_CELLS || coreset.num_cce == 0 ||
                    cand.first_cce + cces > coreset.num_cce)
             reason = umt_pkg::SKIP_CCE_RANGE;

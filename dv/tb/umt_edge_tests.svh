@@ -27,6 +27,7 @@ class umt_edge_tests extends umt_corner_tests;
       "overrun_at_close": overrun_at_close();
       "skip_store_full": skip_store_full();
       "coreset_duration0": coreset_duration0();
+      "cell_overlap": cell_overlap();
       default: known = 1'b0;
     endcase
     if (known && !failed && ring_errors != 0) fail(ring_first_error);
@@ -391,6 +392,245 @@ class umt_edge_tests extends umt_corner_tests;
       same_records(slot_zero, slot_one, shapes[s]);
       expect_error(-1, {shapes[s], " with DURATION 0"});
     end
+    env.scoreboard.keep_records = 1'b0;
+  endtask
+
+  // overlapping cells
+
+  // the case's descriptors on cell 0 and a copy of them on each further cell up to cells
+  static function umt_slot_txn cell_copies(umt_slot_txn base, int unsigned cells);
+    umt_slot_txn txn = new();
+    int unsigned count = 0;
+    copy_tables(txn, base);
+    foreach (base.desc[d]) if (base.desc[d].valid) count = d + 1;
+    for (int unsigned c = 1; c < cells; c++) begin
+      for (int unsigned d = 0; d < count; d++) begin
+        txn.desc[c*count+d] = base.desc[d];
+        txn.desc[c*count+d].cell_id = umt_pkg::CELL_W'(c);
+      end
+    end
+    return txn;
+  endfunction
+
+  // the case's DCIs again on another cell, which streams the same block
+  static function void copy_dcis(umt_slot_txn base, int unsigned cell_id, ref umt_dci_tx sent[$]);
+    foreach (base.tx[t]) begin
+      umt_dci_tx copy = new();
+      copy.cell_id = cell_id;
+      copy.first_cce = base.tx[t].first_cce;
+      copy.al = base.tx[t].al;
+      copy.dci_size = base.tx[t].dci_size;
+      copy.rnti = base.tx[t].rnti;
+      copy.payload = base.tx[t].payload;
+      copy.cinit = base.tx[t].cinit;
+      copy.ref_ok = base.tx[t].ref_ok;
+      sent.push_back(copy);
+    end
+  endfunction
+
+  // verdict records of one cell, slot and sequence numbers cleared
+  function void cell_verdicts(int unsigned slot, int unsigned cell_id, ref umt_pkg::rec_t found[$]);
+    umt_pkg::rec_t records[$];
+    found.delete();
+    if (!env.scoreboard.kept.exists(slot)) return;
+    records = env.scoreboard.kept[slot];
+    foreach (records[i]) begin
+      umt_pkg::rec_dci_t dci = umt_pkg::rec_dci_t'(records[i]);
+      if (!(dci.hdr.rec_type inside {umt_pkg::REC_DCI, umt_pkg::REC_DTX})) continue;
+      if (dci.cand.cell_id == umt_pkg::CELL_W'(cell_id)) found.push_back(plain_record(records[i]));
+    end
+  endfunction
+
+  // DCIs of the case that the float reference decoded and the slot reported on a cell
+  function int unsigned dcis_found(int unsigned slot, int unsigned cell_id, umt_slot_txn base);
+    umt_pkg::rec_t records[$];
+    int unsigned found = 0;
+    if (!env.scoreboard.kept.exists(slot)) return 0;
+    records = env.scoreboard.kept[slot];
+    foreach (base.tx[t]) begin
+      bit seen = 1'b0;
+      if (!base.tx[t].ref_ok) continue;
+      foreach (records[i]) begin
+        umt_pkg::rec_dci_t dci = umt_pkg::rec_dci_t'(records[i]);
+        if (dci.hdr.rec_type == umt_pkg::REC_DCI && dci.cand.cell_id == umt_pkg::CELL_W'(cell_id) &&
+            dci.cand.first_cce == umt_pkg::CCE_W'(base.tx[t].first_cce) && dci.cand.al == base.tx[t].al &&
+            dci.cand.dci_size == umt_pkg::A_W'(base.tx[t].dci_size) && dci.rnti == base.tx[t].rnti)
+          seen = 1'b1;
+      end
+      if (seen) found++;
+    end
+    return found;
+  endfunction
+
+  // every SKIP record of the slot names a dropped cell with reason CELL_OVERLAP, one for
+  // each of their pairs, and SLOT_END counts them with no flag
+  function void overlap_skips(int unsigned slot, umt_slot_txn tables, bit dropped[umt_pkg::NUM_CELLS]);
+    umt_pkg::rec_t records[$];
+    int unsigned pairs = 0;
+    int unsigned skips = 0;
+    foreach (tables.desc[d]) begin
+      if (!tables.desc[d].valid || tables.desc[d].cell_id >= umt_pkg::NUM_CELLS) continue;
+      if (dropped[tables.desc[d].cell_id])
+        pairs += tables.desc[d].cand_count * (tables.desc[d].two_sizes ? 2 : 1);
+    end
+    if (!env.scoreboard.kept.exists(slot)) begin
+      fail($sformatf("records of slot %0d not kept", slot));
+      return;
+    end
+    records = env.scoreboard.kept[slot];
+    foreach (records[i]) begin
+      umt_pkg::rec_hdr_t hdr = header(records[i]);
+      umt_pkg::rec_skip_t skip = umt_pkg::rec_skip_t'(records[i]);
+      umt_pkg::rec_slot_end_t slot_end = umt_pkg::rec_slot_end_t'(records[i]);
+      if (hdr.rec_type == umt_pkg::REC_SKIP) begin
+        skips++;
+        if (int'(skip.reason) != UMT_SKIP_CELL_OVERLAP || !dropped[skip.cand.cell_id])
+          fail($sformatf("slot %0d: %s", slot, umt_scoreboard::describe(records[i])));
+      end else if (hdr.rec_type == umt_pkg::REC_SLOT_END) begin
+        if (slot_end.skips != 10'(pairs) || slot_end.flags != 0 ||
+            slot_end.pairs != slot_end.decodes + slot_end.skips + slot_end.merged)
+          fail($sformatf("slot %0d: %0d pairs of dropped cells, %s", slot, pairs,
+                         umt_scoreboard::describe(records[i])));
+      end else if (dropped[skip.cand.cell_id]) begin
+        fail($sformatf("slot %0d: record of a dropped cell: %s", slot,
+                       umt_scoreboard::describe(records[i])));
+      end
+    end
+    if (skips != pairs)
+      fail($sformatf("slot %0d: %0d SKIP records for %0d pairs of dropped cells", slot, skips, pairs));
+  endfunction
+
+  task automatic cell_overlap();
+    umt_slot_txn base;
+    umt_slot_txn alone;
+    umt_slot_txn tables;
+    umt_pkg::coreset_t cs_alone[umt_pkg::NUM_CELLS];
+    umt_pkg::coreset_t cs_overlap[umt_pkg::NUM_CELLS];
+    umt_pkg::coreset_t cs_apart[umt_pkg::NUM_CELLS];
+    bit dropped[umt_pkg::NUM_CELLS];
+    bit none[umt_pkg::NUM_CELLS];
+    umt_pkg::rec_t reference[$];
+    umt_pkg::rec_t seen[$];
+    umt_dci_tx sent[$];
+    byte values[$];
+    int unsigned cells = (umt_pkg::NUM_CELLS < 3) ? umt_pkg::NUM_CELLS : 3;
+    int unsigned slot_alone;
+    int unsigned slot_overlap[2];
+    int unsigned slot_apart;
+    int unsigned expected_found = 0;
+
+    base = load_case("css_uss_css");
+    if (base == null) return;
+    alone = cell_copies(base, 1);
+    tables = cell_copies(base, cells);
+    foreach (base.tx[t]) if (base.tx[t].ref_ok) expected_found++;
+
+    // cell 0 alone; cell 1 over global CCEs 0 to 31 and, with three cells, cell 2 over 16
+    // to 31, which meets cell 1 but not cell 0; then every cell apart
+    foreach (cs_alone[c]) begin
+      cs_alone[c] = '0;
+      dropped[c] = 1'b0;
+      none[c] = 1'b0;
+    end
+    cs_alone[0] = base.coreset[0];
+    cs_overlap = cs_alone;
+    cs_apart = cs_alone;
+    for (int unsigned c = 1; c < cells; c++) begin
+      cs_overlap[c] = base.coreset[0];
+      cs_overlap[c].base16 = 4'(c - 1);
+      cs_apart[c] = base.coreset[0];
+      cs_apart[c].base16 = 4'(c);
+      dropped[c] = 1'b1;
+    end
+    cs_overlap[1].num_cce = umt_pkg::CCE_CNT_W'(32);
+
+    env.seq.irq_enable = 3'b100;
+    env.scoreboard.keep_records = 1'b1;
+    bring_up(6);
+    issue_slots = 1'b1;
+    write_coresets(cs_alone);
+    commit_coresets(cs_alone, env.seq.hw_slot + 1);
+    wait_ticks_apart(300);
+    tick_slot();
+    expect_error(-1, "after bring-up");
+
+    // the case on cell 0 alone
+    slot_alone = filling.slot;
+    late_tables(alone);
+    send_case(base);
+    write_coresets(cs_overlap);
+    commit_coresets(cs_overlap, env.seq.hw_slot + 1);
+    wait_ticks_apart(EDGE_SLOT_CYCLES);
+    tick_slot();
+    expect_error(UMT_ERR_CELL_OVERLAP, "tick into an overlapping CORESET set", int'(env.seq.hw_slot));
+
+    // two slots with overlapping cells, each cell streamed after cell 0 with noise that would
+    // overwrite cell 0's CCEs
+    for (int n = 0; n < 2; n++) begin
+      slot_overlap[n] = filling.slot;
+      late_tables(tables);
+      send_case(base);
+      for (int unsigned c = 1; c < cells; c++) begin
+        values.delete();
+        noise(values, cs_overlap[c].num_cce);
+        send_cell(c, values);
+      end
+      if (n == 1) begin
+        write_coresets(cs_apart);
+        commit_coresets(cs_apart, env.seq.hw_slot + 1);
+      end
+      wait_ticks_apart(EDGE_SLOT_CYCLES);
+      tick_slot();
+      if (n == 0)
+        expect_error(UMT_ERR_CELL_OVERLAP, "second tick with the overlap", int'(env.seq.hw_slot));
+    end
+    expect_error(-1, "tick into a CORESET set without overlap");
+
+    // every cell decodes
+    slot_apart = filling.slot;
+    late_tables(tables);
+    send_case(base);
+    for (int unsigned c = 1; c < cells; c++) begin
+      copy_dcis(base, c, sent);
+      send_cell(c, base.stream_llr[0]);
+    end
+    foreach (sent[t]) filling.tx.push_back(sent[t]);
+    wait_ticks_apart(EDGE_SLOT_CYCLES);
+    tick_slot();
+    wait_ticks_apart(EDGE_SLOT_CYCLES);
+    tick_slot();
+    settle();
+    if (failed) return;
+    expect_error(-1, "slots after the overlap");
+
+    // cell 0 as when alone, the dropped cells skipped
+    cell_verdicts(slot_alone, 0, reference);
+    if (reference.size() == 0) fail($sformatf("slot %0d: no verdict record of cell 0", slot_alone));
+    foreach (slot_overlap[n]) begin
+      cell_verdicts(slot_overlap[n], 0, seen);
+      if (seen.size() != reference.size())
+        fail($sformatf("slot %0d: %0d verdict records of cell 0, %0d when alone", slot_overlap[n],
+                       seen.size(), reference.size()));
+      foreach (reference[i])
+        if (!(reference[i] inside {seen}))
+          fail($sformatf("slot %0d: cell 0 lacks %s", slot_overlap[n],
+                         umt_scoreboard::describe(reference[i])));
+      overlap_skips(slot_overlap[n], tables, dropped);
+    end
+    overlap_skips(slot_apart, tables, none);
+    for (int unsigned c = 0; c < cells; c++) begin
+      cell_verdicts(slot_apart, c, seen);
+      if (seen.size() != reference.size())
+        fail($sformatf("slot %0d: %0d verdict records of cell %0d, %0d of cell 0 alone", slot_apart,
+                       seen.size(), c, reference.size()));
+    end
+    if (dcis_found(slot_alone, 0, base) != expected_found)
+      fail($sformatf("slot %0d: %0d of %0d DCIs found on cell 0 alone", slot_alone,
+                     dcis_found(slot_alone, 0, base), expected_found));
+    for (int unsigned c = 0; c < cells; c++)
+      if (dcis_found(slot_apart, c, base) != expected_found)
+        fail($sformatf("slot %0d: %0d of %0d DCIs found on cell %0d", slot_apart,
+                       dcis_found(slot_apart, c, base), expected_found, c));
     env.scoreboard.keep_records = 1'b0;
   endtask
 

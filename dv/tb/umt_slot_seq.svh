@@ -10,9 +10,11 @@ localparam int unsigned UMT_RESET_THRESH = 48;
 localparam int unsigned UMT_RESET_MIN_MEAN = 8;
 localparam int unsigned UMT_RESET_ZERO_MAX = 64;
 localparam int unsigned UMT_RESET_BAL_BAND = 128;
-localparam int unsigned UMT_NUM_ERR = 13;
+localparam int unsigned UMT_NUM_ERR = 14;
 localparam int unsigned UMT_ERR_ENUM_DEADLINE = 12;
+localparam int unsigned UMT_ERR_CELL_OVERLAP = 13;
 localparam int unsigned UMT_SE_ENUM_DEADLINE = 2;
+localparam int unsigned UMT_SKIP_CELL_OVERLAP = 10;
 
 class umt_slot_seq;
   umt_axil_driver axil;
