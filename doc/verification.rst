@@ -985,6 +985,19 @@ records as cell 0 alone. The scoreboard compares every record with the model. Ag
 the RTL of this revision, which does not drop overlapping cells, cell_overlap fails
 (known issues).
 
+Each test of the class was run alone with its suite seed on the top-level testbench of
+this revision, in both builds. overrun_at_close, skip_store_full and coreset_duration0
+pass. In both builds the calibration tick found the last SLOT_END written 25 cycles after
+the release, and the tick 6 cycles after the release was the one whose overrun went into
+the following SLOT_END. Over its two rounds skip_store_full matched 513 SKIP records in
+the small build and 2,049 in the large one, and in both builds the job of the last pair
+was accepted before the release, so no pair was seen held back. Whether the hold of the
+walker and its two stages was reached with the store full in the first round has not
+been measured, because the coverage build was not run.
+The wall times, two runs at a time on a machine at a load average of 25 to 38, were
+17 s to 33 s per test in the small build and 58 s (coreset_duration0) to 209 s
+(overrun_at_close) in the large one.
+
 Slot throughput and decode time
 -------------------------------
 
