@@ -89,7 +89,11 @@ Slot prediction
 ``umt_model::predict`` builds the decode bank from the cells' streamed LLRs, walks the
 descriptors in the scheduler's order, validates each (candidate, size) pair in the
 interface specification's check order, merges pairs with the same cell, first CCE, AL,
-size and scrambling init, and decodes every unique decode. The result is a
+size and scrambling init, and decodes every unique decode. Cells are dropped as the interface
+specification's section Overlapping cells states, judged on the slot's CORESET set. A
+dropped cell's stream is left out of the decode bank, and every pair of it is skipped
+with CELL_OVERLAP before any other check. A CORESET DURATION of 0 is mapped as one
+symbol. The result is a
 ``umt_model_slot`` holding the SKIP records in enumeration order, the unique decodes
 with their DCI and DTX records, the pair and merge counts and the flags. Sequence
 numbers are left at 0 because the writer assigns them.
@@ -171,8 +175,8 @@ Tests
 Tests are selected with ``+UMT_TEST``, take their seed from ``+UMT_SEED`` and read the
 case files from ``+UMT_CASES``. Each prints one line, ``TEST <name> PASSED`` or
 ``TEST <name> FAILED: <reason>``. The tests below are in ``umt_tests``, and a name that
-it does not know is passed to ``umt_dir_tests``, then to ``umt_corner_tests`` and then to
-``umt_acc_tests``.
+it does not know is passed to ``umt_dir_tests``, then to ``umt_corner_tests``, to
+``umt_edge_tests`` and then to ``umt_acc_tests``.
 
 =================== ======================================================================
 Test                Stimulus
@@ -838,7 +842,9 @@ enabled, and that both clear again with ERR_STATUS. The slot in ERR_FIRST is che
 where the rule fixes it: the counter value of the register write for codes 0 to 4 and 6,
 and the slot number plus one for codes 7 to 9, which enumeration raises after the tick
 that starts the slot's decode, and for code 12, which the deadline raises in its tick's
-cycle, before the counter moves on. Codes 5, 10 and 11 are checked without the slot.
+cycle, before the counter moves on. For code 13 it is the counter value after the tick
+that copies the overlapping CORESET set, the slot whose LLRs fill the bank. Codes 5, 10
+and 11 are checked without the slot.
 
 ==== ==================== ======================= =======================================
 Code Name                 Tests                   Response or record also checked
@@ -866,15 +872,131 @@ Code Name                 Tests                   Response or record also checke
                                                   2 x NUM_CAND
 10   AXI_WRITE            error_codes,            RING_ERR_IDX valid and cleared with the
                           write_error             bit, a record lost to firmware
-11   OVERRUN              error_codes, overrun    OVERRUN_COUNT, SLOT_END overrun fields
-                                                  against the missing slot numbers
+11   OVERRUN              error_codes, overrun,   OVERRUN_COUNT, SLOT_END overrun fields
+                          overrun_at_close        against the missing slot numbers, a tick
+                                                  in the cycle of the last SLOT_END queued
 12   ENUM_DEADLINE        deadline_in_enum        SLOT_END with the ENUM_DEADLINE flag, the
                                                   pairs cut off give no record
+13   CELL_OVERLAP         cell_overlap            raised again at the next overlapping
+                                                  tick, SKIP records with reason 10, no
+                                                  STREAM_RANGE
 ==== ==================== ======================= =======================================
 
 commit_races, coreset_commit, stream_framing, write_error and overrun check the bit and
 ERR_FIRST but not the interrupt. The SKIP, DTX, DCI and SLOT_END records of every slot
 are compared with the reference model by the scoreboard.
+
+Edge tests
+----------
+
+The class ``umt_edge_tests`` extends ``umt_corner_tests`` and holds the tests aimed at
+single cycles of the scheduler and at rules of the CORESET set.
+
+================== ====================================================================
+Test               Stimulus and checks
+================== ====================================================================
+overrun_at_close   a tick swept over every cycle around the queueing of the last
+                   SLOT_END of a closing slot past its deadline, see Overrun at the
+                   close
+skip_store_full    three slots behind a stalled write port, so that the SKIP records of
+                   two slots fill the skip store, see SKIP records held back
+coreset_duration0  the coreset_shape2 and coreset_shape3 cases (one symbol, interleaved,
+                   L = 2 and L = 6), each in a slot with DURATION 0 and then in a slot
+                   with DURATION 1. CORESET_CFG1 must read back 0, every DCI that the
+                   floating-point reference decoded must come back in both slots, and
+                   both slots must give the same records
+cell_overlap       overlapping cells in two slots between a slot of one cell and a slot
+                   with every cell apart, see Overlapping cells
+================== ====================================================================
+
+Overrun at the close
+~~~~~~~~~~~~~~~~~~~~
+
+The memory model holds AWREADY and WREADY low while slots without tables are ticked 300
+cycles apart, until OVERRUN_COUNT is no longer 0. Both slot contexts then hold a slot
+past its deadline that cannot queue its SLOT_END. The port is released, with both ready
+signals always high and a fixed write response delay, and ``slot_tick_i`` follows k
+cycles later. The test's own firmware reads the records. A first tick 1,500 cycles
+after the release calibrates the sweep: the last SLOT_END before the tick is written
+after it was queued, so k runs from 0 to two cycles past that write. At every k the test
+checks the SLOT_END records (NO_TABLES, no other record, overrun fields against the
+missing slot numbers), OVERRUN_COUNT against the overrun fields, and the OVERRUN error
+with its interrupt, and it finds where the tick's overrun went:
+
+* into a SLOT_END queued after the tick, when the slot that the tick would start is
+  missing and the SLOT_END records before it count one overrun more than OVERRUN_COUNT
+  held before the release;
+* into the following SLOT_END, the rule for an overrun counted in the cycle in which a
+  SLOT_END is queued, when the slot is missing and the SLOT_END of the next slot
+  carries it;
+* nowhere, when the slot is decoded.
+
+The outcomes must come in this order as k grows, k = 0 must be overrun, the last k must
+start a slot, and exactly one k must give the second outcome.
+
+SKIP records held back
+~~~~~~~~~~~~~~~~~~~~~~
+
+The scheduler holds back a pair while it has no room for a SKIP record (interface
+specification, section Scheduling). The scheduler chapter gives the skip store 4 x
+NUM_CAND entries, which two slots can just fill, because a slot enumerates at most 2 x
+NUM_CAND pairs. The test fills it with the write port stalled (AWREADY and WREADY low)
+from before the first of three slots:
+
+* a fill slot of ten AL1 decodes with DTX reporting and one pair on a CCE that is never
+  streamed. Its verdict records take the record writer's buffer of eight and part of
+  the engine record FIFOs, and its SKIP and SLOT_END records the scheduler's record
+  FIFO of two, so the slot closes and the next slot's records cannot leave the store;
+* a slot of 2 x NUM_CAND pairs on a cell that streams nothing, every pair skipped as
+  CCE_MISSING;
+* a last slot of 2 x NUM_CAND pairs, enumerated while the second slot's records are held.
+
+The port is released 4 x NUM_CAND + 600 cycles after the last slot starts, and the slots
+must then close. The test runs two rounds. In the first the last slot skips every pair,
+and in the second its last pair in walk order is a decode on another cell. The
+scoreboard compares every SKIP record in enumeration order and every SLOT_END with the
+model, and the order checker checks the record order. The test requires 4 x NUM_CAND + 1
+SKIP records in the first round and 4 x NUM_CAND in the second, one job for the decode
+and no error. It prints whether the job of the last pair was accepted only after the
+release, which would show that pair held back.
+
+Overlapping cells
+~~~~~~~~~~~~~~~~~
+
+cell_overlap takes the CSS case, one cell of 16 CCEs at global CCE 0, and copies its
+descriptors onto cell 1 and, in the large build, cell 2. It runs four slots:
+
+1. the case on cell 0 alone, the reference;
+2. two slots in which cell 1 covers global CCEs 0 to 31 and cell 2 covers 16 to 31,
+   which meets cell 1 but not cell 0. Cell 0 streams the case first and every other cell
+   streams noise after it, which would overwrite cell 0's CCEs if it were kept;
+3. a slot with cell c at global CCE 16 c, every cell streaming the case.
+
+The test requires the CELL_OVERLAP error, with ERR_FIRST naming the slot whose LLRs fill
+the bank and with the error interrupt, after each tick into the overlapping set, and no
+error after the tick into the set without overlap, so the discarded blocks set no
+STREAM_RANGE. In both overlapping slots the verdict records of cell 0 must equal those
+of the reference slot, every SKIP record must name a dropped cell with reason
+CELL_OVERLAP, one for each pair of the dropped cells, no other record may name a dropped
+cell, and SLOT_END must count those pairs in SKIPS and PAIRS with no flag. Cell 2 is
+dropped although the lower cell of its pair is dropped too. In the last slot every cell
+must report every DCI that the floating-point reference decoded, with as many verdict
+records as cell 0 alone. The scoreboard compares every record with the model. Against
+the RTL of this revision, which does not drop overlapping cells, cell_overlap fails
+(known issues).
+
+Each test of the class was run alone with its suite seed on the top-level testbench of
+this revision, in both builds. overrun_at_close, skip_store_full and coreset_duration0
+pass. In both builds the calibration tick found the last SLOT_END written 25 cycles after
+the release, and the tick 6 cycles after the release was the one whose overrun went into
+the following SLOT_END. Over its two rounds skip_store_full matched 513 SKIP records in
+the small build and 2,049 in the large one, and in both builds the job of the last pair
+was accepted before the release, so no pair was seen held back. Whether the hold of the
+walker and its two stages was reached with the store full in the first round has not
+been measured, because the coverage build was not run.
+The wall times, two runs at a time on a machine at a load average of 25 to 38, were
+17 s to 33 s per test in the small build and 58 s (coreset_duration0) to 209 s
+(overrun_at_close) in the large one.
 
 Slot throughput and decode time
 -------------------------------
