@@ -19,7 +19,7 @@ COLUMNS = ["id", "unit", "file", "line", "class", "operator", "old", "new", "bui
 
 # files of each unit, and the test that is expected to catch its faults
 UNITS = {
-    "pm_sort": (["umt_pm_sort.sv"], "unit pm_sort"),
+    "pm_sort": (["umt_pm_sort.sv", "umt_pm_sort_order.sv", "umt_pm_sort_merge.sv"], "unit pm_sort"),
     "ratercv": (["umt_ratercv.sv", "umt_ratercv_order.sv", "umt_ratercv_scram.sv",
                  "umt_ratercv_ybuf.sv"], "unit ratercv"),
     "crc": (["umt_crc.sv"], "unit crc"),
@@ -30,11 +30,14 @@ UNITS = {
                "umt_sched_close.sv"], "unit sched"),
     "nodes": (["umt_nodes.sv", "umt_nodes_pattern.sv", "umt_nodes_sum.sv", "umt_nodes_least.sv"],
               "unit nodes"),
-    "scl_core": (["umt_scl_core.sv", "umt_scl_ctrl.sv", "umt_scl_pe.sv", "umt_psum.sv"],
+    "scl_core": (["umt_scl_core.sv", "umt_scl_ctrl.sv", "umt_scl_pe.sv", "umt_scl_pe_chan.sv",
+                  "umt_scl_pe_mem.sv", "umt_scl_pe_lanes.sv", "umt_scl_pe_path.sv",
+                  "umt_scl_pe_xbar.sv", "umt_psum.sv", "umt_psum_path.sv", "umt_psum_xbar.sv"],
                  "unit scl_core"),
     "engine": (["umt_engine.sv", "umt_engine_verdict.sv"], "blind_slot 11"),
     "codecfg": (["umt_codecfg.sv"], "unit codecfg"),
-    "regs": (["umt_regs.sv", "umt_regs_axil.sv", "umt_regs_status.sv", "umt_regs_tables.sv"],
+    "regs": (["umt_regs.sv", "umt_regs_axil.sv", "umt_regs_status.sv", "umt_regs_tables.sv",
+              "umt_regs_desc.sv", "umt_regs_cand.sv", "umt_regs_rnti.sv"],
              "regs_access 21"),
 }
 
