@@ -54,7 +54,7 @@ ORFS = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(ROOT)/syn/co
   FLOW_HOME=$(FLOW_HOME) WORK_HOME=$(ORFS_WORK) UMT_ROOT=$(ROOT) UMT_BUILD=$(BUILD) \
   UMT_VERILOG_FILES="$(SYNTH_FILES)" UMT_DEFINES="$(addprefix -D ,$(BUILD_DEFINES))"
 
-.PHONY: all lint lint-lib elab test test-full unit tb-build unit-build synth synth-report synth-unit pnr \
+.PHONY: all lint lint-lib elab test test-full unit tb-build unit-build synth synth-report synth-unit pnr pnr-run pnr-report \
   clean check-top check-flow formal mutants coverage
 
 all: lint elab test
@@ -240,18 +240,50 @@ synth-unit: check-flow
 	@test -n "$(UNIT)" || { echo "synth-unit: set UNIT to a module name"; exit 1; }
 	$(call synth_run,$(UNIT),$(UNIT_PARAMS))
 
-pnr: ORFS_WORK := $(OUT)/orfs
+# layout, one run of the flow per entry of syn/pnr_units.txt, each in its own work folder;
+# a failed run does not stop the others, and the summary judges them all at the end
+PNR_LIST := syn/pnr_units.txt
+PNR_OUT := $(OUT)/pnr
+PNR_UNITS = $(if $(UNIT),$(UNIT),$(shell awk '!/^\#/ && NF { print $$1 }' $(PNR_LIST)))
+NUM_CORES ?= 3
+
+ORFS_PNR = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(ROOT)/syn/config_$(BUILD).mk \
+  FLOW_HOME=$(FLOW_HOME) UMT_ROOT=$(ROOT) UMT_BUILD=$(BUILD) NUM_CORES=$(NUM_CORES) \
+  UMT_VERILOG_FILES="$(SYNTH_FILES)" UMT_DEFINES="$(addprefix -D ,$(BUILD_DEFINES))"
+
 pnr: check-flow check-top
-	@mkdir -p $(ORFS_WORK)
-	$(ORFS) DESIGN_NAME=$(TOP) finish
-	$(ORFS) DESIGN_NAME=$(TOP) RUN_SCRIPT=$(ROOT)/syn/pnr_report.tcl RUN_LOG_NAME_STEM=umt_pnr run
-	@logs=$(ORFS_WORK)/logs/asap7/$(TOP)_$(BUILD)/base; reports=$(ORFS_WORK)/reports/asap7/$(TOP)_$(BUILD)/base; \
-	  drc=$$reports/5_route_drc.rpt; \
-	  test -f $$drc || { echo "pnr: router DRC report $$drc is missing"; exit 1; }; \
-	  grep -q '^UMT_PNR corner' $$logs/umt_pnr.log || { echo "pnr: no timing result"; exit 1; }; \
-	  echo "pnr $(BUILD):"; \
-	  echo "router drc violations: $$(grep -c '^violation type' $$drc)"; \
-	  grep '^UMT_PNR' $$logs/umt_pnr.log | sed 's/^UMT_PNR //'
+	@mkdir -p $(PNR_OUT)
+	@status=0; for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-run BUILD=$(BUILD) PNR_UNIT=$$unit || status=1; \
+	done; \
+	python3 syn/pnr_summary.py --list $(PNR_LIST) --build $(BUILD) --out $(PNR_OUT) $(PNR_UNITS) || status=1; \
+	exit $$status
+
+# one entry: module, black-boxed units of a glue run and parameters, from the list
+pnr-run:
+	@entry=$$(awk -v unit=$(PNR_UNIT) '$$1 == unit' $(PNR_LIST)); \
+	  test -n "$$entry" || { echo "pnr: $(PNR_UNIT) is not in $(PNR_LIST)"; exit 1; }
+	rm -rf $(PNR_OUT)/$(PNR_UNIT)
+	@mkdir -p $(PNR_OUT)/$(PNR_UNIT)
+	@set -- $$(awk -v unit=$(PNR_UNIT) '$$1 == unit { print $$2, $$3 }' $(PNR_LIST)); \
+	  blackboxes=$$(test "$$1" = - || echo $$1 | tr , ' '); \
+	  params=$$(test "$$2" = - || echo $$2 | tr ,= '  '); \
+	  date +%s > $(PNR_OUT)/$(PNR_UNIT)/start; \
+	  echo "pnr $(PNR_UNIT): black boxes '$$blackboxes', parameters '$$params'"; \
+	  $(ORFS_PNR) WORK_HOME=$(PNR_OUT)/$(PNR_UNIT) DESIGN_NAME=$(PNR_UNIT) \
+	    UMT_BLACKBOXES="$$blackboxes" UMT_TOP_PARAMS="$$params" finish \
+	    > $(PNR_OUT)/$(PNR_UNIT)/flow.log 2>&1 || \
+	    { tail -20 $(PNR_OUT)/$(PNR_UNIT)/flow.log; echo "pnr $(PNR_UNIT): flow failed"; exit 1; }; \
+	  $(ORFS_PNR) WORK_HOME=$(PNR_OUT)/$(PNR_UNIT) DESIGN_NAME=$(PNR_UNIT) \
+	    UMT_BLACKBOXES="$$blackboxes" UMT_TOP_PARAMS="$$params" \
+	    RUN_SCRIPT=$(ROOT)/syn/pnr_report.tcl RUN_LOG_NAME_STEM=umt_pnr run \
+	    > $(PNR_OUT)/$(PNR_UNIT)/report.log 2>&1 || \
+	    { tail -20 $(PNR_OUT)/$(PNR_UNIT)/report.log; echo "pnr $(PNR_UNIT): report failed"; exit 1; }; \
+	  date +%s > $(PNR_OUT)/$(PNR_UNIT)/end
+
+# figures of the last runs, from their reports, without running them again
+pnr-report:
+	python3 syn/pnr_summary.py --list $(PNR_LIST) --build $(BUILD) --out $(PNR_OUT) $(PNR_UNITS)
 
 # formal, small build; simulations and tasks run FORMAL_JOBS at a time, longest first
 FORMAL_OUT := $(abspath $(BUILD_DIR))/formal

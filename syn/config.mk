@@ -32,3 +32,10 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # the kept hierarchy gives the cells of every unit in the statistics report
 export SYNTH_HIERARCHICAL = 1
 export SYNTH_MINIMUM_KEEP_SIZE = 0
+
+# layout of a parent alone: its units are black boxes, cut out after reading, and their
+# pins become ports of the parent
+ifneq ($(strip $(UMT_BLACKBOXES)),)
+export SYNTH_BLACKBOXES = $(UMT_BLACKBOXES)
+export SYNTH_CANONICALIZE_TCL = $(UMT_ROOT)/syn/pnr_glue.tcl
+endif

@@ -1,0 +1,25 @@
+# parent laid out alone: every black-boxed unit instance is cut out and its
+# pins become ports of the parent, named after the instance
+set top $::env(DESIGN_NAME)
+set cells {}
+foreach module $::env(SYNTH_BLACKBOXES) {
+  foreach cell [yosys tee -q -s result.string select -list $top/t:$module] {
+    set name [lindex [split $cell /] end]
+    set simple [regsub -all {[^A-Za-z0-9_]} $name _]
+    if {$simple ne $name} {
+      yosys cd $top
+      yosys rename $name $simple
+      yosys cd ..
+    }
+    lappend cells $top/c:$simple
+  }
+}
+if {[llength $cells] == 0} {
+  error "pnr glue: no instance of $::env(SYNTH_BLACKBOXES) in $top"
+}
+yosys expose -evert -sep __ {*}$cells
+
+# the clock and reset pins of a cut-out unit would become feedthrough outputs;
+# the unit's own run lays out its clock and reset nets, so they are dropped here
+yosys delete -port $top/o:*__clk_i $top/o:*__rst_ni
+yosys opt_clean -purge
