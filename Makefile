@@ -54,7 +54,7 @@ ORFS = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(ROOT)/syn/co
   FLOW_HOME=$(FLOW_HOME) WORK_HOME=$(ORFS_WORK) UMT_ROOT=$(ROOT) UMT_BUILD=$(BUILD) \
   UMT_VERILOG_FILES="$(SYNTH_FILES)" UMT_DEFINES="$(addprefix -D ,$(BUILD_DEFINES))"
 
-.PHONY: all lint lint-lib elab test test-full unit tb-build unit-build synth synth-report synth-unit pnr pnr-run pnr-report \
+.PHONY: all lint lint-lib elab test test-full unit tb-build unit-build synth synth-report synth-unit pnr pnr-run pnr-report gate-reset gate-test \
   clean check-top check-flow formal mutants coverage
 
 all: lint elab test
@@ -114,10 +114,23 @@ elab: check-top
 # simulation
 TB_BIN := $(OUT)/tb/Vumt_tb
 
+# GATE_NETLIST=<file> builds and runs the top-level testbench on a synthesized netlist of
+# umt_top with the platform's cell models, in a folder of its own
+GATE_NETLIST ?=
+ASAP7_CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+  $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+GATE_MACRO_MODELS = $(MACRO_MODELS) $(wildcard rtl/lib/macros/umt_fake*_model.sv)
+TB_DUT := -f $(RTL_F)
+ifneq ($(GATE_NETLIST),)
+OUT := $(OUT)/gate
+TB_DUT := $(addprefix +define+,$(BUILD_DEFINES)) rtl/umt_pkg.sv $(GATE_NETLIST) $(ASAP7_CELL_MODELS) \
+  $(GATE_MACRO_MODELS) dv/gate/umt_gate_probe.sv -Wno-SPECIFYIGN -Wno-TIMESCALEMOD
+endif
+
 tb-build:
 	@test -f dv/tb/umt_tb.f || { echo "test: dv/tb/umt_tb.f is missing"; exit 1; }
 	@mkdir -p $(OUT)/tb
-	$(VERILATOR_TB) -f $(RTL_F) -f dv/tb/umt_tb.f $(TB_EXTRA) --top-module umt_tb --Mdir $(OUT)/tb -o Vumt_tb
+	$(VERILATOR_TB) $(TB_DUT) -f dv/tb/umt_tb.f $(TB_EXTRA) --top-module umt_tb --Mdir $(OUT)/tb -o Vumt_tb
 
 unit-build:
 	@test -n "$(UNIT)" || { echo "unit: set UNIT"; exit 1; }
@@ -284,6 +297,28 @@ pnr-run:
 # figures of the last runs, from their reports, without running them again
 pnr-report:
 	python3 syn/pnr_summary.py --list $(PNR_LIST) --build $(BUILD) --out $(PNR_OUT) $(PNR_UNITS)
+
+# gate-level checks of the netlist of make synth, outside CI: from unknown state in Icarus
+# every control output is known in reset and after it, and one top-level test passes in
+# Verilator with the same scoreboard
+SYNTH_NETLIST = $(firstword $(wildcard $(OUT)/orfs/results/asap7/$(TOP)_$(BUILD)/base/1_synth.v \
+  $(OUT)/orfs/results/asap7/$(TOP)_$(BUILD)/base/1_2_yosys.v))
+GATE_TEST ?= clipped
+GATE_SEED ?= 1
+
+gate-reset:
+	@test -n "$(SYNTH_NETLIST)" || { echo "gate-reset: no netlist, run make synth BUILD=$(BUILD)"; exit 1; }
+	@mkdir -p $(OUT)/gate
+	iverilog -g2012 -o $(OUT)/gate/reset.vvp -s umt_gate_reset_tb dv/gate/umt_gate_reset_tb.sv \
+	  $(SYNTH_NETLIST) $(ASAP7_CELL_MODELS) $(GATE_MACRO_MODELS) > $(OUT)/gate/reset_build.log 2>&1 || \
+	  { grep -v sorry $(OUT)/gate/reset_build.log | tail -20; exit 1; }
+	vvp -n $(OUT)/gate/reset.vvp > $(OUT)/gate/reset.log 2>&1; tail -25 $(OUT)/gate/reset.log
+	@grep -q '^TEST gate_reset PASSED' $(OUT)/gate/reset.log
+
+gate-test:
+	@test -n "$(SYNTH_NETLIST)" || { echo "gate-test: no netlist, run make synth BUILD=$(BUILD)"; exit 1; }
+	$(MAKE) --no-print-directory test BUILD=$(BUILD) TEST=$(GATE_TEST) SEED=$(GATE_SEED) \
+	  GATE_NETLIST=$(abspath $(SYNTH_NETLIST))
 
 # formal, small build; simulations and tasks run FORMAL_JOBS at a time, longest first
 FORMAL_OUT := $(abspath $(BUILD_DIR))/formal

@@ -1,0 +1,138 @@
+Layout
+======
+
+The small build is laid out unit by unit with the OpenROAD flow for ASAP7, because the
+whole block (944,794 cells after ``make synth BUILD=small``) is far past what the flow
+places and routes in the memory and time of one run. Every unit is its own run of the
+stock flow with the module as ``DESIGN_NAME``, the project's one configuration
+(``syn/config_small.mk``) and one constraint file (``syn/constraint.sdc``). A run
+goes from synthesis through floorplan, placement, clock tree, global and detailed route
+to the final report, and is then timed at both corners from the extracted parasitics.
+
+Runs
+----
+
+``syn/pnr_units.txt`` lists the runs in the order ``make pnr`` takes them. Each entry
+gives the module, the units that are black boxes in a glue run and the parameters of a
+run at a reduced size, with the reason for that size.
+
+====================================== =====================================================
+Command                                What it does
+====================================== =====================================================
+``make pnr BUILD=small``               every entry of the list, one after another, then the
+                                       summary
+``make pnr BUILD=small UNIT=<module>`` one entry of the list, then its summary line
+``make pnr-report BUILD=small``        the summary of the last runs, from their reports
+====================================== =====================================================
+
+A run works in ``build/small/pnr/<module>`` and uses three cores (``NUM_CORES``). A
+run that fails does not stop the ones after it, and the summary judges them all.
+
+A unit that is used more than once (the path slices of the SCL core) is laid out once.
+A unit whose synthesized size is still well past about 45,000 cells is laid out at a
+reduced size through its parameters (``VERILOG_TOP_PARAMS``), and the list says why.
+
+Glue runs
+~~~~~~~~~
+
+The logic of a parent outside its units (umt_top, umt_engine, the SCL core and the
+verdict stage of the engine) is laid out in a glue run. The parent is read with its units
+as black boxes (``SYNTH_BLACKBOXES``), and ``syn/pnr_glue.tcl``, sourced after the
+design is read (``SYNTH_CANONICALIZE_TCL``), cuts every black-boxed instance out and
+turns its pins into ports of the parent, named after the instance and the pin
+(``u_screen__rec_o``). The clock and reset pins of a cut-out unit are dropped, since
+they would only be feedthroughs of the parent's own clock and reset.
+
+Constraints
+~~~~~~~~~~~
+
+Every port of a run carries the block's port constraints from ``syn/constraint.sdc``:
+1,740 ps clock, 600 ps maximum and 50 ps minimum input delay, 600 ps maximum and -20 ps
+minimum output delay. Inside the block most unit ports face a register of the
+neighbouring unit, so a unit's port paths are timed with less time than they have in
+the block, and its register-to-register paths do not depend on them. The constraint file
+has no timing exception.
+
+Flow settings
+-------------
+
+=========================== ==========================================================
+Setting                     Value
+=========================== ==========================================================
+Floorplan                   ``CORE_UTILIZATION = 40``, die from the synthesized area
+Placement                   ``PLACE_DENSITY = 0.55``, timing-driven global placement
+RAM macros                  placed by the flow, ``MACRO_PLACE_HALO = 2 2``
+Clock tree                  the flow's CTS with hold repair at both corners
+Route                       the flow's global and detailed router
+Corners                     WC (slow) for setup and BC (fast) for hold, NLDM
+Parasitics                  OpenRCX extraction of the routed design
+=========================== ==========================================================
+
+Reported figures
+----------------
+
+After the flow, ``syn/pnr_report.tcl`` loads the final design and its parasitics and
+writes, into ``umt_pnr.log`` of the run, the cells, area, utilization and RAM macros,
+the routed and unrouted signal nets and, for each corner, the worst slack and the total
+negative slack of setup and hold. It also lists the 20 worst failing endpoints of each
+corner and check with their start points. ``syn/pnr_summary.py`` then prints one line
+per unit from that log, the detailed router's log and DRC report and the logs of every
+step.
+
+=============== ==================================================================
+Column          Source
+=============== ==================================================================
+cells           standard cells other than tap, filler and end cells
+area            standard cells and RAM macros, um2
+util            that area over the core area
+macros          RAM macros
+routed          signal nets with two or more pins and a wire
+unrouted        signal nets with two or more pins and no wire
+drc             violations after the last iteration of the detailed router
+WC setup, tns   worst setup slack and total negative slack at the slow corner, ps
+BC hold         worst hold slack at the fast corner, ps
+wall            sum of the elapsed times of the steps
+peak GB         largest peak memory of a step
+=============== ==================================================================
+
+A unit passes with no unrouted net, no router DRC violation, the 1,740 ps clock and no
+negative setup or hold slack at either corner. A missing report or section, a line that
+does not parse or a step that did not finish fails the unit. ``make pnr`` fails when
+any unit fails.
+
+Results
+-------
+
+Results are filled in from the runs below.
+
+Gate-level checks
+-----------------
+
+Two checks run on the netlist of ``make synth BUILD=small`` (the synthesized
+``umt_top`` of ``build/small/orfs``). They are outside CI.
+
+============================== =========================================================
+Command                        Check
+============================== =========================================================
+``make gate-reset BUILD=small`` Icarus, from unknown state: every control output is
+                               known, and every valid and ready is low, while reset is
+                               asserted, and every control output is known for 200
+                               cycles after it with the inputs idle
+``make gate-test BUILD=small`` Verilator: the top-level testbench with its scoreboard and
+                               reference model runs one test (``GATE_TEST``, default
+                               clipped) on the netlist
+============================== =========================================================
+
+The control outputs are ``irq_o``, ``s_axis_tready_o``, the AXI4-Lite valids and
+readies and the AXI4 write valids and ``m_axi_bready_o``. Both checks use the
+platform's RVT cell models and the project's own RAM macro models.
+
+``make gate-test`` builds the testbench with ``GATE_NETLIST`` set to the netlist. The
+build then takes the netlist, the cell and macro models and ``umt_pkg`` in place of
+``rtl/`` and works in ``build/small/gate``. The testbench probes two groups of RTL
+signals inside the block. The job handshake of the job monitor is read at the ports of
+the scheduler instance, which the kept hierarchy of the netlist preserves. The engines'
+decode-time and verdict probes name registers that synthesis renames, so in the gate
+build they read zero (``dv/gate/umt_gate_probe.sv``). Tests that judge decode times or
+verdict timing (decode_time, slot_throughput and the deadline corner tests) therefore
+cannot run on the netlist. The RTL build is unchanged.
