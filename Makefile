@@ -267,21 +267,21 @@ ORFS_PNR = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(ROOT)/sy
 pnr: check-flow check-top
 	@mkdir -p $(PNR_OUT)
 	@status=0; for unit in $(PNR_UNITS); do \
-	  $(MAKE) --no-print-directory pnr-run BUILD=$(BUILD) PNR_UNIT=$$unit || status=1; \
+	  $(MAKE) --no-print-directory pnr-run BUILD=$(BUILD) PNR_UNIT=$$unit PNR_RESUME=$(PNR_RESUME) || status=1; \
 	done; \
 	python3 syn/pnr_summary.py --list $(PNR_LIST) --build $(BUILD) --out $(PNR_OUT) $(PNR_UNITS) || status=1; \
 	exit $$status
 
-# one entry: module, black-boxed units of a glue run and parameters, from the list
+# one entry: module, black-boxed units of a glue run and parameters, from the list;
+# PNR_RESUME=1 continues the run from its last finished step
 pnr-run:
 	@entry=$$(awk -v unit=$(PNR_UNIT) '$$1 == unit' $(PNR_LIST)); \
 	  test -n "$$entry" || { echo "pnr: $(PNR_UNIT) is not in $(PNR_LIST)"; exit 1; }
-	rm -rf $(PNR_OUT)/$(PNR_UNIT)
+	$(if $(filter 1,$(PNR_RESUME)),,rm -rf $(PNR_OUT)/$(PNR_UNIT))
 	@mkdir -p $(PNR_OUT)/$(PNR_UNIT)
 	@set -- $$(awk -v unit=$(PNR_UNIT) '$$1 == unit { print $$2, $$3 }' $(PNR_LIST)); \
 	  blackboxes=$$(test "$$1" = - || echo $$1 | tr , ' '); \
 	  params=$$(test "$$2" = - || echo $$2 | tr ,= '  '); \
-	  date +%s > $(PNR_OUT)/$(PNR_UNIT)/start; \
 	  echo "pnr $(PNR_UNIT): black boxes '$$blackboxes', parameters '$$params'"; \
 	  $(ORFS_PNR) WORK_HOME=$(PNR_OUT)/$(PNR_UNIT) DESIGN_NAME=$(PNR_UNIT) \
 	    UMT_BLACKBOXES="$$blackboxes" UMT_TOP_PARAMS="$$params" finish \
@@ -291,8 +291,7 @@ pnr-run:
 	    UMT_BLACKBOXES="$$blackboxes" UMT_TOP_PARAMS="$$params" \
 	    RUN_SCRIPT=$(ROOT)/syn/pnr_report.tcl RUN_LOG_NAME_STEM=umt_pnr run \
 	    > $(PNR_OUT)/$(PNR_UNIT)/report.log 2>&1 || \
-	    { tail -20 $(PNR_OUT)/$(PNR_UNIT)/report.log; echo "pnr $(PNR_UNIT): report failed"; exit 1; }; \
-	  date +%s > $(PNR_OUT)/$(PNR_UNIT)/end
+	    { tail -20 $(PNR_OUT)/$(PNR_UNIT)/report.log; echo "pnr $(PNR_UNIT): report failed"; exit 1; }
 
 # figures of the last runs, from their reports, without running them again
 pnr-report:
@@ -303,7 +302,7 @@ pnr-report:
 # Verilator with the same scoreboard
 SYNTH_NETLIST = $(firstword $(wildcard $(OUT)/orfs/results/asap7/$(TOP)_$(BUILD)/base/1_synth.v \
   $(OUT)/orfs/results/asap7/$(TOP)_$(BUILD)/base/1_2_yosys.v))
-GATE_TEST ?= clipped
+GATE_TEST ?= merge_sizes
 GATE_SEED ?= 1
 
 gate-reset:

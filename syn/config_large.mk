@@ -2,3 +2,7 @@ include $(UMT_ROOT)/syn/config.mk
 
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.55
+
+# layout
+export PRE_CTS_TCL = $(UMT_ROOT)/syn/pnr_repair.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(UMT_ROOT)/syn/pnr_repair.tcl
