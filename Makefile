@@ -279,16 +279,17 @@ pnr-run:
 	  test -n "$$entry" || { echo "pnr: $(PNR_UNIT) is not in $(PNR_LIST)"; exit 1; }
 	$(if $(filter 1,$(PNR_RESUME)),,rm -rf $(PNR_OUT)/$(PNR_UNIT))
 	@mkdir -p $(PNR_OUT)/$(PNR_UNIT)
-	@set -- $$(awk -v unit=$(PNR_UNIT) '$$1 == unit { print $$2, $$3 }' $(PNR_LIST)); \
+	@set -- $$(awk -v unit=$(PNR_UNIT) '$$1 == unit { print $$2, $$3, $$4 }' $(PNR_LIST)); \
 	  blackboxes=$$(test "$$1" = - || echo $$1 | tr , ' '); \
 	  params=$$(test "$$2" = - || echo $$2 | tr ,= '  '); \
-	  echo "pnr $(PNR_UNIT): black boxes '$$blackboxes', parameters '$$params'"; \
+	  utilization=$$(test "$$3" = - || echo $$3); \
+	  echo "pnr $(PNR_UNIT): black boxes '$$blackboxes', parameters '$$params', utilization '$$utilization'"; \
 	  $(ORFS_PNR) WORK_HOME=$(PNR_OUT)/$(PNR_UNIT) DESIGN_NAME=$(PNR_UNIT) \
-	    UMT_BLACKBOXES="$$blackboxes" UMT_TOP_PARAMS="$$params" finish \
+	    UMT_BLACKBOXES="$$blackboxes" UMT_TOP_PARAMS="$$params" UMT_UTILIZATION="$$utilization" finish \
 	    > $(PNR_OUT)/$(PNR_UNIT)/flow.log 2>&1 || \
 	    { tail -20 $(PNR_OUT)/$(PNR_UNIT)/flow.log; echo "pnr $(PNR_UNIT): flow failed"; exit 1; }; \
 	  $(ORFS_PNR) WORK_HOME=$(PNR_OUT)/$(PNR_UNIT) DESIGN_NAME=$(PNR_UNIT) \
-	    UMT_BLACKBOXES="$$blackboxes" UMT_TOP_PARAMS="$$params" \
+	    UMT_BLACKBOXES="$$blackboxes" UMT_TOP_PARAMS="$$params" UMT_UTILIZATION="$$utilization" \
 	    RUN_SCRIPT=$(ROOT)/syn/pnr_report.tcl RUN_LOG_NAME_STEM=umt_pnr run \
 	    > $(PNR_OUT)/$(PNR_UNIT)/report.log 2>&1 || \
 	    { tail -20 $(PNR_OUT)/$(PNR_UNIT)/report.log; echo "pnr $(PNR_UNIT): report failed"; exit 1; }

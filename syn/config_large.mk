@@ -1,6 +1,8 @@
 include $(UMT_ROOT)/syn/config.mk
 
-export CORE_UTILIZATION = 40
+# a run whose pins need a longer die edge than its cells gives a lower utilization in
+# the unit list
+export CORE_UTILIZATION = $(or $(UMT_UTILIZATION),40)
 export PLACE_DENSITY = 0.55
 
 # layout

@@ -19,10 +19,10 @@ def read_list(path):
             fields = line.split()
             if not fields or fields[0].startswith("#"):
                 continue
-            if len(fields) < 3:
+            if len(fields) < 4:
                 raise ReportError(f"{path}: short entry '{line.strip()}'")
             entries[fields[0]] = {"blackboxes": fields[1], "params": fields[2],
-                                  "note": " ".join(fields[3:])}
+                                  "utilization": fields[3], "note": " ".join(fields[4:])}
     return entries
 
 
