@@ -305,6 +305,7 @@ SYNTH_NETLIST = $(firstword $(wildcard $(OUT)/orfs/results/asap7/$(TOP)_$(BUILD)
   $(OUT)/orfs/results/asap7/$(TOP)_$(BUILD)/base/1_2_yosys.v))
 GATE_TEST ?= merge_sizes
 GATE_SEED ?= 1
+GATE_TIMEOUT ?= 14400
 
 gate-reset:
 	@test -n "$(SYNTH_NETLIST)" || { echo "gate-reset: no netlist, run make synth BUILD=$(BUILD)"; exit 1; }
@@ -318,7 +319,7 @@ gate-reset:
 gate-test:
 	@test -n "$(SYNTH_NETLIST)" || { echo "gate-test: no netlist, run make synth BUILD=$(BUILD)"; exit 1; }
 	$(MAKE) --no-print-directory test BUILD=$(BUILD) TEST=$(GATE_TEST) SEED=$(GATE_SEED) \
-	  GATE_NETLIST=$(abspath $(SYNTH_NETLIST))
+	  TEST_TIMEOUT=$(GATE_TIMEOUT) GATE_NETLIST=$(abspath $(SYNTH_NETLIST))
 
 # formal, small build; simulations and tasks run FORMAL_JOBS at a time, longest first
 FORMAL_OUT := $(abspath $(BUILD_DIR))/formal
