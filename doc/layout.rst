@@ -120,7 +120,7 @@ Command                        Check
                                cycles after it with the inputs idle
 ``make gate-test BUILD=small`` Verilator: the top-level testbench with its scoreboard and
                                reference model runs one test (``GATE_TEST``, default
-                               clipped) on the netlist
+                               merge_sizes) on the netlist
 ============================== =========================================================
 
 The control outputs are ``irq_o``, ``s_axis_tready_o``, the AXI4-Lite valids and
