@@ -13,35 +13,63 @@ Runs
 ----
 
 ``syn/pnr_units.txt`` lists the runs in the order ``make pnr`` takes them. Each entry
-gives the module, the units that are black boxes in a glue run and the parameters of a
-run at a reduced size, with the reason for that size.
+gives the module, the units that are black boxes in a glue run, the parameters of a run
+at a reduced size, the core utilization of a run whose pins need a longer die edge than
+its cells, and a note.
 
-====================================== =====================================================
-Command                                What it does
-====================================== =====================================================
-``make pnr BUILD=small``               every entry of the list, one after another, then the
-                                       summary
-``make pnr BUILD=small UNIT=<module>`` one entry of the list, then its summary line
-``make pnr-report BUILD=small``        the summary of the last runs, from their reports
-====================================== =====================================================
+========================================== =================================================
+Command                                    What it does
+========================================== =================================================
+``make pnr BUILD=small``                   every entry of the list, one after another, then
+                                           the summary
+``make pnr BUILD=small UNIT=<module>``     one entry of the list, then its summary line
+``make pnr-report BUILD=small``            the summary of the last runs, from their reports
+========================================== =================================================
 
 A run works in ``build/small/pnr/<module>`` and uses three cores (``NUM_CORES``). A
 run that fails does not stop the ones after it, and the summary judges them all.
+``PNR_RESUME=1`` continues a run from its last finished step instead of starting it
+afresh, for a change of the layout settings that does not touch the steps before it.
 
-A unit that is used more than once (the path slices of the SCL core) is laid out once.
-A unit whose synthesized size is still well past about 45,000 cells is laid out at a
-reduced size through its parameters (``VERILOG_TOP_PARAMS``), and the list says why.
+Identical instances are laid out once. The eight path slices of the PE array
+(umt_scl_pe_path) take no parameter, so one run each of its lanes (umt_scl_pe_lanes) and
+its stage memories (umt_scl_pe_mem) stands for all eight, and one run of
+umt_scl_pe_xbar stands for the eight crossbar ports. umt_scl_pe_path itself holds only
+those two instances. A unit whose synthesized size is still well past about 45,000 cells
+is laid out at a reduced size through its parameters (``VERILOG_TOP_PARAMS``), and the
+list says why.
 
 Glue runs
 ~~~~~~~~~
 
-The logic of a parent outside its units (umt_top, umt_engine, the SCL core and the
-verdict stage of the engine) is laid out in a glue run. The parent is read with its units
+The logic of a parent outside its units (umt_top, umt_engine, umt_engine_verdict, the
+SCL core and the PE array) is laid out in a glue run. The parent is read with its units
 as black boxes (``SYNTH_BLACKBOXES``), and ``syn/pnr_glue.tcl``, sourced after the
 design is read (``SYNTH_CANONICALIZE_TCL``), cuts every black-boxed instance out and
 turns its pins into ports of the parent, named after the instance and the pin
 (``u_screen__rec_o``). The clock and reset pins of a cut-out unit are dropped, since
 they would only be feedthroughs of the parent's own clock and reset.
+
+A glue run has few cells and many pins, so its die is sized by its pins. The IO placer
+puts about ten pins on a micrometre of die edge (two tracks apart on M4 and M5), and the
+list gives each glue run a utilization that leaves a margin over its pin count.
+
+=================== ================================ ====== ======= ===========
+Glue run            Black boxes                      Pins   Cells   Utilization
+=================== ================================ ====== ======= ===========
+umt_engine_verdict  umt_crc, umt_screen              6,015  4,027   4%
+umt_top             regs, llr_in, sched, engine, out 7,645  4,066   0.6%
+umt_engine          ratercv, codecfg, SCL core,      13,174 18,548  2.2%
+                    verdict
+umt_scl_pe          channel bank, eight path slices  22,128 not run 1.2%
+umt_scl_core        ctrl, PE array, nodes, sorter,   20,895 59,554  2.5%
+                    psum
+=================== ================================ ====== ======= ===========
+
+Pins and cells are those of the glue netlist after synthesis (``synth_stat.txt`` of the
+run's synthesis step). The crossbar ports stay in the PE array's glue, because cutting
+them out as well would give it 68,232 pins. The SCL core's glue is past the run limit of
+about 45,000 cells, and umt_scl_core has no parameter that reduces it.
 
 Constraints
 ~~~~~~~~~~~
@@ -59,14 +87,24 @@ Flow settings
 =========================== ==========================================================
 Setting                     Value
 =========================== ==========================================================
-Floorplan                   ``CORE_UTILIZATION = 40``, die from the synthesized area
+Floorplan                   ``CORE_UTILIZATION = 40``, lower for the pin-limited runs
+                            of the list, die from the synthesized area, aspect ratio 1
 Placement                   ``PLACE_DENSITY = 0.55``, timing-driven global placement
 RAM macros                  placed by the flow, ``MACRO_PLACE_HALO = 2 2``
-Clock tree                  the flow's CTS with hold repair at both corners
+Clock tree                  the flow's CTS, then setup and hold repair at both corners
+Hold repair                 up to as many buffers as the design has instances
+                            (``syn/pnr_repair.tcl``)
 Route                       the flow's global and detailed router
 Corners                     WC (slow) for setup and BC (fast) for hold, NLDM
 Parasitics                  OpenRCX extraction of the routed design
 =========================== ==========================================================
+
+Every registered input of a unit is launched 50 ps after the clock edge at its port and
+captured behind the clock tree. The hold repair after the clock tree therefore needs more
+buffers than the flow's limit of 20% of the instances. On umt_screen, 808 endpoints
+failed hold by up to 131 ps after the clock tree, and 2,872 buffers (13.6% more area)
+fixed them. ``syn/pnr_repair.tcl`` raises the limit for the repair after the clock tree
+and after global route, and leaves the port delays as they are.
 
 Reported figures
 ----------------
@@ -111,17 +149,17 @@ Gate-level checks
 Two checks run on the netlist of ``make synth BUILD=small`` (the synthesized
 ``umt_top`` of ``build/small/orfs``). They are outside CI.
 
-============================== =========================================================
-Command                        Check
-============================== =========================================================
+=============================== ========================================================
+Command                         Check
+=============================== ========================================================
 ``make gate-reset BUILD=small`` Icarus, from unknown state: every control output is
-                               known, and every valid and ready is low, while reset is
-                               asserted, and every control output is known for 200
-                               cycles after it with the inputs idle
-``make gate-test BUILD=small`` Verilator: the top-level testbench with its scoreboard and
-                               reference model runs one test (``GATE_TEST``, default
-                               merge_sizes) on the netlist
-============================== =========================================================
+                                known, and every valid and ready is low, while reset is
+                                asserted, and every control output is known for 200
+                                cycles after it with the inputs idle
+``make gate-test BUILD=small``  Verilator: the top-level testbench with its scoreboard
+                                and reference model runs one test (``GATE_TEST``,
+                                default merge_sizes) on the netlist
+=============================== ========================================================
 
 The control outputs are ``irq_o``, ``s_axis_tready_o``, the AXI4-Lite valids and
 readies and the AXI4 write valids and ``m_axi_bready_o``. Both checks use the
