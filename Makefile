@@ -127,6 +127,19 @@ TB_DUT := $(addprefix +define+,$(BUILD_DEFINES)) rtl/umt_pkg.sv $(GATE_NETLIST) 
   $(GATE_MACRO_MODELS) dv/gate/umt_gate_probe.sv -Wno-SPECIFYIGN -Wno-TIMESCALEMOD
 endif
 
+# GATE_UNITS=<modules> keeps the rest of the block in rtl and takes those units from their
+# layout runs, the routed netlist where the run finished and else the synthesized one
+GATE_UNITS ?=
+GATE_UNIT_NETLISTS ?= $(foreach unit,$(GATE_UNITS),$(firstword $(wildcard \
+  $(abspath $(BUILD_DIR))/$(BUILD)/pnr/$(unit)/results/asap7/$(unit)_$(BUILD)/base/6_final.v \
+  $(abspath $(BUILD_DIR))/$(BUILD)/pnr/$(unit)/results/asap7/$(unit)_$(BUILD)/base/1_2_yosys.v)))
+ifneq ($(GATE_UNITS),)
+OUT := $(OUT)/gate_units
+TB_DUT := $(addprefix +define+,$(BUILD_DEFINES)) +incdir+rtl \
+  $(filter-out $(addprefix rtl/,$(addsuffix .sv,$(GATE_UNITS))),$(shell grep -E '^[^+-].*\.s?v$$' rtl/umt_large.f)) \
+  $(GATE_UNIT_NETLISTS) $(ASAP7_CELL_MODELS) -Wno-SPECIFYIGN -Wno-TIMESCALEMOD
+endif
+
 tb-build:
 	@test -f dv/tb/umt_tb.f || { echo "test: dv/tb/umt_tb.f is missing"; exit 1; }
 	@mkdir -p $(OUT)/tb
@@ -317,9 +330,17 @@ gate-reset:
 	@grep -q '^TEST gate_reset PASSED' $(OUT)/gate/reset.log
 
 gate-test:
+ifeq ($(GATE_UNITS),)
 	@test -n "$(SYNTH_NETLIST)" || { echo "gate-test: no netlist, run make synth BUILD=$(BUILD)"; exit 1; }
 	$(MAKE) --no-print-directory test BUILD=$(BUILD) TEST=$(GATE_TEST) SEED=$(GATE_SEED) \
 	  TEST_TIMEOUT=$(GATE_TIMEOUT) GATE_NETLIST=$(abspath $(SYNTH_NETLIST))
+else
+	@test $(words $(GATE_UNITS)) -eq $(words $(GATE_UNIT_NETLISTS)) || \
+	  { echo "gate-test: a unit of '$(GATE_UNITS)' has no netlist of make pnr"; exit 1; }
+	@echo "gate-test: units from $(GATE_UNIT_NETLISTS)"
+	$(MAKE) --no-print-directory test BUILD=$(BUILD) TEST=$(GATE_TEST) SEED=$(GATE_SEED) \
+	  TEST_TIMEOUT=$(GATE_TIMEOUT) GATE_UNITS="$(GATE_UNITS)" GATE_UNIT_NETLISTS="$(GATE_UNIT_NETLISTS)"
+endif
 
 # formal, small build; simulations and tasks run FORMAL_JOBS at a time, longest first
 FORMAL_OUT := $(abspath $(BUILD_DIR))/formal
