@@ -141,7 +141,34 @@ any unit fails.
 Results
 -------
 
-Results are filled in from the runs below.
+No run of the list has completed the flow yet, so this section has no routed figures.
+The runs were started one unit each with ``make pnr BUILD=small UNIT=<module>`` on a
+shared machine with a load of about 25 on 8 cores, two runs at a time with three cores
+each.
+
+================== ============================================================================
+Unit               State
+================== ============================================================================
+umt_screen         Placed with 14,645 cells (including 2,872 hold buffers) on a 3,535 um2 core.
+                   After global route the flow's repair found no setup and no hold violation
+                   (global-route parasitics). In detailed route.
+umt_codecfg        Placed; 127 hold buffers after the clock tree. In global route.
+every other entry  Not started
+================== ============================================================================
+
+The first run of umt_screen stopped in the clock tree step, where hold repair reached the
+flow's limit of 20% of the instances (2,490 buffers, worst hold slack -35 ps left). Both
+runs were continued from placement with ``PNR_RESUME=1`` after the limit was raised, so
+their step logs hold the clock tree step of the second attempt only.
+
+Entries not run, and why:
+
+* umt_ratercv, umt_nodes, umt_pm_sort and umt_psum are being divided into parts of
+  about 45,000 cells or fewer, and their entries will be replaced by the parts.
+* umt_scl_core's glue has 59,554 cells after synthesis with its units black-boxed, over
+  the run limit, and umt_scl_core has no size parameter.
+* umt_scl_pe's glue keeps the eight crossbar ports and has 22,128 pins.
+* The remaining entries had not started by the end of the session.
 
 Gate-level checks
 -----------------
@@ -163,7 +190,9 @@ Command                         Check
 
 The control outputs are ``irq_o``, ``s_axis_tready_o``, the AXI4-Lite valids and
 readies and the AXI4 write valids and ``m_axi_bready_o``. Both checks use the
-platform's RVT cell models and the project's own RAM macro models.
+platform's RVT cell models and the project's own RAM macro models. merge_sizes is a case
+slot of 30,000 cycles with five transmitted DCIs whose candidates share CCEs across
+sizes, so it decodes, merges and writes records.
 
 ``make gate-test`` builds the testbench with ``GATE_NETLIST`` set to the netlist. The
 build then takes the netlist, the cell and macro models and ``umt_pkg`` in place of
@@ -174,3 +203,13 @@ decode-time and verdict probes name registers that synthesis renames, so in the 
 build they read zero (``dv/gate/umt_gate_probe.sv``). Tests that judge decode times or
 verdict timing (decode_time, slot_throughput and the deadline corner tests) therefore
 cannot run on the netlist. The RTL build is unchanged.
+
+``make gate-test BUILD=small GATE_UNITS="<modules>"`` runs the same test with the
+listed units taken from their layout runs, the routed netlist (``6_final.v``) where the
+run finished and else its synthesized netlist, and the rest of the block in RTL. It
+works in ``build/small/gate_units``. This checks a unit's netlist in the block before
+the whole netlist exists. It is no substitute for the whole-netlist checks.
+
+Neither whole-netlist check has run. ``make synth BUILD=small`` had not finished its
+technology mapping when this chapter was written, so no netlist of ``umt_top`` exists
+yet.
