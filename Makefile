@@ -47,7 +47,7 @@ ifeq ($(COVERAGE),1)
 OUT := $(COV_OUT)
 VERILATOR_SIM += --coverage-line --coverage-user +define+UMT_COVERAGE dv/coverage/coverage.vlt
 VERILATOR_TB += --coverage-line --coverage-user +define+UMT_COVERAGE dv/coverage/coverage.vlt
-TB_EXTRA := dv/tb/umt_coverage.svh
+TB_EXTRA := dv/tb/umt_coverage.svh dv/coverage/umt_coverage_exit.cpp
 endif
 
 ORFS = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(ROOT)/syn/config_$(BUILD).mk \
@@ -55,7 +55,7 @@ ORFS = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(ROOT)/syn/co
   UMT_VERILOG_FILES="$(SYNTH_FILES)" UMT_DEFINES="$(addprefix -D ,$(BUILD_DEFINES))"
 
 .PHONY: all lint lint-lib elab test test-full unit tb-build unit-build synth synth-report synth-unit pnr pnr-run pnr-report gate-reset gate-test \
-  clean check-top check-flow formal mutants coverage
+  clean check-top check-flow formal formal-ci mutants coverage
 
 all: lint elab test
 
@@ -196,15 +196,16 @@ unit:
 	BUILD=$(BUILD) OUT=$(OUT) JOBS=$(JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT) MAKE="$(MAKE)" \
 	  BUILD_DIR=$(BUILD_DIR) dv/scripts/run_tests.sh unit $(UNIT) $(SEED)
 
-# coverage of the ci suite and the unit testbenches; make test judges their verdicts,
-# here a run only has to leave its coverage file
+# the ci suite and the unit testbenches on the instrumented build, judged as make test
+# judges them, then the coverage of those runs; either failing fails the target
 coverage:
 	@rm -rf $(COV_OUT)/data
 	@mkdir -p $(COV_OUT)/data
-	@BUILD=$(BUILD) OUT=$(COV_OUT) JOBS=$(JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT) MAKE="$(MAKE)" COVERAGE=1 \
-	  BUILD_DIR=$(BUILD_DIR) COV_DIR=$(COV_OUT)/data dv/scripts/run_tests.sh || \
-	  echo "coverage: some runs failed, make test BUILD=$(BUILD) judges them"
-	python3 dv/scripts/coverage.py --build $(BUILD) --data $(COV_OUT)/data --out $(COV_OUT)
+	@status=0; \
+	  BUILD=$(BUILD) OUT=$(COV_OUT) JOBS=$(JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT) MAKE="$(MAKE)" COVERAGE=1 \
+	    BUILD_DIR=$(BUILD_DIR) COV_DIR=$(COV_OUT)/data dv/scripts/run_tests.sh || status=1; \
+	  python3 dv/scripts/coverage.py --build $(BUILD) --data $(COV_OUT)/data --out $(COV_OUT) || status=1; \
+	  exit $$status
 
 # planted faults, each on its own copy of the RTL, at most MUTANT_JOBS at a time;
 # MUTANT_SET=unit keeps the rows that a unit testbench judges, ci the first killed one per unit
@@ -345,12 +346,19 @@ endif
 # formal, small build; simulations and tasks run FORMAL_JOBS at a time, longest first
 FORMAL_OUT := $(abspath $(BUILD_DIR))/formal
 FORMAL_JOBS ?= $(JOBS)
-FORMAL_TASKS ?= umt_pm_sort:merge_first umt_pm_sort:merge_second umt_pm_sort:merge_last \
-  umt_pm_sort:order umt_sched:progress umt_sched:safety umt_sched:cover umt_sched:merge_stage \
-  umt_sched:merge umt_pm_sort:cover umt_sched:merge_stage_cover
-FORMAL_SIMS ?= pm_sort sched sched_merge sched_merge_stage
-FORMAL_SIM_pm_sort := --top-module umt_pm_sort_fv_tb +define+UMT_FV_STAGES rtl/umt_pkg.sv \
-  rtl/umt_pm_sort.sv formal/umt_pm_sort_fv.sv formal/umt_pm_sort_fv_tb.sv
+FORMAL_SORT_TASKS := umt_pm_sort:list4 umt_pm_sort:list2 umt_pm_sort:cover
+FORMAL_TASKS ?= $(FORMAL_SORT_TASKS) umt_sched:progress umt_sched:safety umt_sched:cover \
+  umt_sched:merge_stage umt_sched:merge umt_sched:merge_stage_cover
+FORMAL_SORT_SIMS := pm_sort pm_sort_list4 pm_sort_list2
+FORMAL_SIMS ?= $(FORMAL_SORT_SIMS) sched sched_merge sched_merge_stage
+FORMAL_SORT_FILES := rtl/umt_pkg.sv $(shell grep -E '^rtl/umt_pm_sort.*\.sv$$' rtl/umt_large.f) \
+  formal/umt_pm_sort_fv.sv formal/umt_pm_sort_fv_tb.sv
+FORMAL_SIM_pm_sort := --top-module umt_pm_sort_fv_tb $(FORMAL_SORT_FILES)
+FORMAL_SIM_pm_sort_list4 := -GPATH_COUNT=4 -GMETRIC_BITS=6 $(FORMAL_SIM_pm_sort)
+FORMAL_SIM_pm_sort_list2 := -GPATH_COUNT=2 -GMETRIC_BITS=6 $(FORMAL_SIM_pm_sort)
+# the subset that ci runs
+FORMAL_CI_TASKS := umt_pm_sort:list2 umt_pm_sort:cover
+FORMAL_CI_SIMS := pm_sort_list2
 FORMAL_SIM_sched := --top-module umt_sched_fv_tb -f rtl/umt_small.f formal/umt_fv_pkg.sv \
   formal/umt_fv_merge_ref.sv formal/umt_sched_fv.sv formal/umt_sched_fv_tb.sv
 FORMAL_SIM_sched_merge := +define+UMT_FV_MERGE $(FORMAL_SIM_sched)
@@ -401,6 +409,9 @@ formal:
 	    { echo "formal sim $$sim: no result"; touch $(FORMAL_OUT)/failed; }; done
 	@test ! -e $(FORMAL_OUT)/failed || { echo "formal: failed"; exit 1; }
 	@echo "formal: every task passed"
+
+formal-ci:
+	@$(MAKE) --no-print-directory formal FORMAL_TASKS="$(FORMAL_CI_TASKS)" FORMAL_SIMS="$(FORMAL_CI_SIMS)"
 
 clean:
 	rm -rf $(BUILD_DIR)/large $(BUILD_DIR)/small
