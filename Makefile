@@ -286,23 +286,25 @@ pnr: check-flow check-top
 	python3 syn/pnr_summary.py --list $(PNR_LIST) --build $(BUILD) --out $(PNR_OUT) $(PNR_UNITS) || status=1; \
 	exit $$status
 
-# one entry: module, black-boxed units of a glue run and parameters, from the list;
+# one entry: module, black-boxed units of a glue run, parameters and utilization;
 # PNR_RESUME=1 continues the run from its last finished step
 pnr-run:
 	@entry=$$(awk -v unit=$(PNR_UNIT) '$$1 == unit' $(PNR_LIST)); \
 	  test -n "$$entry" || { echo "pnr: $(PNR_UNIT) is not in $(PNR_LIST)"; exit 1; }
 	$(if $(filter 1,$(PNR_RESUME)),,rm -rf $(PNR_OUT)/$(PNR_UNIT))
 	@mkdir -p $(PNR_OUT)/$(PNR_UNIT)
-	@set -- $$(awk -v unit=$(PNR_UNIT) '$$1 == unit { print $$2, $$3, $$4 }' $(PNR_LIST)); \
-	  blackboxes=$$(test "$$1" = - || echo $$1 | tr , ' '); \
-	  params=$$(test "$$2" = - || echo $$2 | tr ,= '  '); \
-	  utilization=$$(test "$$3" = - || echo $$3); \
-	  echo "pnr $(PNR_UNIT): black boxes '$$blackboxes', parameters '$$params', utilization '$$utilization'"; \
-	  $(ORFS_PNR) WORK_HOME=$(PNR_OUT)/$(PNR_UNIT) DESIGN_NAME=$(PNR_UNIT) \
+	@set -- $$(awk -v unit=$(PNR_UNIT) '$$1 == unit { print $$2, $$3, $$4, $$5 }' $(PNR_LIST)); \
+	  module=$$1; \
+	  blackboxes=$$(test "$$2" = - || echo $$2 | tr , ' '); \
+	  params=$$(test "$$3" = - || echo $$3 | tr ,= '  '); \
+	  utilization=$$(test "$$4" = - || echo $$4); \
+	  echo "pnr $(PNR_UNIT): module $$module, black boxes '$$blackboxes', parameters '$$params'," \
+	    "utilization '$$utilization'"; \
+	  $(ORFS_PNR) WORK_HOME=$(PNR_OUT)/$(PNR_UNIT) DESIGN_NAME=$$module DESIGN_NICKNAME=$(PNR_UNIT)_$(BUILD) \
 	    UMT_BLACKBOXES="$$blackboxes" UMT_TOP_PARAMS="$$params" UMT_UTILIZATION="$$utilization" finish \
 	    > $(PNR_OUT)/$(PNR_UNIT)/flow.log 2>&1 || \
 	    { tail -20 $(PNR_OUT)/$(PNR_UNIT)/flow.log; echo "pnr $(PNR_UNIT): flow failed"; exit 1; }; \
-	  $(ORFS_PNR) WORK_HOME=$(PNR_OUT)/$(PNR_UNIT) DESIGN_NAME=$(PNR_UNIT) \
+	  $(ORFS_PNR) WORK_HOME=$(PNR_OUT)/$(PNR_UNIT) DESIGN_NAME=$$module DESIGN_NICKNAME=$(PNR_UNIT)_$(BUILD) \
 	    UMT_BLACKBOXES="$$blackboxes" UMT_TOP_PARAMS="$$params" UMT_UTILIZATION="$$utilization" \
 	    RUN_SCRIPT=$(ROOT)/syn/pnr_report.tcl RUN_LOG_NAME_STEM=umt_pnr run \
 	    > $(PNR_OUT)/$(PNR_UNIT)/report.log 2>&1 || \

@@ -19,10 +19,10 @@ def read_list(path):
             fields = line.split()
             if not fields or fields[0].startswith("#"):
                 continue
-            if len(fields) < 4:
+            if len(fields) < 5:
                 raise ReportError(f"{path}: short entry '{line.strip()}'")
-            entries[fields[0]] = {"blackboxes": fields[1], "params": fields[2],
-                                  "utilization": fields[3], "note": " ".join(fields[4:])}
+            entries[fields[0]] = {"module": fields[1], "blackboxes": fields[2], "params": fields[3],
+                                  "utilization": fields[4], "note": " ".join(fields[5:])}
     return entries
 
 
