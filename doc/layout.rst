@@ -13,16 +13,18 @@ Runs
 ----
 
 ``syn/pnr_units.txt`` lists the runs in the order ``make pnr`` takes them. Each entry
-gives the module, the units that are black boxes in a glue run, the parameters of a run
-at a reduced size, the core utilization of a run whose pins need a longer die edge than
-its cells, and a note.
+gives the run's name, the module, the units that are black boxes in a glue run, the
+parameters of a run at a reduced size or of a second configuration of a module, the
+core utilization of a run whose pins need a longer die edge than its cells, and a note.
+A run is named by its module unless the module has two runs (the normalizing merge of
+the sorter is ``umt_pm_sort_merge_normalize``).
 
 ========================================== =================================================
 Command                                    What it does
 ========================================== =================================================
 ``make pnr BUILD=small``                   every entry of the list, one after another, then
                                            the summary
-``make pnr BUILD=small UNIT=<module>``     one entry of the list, then its summary line
+``make pnr BUILD=small UNIT=<run>``        one entry of the list, then its summary line
 ``make pnr-report BUILD=small``            the summary of the last runs, from their reports
 ========================================== =================================================
 
@@ -35,7 +37,8 @@ Identical instances are laid out once. The eight path slices of the PE array
 (umt_scl_pe_path) take no parameter, so one run each of its lanes (umt_scl_pe_lanes) and
 its stage memories (umt_scl_pe_mem) stands for all eight, and one run of
 umt_scl_pe_xbar stands for the eight crossbar ports. umt_scl_pe_path itself holds only
-those two instances. A unit whose synthesized size is still well past about 45,000 cells
+those two instances. In the sorter, one run of umt_pm_sort_merge stands for the six
+merges of the tree that do not normalize. A unit whose synthesized size is still well past about 45,000 cells
 is laid out at a reduced size through its parameters (``VERILOG_TOP_PARAMS``), and the
 list says why.
 
@@ -57,6 +60,7 @@ list gives each glue run a utilization that leaves a margin over its pin count.
 =================== ================================ ====== ======= ===========
 Glue run            Black boxes                      Pins   Cells   Utilization
 =================== ================================ ====== ======= ===========
+umt_pm_sort         order stage, seven merges        8,514  37      0.015%
 umt_engine_verdict  umt_crc, umt_screen              6,015  4,027   4%
 umt_top             regs, llr_in, sched, engine, out 7,645  4,066   0.6%
 umt_engine          ratercv, codecfg, SCL core,      13,174 18,548  2.2%
@@ -163,8 +167,8 @@ their step logs hold the clock tree step of the second attempt only.
 
 Entries not run, and why:
 
-* umt_ratercv, umt_nodes, umt_pm_sort and umt_psum are being divided into parts of
-  about 45,000 cells or fewer, and their entries will be replaced by the parts.
+* umt_ratercv, umt_nodes and umt_psum are being divided into parts of about 45,000
+  cells or fewer, and their entries will be replaced by the parts.
 * umt_scl_core's glue has 59,554 cells after synthesis with its units black-boxed, over
   the run limit, and umt_scl_core has no size parameter.
 * umt_scl_pe's glue keeps the eight crossbar ports and has 22,128 pins.
