@@ -28,7 +28,7 @@ Command                                    What it does
 ``make pnr-report BUILD=small``            the summary of the last runs, from their reports
 ========================================== =================================================
 
-A run works in ``build/small/pnr/<module>`` and uses three cores (``NUM_CORES``). A
+A run works in ``build/small/pnr/<run>`` and uses three cores (``NUM_CORES``). A
 run that fails does not stop the ones after it, and the summary judges them all.
 ``PNR_RESUME=1`` continues a run from its last finished step instead of starting it
 afresh, for a change of the layout settings that does not touch the steps before it.
@@ -38,15 +38,15 @@ Identical instances are laid out once. The eight path slices of the PE array
 its stage memories (umt_scl_pe_mem) stands for all eight, and one run of
 umt_scl_pe_xbar stands for the eight crossbar ports. umt_scl_pe_path itself holds only
 those two instances. In the sorter, one run of umt_pm_sort_merge stands for the six
-merges of the tree that do not normalize. A unit whose synthesized size is still well past about 45,000 cells
-is laid out at a reduced size through its parameters (``VERILOG_TOP_PARAMS``), and the
-list says why.
+merges of the tree that do not normalize. A unit whose synthesized size is still well
+past about 45,000 cells is laid out at a reduced size through its parameters
+(``VERILOG_TOP_PARAMS``), and the list says why. No entry runs at a reduced size yet.
 
 Glue runs
 ~~~~~~~~~
 
 The logic of a parent outside its units (umt_top, umt_engine, umt_engine_verdict, the
-SCL core and the PE array) is laid out in a glue run. The parent is read with its units
+SCL core, the PE array and the sorter) is laid out in a glue run. The parent is read with its units
 as black boxes (``SYNTH_BLACKBOXES``), and ``syn/pnr_glue.tcl``, sourced after the
 design is read (``SYNTH_CANONICALIZE_TCL``), cuts every black-boxed instance out and
 turns its pins into ports of the parent, named after the instance and the pin
@@ -70,8 +70,9 @@ umt_scl_core        ctrl, PE array, nodes, sorter,   20,895 59,554  2.5%
                     psum
 =================== ================================ ====== ======= ===========
 
-Pins and cells are those of the glue netlist after synthesis (``synth_stat.txt`` of the
-run's synthesis step). The crossbar ports stay in the PE array's glue, because cutting
+Pins are counted from the ports of the parent and of its cut-out instances. Cells are
+those of the glue netlist after synthesis (``synth_stat.txt``), and for the sorter those
+of its own chapter. The crossbar ports stay in the PE array's glue, because cutting
 them out as well would give it 68,232 pins. The SCL core's glue is past the run limit of
 about 45,000 cells, and umt_scl_core has no parameter that reduces it.
 
