@@ -215,6 +215,14 @@ run finished and else its synthesized netlist, and the rest of the block in RTL.
 works in ``build/small/gate_units``. This checks a unit's netlist in the block before
 the whole netlist exists. It is no substitute for the whole-netlist checks.
 
+``make gate-test BUILD=small GATE_UNITS="umt_screen umt_codecfg"``, with the
+synthesized netlists of those two layout runs (``GATE_UNIT_NETLISTS``), failed
+merge_sizes (seed 1). The testbench build took 1,667 s and the run 96 s. At cycle 31,088
+the SCL core's assertion ``info_count_is_k`` fired: the number of information bits in
+the frozen mask that umt_codecfg delivered differed from its ``k_o``. The same test
+passes on the RTL. Whether the netlist of umt_codecfg or the simulation of its cell
+models is at fault has not been found yet.
+
 Neither whole-netlist check has run. ``make synth BUILD=small`` had not finished its
 technology mapping when this chapter was written, so no netlist of ``umt_top`` exists
 yet.
