@@ -157,7 +157,10 @@ Unit               State
 umt_screen         Placed with 14,645 cells (including 2,872 hold buffers) on a 3,535 um2 core.
                    After global route the flow's repair found no setup and no hold violation
                    (global-route parasitics). In detailed route.
-umt_codecfg        Placed; 127 hold buffers after the clock tree. In global route.
+umt_codecfg        Placed on an 8,697 um2 core; 127 hold buffers after the clock tree. After
+                   global route one setup endpoint (``node_class_o[770]``, -1.7 ps) was
+                   repaired to +3.6 ps worst slack with 5 buffers, and no hold violation was
+                   left. In detailed route.
 every other entry  Not started
 ================== ============================================================================
 
