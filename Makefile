@@ -55,7 +55,8 @@ ORFS = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(ROOT)/syn/co
   UMT_VERILOG_FILES="$(SYNTH_FILES)" UMT_DEFINES="$(addprefix -D ,$(BUILD_DEFINES))"
 
 .PHONY: all lint lint-lib elab test test-full unit tb-build unit-build synth synth-report synth-unit \
-  synth-steps synth-link pnr clean check-top check-flow formal formal-ci mutants coverage
+  synth-steps synth-link pnr pnr-run pnr-report gate-reset gate-test clean check-top check-flow formal \
+  formal-ci mutants coverage
 
 all: lint elab test
 
@@ -114,10 +115,36 @@ elab: check-top
 # simulation
 TB_BIN := $(OUT)/tb/Vumt_tb
 
+# GATE_NETLIST=<file> builds and runs the top-level testbench on a synthesized netlist of
+# umt_top with the platform's cell models, in a folder of its own
+GATE_NETLIST ?=
+ASAP7_CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+  $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+GATE_MACRO_MODELS = $(MACRO_MODELS) $(wildcard rtl/lib/macros/umt_fake*_model.sv)
+TB_DUT := -f $(RTL_F)
+ifneq ($(GATE_NETLIST),)
+OUT := $(OUT)/gate
+TB_DUT := $(addprefix +define+,$(BUILD_DEFINES)) rtl/umt_pkg.sv $(GATE_NETLIST) $(ASAP7_CELL_MODELS) \
+  $(GATE_MACRO_MODELS) dv/gate/umt_gate_probe.sv -Wno-SPECIFYIGN -Wno-TIMESCALEMOD
+endif
+
+# GATE_UNITS=<modules> keeps the rest of the block in rtl and takes those units from their
+# layout runs, the routed netlist where the run finished and else the synthesized one
+GATE_UNITS ?=
+GATE_UNIT_NETLISTS ?= $(foreach unit,$(GATE_UNITS),$(firstword $(wildcard \
+  $(abspath $(BUILD_DIR))/$(BUILD)/pnr/$(unit)/results/asap7/$(unit)_$(BUILD)/base/6_final.v \
+  $(abspath $(BUILD_DIR))/$(BUILD)/pnr/$(unit)/results/asap7/$(unit)_$(BUILD)/base/1_2_yosys.v)))
+ifneq ($(GATE_UNITS),)
+OUT := $(OUT)/gate_units
+TB_DUT := $(addprefix +define+,$(BUILD_DEFINES)) +incdir+rtl \
+  $(filter-out $(addprefix rtl/,$(addsuffix .sv,$(GATE_UNITS))),$(shell grep -E '^[^+-].*\.s?v$$' rtl/umt_large.f)) \
+  $(GATE_UNIT_NETLISTS) $(ASAP7_CELL_MODELS) -Wno-SPECIFYIGN -Wno-TIMESCALEMOD
+endif
+
 tb-build:
 	@test -f dv/tb/umt_tb.f || { echo "test: dv/tb/umt_tb.f is missing"; exit 1; }
 	@mkdir -p $(OUT)/tb
-	$(VERILATOR_TB) -f $(RTL_F) -f dv/tb/umt_tb.f $(TB_EXTRA) --top-module umt_tb --Mdir $(OUT)/tb -o Vumt_tb
+	$(VERILATOR_TB) $(TB_DUT) -f dv/tb/umt_tb.f $(TB_EXTRA) --top-module umt_tb --Mdir $(OUT)/tb -o Vumt_tb
 
 unit-build:
 	@test -n "$(UNIT)" || { echo "unit: set UNIT"; exit 1; }
@@ -297,18 +324,83 @@ synth-sta-%:
 	  { echo "synth: $* links an instance without its part or with other ports"; exit 1; }
 	@echo "synth: timing $* done at $$(date +%T)"
 
-pnr: ORFS_WORK := $(OUT)/orfs
+# layout, one run of the flow per entry of syn/pnr_units.txt, each in its own work folder;
+# a failed run does not stop the others, and the summary judges them all at the end
+PNR_LIST := syn/pnr_units.txt
+PNR_OUT := $(OUT)/pnr
+PNR_UNITS = $(if $(UNIT),$(UNIT),$(shell awk '!/^\#/ && NF { print $$1 }' $(PNR_LIST)))
+NUM_CORES ?= 3
+
+ORFS_PNR = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(ROOT)/syn/config_$(BUILD).mk \
+  FLOW_HOME=$(FLOW_HOME) UMT_ROOT=$(ROOT) UMT_BUILD=$(BUILD) NUM_CORES=$(NUM_CORES) \
+  UMT_VERILOG_FILES="$(SYNTH_FILES)" UMT_DEFINES="$(addprefix -D ,$(BUILD_DEFINES))"
+
 pnr: check-flow check-top
-	@mkdir -p $(ORFS_WORK)
-	$(ORFS) DESIGN_NAME=$(TOP) finish
-	$(ORFS) DESIGN_NAME=$(TOP) RUN_SCRIPT=$(ROOT)/syn/pnr_report.tcl RUN_LOG_NAME_STEM=umt_pnr run
-	@logs=$(ORFS_WORK)/logs/asap7/$(TOP)_$(BUILD)/base; reports=$(ORFS_WORK)/reports/asap7/$(TOP)_$(BUILD)/base; \
-	  drc=$$reports/5_route_drc.rpt; \
-	  test -f $$drc || { echo "pnr: router DRC report $$drc is missing"; exit 1; }; \
-	  grep -q '^UMT_PNR corner' $$logs/umt_pnr.log || { echo "pnr: no timing result"; exit 1; }; \
-	  echo "pnr $(BUILD):"; \
-	  echo "router drc violations: $$(grep -c '^violation type' $$drc)"; \
-	  grep '^UMT_PNR' $$logs/umt_pnr.log | sed 's/^UMT_PNR //'
+	@mkdir -p $(PNR_OUT)
+	@status=0; for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-run BUILD=$(BUILD) PNR_UNIT=$$unit PNR_RESUME=$(PNR_RESUME) || status=1; \
+	done; \
+	python3 syn/pnr_summary.py --list $(PNR_LIST) --build $(BUILD) --out $(PNR_OUT) $(PNR_UNITS) || status=1; \
+	exit $$status
+
+# one entry: module, black-boxed units of a glue run, parameters and utilization;
+# PNR_RESUME=1 continues the run from its last finished step
+pnr-run:
+	@entry=$$(awk -v unit=$(PNR_UNIT) '$$1 == unit' $(PNR_LIST)); \
+	  test -n "$$entry" || { echo "pnr: $(PNR_UNIT) is not in $(PNR_LIST)"; exit 1; }
+	$(if $(filter 1,$(PNR_RESUME)),,rm -rf $(PNR_OUT)/$(PNR_UNIT))
+	@mkdir -p $(PNR_OUT)/$(PNR_UNIT)
+	@set -- $$(awk -v unit=$(PNR_UNIT) '$$1 == unit { print $$2, $$3, $$4, $$5 }' $(PNR_LIST)); \
+	  module=$$1; \
+	  blackboxes=$$(test "$$2" = - || echo $$2 | tr , ' '); \
+	  params=$$(test "$$3" = - || echo $$3 | tr ,= '  '); \
+	  utilization=$$(test "$$4" = - || echo $$4); \
+	  echo "pnr $(PNR_UNIT): module $$module, black boxes '$$blackboxes', parameters '$$params'," \
+	    "utilization '$$utilization'"; \
+	  $(ORFS_PNR) WORK_HOME=$(PNR_OUT)/$(PNR_UNIT) DESIGN_NAME=$$module DESIGN_NICKNAME=$(PNR_UNIT)_$(BUILD) \
+	    UMT_BLACKBOXES="$$blackboxes" UMT_TOP_PARAMS="$$params" UMT_UTILIZATION="$$utilization" finish \
+	    > $(PNR_OUT)/$(PNR_UNIT)/flow.log 2>&1 || \
+	    { tail -20 $(PNR_OUT)/$(PNR_UNIT)/flow.log; echo "pnr $(PNR_UNIT): flow failed"; exit 1; }; \
+	  $(ORFS_PNR) WORK_HOME=$(PNR_OUT)/$(PNR_UNIT) DESIGN_NAME=$$module DESIGN_NICKNAME=$(PNR_UNIT)_$(BUILD) \
+	    UMT_BLACKBOXES="$$blackboxes" UMT_TOP_PARAMS="$$params" UMT_UTILIZATION="$$utilization" \
+	    RUN_SCRIPT=$(ROOT)/syn/pnr_report.tcl RUN_LOG_NAME_STEM=umt_pnr run \
+	    > $(PNR_OUT)/$(PNR_UNIT)/report.log 2>&1 || \
+	    { tail -20 $(PNR_OUT)/$(PNR_UNIT)/report.log; echo "pnr $(PNR_UNIT): report failed"; exit 1; }
+
+# figures of the last runs, from their reports, without running them again
+pnr-report:
+	python3 syn/pnr_summary.py --list $(PNR_LIST) --build $(BUILD) --out $(PNR_OUT) $(PNR_UNITS)
+
+# gate-level checks of the netlist of make synth, outside CI: from unknown state in Icarus
+# every control output is known in reset and after it, and one top-level test passes in
+# Verilator with the same scoreboard
+SYNTH_NETLIST = $(firstword $(wildcard $(OUT)/orfs/results/asap7/$(TOP)_$(BUILD)/base/1_synth.v \
+  $(OUT)/orfs/results/asap7/$(TOP)_$(BUILD)/base/1_2_yosys.v))
+GATE_TEST ?= merge_sizes
+GATE_SEED ?= 1
+GATE_TIMEOUT ?= 14400
+
+gate-reset:
+	@test -n "$(SYNTH_NETLIST)" || { echo "gate-reset: no netlist, run make synth BUILD=$(BUILD)"; exit 1; }
+	@mkdir -p $(OUT)/gate
+	iverilog -g2012 -o $(OUT)/gate/reset.vvp -s umt_gate_reset_tb dv/gate/umt_gate_reset_tb.sv \
+	  $(SYNTH_NETLIST) $(ASAP7_CELL_MODELS) $(GATE_MACRO_MODELS) > $(OUT)/gate/reset_build.log 2>&1 || \
+	  { grep -v sorry $(OUT)/gate/reset_build.log | tail -20; exit 1; }
+	vvp -n $(OUT)/gate/reset.vvp > $(OUT)/gate/reset.log 2>&1; tail -25 $(OUT)/gate/reset.log
+	@grep -q '^TEST gate_reset PASSED' $(OUT)/gate/reset.log
+
+gate-test:
+ifeq ($(GATE_UNITS),)
+	@test -n "$(SYNTH_NETLIST)" || { echo "gate-test: no netlist, run make synth BUILD=$(BUILD)"; exit 1; }
+	$(MAKE) --no-print-directory test BUILD=$(BUILD) TEST=$(GATE_TEST) SEED=$(GATE_SEED) \
+	  TEST_TIMEOUT=$(GATE_TIMEOUT) GATE_NETLIST=$(abspath $(SYNTH_NETLIST))
+else
+	@test $(words $(GATE_UNITS)) -eq $(words $(GATE_UNIT_NETLISTS)) || \
+	  { echo "gate-test: a unit of '$(GATE_UNITS)' has no netlist of make pnr"; exit 1; }
+	@echo "gate-test: units from $(GATE_UNIT_NETLISTS)"
+	$(MAKE) --no-print-directory test BUILD=$(BUILD) TEST=$(GATE_TEST) SEED=$(GATE_SEED) \
+	  TEST_TIMEOUT=$(GATE_TIMEOUT) GATE_UNITS="$(GATE_UNITS)" GATE_UNIT_NETLISTS="$(GATE_UNIT_NETLISTS)"
+endif
 
 # formal, small build; simulations and tasks run FORMAL_JOBS at a time, in list order
 FORMAL_OUT := $(abspath $(BUILD_DIR))/formal

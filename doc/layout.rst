@@ -1,0 +1,231 @@
+Layout
+======
+
+The small build is laid out unit by unit with the OpenROAD flow for ASAP7, because the
+whole block (944,794 cells after ``make synth BUILD=small``) is far past what the flow
+places and routes in the memory and time of one run. Every unit is its own run of the
+stock flow with the module as ``DESIGN_NAME``, the project's one configuration
+(``syn/config_small.mk``) and one constraint file (``syn/constraint.sdc``). A run
+goes from synthesis through floorplan, placement, clock tree, global and detailed route
+to the final report, and is then timed at both corners from the extracted parasitics.
+
+Runs
+----
+
+``syn/pnr_units.txt`` lists the runs in the order ``make pnr`` takes them. Each entry
+gives the run's name, the module, the units that are black boxes in a glue run, the
+parameters of a run at a reduced size or of a second configuration of a module, the
+core utilization of a run whose pins need a longer die edge than its cells, and a note.
+A run is named by its module unless the module has two runs (the normalizing merge of
+the sorter is ``umt_pm_sort_merge_normalize``).
+
+========================================== =================================================
+Command                                    What it does
+========================================== =================================================
+``make pnr BUILD=small``                   every entry of the list, one after another, then
+                                           the summary
+``make pnr BUILD=small UNIT=<run>``        one entry of the list, then its summary line
+``make pnr-report BUILD=small``            the summary of the last runs, from their reports
+========================================== =================================================
+
+A run works in ``build/small/pnr/<run>`` and uses three cores (``NUM_CORES``). A
+run that fails does not stop the ones after it, and the summary judges them all.
+``PNR_RESUME=1`` continues a run from its last finished step instead of starting it
+afresh, for a change of the layout settings that does not touch the steps before it.
+
+Identical instances are laid out once. The eight path slices of the PE array
+(umt_scl_pe_path) take no parameter, so one run each of its lanes (umt_scl_pe_lanes) and
+its stage memories (umt_scl_pe_mem) stands for all eight, and one run of
+umt_scl_pe_xbar stands for the eight crossbar ports. umt_scl_pe_path itself holds only
+those two instances. In the sorter, one run of umt_pm_sort_merge stands for the six
+merges of the tree that do not normalize. A unit whose synthesized size is still well
+past about 45,000 cells is laid out at a reduced size through its parameters
+(``VERILOG_TOP_PARAMS``), and the list says why. No entry runs at a reduced size yet.
+
+Glue runs
+~~~~~~~~~
+
+The logic of a parent outside its units (umt_top, umt_engine, umt_engine_verdict, the
+SCL core, the PE array and the sorter) is laid out in a glue run. The parent is read with its units
+as black boxes (``SYNTH_BLACKBOXES``), and ``syn/pnr_glue.tcl``, sourced after the
+design is read (``SYNTH_CANONICALIZE_TCL``), cuts every black-boxed instance out and
+turns its pins into ports of the parent, named after the instance and the pin
+(``u_screen__rec_o``). The clock and reset pins of a cut-out unit are dropped, since
+they would only be feedthroughs of the parent's own clock and reset.
+
+A glue run has few cells and many pins, so its die is sized by its pins. The IO placer
+puts about ten pins on a micrometre of die edge (two tracks apart on M4 and M5), and the
+list gives each glue run a utilization that leaves a margin over its pin count.
+
+=================== ================================ ====== ======= ===========
+Glue run            Black boxes                      Pins   Cells   Utilization
+=================== ================================ ====== ======= ===========
+umt_pm_sort         order stage, seven merges        8,514  37      0.015%
+umt_engine_verdict  umt_crc, umt_screen              6,015  4,027   4%
+umt_top             regs, llr_in, sched, engine, out 7,645  4,066   0.6%
+umt_engine          ratercv, codecfg, SCL core,      13,174 18,548  2.2%
+                    verdict
+umt_scl_pe          channel bank, eight path slices  22,128 not run 1.2%
+umt_scl_core        ctrl, PE array, nodes, sorter,   20,895 59,554  2.5%
+                    psum
+=================== ================================ ====== ======= ===========
+
+Pins are counted from the ports of the parent and of its cut-out instances. Cells are
+those of the glue netlist after synthesis (``synth_stat.txt``), and for the sorter those
+of its own chapter. The crossbar ports stay in the PE array's glue, because cutting
+them out as well would give it 68,232 pins. The SCL core's glue is past the run limit of
+about 45,000 cells, and umt_scl_core has no parameter that reduces it.
+
+Constraints
+~~~~~~~~~~~
+
+Every port of a run carries the block's port constraints from ``syn/constraint.sdc``:
+1,740 ps clock, 600 ps maximum and 50 ps minimum input delay, 600 ps maximum and -20 ps
+minimum output delay. Inside the block most unit ports face a register of the
+neighbouring unit, so a unit's port paths are timed with less time than they have in
+the block, and its register-to-register paths do not depend on them. The constraint file
+has no timing exception.
+
+Flow settings
+-------------
+
+=========================== ==========================================================
+Setting                     Value
+=========================== ==========================================================
+Floorplan                   ``CORE_UTILIZATION = 40``, lower for the pin-limited runs
+                            of the list, die from the synthesized area, aspect ratio 1
+Placement                   ``PLACE_DENSITY = 0.55``, timing-driven global placement
+RAM macros                  placed by the flow, ``MACRO_PLACE_HALO = 2 2``
+Clock tree                  the flow's CTS, then setup and hold repair at both corners
+Hold repair                 up to as many buffers as the design has instances
+                            (``syn/pnr_repair.tcl``)
+Route                       the flow's global and detailed router
+Corners                     WC (slow) for setup and BC (fast) for hold, NLDM
+Parasitics                  OpenRCX extraction of the routed design
+=========================== ==========================================================
+
+Every registered input of a unit is launched 50 ps after the clock edge at its port and
+captured behind the clock tree. The hold repair after the clock tree therefore needs more
+buffers than the flow's limit of 20% of the instances. On umt_screen, 808 endpoints
+failed hold by up to 131 ps after the clock tree, and 2,872 buffers (13.6% more area)
+fixed them. ``syn/pnr_repair.tcl`` raises the limit for the repair after the clock tree
+and after global route, and leaves the port delays as they are.
+
+Reported figures
+----------------
+
+After the flow, ``syn/pnr_report.tcl`` loads the final design and its parasitics and
+writes, into ``umt_pnr.log`` of the run, the cells, area, utilization and RAM macros,
+the routed and unrouted signal nets and, for each corner, the worst slack and the total
+negative slack of setup and hold. It also lists the 20 worst failing endpoints of each
+corner and check with their start points. ``syn/pnr_summary.py`` then prints one line
+per unit from that log, the detailed router's log and DRC report and the logs of every
+step.
+
+=============== ==================================================================
+Column          Source
+=============== ==================================================================
+cells           standard cells other than tap, filler and end cells
+area            standard cells and RAM macros, um2
+util            that area over the core area
+macros          RAM macros
+routed          signal nets with two or more pins and a wire
+unrouted        signal nets with two or more pins and no wire
+drc             violations after the last iteration of the detailed router
+WC setup, tns   worst setup slack and total negative slack at the slow corner, ps
+BC hold         worst hold slack at the fast corner, ps
+wall            sum of the elapsed times of the steps
+peak GB         largest peak memory of a step
+=============== ==================================================================
+
+A unit passes with no unrouted net, no router DRC violation, the 1,740 ps clock and no
+negative setup or hold slack at either corner. A missing report or section, a line that
+does not parse or a step that did not finish fails the unit. ``make pnr`` fails when
+any unit fails.
+
+Results
+-------
+
+No run of the list has completed the flow yet, so this section has no routed figures.
+The runs were started one unit each with ``make pnr BUILD=small UNIT=<module>`` on a
+shared machine with a load of about 25 on 8 cores, two runs at a time with three cores
+each.
+
+================== ============================================================================
+Unit               State
+================== ============================================================================
+umt_screen         Placed with 14,645 cells (including 2,872 hold buffers) on a 3,535 um2 core.
+                   After global route the flow's repair found no setup and no hold violation
+                   (global-route parasitics). In detailed route.
+umt_codecfg        Placed on an 8,697 um2 core; 127 hold buffers after the clock tree. After
+                   global route one setup endpoint (``node_class_o[770]``, -1.7 ps) was
+                   repaired to +3.6 ps worst slack with 5 buffers, and no hold violation was
+                   left. In detailed route.
+every other entry  Not started
+================== ============================================================================
+
+The first run of umt_screen stopped in the clock tree step, where hold repair reached the
+flow's limit of 20% of the instances (2,490 buffers, worst hold slack -35 ps left). Both
+runs were continued from placement with ``PNR_RESUME=1`` after the limit was raised, so
+their step logs hold the clock tree step of the second attempt only.
+
+Entries not run, and why:
+
+* umt_ratercv, umt_nodes and umt_psum are being divided into parts of about 45,000
+  cells or fewer, and their entries will be replaced by the parts.
+* umt_scl_core's glue has 59,554 cells after synthesis with its units black-boxed, over
+  the run limit, and umt_scl_core has no size parameter.
+* umt_scl_pe's glue keeps the eight crossbar ports and has 22,128 pins.
+* The remaining entries had not started by the end of the session.
+
+Gate-level checks
+-----------------
+
+Two checks run on the netlist of ``make synth BUILD=small`` (the synthesized
+``umt_top`` of ``build/small/orfs``). They are outside CI.
+
+=============================== ========================================================
+Command                         Check
+=============================== ========================================================
+``make gate-reset BUILD=small`` Icarus, from unknown state: every control output is
+                                known, and every valid and ready is low, while reset is
+                                asserted, and every control output is known for 200
+                                cycles after it with the inputs idle
+``make gate-test BUILD=small``  Verilator: the top-level testbench with its scoreboard
+                                and reference model runs one test (``GATE_TEST``,
+                                default merge_sizes) on the netlist
+=============================== ========================================================
+
+The control outputs are ``irq_o``, ``s_axis_tready_o``, the AXI4-Lite valids and
+readies and the AXI4 write valids and ``m_axi_bready_o``. Both checks use the
+platform's RVT cell models and the project's own RAM macro models. merge_sizes is a case
+slot of 30,000 cycles with five transmitted DCIs whose candidates share CCEs across
+sizes, so it decodes, merges and writes records.
+
+``make gate-test`` builds the testbench with ``GATE_NETLIST`` set to the netlist. The
+build then takes the netlist, the cell and macro models and ``umt_pkg`` in place of
+``rtl/`` and works in ``build/small/gate``. The testbench probes two groups of RTL
+signals inside the block. The job handshake of the job monitor is read at the ports of
+the scheduler instance, which the kept hierarchy of the netlist preserves. The engines'
+decode-time and verdict probes name registers that synthesis renames, so in the gate
+build they read zero (``dv/gate/umt_gate_probe.sv``). Tests that judge decode times or
+verdict timing (decode_time, slot_throughput and the deadline corner tests) therefore
+cannot run on the netlist. The RTL build is unchanged.
+
+``make gate-test BUILD=small GATE_UNITS="<modules>"`` runs the same test with the
+listed units taken from their layout runs, the routed netlist (``6_final.v``) where the
+run finished and else its synthesized netlist, and the rest of the block in RTL. It
+works in ``build/small/gate_units``. This checks a unit's netlist in the block before
+the whole netlist exists. It is no substitute for the whole-netlist checks.
+
+``make gate-test BUILD=small GATE_UNITS="umt_screen umt_codecfg"``, with the
+synthesized netlists of those two layout runs (``GATE_UNIT_NETLISTS``), failed
+merge_sizes (seed 1). The testbench build took 1,667 s and the run 96 s. At cycle 31,088
+the SCL core's assertion ``info_count_is_k`` fired: the number of information bits in
+the frozen mask that umt_codecfg delivered differed from its ``k_o``. The same test
+passes on the RTL. Whether the netlist of umt_codecfg or the simulation of its cell
+models is at fault has not been found yet.
+
+Neither whole-netlist check has run. ``make synth BUILD=small`` had not finished its
+technology mapping when this chapter was written, so no netlist of ``umt_top`` exists
+yet.
