@@ -374,8 +374,8 @@ pnr-report:
 # gate-level checks of the netlist of make synth, outside CI: from unknown state in Icarus
 # every control output is known in reset and after it, and one top-level test passes in
 # Verilator with the same scoreboard
-SYNTH_NETLIST = $(firstword $(wildcard $(OUT)/orfs/results/asap7/$(TOP)_$(BUILD)/base/1_synth.v \
-  $(OUT)/orfs/results/asap7/$(TOP)_$(BUILD)/base/1_2_yosys.v))
+# the netlist of the whole block is the linked netlists of every part of make synth
+SYNTH_NETLIST = $(sort $(wildcard $(SYNTH_OUT)/link/*.v))
 GATE_TEST ?= merge_sizes
 GATE_SEED ?= 1
 GATE_TIMEOUT ?= 14400
