@@ -393,7 +393,7 @@ gate-test:
 ifeq ($(GATE_UNITS),)
 	@test -n "$(SYNTH_NETLIST)" || { echo "gate-test: no netlist, run make synth BUILD=$(BUILD)"; exit 1; }
 	$(MAKE) --no-print-directory test BUILD=$(BUILD) TEST=$(GATE_TEST) SEED=$(GATE_SEED) \
-	  TEST_TIMEOUT=$(GATE_TIMEOUT) GATE_NETLIST=$(abspath $(SYNTH_NETLIST))
+	  TEST_TIMEOUT=$(GATE_TIMEOUT) GATE_NETLIST="$(abspath $(SYNTH_NETLIST))"
 else
 	@test $(words $(GATE_UNITS)) -eq $(words $(GATE_UNIT_NETLISTS)) || \
 	  { echo "gate-test: a unit of '$(GATE_UNITS)' has no netlist of make pnr"; exit 1; }

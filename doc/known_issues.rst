@@ -14,24 +14,13 @@ Features not yet built
 
    * - Item
      - Reason
-   * - Mutation runs
-     - ``make mutants`` runs the planted faults of the verification chapter (section
-       Mutants), where the result of every fault is listed. Every one of the 38 rows has a
-       result on the RTL of this revision: 35 kills, m42 proved equivalent by eqy, and two
-       survivors waived as equivalent by argument (m01, m32), on which eqy did not
-       finish. The 32 rows of the first six draws other than m10 and m17 ran as one
-       ``make mutants`` in 39 minutes on two cores of a shared machine. The whole table
-       has not run as one ``make mutants``. Eight top-level rows killed by a check of
-       their test (m02, m11, m15, m16, m19, m27, m28, m40) ran only with the top-level
-       testbench from before a failed assertion ended the test in its FAILED line. CI runs
-       a reduced set, the first killed row of each unit testbench, because every fault
-       needs its own testbench build.
    * - Layout
-     - ``make pnr BUILD=small`` has not been run on the block, and the gate-level check of
-       the synthesized netlist from X has not been run.
+     - @LAYOUT@
+   * - Gate-level checks
+     - @GATE@
 
-Targets not measured in full
-----------------------------
+Targets not met or not measured in full
+---------------------------------------
 
 .. list-table::
    :header-rows: 1
@@ -39,45 +28,36 @@ Targets not measured in full
 
    * - Target
      - Status
-   * - Coverage (``make coverage BUILD=small``)
-     - Measured in the small build only: lines 98.2% and branches 97.0% of ``rtl/``, and
-       all 67 cover points of the test plan hit, with the CI suite and the seven unit
-       testbenches of that revision (verification chapter, section Coverage). The large
-       build's coverage has not been run. ``make coverage`` is not part of CI, because
-       its instrumented builds and runs took 2,832 s of wall time on two cores, which
-       the two-core CI budget cannot hold beside the plain suites.
+   * - Slack of 150 ps on every path at 1.74 ns
+     - Missed in both builds, with no failing endpoint. In ``make synth BUILD=small`` one
+       path has less: ``slot_tick_q`` to the engine's ``abort_i`` at +117.6 ps, which ends
+       at the setup check of the engine's timing model (synthesis chapter, section
+       Worst paths). Before placement the engine's abort input drives the job registers
+       of every stage through one unbuffered net. In ``make synth BUILD=large``, run on the
+       RTL before the partial-sum, sorter and register-table splits, 1,763 register paths
+       have less than 150 ps: the same abort path at +51.4 ps, and the path from the
+       umt_scl_ctrl node register into the umt_psum left partial sums and info bits at
+       +116.5 ps with a logic depth of 35. The second path is +287.6 ps in the small build
+       after the umt_psum split. @LARGE2@ No RTL change was made for
+       these paths in this revision. The abort path needs either a registered abort per
+       engine stage, which moves the abort by one cycle against the interface
+       specification's deadline rule, or a check after placement with the abort net
+       buffered.
+   * - Unit port paths synthesized alone
+     - ``make synth-unit UNIT=umt_scl_pe_chan BUILD=small`` has +102 ps from
+       ``n_log2_i`` to ``read_b_o``, and ``make synth-unit UNIT=umt_regs_tables
+       BUILD=large`` -91.7 ps from ``rd_index_i`` to ``rd_data_o``. Both paths run
+       between two ports of the unit, which a run alone constrains with 600 ps at each
+       end. In the block they run between registers of the parent, and the block runs
+       above show no such path under 150 ps. They matter for the unit-by-unit layout,
+       which constrains each unit's ports the same way.
+   * - Coverage of the large build
+     - Not measured. ``make coverage BUILD=large`` was started once on an earlier tree
+       and stopped after 75 minutes, when it had finished 4 of its 32 runs under a machine
+       load of 20 to 30, to free the cores for CI. The small build is measured in CI
+       (verification chapter, section Coverage).
    * - CI time
-     - Two cores met, eight cores not measured on this revision. Clean-clone runs of
-       ``.ci/run`` with an empty HOME restricted to two cores (``taskset -c 0,1``, every
-       other process kept on the other four cores) passed in 3,311 s (55 minutes) before
-       the last testbench changes and in 4,064 s (68 minutes) after them, the second while
-       another ``.ci/run`` held the other four cores. The machine has six cores, so no
-       eight-core run was possible. The best figure is a clean-clone run on four cores
-       (``taskset -c 2-5``), which passed in 3,275 s (55 minutes) beside the second
-       two-core run. On eight cores ``.ci/run`` opens four lanes of two jobs, the same two
-       jobs that the large build's suite, its longest step, gets on four cores, so the
-       eight-core time may not be much shorter than that and whether it stays under 45
-       minutes is open. The previous revision, without the screen and crc testbenches
-       and with two corner tests fewer in the large suite, passed CI on eight cores in
-       2,346 s.
-   * - Timing of the whole block
-     - Missed: ``make synth`` has not completed on either build after four attempts on
-       the small build. The first was killed under machine load, the second was still in
-       technology mapping after about 1.5 hours, the third was killed when the machine ran
-       out of memory, and the fourth, on the RTL from before the step pipeline and the
-       registered read index, had mapped every unit but umt_scl_pe with abc after 2 hours
-       50 minutes and was stopped there. The large build, about four times the small one,
-       has not been started. So no per-unit cell count, flop count or worst path of the
-       block exists, and no path has been fixed from a block timing report. Synthesized
-       alone (small build), umt_codecfg, umt_crc, umt_screen, umt_llr_in, umt_ratercv,
-       umt_nodes (+156 ps), umt_pm_sort (+384 ps), umt_out (+108 ps) and umt_psum
-       (+276 ps) meet 1.74 ns, each by ``make synth-unit UNIT=<unit> BUILD=small``.
-       The umt_scl_pe step path now takes a read stage and a calc stage, but
-       ``make synth-unit UNIT=umt_scl_core BUILD=small`` was stopped in technology mapping
-       after 75 minutes on the shared machine, so the SCL core has no timing figure and
-       whether the two stages meet 1.74 ns is open. The path from ``slot_tick_i``, now
-       registered at the port, to the write enables of the about 17,000 table flops in
-       umt_regs has not been timed either.
+     - @CITIME@
 
 Formal
 ------
@@ -89,57 +69,43 @@ Formal
    * - Property
      - Status
    * - Sorter survivors are the L smallest and distinct
-     - Proved stage by stage only, and two stage proofs are undecided. merge_second and
-       merge_last pass. merge_first reached its time limit of 2,400 s again when run alone
-       on one core (144 s of Yosys, then abc bmc3 in step 5 for the rest), and a
-       level-by-level form of it was stopped after 7 minutes without finishing its first
-       checked step. order was not decided either: alone on one core, abc bmc3 and, in a
-       copy of the task, smtbmc with yices each reached the time limit of 2,400 s in the
-       first checked step (step 3). So the first merge layer and the add and
-       reorder stage rest on the simulation and on the pm_sort unit test. The end-to-end
-       properties are composed from the stages by argument, because umt_pm_sort takes no
-       list size or metric width parameter and an end-to-end BMC at list 8 with 16-bit
-       metrics did not finish. The order stage is checked on narrowed metrics only.
+     - Proved end to end at list 2 (k-induction, length 7) and list 4 (bounded check
+       from any state, depth 10, complete by the argument in the formal chapter), with
+       6-bit metrics. The list-8 instance with 16-bit metrics is not proved. Two bounded
+       checks at list 8, with 4-bit and 2-bit metrics, each reached their 2,400 s limit
+       in step 15, the first checked step. That instance rests on the list-8 wrapper
+       simulation and the pm_sort unit test.
    * - Scheduler safety
-     - Bounded only, at depth 25 on 2 descriptors, 4 candidates, 4 decodes, 32 CCEs and 2
-       classes. That covers the first jobs of a slot (step 16) and their reports but no
-       SLOT_END after a deadline, which rests on the simulation of the wrapper.
+     - Five properties are proved by abc pdr (no dispatch at a tick, one offer, dispatch
+       in range, record type, record order). The other six are bounded at depth 28 on
+       the reduced instance, which covers one slot through a deadline abort, its ABORT
+       record and SLOT_END and the next slot's first dispatch (steps 1 to 26). A slot
+       whose job completes is checked through its SLOT_END only. Larger sizes and longer
+       slots rest on the simulation.
    * - Scheduler progress
-     - Bounded only, at depth 44, which checks the bound for slots closed by a tick up to
-       step 19. Longer slots rest on the simulation.
-   * - Scheduler merging, whole scheduler
-     - Bounded only, at depth 18, which checks the first job of a slot and no later one.
-       Later jobs rest on the simulation.
-   * - Scheduler merging, merge stage alone
-     - Bounded only, at depth 8, which checks the pairs taken in the first five steps.
-   * - Scheduler covers
-     - The cover task passes close to its time limit. Run alone on one core it reached all
-       five covers in 1,039 s against its limit of 1,200 s, end_with_abort (a SLOT_END with
-       both a verdict and an ABORT record) last at step 27. On a machine at a load of 20
-       to 30 it reached the limit with end_with_abort unreached.
+     - Bounded at depth 44 with ``END_BOUND`` 24. This checks slots whose deadline tick
+       comes by step 17, after their first dispatch. Longer slots rest on the simulation.
+   * - Scheduler merging over a whole slot
+     - Undecided after two attempts: abc bmc3 and smtbmc with bitwuzla at depth 32 were
+       each stopped in step 19, where solver time grew about fourfold per step. The best
+       result is bounded at depth 19, the first job of the first slot. Later jobs and the
+       next slot rest on the merge simulation and the merge stage task (bounded at depth
+       8).
+   * - CRC match
+     - Whether a DCI record is written only on a CRC match is decided in the engine,
+       which the scheduler wrapper models, so the scheduler proofs do not check it. It
+       rests on the simulation against the model.
    * - make formal run time
-     - Not measured in full. The six scheduler tasks and the three scheduler simulations
-       took 1,885 s one at a time on one core. merge_first and order each run to their
-       time limit of 2,400 s, and the sorter tasks and simulation were not run together
-       with the rest, so the whole target has not been timed. An earlier
-       ``make formal JOBS=2`` ran for one hour on a machine at a load of 20 to 30 and had
-       finished five of its eleven tasks, against the 20 minutes aimed for. make formal is
-       not part of CI.
+     - ``make formal FORMAL_JOBS=2`` passed in 1,386 s on this revision, beside CI and
+       two synthesis runs, so it stays outside CI. CI runs ``make formal-ci``.
 
 Failing tests
 -------------
 
-No test is known to fail, so ``dv/tests/known_failures.txt`` is empty. The tests that
-were listed here last (reset_mid_traffic, merge_deadline, deadline_in_enum and
-ring_read_ahead in the large build, and deadline_in_enum, ring_read_ahead and
-reset_mid_traffic_regs in the small build) pass. deadline_mid_decode failed in the large
-build in the final clean-clone run of ``.ci/run``, because its earliest deadlines,
-placed about as many cycles after the start as the slot has pairs, fell inside the
-enumeration that the specification now ends in cycle T + W + 3, where the block raises
-ENUM_DEADLINE. The test now takes those offsets from the end of enumeration that the
-specification gives and passes in both builds (seed 41), run alone after that clean-clone
-run. The tests outside the CI suites (``dv/tests/full_<build>.txt``) have not been run on
-this revision.
+No test is known to fail, so ``dv/tests/known_failures.txt`` is empty. cell_overlap
+was listed there while the overlapping-cells rule had a model and test but no RTL, and
+passes in both builds with it. The tests outside the CI suites
+(``dv/tests/full_<build>.txt``) have not been run on this revision.
 
 Weaknesses
 ----------
@@ -160,16 +126,27 @@ Weaknesses
        holds every issued slot to the end of the run, keeps the queues, flags and indices
        of the second and third pattern in class members, and ends the run from a final
        block through a DPI-C call that prints the simulator's summary and exits without
-       tearing the model down. The coverage build keeps the normal teardown, because it
-       writes its coverage file there. The cause inside Verilator has not been isolated.
-   * - Scheduler and CORESET arms no test reaches
-     - Five reachable branch arms that ``make coverage BUILD=small`` did not hit are
-       driven by no test. An overrun in the cycle in which the previous slot's SLOT_END
-       is queued and the hold of the enumeration walker and its two stages while the
-       SKIP record queue is full are never driven. A CORESET DURATION of 0 is never written. The
-       interface specification gives DURATION as 1 to 3 and does not say what 0 does,
-       and the RTL reads it as one symbol. The behaviour of these arms rests on reading
-       the RTL.
+       tearing the model down. The coverage build writes its coverage file from a final
+       block of its coverage module and then exits the same way. The cause inside
+       Verilator has not been isolated.
+   * - Hold of the enumeration walker
+     - skip_store_full fills the SKIP record store to its two-slot limit behind a
+       stalled write port, but no pair was seen held. By the scheduler chapter the store
+       reaches its stall level only after the last pair has left the walker, so the
+       walker's hold and the hold of its two stages may be unreachable. The overrun in
+       the closing cycle and a DURATION of 0 are tested by overrun_at_close and
+       coreset_duration0.
+   * - Gate-level mismatch with the umt_codecfg netlist
+     - ``make gate-test BUILD=small GATE_UNITS="umt_screen umt_codecfg"``, with the
+       synthesized netlists of those two units and the rest in RTL, failed merge_sizes
+       at cycle 31,088 on the SCL core assertion info_count_is_k (the frozen mask and K
+       of umt_codecfg disagree). The same test passes on the RTL. Whether the netlist or
+       the simulation of the cell models is at fault has not been found.
+   * - Hold at unit ports
+     - Every registered input of a unit laid out alone needs hold buffers behind the
+       clock tree, because the block's minimum input delay is 50 ps (umt_screen: 2,872
+       buffers, 13.6% more area). The buffer limit of hold repair was raised for the
+       unit runs. The port delays were not changed.
    * - Sorter latency
      - A selection takes 14 cycles against the architecture's estimate of about 12. The
        decode-time targets are met with it.

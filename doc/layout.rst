@@ -2,7 +2,7 @@ Layout
 ======
 
 The small build is laid out unit by unit with the OpenROAD flow for ASAP7, because the
-whole block (944,794 cells after ``make synth BUILD=small``) is far past what the flow
+whole block (1,012,265 cells after ``make synth BUILD=small``) is far past what the flow
 places and routes in the memory and time of one run. Every unit is its own run of the
 stock flow with the module as ``DESIGN_NAME``, the project's one configuration
 (``syn/config_small.mk``) and one constraint file (``syn/constraint.sdc``). A run
@@ -146,8 +146,8 @@ any unit fails.
 Results
 -------
 
-No run of the list has completed the flow yet, so this section has no routed figures.
-The runs were started one unit each with ``make pnr BUILD=small UNIT=<module>`` on a
+No run of the list has completed the flow, so this section has no routed figures. The
+runs were started one unit each with ``make pnr BUILD=small UNIT=<module>`` on a
 shared machine with a load of about 25 on 8 cores, two runs at a time with three cores
 each.
 
@@ -156,11 +156,12 @@ Unit               State
 ================== ============================================================================
 umt_screen         Placed with 14,645 cells (including 2,872 hold buffers) on a 3,535 um2 core.
                    After global route the flow's repair found no setup and no hold violation
-                   (global-route parasitics). In detailed route.
+                   (global-route parasitics). Stopped in the second iteration of detailed
+                   route, with 2,265 violations after 40% of it (2,920 after the first).
 umt_codecfg        Placed on an 8,697 um2 core; 127 hold buffers after the clock tree. After
                    global route one setup endpoint (``node_class_o[770]``, -1.7 ps) was
                    repaired to +3.6 ps worst slack with 5 buffers, and no hold violation was
-                   left. In detailed route.
+                   left. Stopped in detailed route.
 every other entry  Not started
 ================== ============================================================================
 
@@ -176,13 +177,13 @@ Entries not run, and why:
 * umt_scl_core's glue has 59,554 cells after synthesis with its units black-boxed, over
   the run limit, and umt_scl_core has no size parameter.
 * umt_scl_pe's glue keeps the eight crossbar ports and has 22,128 pins.
-* The remaining entries had not started by the end of the session.
+* The remaining entries were not started, for lack of machine time.
 
 Gate-level checks
 -----------------
 
-Two checks run on the netlist of ``make synth BUILD=small`` (the synthesized
-``umt_top`` of ``build/small/orfs``). They are outside CI.
+Two checks run on the netlist of ``make synth BUILD=small``, which is the linked
+netlists of every part (``build/small/synth/link``). They are outside CI.
 
 =============================== ========================================================
 Command                         Check
@@ -226,6 +227,9 @@ the frozen mask that umt_codecfg delivered differed from its ``k_o``. The same t
 passes on the RTL. Whether the netlist of umt_codecfg or the simulation of its cell
 models is at fault has not been found yet.
 
-Neither whole-netlist check has run. ``make synth BUILD=small`` had not finished its
-technology mapping when this chapter was written, so no netlist of ``umt_top`` exists
-yet.
+``make gate-reset BUILD=small`` passed on the whole netlist of this revision's
+``make synth BUILD=small`` (1,012,265 cells). Icarus compiled it in about 3 minutes and
+the whole check took 420 s: all ten control outputs were unknown before reset, known
+in reset, and known for 200 cycles after it.
+
+@GATETEST@

@@ -39,10 +39,10 @@ in the list at its place in the hierarchy.
 ========================  ============================================  ==================
 Build                     Parts, lowest first                           Timing model
 ========================  ============================================  ==================
-small                     umt_scl_pe_path, umt_scl_pe, umt_psum,        umt_engine
-                          umt_engine, umt_top
-large                     umt_scl_pe_path, umt_scl_pe, umt_psum,        umt_engine
-                          umt_engine, umt_top
+small                     umt_scl_pe_path, umt_scl_pe, umt_psum_path,   umt_engine
+                          umt_psum, umt_engine, umt_top
+large                     umt_scl_pe_path, umt_scl_pe, umt_psum_path,   umt_engine
+                          umt_psum, umt_engine, umt_top
 ========================  ============================================  ==================
 
 slang writes a black-boxed instance with every parameter of the module, and OpenSTA
@@ -136,10 +136,114 @@ of the build again.
 Results
 -------
 
-No whole-block run of the parts flow has completed yet, so this section has no block
-figures for either build. The known-issues list gives the status.
+Both builds were synthesized and timed with the parts flow. The small build ran on the
+RTL of this revision. The large build ran on the RTL before the partial-sum, sorter and
+register-table splits and the overlapping-cells check, which change the hierarchy of
+those units but not their paths into the engine.
 
-The flow was proven on umt_engine_verdict with umt_crc as a part, by
+=============================  ==========================  ==========================
+Figure                         ``make synth BUILD=small``  ``make synth BUILD=large``
+=============================  ==========================  ==========================
+Cells                          1,012,265                   4,642,005
+Area                           158,985 um2                 608,804 um2
+Flops                          117,417                     463,966
+RAM macros                     20                          40
+Worst setup slack              +117.6 ps                   +51.4 ps
+Total negative slack           0 ps                        0 ps
+Failing endpoints              0                           0
+Register paths under 150 ps    1                           1,763
+Worst input port path          +641.3 ps                   +615.5 ps
+Worst output port path         +663.6 ps                   +663.6 ps
+Wall time, SYNTH_JOBS 3        33 min 41 s                 1 h 5 min 45 s
+Peak memory, largest process   3.2 GB                      4.0 GB
+=============================  ==========================  ==========================
+
+The small run shared the machine with two other synthesis runs, two layout runs and CI,
+and the large run with up to eight engineers' builds at a load of 20 to 30, so both wall
+times are upper bounds.
+
+Parts
+~~~~~
+
+Cells and flops are those of one instance without its sub-parts.
+
+===============  ========================  ==========================  ===========================
+Part             small: instances, cells   large: instances, cells     worst slack small, large
+===============  ========================  ==========================  ===========================
+umt_scl_pe_path  8, 41,977                 32, 58,530                  +791.0 ps, +822.5 ps
+umt_scl_pe       1, 103,142                4, 175,472                  +791.0 ps, +822.5 ps
+umt_psum_path    8, 6,583                  not a part in that run      +1,283.4 ps
+umt_psum         1, 78,659                 4, 122,664                  +831.6 ps, +823.1 ps
+umt_engine       1, 324,934                4, 328,269                  +287.6 ps, +116.5 ps
+umt_top          1, 117,050                1, 263,425                  +117.6 ps, +51.4 ps
+===============  ========================  ==========================  ===========================
+
+Units
+~~~~~
+
+Cells, area and flops of engine 0, and the cells of all engines of the large build.
+
+===============  =======  ==========  ======  ======  =======  ==========  ======  ============
+Unit             Small    Small area  Small   Small   Large    Large area  Large   Large cells,
+                 cells    (um2)       flops   macros  cells    (um2)       flops   all engines
+===============  =======  ==========  ======  ======  =======  ==========  ======  ============
+scl pe           438,958  56,318      52,785  0       643,712  78,216      60,457  2,574,848
+scl ctrl         6,630    591         31      0       6,657    596         30      26,628
+scl nodes        53,127   6,745       4,302   0       59,103   7,329       4,339   236,412
+scl pm_sort      68,046   9,212       7,910   0       62,262   8,439       7,718   249,048
+scl psum         131,323  13,586      5,664   0       122,664  13,383      5,920   490,656
+scl core, other  45,174   5,396       4,042   0       47,902   5,581       4,042   191,608
+crc              39,218   5,108       4,653   0       39,367   5,114       4,653   157,468
+screen           10,649   1,410       1,383   0       10,773   1,419       1,383   43,092
+ratercv          51,038   7,169       8,234   0       50,883   7,116       8,234   203,532
+codecfg          27,433   3,509       3,365   0       27,753   3,527       3,365   111,012
+engine, other    23,619   3,837       6,360   0       23,569   3,829       6,358   94,276
+sched            45,668   9,765       8,069   12      100,479  22,855      15,194  100,479
+regs             41,750   5,514       5,995   0       130,837  16,647      17,954  130,837
+llr_in           14,312   28,766      2,132   8       15,007   28,883      2,326   15,007
+out              15,302   2,057       2,491   0       17,085   2,224       2,495   17,085
+===============  =======  ==========  ======  ======  =======  ==========  ======  ============
+
+The largest kept modules of the small run are umt_scl_pe_lanes, umt_scl_pe_mem and the
+sorter's order stage, each under 45,000 cells. In the large run, made before the later
+splits, umt_regs_tables (125,344 cells), umt_psum (122,664) and umt_pm_sort (62,262)
+were still single kept modules. The split modules of those units are given in their
+chapters, each under 45,000 cells in both builds by ``make synth-unit``.
+
+Worst paths
+~~~~~~~~~~~
+
+============  ===========  =====  =================================================  ======
+Build         Slack        Depth  Path                                               Note
+============  ===========  =====  =================================================  ======
+small         +117.6 ps    2      ``slot_tick_q`` to the engine's ``abort_i``        model
+small         +249.5 ps    27     umt_out ring size to the write FIFO ready
+small         +287.6 ps    31     SCL core selection valid to the umt_psum slices
+small         +327.9 ps    23     umt_scl_ctrl node stage to the PE operand
+                                  registers (scl_read_stage)
+large         +51.4 ps     2      ``slot_tick_q`` to the engine's ``abort_i``        model
+large         +116.5 ps    35     umt_scl_ctrl node register to the umt_psum left
+                                  partial sums and info bits
+large         +152.6 ps    34     umt_sched closing state to the umt_out DTX count
+large         +166.6 ps    28     umt_out issue index to the write FIFO ready
+============  ===========  =====  =================================================  ======
+
+The path from ``slot_tick_q`` ends at the setup check of the engine's timing model, so
+its depth counts the cells outside the engine. Before placement the abort input of the
+engine drives every stage's job registers through one unbuffered net, which the model
+takes into its setup time. The path from umt_scl_ctrl into umt_psum of the large run
+went through the single umt_psum module. After the split into path slices it is +287.6
+ps in the small build. It has not been timed in the large build since.
+
+===================  ===================  ===================
+Named group          Small                Large
+===================  ===================  ===================
+scl_read_stage       +327.9 ps, depth 23  +397.1 ps, depth 24
+scl_calc_stage       +791.0 ps, depth 19  +823.4 ps, depth 18
+slot_tick_to_tables  +911.4 ps, depth 15  +857.8 ps, depth 16
+===================  ===================  ===================
+
+The flow was first proven on umt_engine_verdict with umt_crc as a part, by
 ``make synth-unit UNIT=umt_engine_verdict UNIT_PARTS=umt_crc BUILD=small``:
 
 ==========================  ============  =========  =====  =============  ==========  ======
@@ -148,15 +252,6 @@ Part                        Instances     Cells      Flops  Worst slack    Synth
 umt_crc                     1             39,187     4,653  +925.6 ps      4 min 4 s   0.23 GB
 umt_engine_verdict          1             17,824     2,946  +600.7 ps      2 min 25 s  0.18 GB
 ==========================  ============  =========  =====  =============  ==========  ======
-
-The unit has 57,011 cells, 7,589 um2 and 7,599 flops. ``make synth-unit
-UNIT=umt_engine_verdict BUILD=small``, with the unit as its only part, gave 57,136 cells,
-because each part is optimized without its parent's constants. The worst register path (+925.6 ps) runs inside umt_crc into the
-syndrome register, and the worst path of the unit (+600.7 ps) from ``load_i`` into
-umt_crc. Timing took 15 s and 0.28 GB for umt_crc and 25 s and 0.35 GB for the unit with
-umt_crc linked (57,014 instances). At about 4 kB an instance, the large engine with its
-sub-parts linked needs a few GB and the whole large block linked flat well over
-16 GB, which is why the engine is modelled.
 
 Units synthesized alone
 -----------------------

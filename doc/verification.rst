@@ -1405,7 +1405,7 @@ These files make up the units of a draw.
 ========= =========================================================== ==================
 Unit      Files                                                       Default test
 ========= =========================================================== ==================
-pm_sort   umt_pm_sort                                                 unit pm_sort
+pm_sort   umt_pm_sort, umt_pm_sort_order, umt_pm_sort_merge           unit pm_sort
 ratercv   umt_ratercv, umt_ratercv_order, umt_ratercv_scram,          unit ratercv
           umt_ratercv_ybuf
 crc       umt_crc                                                     unit crc
@@ -1417,8 +1417,11 @@ sched     umt_sched, umt_sched_enum, umt_sched_merge,                 unit sched
 nodes     umt_nodes, umt_nodes_pattern, umt_nodes_sum,                unit nodes
           umt_nodes_least
 codecfg   umt_codecfg                                                 unit codecfg
-regs      umt_regs, umt_regs_axil, umt_regs_status, umt_regs_tables   regs_access 21
-scl_core  umt_scl_core, umt_scl_ctrl, umt_scl_pe, umt_psum            unit scl_core
+regs      umt_regs, umt_regs_axil, umt_regs_status, umt_regs_tables,  regs_access 21
+          umt_regs_desc, umt_regs_cand, umt_regs_rnti
+scl_core  umt_scl_core, umt_scl_ctrl, umt_scl_pe, umt_scl_pe_chan,      unit scl_core
+          umt_scl_pe_mem, umt_scl_pe_lanes, umt_scl_pe_path,
+          umt_scl_pe_xbar, umt_psum, umt_psum_path, umt_psum_xbar
 engine    umt_engine, umt_engine_verdict                              blind_slot 11
 ========= =========================================================== ==================
 

@@ -43,13 +43,18 @@ make elab BUILD=large
 make test BUILD=small SEED=11 TEST=blind_slot
 make test BUILD=large                      # the CI suite of the build
 make test-full BUILD=large                 # the CI suite and the tests moved out of it
+make coverage BUILD=small                  # the small CI suite on the instrumented testbench, judged, with coverage
 make mutants                               # planted faults, verification chapter
-make coverage BUILD=small                  # line, branch and cover-point coverage of the CI suite
 make unit UNIT=pm_sort BUILD=large
-make synth-unit UNIT=umt_pm_sort
-make synth BUILD=small                     # whole block; has not completed yet (known issues)
-make synth-report BUILD=small              # the same figures from the last run's reports
+make synth BUILD=large                     # whole block in parts, SYNTH_JOBS at a time (3)
+make synth-report BUILD=large              # the same figures from the last run's reports
+make synth-unit UNIT=umt_engine_verdict UNIT_PARTS=umt_crc   # one module, named modules below it as parts
+make pnr BUILD=small                       # layout unit by unit (layout chapter)
+make pnr BUILD=small UNIT=umt_screen       # one entry of the unit list
+make gate-reset BUILD=small                # synthesized netlist from X in Icarus
+make gate-test BUILD=small                 # one top-level test on the synthesized netlist
 make formal                                # sorter and scheduler proofs, small build
+make formal-ci                             # the formal subset that CI runs
 make test BUILD=large TEST=slot_throughput
 make test BUILD=large TEST=noise_only SHARDS=4   # long; outside the suite
 make test BUILD=large TEST=bler_awgn SHARDS=4    # long; outside the suite
@@ -60,16 +65,20 @@ make test BUILD=large TEST=bler_awgn SHARDS=4    # long; outside the suite
 time and simulates about a quarter faster, so it pays for these long runs only.
 
 `.ci/run` installs what the checks need, apt packages included, and runs lint for both
-builds. It then runs elab and the CI suite of each build, the command
-`make test BUILD=small SEED=11 TEST=blind_slot`, and a reduced set of mutants, the first
-killed row of each unit whose test is a unit testbench (`make mutants MUTANT_SET=ci`), in
-two lanes that share the cores (four lanes from eight cores up). The CI suite of the
-large build (`dv/tests/suite_large.txt`) keeps the decode, ordering, ring and reset
-tests and the five corner cases of the requirements, and the small build runs every test, with blind_slot seed 11 taken by the README
-command. `make test-full BUILD=<build>` runs the CI suite together with
-`dv/tests/full_<build>.txt`, so no test leaves the project. The other mutants, `make
-coverage` and `make formal` are outside CI, because they do not fit its time on two
-cores (known issues).
+builds. It then runs elab of each build, the CI suite of the large build, the CI suite
+of the small build on the instrumented testbench (`make coverage BUILD=small`, which
+judges every run as `make test` does and fails below 90% of lines or branches of `rtl/`
+or on an unhit cover point), the command `make test BUILD=small SEED=11 TEST=blind_slot`,
+the formal subset (`make formal-ci`: the sorter at list 2, its cover, three scheduler
+tasks and two wrapper simulations), and a reduced set of mutants, the first killed row
+of each unit whose test is a unit testbench (`make mutants MUTANT_SET=ci`), in two lanes
+that share the cores (four lanes from eight cores up). The CI suite of the large build
+(`dv/tests/suite_large.txt`) keeps the decode, ordering, ring and reset tests, the five
+corner cases of the requirements and the directed edge tests, and the small build runs
+every test. `make test-full BUILD=<build>` runs the CI suite together with
+`dv/tests/full_<build>.txt`, so no test leaves the project. The whole mutant table,
+`make coverage BUILD=large`, the rest of `make formal`, synthesis, layout and the
+gate-level checks are outside CI, because they do not fit its time on two cores.
 
 The specification is in `doc/`: the interface (ports, registers, tables, records, timing),
 the decoding algorithm, the microarchitecture, a chapter per unit and the synthesis flow and
