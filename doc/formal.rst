@@ -413,16 +413,19 @@ Run time
 --------
 
 ``make formal FORMAL_JOBS=2 JOBS=2`` ran the nine scheduler tasks, the three sorter
-tasks (list4, list2 and cover) and the six wrapper simulations in 1,969 s (33 minutes)
-and passed, on an eight-core machine at a load of about 20 from other builds. The
-scheduler safety task took 1,562 s of it, and the other tasks ran beside it two at a
-time.
+tasks (list4, list2 and cover) and the six wrapper simulations on this revision in
+1,386 s (23 minutes) from a clean clone and passed, on an eight-core machine that also
+ran CI, two synthesis runs and the mutant table. The scheduler safety task took 1,097 s
+of it, progress 261 s, cover 387 s and the sorter's list4 240 s, and the other tasks ran
+beside them two at a time. An earlier run on the tree before the module splits took
+1,969 s at a load of about 20.
 
-``make formal-ci FORMAL_JOBS=2 JOBS=2`` runs the sorter's list2 and cover tasks, the
-scheduler's merge_stage, safety_prove and merge_stage_cover tasks and the pm_sort_list2
-and sched_merge_stage simulations. It passed in 234 s on the same machine and load from a
-fresh clone, with merge_stage (226 s) as its longest task, and in 176 s when held to two
-cores with ``taskset -c 0,1``, with the simulation objects of the first run reused.
+``make formal-ci`` runs the sorter's list2 and cover tasks, the scheduler's
+merge_stage, safety_prove and merge_stage_cover tasks and the pm_sort_list2 and
+sched_merge_stage simulations. It passed in 139 s as a step of the final clean-clone run
+of ``.ci/run`` on this revision (two jobs, four lanes), with merge_stage (133 s) as its
+longest task. Held to two cores with ``taskset -c 0,1`` on the tree before the module
+splits, it took 176 s with the simulation objects of an earlier run reused.
 
 Counterexamples
 ---------------

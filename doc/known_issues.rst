@@ -15,9 +15,22 @@ Features not yet built
    * - Item
      - Reason
    * - Layout
-     - @LAYOUT@
+     - ``make pnr BUILD=small`` has not finished a unit, so no unit has routed figures and
+       ``make pnr`` fails. umt_screen and umt_codecfg were placed, had their clock trees
+       built and their hold repaired, met setup and hold after global route with the
+       global-route parasitics, and were stopped in detailed route, umt_screen in its
+       second iteration with 2,265 violations. The other entries of the unit list were
+       not started for lack of machine time. The SCL core's glue (59,554 cells with its
+       units black-boxed) is over the run limit of about 45,000 cells and has no size
+       parameter, and the PE array's glue has 22,128 pins. The layout chapter gives the
+       state of each entry.
    * - Gate-level checks
-     - @GATE@
+     - ``make gate-reset BUILD=small`` passed on the whole netlist of ``make synth
+       BUILD=small``. ``make gate-test BUILD=small`` on the same netlist has not run:
+       Verilator was still in its front end on the 1,012,265-cell netlist after 20
+       minutes at 8 GB, with no C++ written, when the check was stopped for lack of time.
+       The engine-netlist fallback has not been run either. A run with two units'
+       netlists and the rest in RTL failed (weaknesses).
 
 Targets not met or not measured in full
 ---------------------------------------
@@ -28,21 +41,23 @@ Targets not met or not measured in full
 
    * - Target
      - Status
-   * - Slack of 150 ps on every path at 1.74 ns
-     - Missed in both builds, with no failing endpoint. In ``make synth BUILD=small`` one
-       path has less: ``slot_tick_q`` to the engine's ``abort_i`` at +117.6 ps, which ends
-       at the setup check of the engine's timing model (synthesis chapter, section
-       Worst paths). Before placement the engine's abort input drives the job registers
-       of every stage through one unbuffered net. In ``make synth BUILD=large``, run on the
-       RTL before the partial-sum, sorter and register-table splits, 1,763 register paths
-       have less than 150 ps: the same abort path at +51.4 ps, and the path from the
-       umt_scl_ctrl node register into the umt_psum left partial sums and info bits at
-       +116.5 ps with a logic depth of 35. The second path is +287.6 ps in the small build
-       after the umt_psum split. @LARGE2@ No RTL change was made for
-       these paths in this revision. The abort path needs either a registered abort per
-       engine stage, which moves the abort by one cycle against the interface
-       specification's deadline rule, or a check after placement with the abort net
-       buffered.
+   * - Setup at 1.74 ns with 150 ps to spare, before placement
+     - Missed. ``make synth BUILD=large`` has four failing endpoints, the paths from
+       ``slot_tick_q`` to the ``abort_i`` input of each engine at -99.1 ps (total
+       negative slack -396.3 ps), and nine more paths under 150 ps: the read stage of
+       the step from the umt_scl_ctrl node stage into the operand registers of the eight
+       path slices at +141.1 ps, and umt_sched's closing state into the umt_out DTX count
+       at +144.1 ps. ``make synth BUILD=small`` has no failing endpoint, and one path
+       under 150 ps, the same abort path at +117.6 ps. The abort path ends at the setup
+       check of the engine's timing model, whose abort input drives the job registers of
+       every stage through one net that is not buffered before placement. An earlier run
+       of ``make synth BUILD=large``, before the partial-sum, sorter and register-table
+       splits, gave +51.4 ps on the abort path and +116.5 ps from the umt_scl_ctrl node
+       register into umt_psum, which the umt_psum split has since raised to +264.5 ps.
+       No RTL change was made for the remaining paths in this revision. The abort needs
+       a register per engine stage fed from the tick port, or a check after placement
+       with the net buffered, and the read stage a copy of the node stage per group of
+       path slices.
    * - Unit port paths synthesized alone
      - ``make synth-unit UNIT=umt_scl_pe_chan BUILD=small`` has +102 ps from
        ``n_log2_i`` to ``read_b_o``, and ``make synth-unit UNIT=umt_regs_tables
@@ -57,7 +72,14 @@ Targets not met or not measured in full
        load of 20 to 30, to free the cores for CI. The small build is measured in CI
        (verification chapter, section Coverage).
    * - CI time
-     - @CITIME@
+     - Two cores not measured on this revision. A clean clone of this revision with an empty
+       HOME passed ``.ci/run`` on eight cores in 3,330 s (56 minutes, 91 tests), while
+       the machine also ran ``make synth BUILD=large``, the whole mutant table,
+       ``make formal`` and the gate-level checks. The small CI suite now runs on the
+       instrumented testbench and CI runs the formal subset, which adds about 35 minutes
+       of step time to the two lanes of a two-core run. From the step times of an earlier
+       tree the two-core run is estimated at 75 to 85 minutes against the 90 aimed for.
+       The last two-core measurement, 4,064 s, was made before these steps were added.
 
 Formal
 ------

@@ -232,4 +232,7 @@ models is at fault has not been found yet.
 the whole check took 420 s: all ten control outputs were unknown before reset, known
 in reset, and known for 200 cycles after it.
 
-@GATETEST@
+``make gate-test BUILD=small`` on the same netlist has not run. Verilator was still in its
+front end after 20 minutes, at 8 GB of memory and with no C++ written yet, when the run
+was stopped for lack of time. Neither it nor the fallback on the engine's netlist has a
+result (known issues).

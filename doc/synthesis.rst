@@ -136,47 +136,45 @@ of the build again.
 Results
 -------
 
-Both builds were synthesized and timed with the parts flow. The small build ran on the
-RTL of this revision. The large build ran on the RTL before the partial-sum, sorter and
-register-table splits and the overlapping-cells check, which change the hierarchy of
-those units but not their paths into the engine.
+Both builds were synthesized and timed with the parts flow on the RTL of this revision.
 
-=============================  ==========================  ==========================
-Figure                         ``make synth BUILD=small``  ``make synth BUILD=large``
-=============================  ==========================  ==========================
-Cells                          1,012,265                   4,642,005
-Area                           158,985 um2                 608,804 um2
-Flops                          117,417                     463,966
-RAM macros                     20                          40
-Worst setup slack              +117.6 ps                   +51.4 ps
-Total negative slack           0 ps                        0 ps
-Failing endpoints              0                           0
-Register paths under 150 ps    1                           1,763
-Worst input port path          +641.3 ps                   +615.5 ps
-Worst output port path         +663.6 ps                   +663.6 ps
-Wall time, SYNTH_JOBS 3        33 min 41 s                 1 h 5 min 45 s
-Peak memory, largest process   3.2 GB                      4.0 GB
-=============================  ==========================  ==========================
+============================  ==========================  ==========================
+Figure                        ``make synth BUILD=small``  ``make synth BUILD=large``
+============================  ==========================  ==========================
+Cells                         1,012,265                   4,656,864
+Area                          158,985 um2                 607,981 um2
+Flops                         117,417                     464,796
+RAM macros                    20                          40
+Worst setup slack             +117.6 ps                   -99.1 ps
+Total negative slack          0 ps                        -396.3 ps
+Failing endpoints             0                           4
+Register paths under 150 ps   1                           13
+Worst input port path         +641.3 ps                   +598.2 ps
+Worst output port path        +663.6 ps                   +663.6 ps
+Wall time, SYNTH_JOBS 3       33 min 41 s                 50 min 56 s
+Peak memory, largest process  3.2 GB                      4.0 GB
+============================  ==========================  ==========================
 
-The small run shared the machine with two other synthesis runs, two layout runs and CI,
-and the large run with up to eight engineers' builds at a load of 20 to 30, so both wall
-times are upper bounds.
+The small run shared the machine with another synthesis run, two layout runs and CI, and
+the large run with CI, the mutant table and the gate-level checks, so both wall times are
+upper bounds. The peak memory is that of the largest single process. Up to three part
+runs and their timing run at once.
 
 Parts
 ~~~~~
 
-Cells and flops are those of one instance without its sub-parts.
+Cells are those of one instance without its sub-parts.
 
-===============  ========================  ==========================  ===========================
-Part             small: instances, cells   large: instances, cells     worst slack small, large
-===============  ========================  ==========================  ===========================
-umt_scl_pe_path  8, 41,977                 32, 58,530                  +791.0 ps, +822.5 ps
-umt_scl_pe       1, 103,142                4, 175,472                  +791.0 ps, +822.5 ps
-umt_psum_path    8, 6,583                  not a part in that run      +1,283.4 ps
-umt_psum         1, 78,659                 4, 122,664                  +831.6 ps, +823.1 ps
-umt_engine       1, 324,934                4, 328,269                  +287.6 ps, +116.5 ps
-umt_top          1, 117,050                1, 263,425                  +117.6 ps, +51.4 ps
-===============  ========================  ==========================  ===========================
+===============  =======================  =======================  ==================  ==================
+Part             Small: instances, cells  Large: instances, cells  Worst slack, small  Worst slack, large
+===============  =======================  =======================  ==================  ==================
+umt_scl_pe_path  8, 41,977                32, 57,221               +791.0 ps           +769.3 ps
+umt_scl_pe       1, 103,142               4, 176,494               +791.0 ps           +654.5 ps
+umt_psum_path    8, 6,583                 32, 6,787                +1,283.4 ps         +1,379.5 ps
+umt_psum         1, 78,659                4, 78,659                +831.6 ps           +840.3 ps
+umt_engine       1, 324,934               4, 332,208               +287.6 ps           +141.1 ps
+umt_top          1, 117,050               1, 259,164               +117.6 ps           -99.1 ps
+===============  =======================  =======================  ==================  ==================
 
 Units
 ~~~~~
@@ -187,60 +185,59 @@ Cells, area and flops of engine 0, and the cells of all engines of the large bui
 Unit             Small    Small area  Small   Small   Large    Large area  Large   Large cells,
                  cells    (um2)       flops   macros  cells    (um2)       flops   all engines
 ===============  =======  ==========  ======  ======  =======  ==========  ======  ============
-scl pe           438,958  56,318      52,785  0       643,712  78,216      60,457  2,574,848
+scl pe           438,958  56,318      52,785  0       634,262  77,018      60,464  2,537,048
 scl ctrl         6,630    591         31      0       6,657    596         30      26,628
-scl nodes        53,127   6,745       4,302   0       59,103   7,329       4,339   236,412
-scl pm_sort      68,046   9,212       7,910   0       62,262   8,439       7,718   249,048
-scl psum         131,323  13,586      5,664   0       122,664  13,383      5,920   490,656
-scl core, other  45,174   5,396       4,042   0       47,902   5,581       4,042   191,608
-crc              39,218   5,108       4,653   0       39,367   5,114       4,653   157,468
-screen           10,649   1,410       1,383   0       10,773   1,419       1,383   43,092
-ratercv          51,038   7,169       8,234   0       50,883   7,116       8,234   203,532
-codecfg          27,433   3,509       3,365   0       27,753   3,527       3,365   111,012
-engine, other    23,619   3,837       6,360   0       23,569   3,829       6,358   94,276
-sched            45,668   9,765       8,069   12      100,479  22,855      15,194  100,479
-regs             41,750   5,514       5,995   0       130,837  16,647      17,954  130,837
-llr_in           14,312   28,766      2,132   8       15,007   28,883      2,326   15,007
-out              15,302   2,057       2,491   0       17,085   2,224       2,495   17,085
+scl nodes        53,127   6,745       4,302   0       57,985   7,284       4,339   231,940
+scl pm_sort      68,046   9,212       7,910   0       68,091   9,218       7,910   272,364
+scl psum         131,323  13,586      5,664   0       132,955  13,748      5,920   531,820
+scl core, other  45,174   5,396       4,042   0       47,327   5,546       4,042   189,308
+crc              39,218   5,108       4,653   0       39,416   5,116       4,653   157,664
+screen           10,649   1,410       1,383   0       10,856   1,426       1,383   43,424
+ratercv          51,038   7,169       8,234   0       50,568   7,103       8,234   202,272
+codecfg          27,433   3,509       3,365   0       27,689   3,520       3,365   110,756
+engine, other    23,619   3,837       6,360   0       23,619   3,837       6,360   94,476
+sched            45,668   9,765       8,069   12      100,094  22,733      15,195  100,094
+regs             41,750   5,514       5,995   0       127,052  16,519      17,971  127,052
+llr_in           14,312   28,766      2,132   8       14,927   28,862      2,334   14,927
+out              15,302   2,057       2,491   0       17,073   2,220       2,495   17,073
 ===============  =======  ==========  ======  ======  =======  ==========  ======  ============
 
-The largest kept modules of the small run are umt_scl_pe_lanes, umt_scl_pe_mem and the
-sorter's order stage, each under 45,000 cells. In the large run, made before the later
-splits, umt_regs_tables (125,344 cells), umt_psum (122,664) and umt_pm_sort (62,262)
-were still single kept modules. The split modules of those units are given in their
-chapters, each under 45,000 cells in both builds by ``make synth-unit``.
+The largest kept module is the SCL core's own logic outside its units (umt_scl_core,
+45,176 cells small and 47,329 large). Every other kept module has less than 40,000 cells
+in both builds: the largest are umt_crc, umt_ratercv_ybuf, umt_scl_pe_lanes (34,238
+large), umt_sched_merge (34,282 large) and umt_scl_pe_chan (26,397 small).
 
 Worst paths
 ~~~~~~~~~~~
 
-============  ===========  =====  =================================================  ======
-Build         Slack        Depth  Path                                               Note
-============  ===========  =====  =================================================  ======
-small         +117.6 ps    2      ``slot_tick_q`` to the engine's ``abort_i``        model
-small         +249.5 ps    27     umt_out ring size to the write FIFO ready
-small         +287.6 ps    31     SCL core selection valid to the umt_psum slices
-small         +327.9 ps    23     umt_scl_ctrl node stage to the PE operand
-                                  registers (scl_read_stage)
-large         +51.4 ps     2      ``slot_tick_q`` to the engine's ``abort_i``        model
-large         +116.5 ps    35     umt_scl_ctrl node register to the umt_psum left
-                                  partial sums and info bits
-large         +152.6 ps    34     umt_sched closing state to the umt_out DTX count
-large         +166.6 ps    28     umt_out issue index to the write FIFO ready
-============  ===========  =====  =================================================  ======
+=====  =========  =====  ======================================================================
+Build  Slack      Depth  Path
+=====  =========  =====  ======================================================================
+small  +117.6 ps  2      ``slot_tick_q`` to the engine's ``abort_i`` (model)
+small  +249.5 ps  27     umt_out ring size to the write FIFO ready
+small  +287.6 ps  31     SCL core selection valid to the umt_psum slices
+small  +327.9 ps  23     umt_scl_ctrl node stage to the PE operand registers
+large  -99.1 ps   2      ``slot_tick_q`` to the engine's ``abort_i`` (model), four endpoints
+large  +141.1 ps  14     umt_scl_ctrl node stage to the PE operand registers of all eight paths
+large  +144.1 ps  34     umt_sched closing state to the umt_out DTX count
+large  +224.1 ps  27     umt_out issue index to the write FIFO ready
+large  +264.5 ps  31     SCL core selection valid to the umt_psum slices
+=====  =========  =====  ======================================================================
 
 The path from ``slot_tick_q`` ends at the setup check of the engine's timing model, so
-its depth counts the cells outside the engine. Before placement the abort input of the
-engine drives every stage's job registers through one unbuffered net, which the model
-takes into its setup time. The path from umt_scl_ctrl into umt_psum of the large run
-went through the single umt_psum module. After the split into path slices it is +287.6
-ps in the small build. It has not been timed in the large build since.
+its depth counts the cells outside the engine. Before placement the engine's abort input
+drives the job registers of every stage through one unbuffered net, whose load the model
+takes into its setup time. It fails in the large build and has less than 150 ps in the
+small one (known issues). The read stage of the step loads the operand registers of all
+eight path slices from the node stage of umt_scl_ctrl, which in the large build has 64
+lanes per path.
 
 ===================  ===================  ===================
 Named group          Small                Large
 ===================  ===================  ===================
-scl_read_stage       +327.9 ps, depth 23  +397.1 ps, depth 24
-scl_calc_stage       +791.0 ps, depth 19  +823.4 ps, depth 18
-slot_tick_to_tables  +911.4 ps, depth 15  +857.8 ps, depth 16
+scl_read_stage       +327.9 ps, depth 23  +141.1 ps, depth 14
+scl_calc_stage       +791.0 ps, depth 19  +782.9 ps, depth 18
+slot_tick_to_tables  +911.4 ps, depth 15  +797.1 ps, depth 16
 ===================  ===================  ===================
 
 The flow was first proven on umt_engine_verdict with umt_crc as a part, by

@@ -2056,35 +2056,35 @@ in the teardown that the coverage module's final block now skips.
 Results
 ~~~~~~~
 
-``make coverage BUILD=small JOBS=2`` was run on the tree of main at commit efb67e6 with
-the coverage changes of this section, on a shared machine at a one-minute load average
-of 16 to 29 on eight cores, and passed. It ran the 36 tests of the small CI suite and
-the nine unit testbenches of ``dv/unit/units.txt``, and all 45 passed and left their
-coverage files.
+The figures below are those of the test_small step of the final clean-clone run of
+``.ci/run`` on this revision (``make coverage BUILD=small``, four lanes of two jobs on
+eight cores shared with synthesis and mutant runs), which passed. It ran the tests of
+the small CI suite and the nine unit testbenches of ``dv/unit/units.txt``, and all 49
+passed and left their coverage files.
 
 ========================================== ========================= ==========
 Figure                                     Small build               Target
 ========================================== ========================= ==========
-lines of ``rtl/``                          3,544 of 3,610 (98.2%)    90%
-branches of ``rtl/``                       1,349 of 1,390 (97.1%)    90%
+lines of ``rtl/``                          3,553 of 3,623 (98.1%)    90%
+branches of ``rtl/``                       1,361 of 1,400 (97.2%)    90%
 test plan cover points                     116 of 116 hit            all
 unreachable test plan cover points         8, none hit               none hit
-design cover points (``UMT_COVER``)        20 of 23 hit
-lines and branches excluded                138 lines, 82 branches
-runs judged                                45 passed, 0 failed       all pass
-wall time                                  3,701 s
+design cover points (``UMT_COVER``)        22 of 25 hit
+runs judged                                49 passed, 0 failed       all pass
 ========================================== ========================= ==========
+
+An earlier ``make coverage BUILD=small JOBS=2`` on the tree before the module splits,
+the overlapping-cells check and the edge tests passed with lines 98.2%, branches 97.1%
+and all 116 test plan cover points in 3,701 s at a load of 16 to 29. Of that time the
+instrumented top-level testbench took 656 s to build, the unit testbenches 56 s to 973 s
+each (2,179 s in all, nodes the longest), the top-level runs 835 s one after another and
+the unit runs 26 s.
 
 The points hit exactly once are ``cover_reset_slot_closing``, ``cover_error_enum_budget``,
 ``cover_slot_end_enum_budget``, the CLASS_BUDGET bin of ``skip_reason`` and the empty
 bin of ``drawn_sets_cg.rntis``. The design cover points that were not hit are
 ``read_contention`` in umt_llr_in (needs two engines) and ``count_with_clear`` and
 ``error_with_clear`` in umt_regs_status.
-
-Of the wall time, the instrumented top-level testbench took 656 s to build, the unit
-testbenches 56 s to 973 s each (2,179 s in all, nodes the longest), the top-level runs
-835 s one after another and the unit runs 26 s. With two jobs the runner starts one
-build or run at a time, so the runs used one core.
 
 These lines and branches were not hit. A branch arm is listed when its lines are hit
 elsewhere or it has none of its own (an absent ``else`` or one side of a conditional
@@ -2108,29 +2108,27 @@ umt_scl_core            the saturation of the metric offset and of a path metric
                         a rate-0 node (4 lines)
 umt_scl_ctrl            the ``default`` arms of the state case and of the node class
                         case (4 lines)
-umt_scl_pe              the out-of-range arms of the two lane checks of the channel
-                        read. The first check holds for every chunk in both builds, and
-                        the second fails only for a chunk past the root's size at
-                        N = 128 or 256, which the controller never issues.
-umt_sched               an overrun in the cycle in which the previous slot's SLOT_END
-                        is queued
+umt_scl_pe_chan         the out-of-range arm of the lane check of the channel read,
+                        which fails only for a chunk past the root's size at N = 128 or
+                        256, which the controller never issues
+umt_scl_pe_lanes        the arms of ``saturate``, which end in ``return`` (4 lines)
 umt_sched_enum          the hold arms of the walker and of both pipeline stages, taken
                         only while the SKIP record queue is full
-umt_ratercv_order       a CORESET DURATION of 0, which is read as one symbol
 seven other files       one ``default`` arm each, of a case on a state or a register
                         word, in umt_llr_in, umt_ratercv, umt_sched_close,
-                        umt_sched_dispatch and umt_screen, and two in umt_regs_tables
-                        (8 lines)
+                        umt_sched_dispatch, umt_screen, umt_regs_desc and
+                        umt_regs_tables (7 lines)
 ======================= ================================================================
 
-The missed lines are the same 66 as in the previous small-build run. The arm in which a
-second tick arrives in umt_sched's START cycle, missed then, is now hit by
+The overrun in the closing cycle and a CORESET DURATION of 0, missed in the earlier run,
+are now hit by overrun_at_close and coreset_duration0. The arm in which a
+second tick arrives in umt_sched's START cycle is hit by
 deadline_in_enum. The single info-bit leaf of umt_scl_core is hit by the scl_core unit
 testbench only. Such a leaf needs an info bit whose partner of higher index is frozen,
 and none of the 644 valid (AL, A) codes of the specification has one (checked with the
 frozen-set function of ``dv/scripts/gen_tables.py``), so no top-level decode meets it.
-The overrun in the closing cycle, a full SKIP record queue and a DURATION of 0 are
-reachable, and no test aims at them (known issues). Every other line or arm listed is
+The hold arms of the enumeration walker are aimed at by skip_store_full, which did not
+reach them, and may be unreachable (known issues). Every other line or arm listed is
 elaboration-only, a ``return`` arm that Verilator does not count, a ``default`` arm, an
 arm the build's constants never select, or a saturation limit that no test reaches.
 None of them is excluded.
@@ -2144,9 +2142,9 @@ state before the first reset, so a point can be hit once by that alone.
 Large build
 ~~~~~~~~~~~
 
-``make coverage BUILD=large JOBS=2`` was started on the same tree (main at commit
-efb67e6) and had not finished when this revision was written, so the large build has no
-coverage figures yet.
+``make coverage BUILD=large JOBS=2`` was started once, on the tree before the module
+splits, and stopped after 75 minutes with 4 of its 32 runs done, to free the machine for
+CI, so the large build has no coverage figures (known issues).
 
 Continuous integration
 ----------------------

@@ -102,25 +102,37 @@ against py3gpp's encoder and Gold sequence where they apply.
 | Decode time in that full slot, small | 1,248 cycles worst (AL4 1,219, AL8 and AL16 1,248) | 1,700 | `make test BUILD=small TEST=slot_throughput` |
 | False DCIs in noise-only decodes against 16 RNTIs, large | 0 in 20,028 (Gaussian at eight levels, all-zero, random-sign saturated, all +127, all -127), 865 s wall time in 3 shards | at most 2, none from all-zero or saturated input | `make test BUILD=large TEST=noise_only SHARDS=3` |
 | BLER at 1%, AL2, AL4, AL8, 2,000 frames per point, QPSK over AWGN | 1% points at -0.92, -2.97 and -4.29 dB against the reference's -0.88, -3.02 and -4.28 dB (within 0.05 dB), every record matching the model, 1,284 s wall time in 5 shards | within 0.25 dB of the reference | `make test BUILD=large TEST=bler_awgn SHARDS=5` |
-| umt_nodes, slow corner, 1.74 ns, before placement | 52,765 cells, +156 ps worst slack | 80,000 cells, met | `make synth-unit UNIT=umt_nodes` |
-| Path-metric sorter, same | +384 ps worst slack | met | `make synth-unit UNIT=umt_pm_sort` |
+| Whole block, small, slow corner, 1.74 ns, before placement | 1,012,265 cells, 158,985 um2, 117,417 flops, 20 RAM macros; worst setup slack +117.6 ps, no failing endpoint, one path under 150 ps (known issues); 33 min 41 s, 3.2 GB largest process | met, 150 ps margin missed on one path | `make synth BUILD=small` |
+| Whole block, large, same | 4,656,864 cells, 607,981 um2, 464,796 flops, 40 RAM macros; worst setup slack -99.1 ps on the tick-to-abort path into the four engines (4 failing endpoints), 13 paths under 150 ps (known issues); 50 min 56 s, 4.0 GB largest process | missed | `make synth BUILD=large` |
+| umt_nodes per engine, small | 53,127 cells | 80,000 cells | `make synth BUILD=small` |
+| Gate-level reset from X, whole small netlist | every control output known in reset and for 200 cycles after it, 420 s | known | `make gate-reset BUILD=small` |
+| Formal, whole | every task passed: sorter proved at list 2 and 4, five scheduler properties proved, the rest bounded (formal chapter), 1,386 s with two jobs | pass | `make formal FORMAL_JOBS=2` |
+| Formal, CI subset | passed in 139 s within CI | pass | `make formal-ci` |
 | Decode time alone and in the throughput slot, N = 512, A = 140, AL4 to AL16, large | 1,228 cycles worst alone and over the 192 decodes of the full slot | 1,400 | `make test BUILD=large TEST=decode_time` |
 | Decode time alone and in the throughput slot, same, small | 1,248 cycles worst alone and over the 40 decodes of the full slot (AL4 1,219, AL8 and AL16 1,248) | 1,700 | `make test BUILD=small TEST=decode_time` |
 | Simulation speed, large | 361,494 cycles (isolated cases and the full slot) in 133.2 s of CPU time (2,710 cycles per CPU second), beside nine other large simulations | | `make test BUILD=large TEST=decode_time` |
 | Simulation speed, small | 360,920 cycles (isolated cases and the full slot) in 20.1 s of CPU time (17,950 cycles per CPU second) at a load of about 8. The verification chapter (section Simulation speed) gives the profile and the options tried | | `make test BUILD=small TEST=decode_time` |
-| CI on two cores, clean clone, empty HOME | passed, 83 tests, 4,064 s (68 minutes) with a second CI run on the other cores; 3,311 s (55 minutes) before the last testbench changes | 90 minutes | `taskset -c 0,1 .ci/run` |
-| Coverage, small build, CI suite and seven unit testbenches | lines 98.2% (3,544 of 3,610), branches 97.0% (1,348 of 1,390) of `rtl/`, 67 of 67 test plan cover points, 2,832 s wall time on two cores. The large build has not been run | 90%, 90%, all | `make coverage BUILD=small` |
-| Elaboration, large | 555,452 cells, 67,686 flops, 40 RAM macros, no latch, loop, undriven or multiply driven net | clean | `make elab BUILD=large` |
-| Elaboration, small | 135,997 cells, 16,920 flops, 20 RAM macros, no latch, loop, undriven or multiply driven net | clean | `make elab BUILD=small` |
+| CI on eight cores, clean clone, empty HOME | passed, 91 tests, 3,330 s (56 minutes) beside a large synthesis, the mutant table, `make formal` and gate-level runs; two cores not measured on this revision (known issues) | 90 minutes on two cores | `.ci/run` |
+| Coverage, small build, CI suite and nine unit testbenches (the CI step) | lines 98.1% (3,553 of 3,623), branches 97.2% (1,361 of 1,400) of `rtl/`, 116 of 116 test plan cover points (8 unreachable bins listed with reasons), 49 runs passed. Large build not measured | 90%, 90%, all | `make coverage BUILD=small` |
+| Elaboration, large | 571,732 cells, 59,944 flop cells, 40 RAM macros, no latch, loop, undriven or multiply driven net | clean | `make elab BUILD=large` |
+| Elaboration, small | 137,276 cells, 14,986 flop cells, 20 RAM macros, no latch, loop, undriven or multiply driven net | clean | `make elab BUILD=small` |
 
-Not measured yet: synthesis and timing of the whole block, layout, coverage of the large
-build, and CI on eight cores for this revision. The known-issues list gives the status
-of each.
+Not measured yet: a routed layout of any unit, the gate-level test on the whole netlist,
+coverage of the large build, and CI on two cores for this revision. The known-issues
+list gives the status of each.
 
 ## Status
 
 Every unit of the specification is built, including the merging of identical
-(candidate, size) pairs in the scheduler and the rule for a deadline that arrives during
-enumeration. No test is known to fail. `doc/known_issues.rst` lists what is missed or
-not measured (whole-block synthesis and timing, layout, the undecided proofs) and the weaknesses found by reading. `doc/design_review.rst` maps
-each design-review finding to the test that covers it.
+(candidate, size) pairs in the scheduler, the rule for a deadline that arrives during
+enumeration and the check of overlapping cells: two configured cells whose global CCE
+ranges overlap are a configuration error judged at each tick, the higher cell is dropped
+for that bank, its pairs are skipped with reason CELL_OVERLAP and error CELL_OVERLAP is
+raised (interface specification, section Overlapping cells). No test is known to fail.
+The big units are divided into submodules along their structure (per-path slices of the
+PE array and the partial sums, the sorter's stages and merges, one module per register
+table), and synthesis maps each distinct part once. `doc/known_issues.rst` lists what is
+missed or not measured (the failing abort path into the engines of the large build, layout,
+coverage of the large build, the undecided proofs) and the weaknesses found by reading.
+`doc/design_review.rst` maps each design-review finding to the test or run that covers
+it.
