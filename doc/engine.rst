@@ -54,10 +54,18 @@ Lane           Raised
 ============== =============================================================================
 0, verdict     In the cycle after the decode's last record entered the record FIFO, or
                when the screen finishes without a record. Lane 0 never reports an abort.
-1, setup       One cycle after ``abort_i`` when the setup stage held a job, or accepted one
-               in the abort cycle
-2, decode      One cycle after ``abort_i`` when the decode stage held a job
+1, setup       One cycle after the abort cycle when the setup stage held a job, or accepted
+               one in the abort cycle
+2, decode      One cycle after the abort cycle when the decode stage held a job
 ============== =============================================================================
+
+Every slot tick aborts the engine's setup and decode jobs. The engine takes the block's
+``slot_tick_i`` at its ``tick_i`` port and registers it itself, so the abort cycle is
+the tick's cycle, in which the scheduler sees the tick from the block's port register.
+The register is kept in each engine, rather than one shared by every engine, so that the
+abort reaches the stages of each engine from a register of its own. The decode stage's
+data registers load without regard to the abort (a load in the abort cycle leaves the
+stage empty and is never used), so the abort does not gate their enable.
 
 An abort empties the setup and decode stages at once, stops rate recovery (including a
 transfer in progress) and aborts the core. The verdict stage is not affected and its job

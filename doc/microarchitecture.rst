@@ -84,14 +84,17 @@ Signal              Direction Meaning
 job_valid_o[e]      sched     job offered to engine e
 job_o               sched     job_t, shared by all engines
 job_ready_i[e]      engine    setup stage of engine e is free
-abort_o             sched     pulse at the deadline, kills setup and decode jobs
+abort_o             sched     pulse at the deadline, not connected (each engine takes the
+                              tick from the block's port)
 report_valid_i[e]   engine    3 bits: verdict done, setup aborted, decode aborted
 report_i[e]         engine    3 x report_t in the same lane order
 =================== ========= ============================================================
 
 A job is offered to one engine at a time. An engine raises the verdict-done report in
 the cycle after the last record of the decode has entered its record FIFO. The abort
-reports follow ``abort_o`` by one cycle. The job carries the RNTI values of its own
+reports follow the abort by one cycle. The scheduler's ``abort_o`` is its registered
+tick and is not connected in umt_top, because each engine registers ``slot_tick_i``
+itself (``tick_i``) and aborts in the same cycle as ``abort_o`` would. The job carries the RNTI values of its own
 slot, so a verdict that runs after the tick uses the right pool. It also carries the
 merged decode's RNTI mask, the owning descriptor and multiple flag of each RNTI, and
 the descriptor mask, which the engine copies into its DCI and DTX records. The

@@ -8,7 +8,7 @@ module umt_engine
     input  logic                       job_valid_i,
     output logic                       job_ready_o,
     input  job_t                       job_i,
-    input  logic                       abort_i,
+    input  logic                       tick_i,
     output logic      [           2:0] report_valid_o,
     output report_t   [           2:0] report_o,
     output logic                       rd_req_o,
@@ -82,6 +82,18 @@ module umt_engine
   llr_t [BEAT_LLRS-1:0] ch_llr;
   logic ch_last;
 
+  // The tick is registered here rather than once for every engine, so that each engine's
+  // abort fans out from a register of its own. It acts in the cycle the scheduler sees it.
+  logic abort_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      abort_q <= 1'b0;
+    end else begin
+      abort_q <= tick_i;
+    end
+  end
+
   assign job_ready_o = !setup_valid_q && rcv_ready && !cfg_busy;
   assign accept = job_valid_i && job_ready_o;
   assign setup_done = setup_valid_q && rcv_done && cfg_done_q;
@@ -91,13 +103,13 @@ module umt_engine
       setup_valid_q <= 1'b0;
       cfg_done_q <= 1'b0;
     end else begin
-      if (abort_i || to_decode) begin
+      if (abort_q || to_decode) begin
         setup_valid_q <= 1'b0;
       end else if (accept) begin
         setup_valid_q <= 1'b1;
       end
 
-      if (accept || abort_i) begin
+      if (accept || abort_q) begin
         cfg_done_q <= 1'b0;
       end else if (cfg_done) begin
         cfg_done_q <= 1'b1;
@@ -116,7 +128,7 @@ module umt_engine
       .rst_ni(rst_ni),
       .start_i(accept),
       .ready_o(rcv_ready),
-      .abort_i(abort_i),
+      .abort_i(abort_q),
       .coreset_i(job_i.coreset),
       .first_cce_i(job_i.first_cce),
       .global_cce_i(job_i.global_cce),
@@ -145,7 +157,7 @@ module umt_engine
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .start_i(accept),
-      .abort_i(abort_i),
+      .abort_i(abort_q),
       .al_i(job_i.al),
       .dci_size_i(job_i.dci_size),
       .busy_o(cfg_busy),
@@ -179,9 +191,13 @@ module umt_engine
   logic [LIST_SIZE-1:0][MAX_K-1:0] surv_bits;
   logic verdict_ready;
   logic to_verdict;
+  logic decode_load;
 
-  assign to_decode  = setup_done && !decode_valid_q && !core_busy && !abort_i;
-  assign to_verdict = decode_valid_q && core_finished_q && verdict_ready && !abort_i;
+  // The decode stage's data load leaves out the abort, which keeps the abort off its wide
+  // enable. A load in the abort cycle is never used, because the stage stays empty.
+  assign decode_load = setup_done && !decode_valid_q && !core_busy;
+  assign to_decode  = decode_load && !abort_q;
+  assign to_verdict = decode_valid_q && core_finished_q && verdict_ready && !abort_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -189,15 +205,15 @@ module umt_engine
       core_start_q <= 1'b0;
       core_finished_q <= 1'b0;
     end else begin
-      if (abort_i || to_verdict) begin
+      if (abort_q || to_verdict) begin
         decode_valid_q <= 1'b0;
       end else if (to_decode) begin
         decode_valid_q <= 1'b1;
       end
 
-      core_start_q <= decode_valid_q && ch_we && ch_last && !abort_i;
+      core_start_q <= decode_valid_q && ch_we && ch_last && !abort_q;
 
-      if (abort_i || to_decode) begin
+      if (abort_q || to_decode) begin
         core_finished_q <= 1'b0;
       end else if (decode_valid_q && core_done) begin
         core_finished_q <= 1'b1;
@@ -206,7 +222,7 @@ module umt_engine
   end
 
   always_ff @(posedge clk_i) begin
-    if (to_decode) begin
+    if (decode_load) begin
       decode_job_q <= setup_job_q;
       decode_abs_sum_q <= rcv_abs_sum;
       decode_zero_count_q <= rcv_zero_count;
@@ -227,7 +243,7 @@ module umt_engine
       .k_i(decode_k_q),
       .frozen_i(decode_frozen_q),
       .node_class_i(decode_node_class_q),
-      .abort_i(abort_i),
+      .abort_i(abort_q),
       .ch_we_i(ch_we && decode_valid_q),
       .ch_idx_i(ch_idx),
       .ch_llr_i(ch_llr),
@@ -326,8 +342,8 @@ module umt_engine
       setup_report_q <= '0;
       decode_report_q <= '0;
     end else begin
-      setup_report_valid_q <= abort_i && (setup_valid_q || accept);
-      decode_report_valid_q <= abort_i && decode_valid_q;
+      setup_report_valid_q <= abort_q && (setup_valid_q || accept);
+      decode_report_valid_q <= abort_q && decode_valid_q;
       setup_report_q <= '{
           aborted: 1'b1,
           stage: ABORT_SETUP,
@@ -362,7 +378,7 @@ module umt_engine
 
   `UMT_ASSERT_INIT(engine_id_in_range, ENGINE_ID < NUM_ENGINES)
   `UMT_ASSERT_KNOWN(job_valid_known, job_valid_i)
-  `UMT_ASSERT_KNOWN(abort_known, abort_i)
+  `UMT_ASSERT_KNOWN(tick_known, tick_i)
   `UMT_ASSERT_KNOWN(rec_ready_known, rec_ready_i)
   `UMT_ASSERT_KNOWN(report_valid_known, report_valid_o)
   `UMT_ASSERT(setup_n_matches_codecfg, cfg_done && setup_valid_q |-> cfg_n_log2 == code_log2(

@@ -113,7 +113,7 @@ module umt_top
   logic [NUM_ENGINES-1:0] job_valid;
   logic [NUM_ENGINES-1:0] job_ready;
   job_t job;
-  logic abort;
+  logic unused_abort;
   logic [NUM_ENGINES-1:0][2:0] report_valid;
   report_t [NUM_ENGINES-1:0][2:0] report;
 
@@ -234,7 +234,7 @@ module umt_top
     .job_valid_o     (job_valid),
     .job_o           (job),
     .job_ready_i     (job_ready),
-    .abort_o         (abort),
+    .abort_o         (unused_abort),
     .report_valid_i  (report_valid),
     .report_i        (report),
     .rec_valid_o     (sched_rec_valid),
@@ -257,7 +257,7 @@ module umt_top
       .job_valid_i   (job_valid[e]),
       .job_ready_o   (job_ready[e]),
       .job_i         (job),
-      .abort_i       (abort),
+      .tick_i        (slot_tick_i),
       .report_valid_o(report_valid[e]),
       .report_o      (report[e]),
       .rd_req_o      (rd_req[e]),
