@@ -801,13 +801,13 @@ class umt_dir_tests;
     rd_expect(umt_pkg::REG_ERR_FIRST, 32'h0000_0102, '1, "ERR_FIRST of a new error");
     wr_expect(umt_pkg::REG_ERR_STATUS, ERR_ALL, 0, "ERR_STATUS");
 
-    // address previous_value data and data previous_value address
+    // address before data and data before address
     raw_access(1, umt_pkg::REG_SCREEN_THRESH, 32'h155, 4'hF, 0, 5, 0, 0, 0, w_resp, value, r_resp);
-    if (w_resp !== umt_pkg::AXI_RESP_OKAY) fail("write with AW previous_value W answered SLVERR");
-    rd_expect(umt_pkg::REG_SCREEN_THRESH, 32'h155, '1, "AW previous_value W");
+    if (w_resp !== umt_pkg::AXI_RESP_OKAY) fail("write with AW before W answered SLVERR");
+    rd_expect(umt_pkg::REG_SCREEN_THRESH, 32'h155, '1, "AW before W");
     raw_access(1, umt_pkg::REG_SCREEN_THRESH, 32'h2AA, 4'hF, 5, 0, 0, 0, 0, w_resp, value, r_resp);
-    if (w_resp !== umt_pkg::AXI_RESP_OKAY) fail("write with W previous_value AW answered SLVERR");
-    rd_expect(umt_pkg::REG_SCREEN_THRESH, 32'h2AA, '1, "W previous_value AW");
+    if (w_resp !== umt_pkg::AXI_RESP_OKAY) fail("write with W before AW answered SLVERR");
+    rd_expect(umt_pkg::REG_SCREEN_THRESH, 32'h2AA, '1, "W before AW");
 
     // a read and a write of one register around the same cycle
     same_seen = 1'b0;
@@ -988,7 +988,7 @@ class umt_dir_tests;
       settle();
     end
     if (!(seen_before && seen_same && seen_after))
-      fail($sformatf("commit timing not covered: previous_value %0b, tick's cycle %0b, after %0b",
+      fail($sformatf("commit timing not covered: before %0b, tick's cycle %0b, after %0b",
                      seen_before, seen_same, seen_after));
 
     // pool and sets rewritten while the last slot drains
@@ -1066,11 +1066,11 @@ class umt_dir_tests;
               "armed CORESET commit after a refused second one");
     check_errors(32'hC, "CORESET writes while armed", int'(slot));
 
-    // the tick previous_value the named slot leaves the working set alone
+    // the tick before the named slot leaves the working set alone
     wait_ticks_apart(500);
     tick_slot();
     env.axis.send_block(0, base.stream_llr[0]);
-    check_errors(32'h10, "block one slot previous_value the CORESET commit applies");
+    check_errors(32'h10, "block one slot before the CORESET commit applies");
     wait_ticks_apart(500);
     tick_slot();
     wait_cycles(4);
@@ -1677,7 +1677,7 @@ class umt_dir_tests;
     wr_expect(umt_pkg::REG_CORESET_COMMIT, slot + 5, 0, "CORESET_COMMIT");
     wr_expect(umt_pkg::REG_COMMIT, slot, 0, "COMMIT");
     wait_cycles(8);
-    rd_expect(umt_pkg::REG_TABLE_STATUS, 32'h5, 32'h5, "commits armed previous_value reset");
+    rd_expect(umt_pkg::REG_TABLE_STATUS, 32'h5, 32'h5, "commits armed before reset");
   endtask
 
   task automatic reset_alone_regs();
