@@ -27,9 +27,9 @@ Plan review
      - CORESET registers per cell copied with the bank, REG-word banks, REG gather in
        mapping order, Gold descrambling from the descriptor's c_init, c_init in the merge
        key.
-     - ``ratercv`` unit testbench over every CORESET shape; ``coreset_shapes``,
-       ``css_uss`` and ``merge_cinit`` (same pair and size, different c_init, never
-       merged)
+     - ``ratercv`` unit testbench over every CORESET shape; ``coreset_shapes`` and
+       ``css_uss``, which require every DCI sent to be reported with its payload;
+       ``merge_cinit`` (same pair and size, different c_init, never merged)
    * - 2
      - Puncturing at AL4 with A = 140 left index 127 as an information bit, because the
        pre-freeze of TS 38.212 clause 5.4.1.1 was missing. AL2 A = 39 to 70 and AL1
@@ -58,7 +58,7 @@ Plan review
      - ``sched`` unit testbench (deadline mid-decode, two closing slots, record
        backpressure); ``deadline_mid_decode`` (deadline under output stall with the next
        slot's SKIP records and decodes waiting) and ``merge_deadline``; end_order in the
-       scheduler safety task of ``make formal`` (bounded at depth 25); ordering checker
+       scheduler safety task of ``make formal`` (bounded at depth 28); ordering checker
        on every top-level test
    * - 5
      - The ring-full test used the write index, so a record in flight could overwrite an
@@ -72,8 +72,9 @@ Plan review
      - high
      - Saturation is reported, not rejected. A sign-balance test rejects all +127 and all
        -127 input, and saturated noise fails the metric test.
-     - ``clipped`` and ``noise_only_short`` (all-zero, all +127, all -127 and
-       random-sign saturated input)
+     - ``clipped``, which requires every DCI sent to be reported with its payload, and
+       ``noise_only_short``, whose first slot holds all-zero, all +127, all -127 and
+       random-sign saturated input and which fails when any of them was not decoded
    * - 7
      - Decode time was measured on an isolated decode only. In a full slot the next job's
        channel bank was written a decode early and the time reached about 1,635 cycles.
@@ -88,10 +89,14 @@ Plan review
      - high
      - Rate-1 and SPC nodes are decided in one selection from per-path 8 best children of
        13 flip patterns, then bitonic merges at one level per cycle.
-     - ``make synth-unit UNIT=umt_pm_sort BUILD=small`` and ``make synth-unit
-       UNIT=umt_nodes BUILD=small`` (synthesis chapter); ``decode_time`` at AL4, AL8 and
+     - ``make synth BUILD=large`` and ``make synth BUILD=small`` on this revision, with
+       no register path under 150 ps in umt_pm_sort or umt_nodes (synthesis chapter);
+       ``make synth-unit UNIT=umt_pm_sort BUILD=small`` and ``make synth-unit
+       UNIT=umt_nodes BUILD=large`` (sorter and fast node chapters), run on an earlier
+       tree whose sorter and node RTL is unchanged; ``decode_time`` at AL4, AL8 and
        AL16; ``bler_awgn_short`` checks AWGN decodes against the model. The BLER figures
-       themselves come from the full-length accuracy run, which is in no suite.
+       come from ``make test BUILD=large TEST=bler_awgn SHARDS=5``, which is in no suite
+       and ran on an earlier tree whose model decoder is unchanged.
    * - 9
      - The split count was about 124, not 70, and the per-node ordering was not budgeted.
      - medium
@@ -111,7 +116,9 @@ Plan review
        overwritten.
      - medium
      - umt_crc builds its tables at verdict entry.
-     - ``blind_slot`` (decodes of different K back to back under output backpressure)
+     - ``crc`` unit testbench (another K and new survivors driven while the results are
+       held and the payloads read); ``blind_slot`` meets decodes of different K under
+       output backpressure at random only (known issues)
    * - 12
      - A merged decode reported only the descriptor that created it.
      - medium

@@ -66,6 +66,12 @@ Targets not met or not measured in full
        end. In the block they run between registers of the parent, and the block runs
        above show no such path under 150 ps. They matter for the unit-by-unit layout,
        which constrains each unit's ports the same way.
+   * - Accuracy and false alarms on this revision
+     - ``make test BUILD=large TEST=bler_awgn SHARDS=5`` and ``make test BUILD=large
+       TEST=noise_only SHARDS=3`` ran on an earlier tree, before the PE array and the
+       sorter were split into submodules, and were not run again. The decoder of the
+       reference model has not changed since, and bler_awgn_short and noise_only_short
+       compare the block with it in CI.
    * - Coverage of the large build
      - Not measured. ``make coverage BUILD=large`` was started once on an earlier tree
        and stopped after 75 minutes, when it had finished 4 of its 32 runs under a machine
@@ -127,7 +133,8 @@ Failing tests
 No test is known to fail, so ``dv/tests/known_failures.txt`` is empty. cell_overlap
 was listed there while the overlapping-cells rule had a model and test but no RTL, and
 passes in both builds with it. The tests outside the CI suites
-(``dv/tests/full_<build>.txt``) have not been run on this revision.
+(``dv/tests/full_<build>.txt``) have not been run on this revision, apart from
+coreset_shapes and clipped in the large build, which passed with their suite seeds.
 
 Weaknesses
 ----------
@@ -172,3 +179,8 @@ Weaknesses
    * - Sorter latency
      - A selection takes 14 cycles against the architecture's estimate of about 12. The
        decode-time targets are met with it.
+   * - CRC tables of a held verdict
+     - No top-level test aims at an engine whose verdict waits for the writer while a job
+       of another K passes its setup, and no cover point records it. blind_slot meets it
+       only at random. The crc unit testbench drives another K and new survivors while
+       the unit holds its results, which covers umt_crc alone.

@@ -215,6 +215,11 @@ reset_mid_traffic   a reset aimed at traffic under backpressure, then first-cycl
                     flight is cut by the reset
 =================== ======================================================================
 
+coreset_shapes, css_uss and clipped also fail when a DCI that the floating-point
+reference decoded is not reported with its payload. The model follows the same
+specification of mapping, scrambling and screening as the RTL, so agreement with it alone
+would not show that these cases decode.
+
 The decode-time probe is read from ``decode_cycles_q`` and ``decode_cycles_valid_q`` of
 each engine instance, at the hierarchy given by the ``UMT_ENGINE_PATH`` macro of the
 testbench.
@@ -1094,6 +1099,10 @@ all +127                    10%     +127
 all -127                    10%     -127
 =========================== ======= ==================================================
 
+In the short run the first slot takes its first four groups as all zero, saturated with
+random sign, all +127 and all -127, in that order, because the few dozen groups of a
+short run, drawn at these shares, can miss a kind.
+
 At the generator's scale of 8 LSBs per unit LLR, sigma 16 is pure noise at an Es/N0 of
 0 dB, and sigma 160 saturates more than half of the LLRs.
 
@@ -1112,6 +1121,7 @@ per input. It fails when any of these holds:
 
 * more than two false DCIs;
 * a false DCI from all-zero, saturated or all +127 or all -127 input;
+* no decode of one of those four inputs;
 * a SKIP record, or fewer decodes with a verdict (decodes minus aborts in the SLOT_END
   records) than planned;
 * any scoreboard, order or protocol error.
@@ -1202,6 +1212,9 @@ bler_awgn_short reads frames that ``make test`` regenerates for those three poin
 
 Results
 ~~~~~~~
+
+Both full-length runs below were made on an earlier tree and not repeated on this
+revision (known issues).
 
 ``make test BUILD=large TEST=noise_only SHARDS=3`` ran 20,028 noise-only decodes through
 the block in 865 s of wall time, on a machine that was also running other simulations.

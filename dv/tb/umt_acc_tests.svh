@@ -401,6 +401,10 @@ class umt_acc_tests;
         else if (draw < 90) kinds[group] = KIND_PLUS;
         else kinds[group] = KIND_MINUS;
         sigmas[group] = $urandom_range(NUM_SIGMAS - 1, 0);
+
+        // the first slot of a short run holds every special input, because its few groups
+        // could otherwise miss one
+        if (short_run && index == 0 && group < 4) kinds[group] = KIND_ZERO + group;
         for (int unsigned cce = first; cce < last; cce++) begin
           for (int i = 0; i < umt_pkg::LLRS_PER_CCE; i++)
             values.push_back(byte'(noise_value(kinds[group], NOISE_SIGMA[sigmas[group]])));
@@ -622,6 +626,8 @@ class umt_acc_tests;
 
     if (noise_special != 0)
       fail($sformatf("%0d false DCIs from all-zero or fully saturated input", noise_special));
+    for (int unsigned kind = KIND_ZERO; kind <= KIND_MINUS; kind++)
+      if (row_decodes[kind_row(kind, 0)] == 0) fail($sformatf("no decode of %s input", kind_name(kind, 0)));
     if (false_dci > MAX_FALSE_DCI)
       fail($sformatf("%0d false DCIs in %0d decodes, limit %0d", false_dci, noise_verdicts,
                      MAX_FALSE_DCI));

@@ -147,12 +147,20 @@ class umt_tests;
 
   task automatic case_test(string prefixes[$]);
     umt_slot_txn slots[$];
+    int unsigned expected_found = 0;
     load_cases(prefixes, slots);
     if (failed) return;
+    foreach (slots[i]) foreach (slots[i].tx[t]) if (slots[i].tx[t].ref_ok) expected_found++;
     randomize_traffic(1'b1);
     env.seq.screen.dtx_enable = 1'b1;
     bring_up();
     run_slots(slots);
+
+    // a DCI that the float reference decoded must come back, because the model shares the
+    // specification's mapping, scrambling and screen, so agreeing with it is not enough
+    if (env.scoreboard.tx_reference_missed != 0 || env.scoreboard.tx_found < expected_found)
+      fail($sformatf("%0d of %0d transmitted DCIs found, %0d decoded by the float reference",
+                     env.scoreboard.tx_found, env.scoreboard.tx_total, expected_found));
   endtask
 
   // tests
