@@ -110,22 +110,25 @@ bit selects one. The bit comes from a register in umt_psum through a port of the
 so it passes through the last multiplexer only.
 Instance ``g_slice[l].u_xbar`` of umt_scl_pe_xbar selects the read of the physical path
 named by logical path l's pointer for the read stage. The parent keeps the calc-stage
-valid, stage and chunk, the pointers and the forward decision. Every path registers its
-own copy of the g flag of the step, so that no single flop drives the lanes of all
-paths. The read and calc stages of the step are the same as before the partition.
+valid, stage and chunk and the pointers. Every path registers its own copy of the g flag
+of the step, so that no single flop drives the lanes of all paths. For the same reason
+the stage memories of every path register their own read stage and chunk, and its lanes
+their own read stage and root flag, from the next state of umt_scl_ctrl. The lanes make
+the forward decision from these copies. The copies equal the controller's registers in
+every cycle, which assertions in umt_scl_pe check, so the read and calc stages of the
+step are the same as before the partition.
 
 ================ ============ =============================================================
 Port             Direction    Meaning
 ================ ============ =============================================================
-read_stage_i     in           stage read by the step (step stage + 1)
-read_chunk_i     in           chunk of the step
+next_stage_i     in           stage of the next step, registered plus one as the read stage
+next_chunk_i     in           chunk of the next step, registered as the read chunk
+next_root_i      in           root flag of the next step, registered
 read_a_o         out          first half of this path's read stage, chunk selected
 read_b_o         out          second half of the same
 xbar_a_i         in           operands through the crossbar for the logical path
 xbar_b_i         in           the same for the second operand
 ch_a_i, ch_b_i   in           root operands from umt_scl_pe_chan
-forward_a_i      in           take the first operand from the calc output
-forward_b_i      in           take the second operand from the calc output
 step_g_i         in           g step, registered by the path for its calc stage
 calc_valid_i     in           calc stage valid, with calc_stage_i and calc_chunk_i
 beta_i           in           partial sums of the left sibling for g
@@ -189,7 +192,10 @@ The parts of the PE array and of the partial sums were each synthesized alone wi
 ``make synth-unit UNIT=<module> BUILD=<build>``. Their ports carry the block's port
 constraints (600 ps input and output delay), so a path from an input to an output has
 540 ps and its figure is only indicative. umt_scl_pe_path contains umt_scl_pe_lanes and
-umt_scl_pe_mem, and its run times the paths between them as well.
+umt_scl_pe_mem, and its run times the paths between them as well. The runs were made
+before the stage memories and the lanes registered their own read stage, chunk and root
+flag, so their paths from ``read_stage_i`` and ``read_chunk_i`` now start at those
+registers.
 
 ================ ===== ====== ===== =========== ============================================
 Module           Build Cells  Flops Worst slack Worst path

@@ -40,6 +40,9 @@ module umt_scl_core
   logic step_root;
   logic [STAGE_W-1:0] step_stage;
   logic [CHUNK_W-1:0] step_chunk;
+  logic [STAGE_W-1:0] next_stage;
+  logic [CHUNK_W-1:0] next_chunk;
+  logic next_root;
   logic step_first;
   logic step_last;
   node_class_e step_class;
@@ -74,6 +77,9 @@ module umt_scl_core
       .step_class_o (step_class),
       .rate0_upd_o  (rate0_upd),
       .wait_sel_o   (wait_sel),
+      .next_stage_o (next_stage),
+      .next_chunk_o (next_chunk),
+      .next_root_o  (next_root),
       .node_stage_o (node_stage),
       .node_target_o(node_target),
       .node_store_o (node_store)
@@ -106,6 +112,9 @@ module umt_scl_core
       .step_root_i  (step_root),
       .step_stage_i (step_stage),
       .step_chunk_i (step_chunk),
+      .next_stage_i (next_stage),
+      .next_chunk_i (next_chunk),
+      .next_root_i  (next_root),
       .step_beta_i  (step_beta),
       .copy_valid_i (sv_valid_q),
       .copy_parent_i(sv_parent_q),

@@ -27,6 +27,9 @@ module umt_scl_ctrl
     output node_class_e                step_class_o,
     output logic                       rate0_upd_o,
     output logic                       wait_sel_o,
+    output logic        [ STAGE_W-1:0] next_stage_o,
+    output logic        [ CHUNK_W-1:0] next_chunk_o,
+    output logic                       next_root_o,
     output logic        [ STAGE_W-1:0] node_stage_o,
     output logic        [ STAGE_W-1:0] node_target_o,
     output logic                       node_store_o
@@ -236,6 +239,11 @@ module umt_scl_ctrl
   assign step_last_o = (chunk_q == chunk_last_q);
   assign step_class_o = node_class;
   assign wait_sel_o = (state_q == ST_WAIT_SEL);
+
+  // next step, for the copies that the path slices register
+  assign next_stage_o = stage_d;
+  assign next_chunk_o = chunk_d;
+  assign next_root_o = (stage_d == n_log2_d - STAGE_W'(1'b1));
 
   `UMT_ASSERT(start_when_idle, start_i |-> state_q == ST_IDLE)
   `UMT_ASSERT(root_is_split, start_i |-> node_class_i[1] == NC_SPLIT)

@@ -20,6 +20,9 @@ module umt_scl_pe
     input  logic                                 step_root_i,
     input  logic     [  STAGE_W-1:0]             step_stage_i,
     input  logic     [  CHUNK_W-1:0]             step_chunk_i,
+    input  logic     [  STAGE_W-1:0]             next_stage_i,
+    input  logic     [  CHUNK_W-1:0]             next_chunk_i,
+    input  logic                                 next_root_i,
     input  logic     [LIST_SIZE-1:0][NUM_PE-1:0] step_beta_i,
     input  logic                                 copy_valid_i,
     input  logic     [LIST_SIZE-1:0][PATH_W-1:0] copy_parent_i,
@@ -118,18 +121,6 @@ module umt_scl_pe
     end
   end
 
-  // The child step follows the step that writes its stage, and that write is still in
-  // the calc stage. Its output is forwarded for the chunks that are not yet in memory
-  // (the whole stage up to NUM_PE positions, the upper half at 2 NUM_PE). Pointers of a
-  // stage just written name their own path, so the forward needs no crossbar.
-  logic forward;
-  logic forward_a;
-  logic forward_b;
-
-  assign forward = calc_valid_q && !step_root_i && calc_stage_q == read_stage;
-  assign forward_a = forward && read_stage <= STAGE_W'(LOG_PE);
-  assign forward_b = forward && read_stage <= STAGE_W'(LOG_PE + 1);
-
   // path slices and crossbar
   int_llr_t [LIST_SIZE-1:0][NUM_PE-1:0] phys_a;
   int_llr_t [LIST_SIZE-1:0][NUM_PE-1:0] phys_b;
@@ -152,17 +143,15 @@ module umt_scl_pe
         .rst_ni      (rst_ni),
         .step_valid_i(step_valid_i),
         .step_g_i    (step_g_i),
-        .step_root_i (step_root_i),
-        .read_stage_i(read_stage),
-        .read_chunk_i(step_chunk_i),
+        .next_stage_i(next_stage_i),
+        .next_chunk_i(next_chunk_i),
+        .next_root_i (next_root_i),
         .read_a_o    (phys_a[path]),
         .read_b_o    (phys_b[path]),
         .xbar_a_i    (xbar_a[path]),
         .xbar_b_i    (xbar_b[path]),
         .ch_a_i      (ch_a),
         .ch_b_i      (ch_b),
-        .forward_a_i (forward_a),
-        .forward_b_i (forward_b),
         .calc_valid_i(calc_valid_q),
         .calc_stage_i(calc_stage_q),
         .calc_chunk_i(calc_chunk_q),
@@ -186,6 +175,19 @@ module umt_scl_pe
   assign out_valid_o  = out_valid_q;
 
 `ifndef UMT_ASSERT_OFF
+  // forward decision of the path slices
+  logic forward;
+
+  assign forward = calc_valid_q && !step_root_i && calc_stage_q == read_stage;
+
+  // register copies in the path slices
+  for (genvar path = 0; path < LIST_SIZE; path++) begin : g_copy_check
+    `UMT_ASSERT(mem_stage_copy, g_slice[path].u_path.u_mem.read_stage_q == read_stage)
+    `UMT_ASSERT(mem_chunk_copy, g_slice[path].u_path.u_mem.read_chunk_q == step_chunk_i)
+    `UMT_ASSERT(lanes_stage_copy, g_slice[path].u_path.u_lanes.read_stage_q == read_stage)
+    `UMT_ASSERT(lanes_root_copy, g_slice[path].u_path.u_lanes.root_q == step_root_i)
+  end
+
   // every stage read by an active path must have been written in this decode
   logic [NUM_STAGE-1:1][LIST_SIZE-1:0] written_q;
   logic [NUM_STAGE-1:1] stage_read;

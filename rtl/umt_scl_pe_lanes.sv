@@ -8,13 +8,12 @@ module umt_scl_pe_lanes
     input  logic                   rst_ni,
     input  logic                   step_valid_i,
     input  logic                   step_g_i,
-    input  logic                   step_root_i,
+    input  logic     [STAGE_W-1:0] next_stage_i,
+    input  logic                   next_root_i,
     input  int_llr_t [ NUM_PE-1:0] xbar_a_i,
     input  int_llr_t [ NUM_PE-1:0] xbar_b_i,
     input  int_llr_t [ NUM_PE-1:0] ch_a_i,
     input  int_llr_t [ NUM_PE-1:0] ch_b_i,
-    input  logic                   forward_a_i,
-    input  logic                   forward_b_i,
     input  logic                   calc_valid_i,
     input  logic     [STAGE_W-1:0] calc_stage_i,
     input  logic     [ NUM_PE-1:0] beta_i,
@@ -29,6 +28,33 @@ module umt_scl_pe_lanes
   localparam int signed SAT_LO = -INT_LLR_MAX;
 
   int_llr_t [NUM_PE-1:0] pe_out;
+
+  // Own copies of the read stage and root flag, registered from the controller's next
+  // state so that no single flop drives the operand multiplexers of every path.
+  logic [STAGE_W-1:0] read_stage_q;
+  logic root_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_stage_q <= STAGE_W'(1'b1);
+      root_q <= 1'b0;
+    end else begin
+      read_stage_q <= next_stage_i + STAGE_W'(1'b1);
+      root_q <= next_root_i;
+    end
+  end
+
+  // The child step follows the step that writes its stage, and that write is still in
+  // the calc stage. Its output is forwarded for the chunks that are not yet in memory
+  // (the whole stage up to NUM_PE positions, the upper half at 2 NUM_PE). Pointers of a
+  // stage just written name their own path, so the forward needs no crossbar.
+  logic forward;
+  logic forward_a;
+  logic forward_b;
+
+  assign forward = calc_valid_i && !root_q && calc_stage_i == read_stage_q;
+  assign forward_a = forward && read_stage_q <= STAGE_W'(LOG_PE);
+  assign forward_b = forward && read_stage_q <= STAGE_W'(LOG_PE + 1);
 
   // forwarded calc output, placed as the read of the stage being written
   int_llr_t [NUM_PE-1:0] fwd_a;
@@ -58,12 +84,12 @@ module umt_scl_pe_lanes
   int_llr_t [NUM_PE-1:0] calc_b_q;
 
   always_comb begin
-    if (step_root_i) begin
+    if (root_q) begin
       in_a = ch_a_i;
       in_b = ch_b_i;
     end else begin
-      in_a = forward_a_i ? fwd_a : xbar_a_i;
-      in_b = forward_b_i ? fwd_b : xbar_b_i;
+      in_a = forward_a ? fwd_a : xbar_a_i;
+      in_b = forward_b ? fwd_b : xbar_b_i;
     end
   end
 
@@ -140,6 +166,7 @@ module umt_scl_pe_lanes
   assign calc_llr_o = pe_out;
   assign out_llr_o  = out_llr_q;
 
-  `UMT_ASSERT(forward_a_within_b, forward_a_i |-> forward_b_i)
+  `UMT_ASSERT(forward_a_within_b, forward_a |-> forward_b)
+  `UMT_ASSERT(root_not_forwarded, root_q |-> !forward_b)
 
 endmodule

@@ -12,12 +12,28 @@ module umt_scl_pe_mem
     input  logic     [STAGE_W-1:0] wr_stage_i,
     input  logic     [CHUNK_W-1:0] wr_chunk_i,
     input  int_llr_t [ NUM_PE-1:0] wr_llr_i,
-    input  logic     [STAGE_W-1:0] read_stage_i,
-    input  logic     [CHUNK_W-1:0] read_chunk_i,
+    input  logic     [STAGE_W-1:0] next_stage_i,
+    input  logic     [CHUNK_W-1:0] next_chunk_i,
     output int_llr_t [ NUM_PE-1:0] read_a_o,
     output int_llr_t [ NUM_PE-1:0] read_b_o
 );
   `include "umt_assert.svh"
+
+  // The read stage and chunk are registered here from the controller's next state, so
+  // that every slice drives its read multiplexers from its own flops. The copies must
+  // follow the controller's stage and chunk registers exactly, including their reset.
+  logic [STAGE_W-1:0] read_stage_q;
+  logic [CHUNK_W-1:0] read_chunk_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_stage_q <= STAGE_W'(1'b1);
+      read_chunk_q <= '0;
+    end else begin
+      read_stage_q <= next_stage_i + STAGE_W'(1'b1);
+      read_chunk_q <= next_chunk_i;
+    end
+  end
 
   int_llr_t [NUM_PE-1:0] stage_a[NUM_STAGE];
   int_llr_t [NUM_PE-1:0] stage_b[NUM_STAGE];
@@ -46,7 +62,7 @@ module umt_scl_pe_mem
       stage_a[stage] = '0;
       stage_b[stage] = '0;
       for (int unsigned chunk = 0; chunk < READ_CHUNKS; chunk++) begin
-        if (read_chunk_i == CHUNK_W'(chunk)) begin
+        if (read_chunk_q == CHUNK_W'(chunk)) begin
           for (int unsigned lane = 0; lane < NUM_PE; lane++) begin
             if (lane < HALF) begin
               stage_a[stage][lane] = mem_q[chunk*NUM_PE+lane];
@@ -62,7 +78,7 @@ module umt_scl_pe_mem
     read_a_o = '0;
     read_b_o = '0;
     for (int unsigned stage = 1; stage < NUM_STAGE; stage++) begin
-      if (read_stage_i == STAGE_W'(unsigned'(stage))) begin
+      if (read_stage_q == STAGE_W'(unsigned'(stage))) begin
         read_a_o = stage_a[stage];
         read_b_o = stage_b[stage];
       end

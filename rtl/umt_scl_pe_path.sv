@@ -9,17 +9,15 @@ module umt_scl_pe_path
     input  logic                   rst_ni,
     input  logic                   step_valid_i,
     input  logic                   step_g_i,
-    input  logic                   step_root_i,
-    input  logic     [STAGE_W-1:0] read_stage_i,
-    input  logic     [CHUNK_W-1:0] read_chunk_i,
+    input  logic     [STAGE_W-1:0] next_stage_i,
+    input  logic     [CHUNK_W-1:0] next_chunk_i,
+    input  logic                   next_root_i,
     output int_llr_t [ NUM_PE-1:0] read_a_o,
     output int_llr_t [ NUM_PE-1:0] read_b_o,
     input  int_llr_t [ NUM_PE-1:0] xbar_a_i,
     input  int_llr_t [ NUM_PE-1:0] xbar_b_i,
     input  int_llr_t [ NUM_PE-1:0] ch_a_i,
     input  int_llr_t [ NUM_PE-1:0] ch_b_i,
-    input  logic                   forward_a_i,
-    input  logic                   forward_b_i,
     input  logic                   calc_valid_i,
     input  logic     [STAGE_W-1:0] calc_stage_i,
     input  logic     [CHUNK_W-1:0] calc_chunk_i,
@@ -28,20 +26,19 @@ module umt_scl_pe_path
 );
   `include "umt_assert.svh"
 
-int_llr_t [NUM_PE-1:0] calc_llr;
+  int_llr_t [NUM_PE-1:0] calc_llr;
 
   umt_scl_pe_lanes u_lanes (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .step_valid_i(step_valid_i),
       .step_g_i    (step_g_i),
-      .step_root_i (step_root_i),
+      .next_stage_i(next_stage_i),
+      .next_root_i (next_root_i),
       .xbar_a_i    (xbar_a_i),
       .xbar_b_i    (xbar_b_i),
       .ch_a_i      (ch_a_i),
       .ch_b_i      (ch_b_i),
-      .forward_a_i (forward_a_i),
-      .forward_b_i (forward_b_i),
       .calc_valid_i(calc_valid_i),
       .calc_stage_i(calc_stage_i),
       .beta_i      (beta_i),
@@ -56,12 +53,13 @@ int_llr_t [NUM_PE-1:0] calc_llr;
       .wr_stage_i  (calc_stage_i),
       .wr_chunk_i  (calc_chunk_i),
       .wr_llr_i    (calc_llr),
-      .read_stage_i(read_stage_i),
-      .read_chunk_i(read_chunk_i),
+      .next_stage_i(next_stage_i),
+      .next_chunk_i(next_chunk_i),
       .read_a_o    (read_a_o),
       .read_b_o    (read_b_o)
   );
 
-  `UMT_ASSERT(root_not_forwarded, step_root_i |-> !forward_a_i && !forward_b_i)
+  `UMT_ASSERT_KNOWN(next_stage_known, next_stage_i)
+  `UMT_ASSERT_KNOWN(next_chunk_known, next_chunk_i)
 
 endmodule
