@@ -409,7 +409,7 @@ FORMAL_SORT_TASKS := umt_pm_sort:list4 umt_pm_sort:list2 umt_pm_sort:cover
 FORMAL_SORT_SIMS := pm_sort pm_sort_list4 pm_sort_list2
 FORMAL_SCHED_TASKS := umt_sched:progress umt_sched:merge umt_sched:cover \
   umt_sched:slot_cover umt_sched:merge_stage umt_sched:safety_prove umt_sched:merge_cover \
-  umt_sched:merge_stage_cover
+  umt_sched:merge_stage_cover umt_sched:hold_prove umt_sched:hold_cover umt_sched:stall_cover
 FORMAL_SCHED_SIMS := sched sched_merge sched_merge_stage
 FORMAL_TASKS ?= umt_sched:safety $(FORMAL_SORT_TASKS) $(FORMAL_SCHED_TASKS)
 FORMAL_SIMS ?= $(FORMAL_SORT_SIMS) $(FORMAL_SCHED_SIMS)
@@ -447,15 +447,18 @@ formal-sim-%:
 	@grep -q ': PASS' $(FORMAL_OUT)/result_sim_$* || touch $(FORMAL_OUT)/failed
 	@cat $(FORMAL_OUT)/result_sim_$*
 
+# a task whose sby options expect FAIL, a cover that must stay unreached, passes with that
+# result
 formal-task-%:
 	@entry=$*; unit=$${entry%%.*}; task=$${entry#*.}; log=$(FORMAL_OUT)/$${unit}_$$task.log; \
-	  (cd formal && sby -f -d $(FORMAL_OUT)/$${unit}_$$task $$unit.sby $$task) > $$log 2>&1; \
+	  (cd formal && sby -f -d $(FORMAL_OUT)/$${unit}_$$task $$unit.sby $$task) > $$log 2>&1; status=$$?; \
 	  result=$$(sed -n 's/.*DONE (\([A-Z]*\).*/\1/p' $$log | tail -1); \
 	  seconds=$$(sed -n 's/.*Elapsed clock time.*(\([0-9]*\)).*/\1/p' $$log | tail -1); \
-	  { echo "formal $$unit $$task: $${result:-ERROR} in $${seconds:-?} s"; \
+	  expected=; test "$$result" != FAIL || test $$status != 0 || expected=" as expected"; \
+	  { echo "formal $$unit $$task: $${result:-ERROR}$$expected in $${seconds:-?} s"; \
 	    grep -E 'failed assertion|unreached cover|reached cover|Status: passed|Induction step proven' $$log | \
 	      sed 's/^.*summary: */  /; s/^SBY [0-9:]* \[[^]]*\] /  /'; } > $(FORMAL_OUT)/result_task_$$entry; \
-	  test "$$result" = PASS || touch $(FORMAL_OUT)/failed; \
+	  test "$$result" = PASS || test -n "$$expected" || touch $(FORMAL_OUT)/failed; \
 	  cat $(FORMAL_OUT)/result_task_$$entry
 
 formal:

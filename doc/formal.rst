@@ -21,8 +21,10 @@ package ``umt_fv_pkg``, for the reference merge and the scheduler wrapper.
 SymbiYosys task listed in ``FORMAL_TASKS``, ``FORMAL_JOBS`` at a time (``JOBS`` unless
 set), in list order. It prints its wall time and one line per run, and fails when a
 simulation fails or a task ends in anything but PASS (a counterexample, a time-out or an
-error). ``make formal-ci`` runs the short subset in ``FORMAL_CI_TASKS`` and
-``FORMAL_CI_SIMS`` the same way. Work files go to ``build/formal``.
+error). A task whose options expect FAIL, a cover that must stay unreached, passes with
+that result and is reported as FAIL as expected. ``make formal-ci`` runs the short subset
+in ``FORMAL_CI_TASKS`` and ``FORMAL_CI_SIMS`` the same way. Work files go to
+``build/formal``.
 
 Sorter
 ------
@@ -159,6 +161,9 @@ merged_rntis           a job's RNTI mask is the OR of the masks of every valid p
                        descriptor whose pair carried the RNTI, each multiple flag is set
                        exactly when a pair of another descriptor also carried it, and
                        the descriptor mask has one bit per contributing descriptor
+walker_not_held        the skip store never stalls the enumeration while the walker has
+                       a pair to pick below its budget or either of its two stages
+                       holds a pair
 ====================== ==================================================================
 
 The three scheduler properties of the requirements map onto these as follows.
@@ -190,7 +195,67 @@ merge, merge cover and progress tasks two, because the owners and multiple flags
 merge need pairs of two descriptors. The pair budget is 4, so up to 4 pairs per slot meet
 a list of 2 decodes, and LIST_FULL, the budget, the class limit and a merge are
 reachable. The design is unchanged: the sizes are module parameters whose defaults are
-the build's, and the narrowing is done in the wrapper.
+the build's, and the narrowing is done in the wrapper. The hold tasks of section
+Enumeration hold use other sizes, given there.
+
+Enumeration hold
+----------------
+
+The skip store stalls the enumeration when it has one free entry left (scheduler chapter,
+section Closing and records), and the walker and its two stages are held while a pair
+sits in stage 2. walker_not_held states that the stall never comes while the walker is in
+its pair state below the budget or a stage holds a pair. The hold arms of umt_sched_enum
+are therefore unreachable, by the counting argument of the scheduler chapter. The
+property is proved by k-induction together with six invariants, which are asserted beside
+it and make the argument inductive.
+
+============== ===========================================================================
+Invariant      Statement
+============== ===========================================================================
+hold_store     the store count equals the entries not yet read, which are SKIPS for a
+               context in START, ENUM, RUN or CLOSE, the entries left to read for the
+               context in EMIT, and none for a free context
+hold_walker    a busy walker belongs to the context in ENUM, and its pair count is
+               within the budget and equals that context's PAIRS plus the pairs in
+               stage 1, stage 2 and the merge lookup, and an idle walker has both
+               stages empty
+hold_contexts  a live context has PAIRS = DECODES + SKIPS + MERGED within the budget and
+               has dispatched listed decodes only, at most one context is running, a
+               closing context beside a running one is past its deadline, at most one
+               closing context is not, and a context just started is in START and is
+               the newest
+hold_dispatch  list heads and tails are listed decodes, a context with decodes has a
+               list in use, and the decode that dispatch reads or offers is listed in a
+               context in RUN
+hold_emitter   the emitter is busy exactly when one context is in EMIT, and while it
+               reads SKIP entries its count left lies between 1 and the context's SKIPS
+hold_other     while the walker has a pair, the other context has fewer than
+               2 x NUM_CAND entries in the store
+============== ===========================================================================
+
+hold_store, hold_walker and hold_other give walker_not_held directly. With a pair in the
+walker or a stage, the enumerating context has at most 2 x NUM_CAND - 1 entries in the
+store and the other context at most 2 x NUM_CAND - 1, which is one below the stall level
+of 4 x NUM_CAND - 1. hold_dispatch bounds the list pointers but not the list order. That
+is enough at 2 decodes, and a longer decode list would also need the next pointers.
+
+The proof task (hold_prove) runs 4 descriptors and 4 candidates, so the pair budget is 8,
+the store has 16 entries and stalls at 15. It keeps 2 decodes, 16 bank CCEs and 2 classes,
+leaves ticks free in every cycle (``TICK_MIN`` 1) and the engines and record output free
+to stall. The induction closes from length 9, and the task uses 12. Copies of the task
+with 2 and with 8 candidates also passed, in 5 s and 7 s. With the stall level lowered to
+4 x NUM_CAND - 3 in a copy of umt_sched_close (2 candidates, ``TICK_MIN`` 4), the
+induction step failed walker_not_held within 10 s.
+
+Two cover tasks, with 2 candidates and ``TICK_MIN`` 1, show that the proof is not
+vacuous. stall_cover reaches the store at its stall level (store_stalled) and the store
+one below it with a pair in stage 2 (store_near_stall), so the bound of the argument is
+reached exactly. In the trace of store_stalled, two slots without SKIP or ABORT records
+leave their SLOT_END records in the record FIFO while the output is stalled. The next
+slot skips four pairs, and its emitter reads one entry and then waits on the full FIFO,
+so the store keeps three. The slot after it skips four pairs as well and brings the store
+to 7, after its last pair has left stage 2. hold_cover looks for the hold itself
+(walker_held, the condition of walker_not_held) and expects it unreached.
 
 Merge stage
 -----------
@@ -229,10 +294,11 @@ occur under these assumptions and are not checked here.
 Scheduler tasks
 ---------------
 
-Every task starts in reset. The tasks of the scheduler wrapper run the reduced instance of
-the section Scheduler, and the merge stage tasks that of the section Merge stage. Depth is
-the number of steps of the trace, and a property sampled at step k sees the values of step
-k - 1.
+Every task starts in reset. The tasks of the scheduler wrapper run the reduced instance
+of the section Scheduler, except the hold tasks, which run that of the section
+Enumeration hold, and the merge stage tasks that of the section Merge stage. Depth is the
+number of steps of the trace, and a property sampled at step k sees the values of step k
+- 1.
 
 ================= ========================== =============================== ======== =====
 Task              Properties                 Instance                        Engine   Depth
@@ -261,13 +327,21 @@ merge_stage       decided, written           merge stage wrapper, 8          abc
                                              RNTIs below 4
 merge_stage_cover three covers               as merge_stage                  smtbmc   9
                                                                              bitwuzla
+hold_prove        walker_not_held and the    4 descriptors, 4 candidates,    smtbmc   12
+                  six hold invariants        ``TICK_MIN`` 1                  yices
+stall_cover       store_stalled,             4 descriptors, 2 candidates,    smtbmc   30
+                  store_near_stall           ``TICK_MIN`` 1                  yices
+hold_cover        walker_held, expected      as stall_cover                  smtbmc   28
+                  unreached                                                  yices
 ================= ========================== =============================== ======== =====
 
-The pdr task proves its five properties for every depth. The safety, progress, merge and
-merge_stage tasks are bounded. The safety task leaves the engines and the record output free, and the merge
-task runs them at full speed (``FREE_RUN``), because a job's merged fields do not depend
-on when the engines take it. The progress task checks end_in_time alone, because the
-safety properties of the same run cost far more solver time per step.
+The pdr task proves its five properties for every depth, and hold_prove proves
+walker_not_held for every depth by k-induction of length 12. The safety, progress, merge
+and merge_stage tasks are bounded. The safety task leaves the engines and the record
+output free, and the merge task runs them at full speed (``FREE_RUN``), because a job's
+merged fields do not depend on when the engines take it. The progress task checks
+end_in_time alone, because the safety properties of the same run cost far more solver
+time per step.
 
 A whole slot runs as follows in the trace of slot_cover, with reset at step 0. The tick
 comes at step 1, the walk of the one descriptor and the merge follow, and the slot's
@@ -319,6 +393,33 @@ scheduler merge
 simulation, merge   PASS, 200,000 cycles
 stage
 =================== =====================================================================
+
+The table above was made before the hold properties were added to the wrapper. Each of
+those tasks removes the new assertions and covers, so the added logic lies outside its
+model. Of them, safety_prove was run again on the present wrapper and passed in 11 s,
+within ``make formal-ci FORMAL_JOBS=1 JOBS=2`` (129 s in all), and the others were not.
+The hold tasks and the two scheduler simulations, which now also check walker_not_held
+and its invariants, were then run alone with ``make formal FORMAL_JOBS=1 JOBS=2
+FORMAL_TASKS="umt_sched:hold_prove umt_sched:stall_cover umt_sched:hold_cover"
+FORMAL_SIMS="sched sched_merge"`` at a load of about 10. The whole run took 758 s.
+
+=================== =====================================================================
+Run                 Result
+=================== =====================================================================
+hold_prove          PASS in 12 s, base case and induction step of length 12 both pass
+stall_cover         PASS in 344 s, store_stalled at step 26 and store_near_stall at step
+                    28
+hold_cover          FAIL as expected in 350 s, walker_held unreached at every step up to
+                    27, the last of depth 28
+simulation,         PASS, 400,000 cycles, with walker_not_held and the six invariants
+scheduler
+simulation,         PASS, 400,000 cycles, with walker_not_held and the six invariants
+scheduler merge
+=================== =====================================================================
+
+hold_cover reaches two steps past the first step at which the store can stall (step 26
+in stall_cover). Its bounded result adds nothing to the proof and is kept as a check that
+the cover is still unreached when the RTL changes.
 
 Merging over a whole slot was tried with two engines and not decided. At depth 32 on the
 same instance with ``TICK_MIN`` 14, abc bmc3 finished step 18 after 66 s and was stopped
@@ -412,13 +513,15 @@ The merge stage testbench runs 200,000 cycles with up to 60 pairs per slot.
 Run time
 --------
 
-``make formal FORMAL_JOBS=2 JOBS=2`` ran the nine scheduler tasks, the three sorter
-tasks (list4, list2 and cover) and the six wrapper simulations on this revision in
-1,386 s (23 minutes) from a clean clone and passed, on an eight-core machine that also
-ran CI, two synthesis runs and the mutant table. The scheduler safety task took 1,097 s
-of it, progress 261 s, cover 387 s and the sorter's list4 240 s, and the other tasks ran
-beside them two at a time. An earlier run on the tree before the module splits took
-1,969 s at a load of about 20.
+Before the hold tasks were added, ``make formal FORMAL_JOBS=2 JOBS=2`` ran the nine
+scheduler tasks, the three sorter tasks (list4, list2 and cover) and the six wrapper
+simulations in 1,386 s (23 minutes) from a clean clone and passed, on an eight-core
+machine that also ran CI, two synthesis runs and the mutant table. The scheduler safety
+task took 1,097 s of it, progress 261 s, cover 387 s and the sorter's list4 240 s, and
+the other tasks ran beside them two at a time. An earlier run on the tree before the
+module splits took 1,969 s at a load of about 20. The three hold tasks add about 12
+minutes on one core (section Scheduler tasks), and the whole target has not been run
+since they were added.
 
 ``make formal-ci`` runs the sorter's list2 and cover tasks, the scheduler's
 merge_stage, safety_prove and merge_stage_cover tasks and the pm_sort_list2 and
@@ -453,10 +556,12 @@ What the proofs leave out
 * The sorter is proved at list 2 and list 4 with 6-bit metrics. The design's instance
   (list 8, 16-bit metrics) is the same RTL with other parameter values, and it rests on
   the list-8 simulation of the wrapper and on the pm_sort unit test.
-* Of the scheduler properties, only the five of the pdr task are proved for every depth.
-  The others are bounded, at the depths in the table, on the reduced instance. The sizes
-  of the builds, slots with more than four pairs, and slots longer than the depth are left
-  to simulation.
+* Of the scheduler properties, only the five of the pdr task and walker_not_held are
+  proved for every depth. The others are bounded, at the depths in the table, on the
+  reduced instance. The sizes of the builds, slots with more than four pairs, and slots
+  longer than the depth are left to simulation. walker_not_held is proved on an instance
+  of 4 candidates and 2 decodes, and the build sizes rest on the counting argument of the
+  scheduler chapter and on the wrapper simulation.
 * Merging is checked by the tool only for the jobs of the first slot of a trace. Its
   SLOT_END and the next slot's jobs rest on the merge simulation.
 * RNTIs are limited to 2, scrambling inits to 1 bit and slot numbers to 3 bits, and the

@@ -391,9 +391,9 @@ T + 2. Every descriptor walked takes 2 + n of them (its load, one per pair and o
 move on), where n is the number of its pairs that are walked (0 when VALID is 0 or
 CAND_FIRST is past the table's end), so the first pair is walked in cycle T + 3. A pair
 walked in cycle c is enumerated when the deadline's cycle is c + 3 or later. The walk stops after the last descriptor, or at
-the descriptor whose next pair would exceed 2 x NUM_CAND. Cycles in which the scheduler
-holds back a pair for want of SKIP record space (scheduler chapter, section Closing and
-records) come on top.
+the descriptor whose next pair would exceed 2 x NUM_CAND. The scheduler never holds back
+a pair for want of SKIP record space (scheduler chapter, section Closing and records), so
+no cycles come on top.
 
 A deadline whose cycle comes before the end of the slot's enumeration stops the
 enumeration there, because the tick replaces the tables that it reads. The pairs

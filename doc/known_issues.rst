@@ -118,8 +118,10 @@ Formal
        which the scheduler wrapper models, so the scheduler proofs do not check it. It
        rests on the simulation against the model.
    * - make formal run time
-     - ``make formal FORMAL_JOBS=2`` passed in 1,386 s on this revision, beside CI and
-       two synthesis runs, so it stays outside CI. CI runs ``make formal-ci``.
+     - ``make formal FORMAL_JOBS=2`` passed in 1,386 s before the hold tasks were added,
+       beside CI and two synthesis runs, so it stays outside CI. The hold tasks add about
+       12 minutes on one core, and the whole target has not been run with them. CI runs
+       ``make formal-ci``.
 
 Failing tests
 -------------
@@ -152,12 +154,16 @@ Weaknesses
        block of its coverage module and then exits the same way. The cause inside
        Verilator has not been isolated.
    * - Hold of the enumeration walker
-     - skip_store_full fills the SKIP record store to its two-slot limit behind a
-       stalled write port, but no pair was seen held. By the scheduler chapter the store
-       reaches its stall level only after the last pair has left the walker, so the
-       walker's hold and the hold of its two stages may be unreachable. The overrun in
-       the closing cycle and a DURATION of 0 are tested by overrun_at_close and
-       coreset_duration0.
+     - The hold arms of the walker and of its two stages are unreachable, so no test can
+       cover them. The formal task hold_prove proves by k-induction, on a reduced
+       scheduler instance (4 descriptors, 4 candidates, 2 decodes, ticks free), that the
+       skip store never stalls while the walker has a pair to pick or a stage holds one.
+       stall_cover shows the store reaching its stall level, and one below it with a pair
+       in stage 2, after the slot's last pair has left the walker. The arms stay in the
+       RTL as a guard and count as missed lines in the coverage figures. The build sizes
+       rest on the counting argument of the scheduler chapter and on the assertion in the
+       scheduler wrapper simulation. The overrun in the closing cycle and a DURATION of 0
+       are tested by overrun_at_close and coreset_duration0.
    * - Gate-level mismatch with the umt_codecfg netlist
      - ``make gate-test BUILD=small GATE_UNITS="umt_screen umt_codecfg"``, with the
        synthesized netlists of those two units and the rest in RTL, failed merge_sizes

@@ -219,6 +219,18 @@ in enumeration order and read in the same order. Two slots never hold more than
 4 x NUM_CAND pairs between them. The store still stalls the enumeration when it has
 one free entry left, which keeps a place for the pair at P1.
 
+The stall never holds a pair. While the walker has a pair to pick or either stage holds
+one, that pair is at most the slot's 2 x NUM_CAND-th, so the slot has at most
+2 x NUM_CAND - 1 entries in the store. The other context's slot can have all of its
+2 x NUM_CAND pairs in the store only when it has no decode. Such a slot has no job in the
+engines, and the closing logic is idle at the tick that starts the next slot, so with the
+tick in cycle T the slot starts closing by T + 1 and reads its first entry by T + 2,
+before the new walker reaches its first pair in T + 3. The store
+therefore holds at most 4 x NUM_CAND - 2 entries while a pair is in the walker or its
+stages, and it reaches the stall level only after the slot's last pair has left stage 2.
+The hold logic of umt_sched_enum is kept as a guard. The formal chapter (section
+Enumeration hold) gives the proof.
+
 An ABORT record is built from the decode word and carries the first descriptor, the
 merged RNTI mask and desc_mask. Its stage is 0 for a decode never dispatched, 2 when
 the engine reported it aborted in the decode stage and 1 otherwise. ABORT records

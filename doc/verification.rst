@@ -991,9 +991,10 @@ pass. In both builds the calibration tick found the last SLOT_END written 25 cyc
 the release, and the tick 6 cycles after the release was the one whose overrun went into
 the following SLOT_END. Over its two rounds skip_store_full matched 513 SKIP records in
 the small build and 2,049 in the large one, and in both builds the job of the last pair
-was accepted before the release, so no pair was seen held back. Whether the hold of the
-walker and its two stages was reached with the store full in the first round has not
-been measured, because the coverage build was not run.
+was accepted before the release, so no pair was seen held back. The hold of the walker
+and its two stages is unreachable, which the formal chapter (section Enumeration hold)
+proves, so the store reaches its stall level only after the last slot's last pair has
+left the walker.
 The wall times, two runs at a time on a machine at a load average of 25 to 38, were
 17 s to 33 s per test in the small build and 58 s (coreset_duration0) to 209 s
 (overrun_at_close) in the large one.
@@ -2112,8 +2113,8 @@ umt_scl_pe_chan         the out-of-range arm of the lane check of the channel re
                         which fails only for a chunk past the root's size at N = 128 or
                         256, which the controller never issues
 umt_scl_pe_lanes        the arms of ``saturate``, which end in ``return`` (4 lines)
-umt_sched_enum          the hold arms of the walker and of both pipeline stages, taken
-                        only while the SKIP record queue is full
+umt_sched_enum          the hold arms of the walker and of both pipeline stages, which
+                        are proved unreachable
 seven other files       one ``default`` arm each, of a case on a state or a register
                         word, in umt_llr_in, umt_ratercv, umt_sched_close,
                         umt_sched_dispatch, umt_screen, umt_regs_desc and
@@ -2127,8 +2128,8 @@ deadline_in_enum. The single info-bit leaf of umt_scl_core is hit by the scl_cor
 testbench only. Such a leaf needs an info bit whose partner of higher index is frozen,
 and none of the 644 valid (AL, A) codes of the specification has one (checked with the
 frozen-set function of ``dv/scripts/gen_tables.py``), so no top-level decode meets it.
-The hold arms of the enumeration walker are aimed at by skip_store_full, which did not
-reach them, and may be unreachable (known issues). Every other line or arm listed is
+The hold arms of the enumeration walker are unreachable (formal chapter, section
+Enumeration hold). Every other line or arm listed is
 elaboration-only, a ``return`` arm that Verilator does not count, a ``default`` arm, an
 arm the build's constants never select, or a saturation limit that no test reaches.
 None of them is excluded.

@@ -589,7 +589,147 @@ module umt_sched_fv
     end
   end
 
+  // enumeration against the skip store stall
+  localparam int unsigned PAIR_BUDGET = 2 * CAND_COUNT;
+  localparam int unsigned SKIP_DEPTH = 4 * CAND_COUNT;
+  // read_slang takes no hierarchical reference to the enum members of a module, so the
+  // walker and emitter state encodings are repeated here
+  localparam logic [2:0] WALK_IDLE = 3'd0;
+  localparam logic [2:0] WALK_PAIRS = 3'd2;
+  localparam logic [2:0] EMIT_IDLE = 3'd0;
+  localparam logic [2:0] EMIT_SKIP_READ = 3'd1;
+  localparam logic [2:0] EMIT_SKIP_PUSH = 3'd2;
+  localparam logic [1:0] DISP_OFFER = 2'd3;
+
+  logic [2:0] walk_state;
+  logic [2:0] emit_state;
+  logic emit_ctx;
+  logic enum_ctx;
+  logic walker_pair;
+  logic walker_held;
+  logic [1:0][31:0] skip_pending;
+  logic [1:0][31:0] ctx_pairs;
+  logic [31:0] walker_pairs;
+  logic [31:0] skip_left;
+  logic store_ok;
+  logic walker_ok;
+  logic contexts_ok;
+  logic dispatch_ok;
+  logic emitter_ok;
+  logic other_ok;
+
+  assign walk_state = 3'(u_dut.u_enum.state_q);
+  assign emit_state = 3'(u_dut.u_close.state_q);
+  assign emit_ctx = u_dut.u_close.ctx_q;
+  assign enum_ctx = u_dut.enum_buf_q;
+  assign walker_pairs = 32'(u_dut.u_enum.pairs_q);
+  assign skip_left = 32'(u_dut.u_close.left_q);
+
+  // a walker at its budget goes on to drain whatever the stall, so it holds no pair
+  assign walker_pair = u_dut.pair_valid || u_dut.u_enum.s1_valid_q ||
+                       (walk_state == WALK_PAIRS && walker_pairs != PAIR_BUDGET);
+  assign walker_held = u_dut.pair_stall && walker_pair;
+
+  // skip entries of each context still in the store
+  always_comb begin
+    for (int b = 0; b < 2; b++) begin
+      ctx_pairs[b] = 32'(u_dut.ctx_pairs_q[b]);
+      case (u_dut.ctx_state_q[b])
+        umt_sched_pkg::CTX_START, umt_sched_pkg::CTX_ENUM, umt_sched_pkg::CTX_RUN,
+        umt_sched_pkg::CTX_CLOSE: skip_pending[b] = 32'(u_dut.ctx_skips_q[b]);
+        umt_sched_pkg::CTX_EMIT: begin
+          if (emit_state == EMIT_SKIP_READ) begin
+            skip_pending[b] = skip_left;
+          end else if (emit_state == EMIT_SKIP_PUSH) begin
+            skip_pending[b] = skip_left - 1;
+          end else begin
+            skip_pending[b] = '0;
+          end
+        end
+        default: skip_pending[b] = '0;
+      endcase
+    end
+  end
+
+  // invariants that the hold proof rests on
+  assign store_ok = 32'(u_dut.u_close.skip_count_q) == skip_pending[0] + skip_pending[1];
+
+  assign walker_ok = (walk_state == WALK_IDLE) ?
+      !u_dut.pair_valid && !u_dut.u_enum.s1_valid_q :
+      (walker_pairs <= PAIR_BUDGET && u_dut.ctx_state_q[enum_ctx] == umt_sched_pkg::CTX_ENUM &&
+       ctx_pairs[enum_ctx] + 32'(u_dut.u_enum.s1_valid_q) + 32'(u_dut.pair_valid) +
+       32'(u_dut.merge_pair_done) == walker_pairs);
+
+  always_comb begin
+    contexts_ok = !u_dut.merge_pair_done ||
+                  u_dut.ctx_state_q[enum_ctx] == umt_sched_pkg::CTX_ENUM;
+    contexts_ok = contexts_ok && ctx_pairs[enum_ctx] + 32'(u_dut.merge_pair_done) <= PAIR_BUDGET &&
+                  !(u_dut.ctx_running[0] && u_dut.ctx_running[1]) &&
+                  !(u_dut.ctx_closing[0] && !u_dut.ctx_deadline_q[0] &&
+                    u_dut.ctx_closing[1] && !u_dut.ctx_deadline_q[1]);
+    for (int b = 0; b < 2; b++) begin
+      contexts_ok = contexts_ok && 32'(u_dut.ctx_decodes_q[b]) <= DECODE_COUNT &&
+                    u_dut.ctx_state_q[b] <= umt_sched_pkg::CTX_EMIT;
+      if (u_dut.ctx_live[b]) begin
+        contexts_ok = contexts_ok && ctx_pairs[b] <= PAIR_BUDGET &&
+                      ctx_pairs[b] == 32'(u_dut.ctx_skips_q[b]) + 32'(u_dut.ctx_decodes_q[b]) +
+                      32'(u_dut.ctx_merged_q[b]) &&
+                      (u_dut.sent_q[b] & ~u_dut.listed[b]) == '0;
+      end
+      if (u_dut.ctx_running[b] && u_dut.ctx_closing[1 - b]) begin
+        contexts_ok = contexts_ok && u_dut.ctx_deadline_q[1 - b];
+      end
+    end
+    if (u_dut.start_pending_q) begin
+      contexts_ok = contexts_ok && u_dut.newest_q == u_dut.start_buf_q &&
+                    u_dut.ctx_state_q[u_dut.start_buf_q] == umt_sched_pkg::CTX_START;
+    end
+  end
+
+  // dispatch offers listed decodes only, so a slot without decodes has nothing in flight
+  always_comb begin
+    dispatch_ok = 1'b1;
+    for (int b = 0; b < 2; b++) begin
+      for (int level = 0; level < umt_sched_pkg::NUM_AL; level++) begin
+        if (u_dut.ctx_live[b] && u_dut.u_dispatch.list_used_q[b][level]) begin
+          dispatch_ok = dispatch_ok &&
+              32'(u_dut.u_dispatch.head_q[b][level]) < 32'(u_dut.ctx_decodes_q[b]) &&
+              32'(u_dut.u_dispatch.tail_q[b][level]) < 32'(u_dut.ctx_decodes_q[b]);
+        end
+      end
+      if (u_dut.ctx_live[b] && u_dut.ctx_decodes_q[b] != '0) begin
+        dispatch_ok = dispatch_ok && u_dut.u_dispatch.list_used_q[b] != '0;
+      end
+    end
+    if (u_dut.disp_active) begin
+      dispatch_ok = dispatch_ok &&
+          u_dut.ctx_state_q[u_dut.disp_ctx] == umt_sched_pkg::CTX_RUN &&
+          32'(u_dut.u_dispatch.al_q) < umt_sched_pkg::NUM_AL &&
+          u_dut.u_dispatch.list_used_q[u_dut.disp_ctx][u_dut.u_dispatch.al_q] &&
+          32'(u_dut.u_dispatch.idx_q) < 32'(u_dut.ctx_decodes_q[u_dut.disp_ctx]) &&
+          (2'(u_dut.u_dispatch.state_q) != DISP_OFFER ||
+           32'(u_dut.u_dispatch.job_idx_q) < 32'(u_dut.ctx_decodes_q[u_dut.disp_ctx]));
+    end
+  end
+
+  assign emitter_ok = (emit_state != EMIT_IDLE) ==
+                      (u_dut.ctx_state_q[emit_ctx] == umt_sched_pkg::CTX_EMIT) &&
+                      u_dut.ctx_state_q[!emit_ctx] != umt_sched_pkg::CTX_EMIT &&
+                      (emit_state != EMIT_SKIP_READ && emit_state != EMIT_SKIP_PUSH ||
+                       skip_left != 0 && skip_left <= 32'(u_dut.ctx_skips_q[emit_ctx]));
+
+  // once the walker has a pair, the other slot has read at least one of its own entries or
+  // has a decode
+  assign other_ok = !walker_pair || skip_pending[!enum_ctx] < PAIR_BUDGET;
+
   // properties, one expression each
+  walker_not_held_a : assert property (@(posedge clk_i) !rst_ni || !walker_held);
+  hold_store_a : assert property (@(posedge clk_i) !rst_ni || store_ok);
+  hold_walker_a : assert property (@(posedge clk_i) !rst_ni || walker_ok);
+  hold_contexts_a : assert property (@(posedge clk_i) !rst_ni || contexts_ok);
+  hold_dispatch_a : assert property (@(posedge clk_i) !rst_ni || dispatch_ok);
+  hold_emitter_a : assert property (@(posedge clk_i) !rst_ni || emitter_ok);
+  hold_other_a : assert property (@(posedge clk_i) !rst_ni || other_ok);
   no_dispatch_at_tick_a : assert property (@(posedge clk_i)
       !rst_ni || !slot_tick_i || job_valid == '0);
   one_offer_a : assert property (@(posedge clk_i)
@@ -633,9 +773,22 @@ module umt_sched_fv
       rst_ni && next_first_job && !ended_aborted_q);
   next_after_abort_r : cover property (@(posedge clk_i)
       rst_ni && next_first_job && ended_aborted_q);
+  walker_held_r : cover property (@(posedge clk_i) rst_ni && walker_held);
+  store_stalled_r : cover property (@(posedge clk_i) rst_ni && u_dut.pair_stall);
+  store_near_stall_r : cover property (@(posedge clk_i)
+      rst_ni && u_dut.pair_valid && 32'(u_dut.u_close.skip_count_q) == SKIP_DEPTH - 2);
 
 `ifndef FORMAL
   // the same properties as concurrent assertions
+  walker_not_held_c : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      u_dut.pair_stall |-> !walker_pair);
+  hold_store_c : assert property (@(posedge clk_i) disable iff (!rst_ni) store_ok);
+  hold_walker_c : assert property (@(posedge clk_i) disable iff (!rst_ni) walker_ok);
+  hold_contexts_c : assert property (@(posedge clk_i) disable iff (!rst_ni) contexts_ok);
+  hold_dispatch_c : assert property (@(posedge clk_i) disable iff (!rst_ni) dispatch_ok);
+  hold_emitter_c : assert property (@(posedge clk_i) disable iff (!rst_ni) emitter_ok);
+  hold_other_c : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      walker_pair |-> skip_pending[!enum_ctx] < PAIR_BUDGET);
   no_dispatch_at_tick_c : assert property (@(posedge clk_i) disable iff (!rst_ni)
       slot_tick_i |-> job_valid == '0);
   one_offer_c : assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(job_valid));
