@@ -55,7 +55,7 @@ ORFS = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(ROOT)/syn/co
   UMT_VERILOG_FILES="$(SYNTH_FILES)" UMT_DEFINES="$(addprefix -D ,$(BUILD_DEFINES))"
 
 .PHONY: all lint lint-lib elab test test-full unit tb-build unit-build synth synth-report synth-unit \
-  synth-steps synth-link pnr pnr-run pnr-report gate-reset gate-test clean check-top check-flow formal \
+  synth-steps synth-link pnr pnr-run pnr-report gate-reset gate-test gate-lockstep clean check-top check-flow formal \
   formal-ci mutants coverage
 
 all: lint elab test
@@ -121,10 +121,14 @@ GATE_NETLIST ?=
 ASAP7_CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 GATE_MACRO_MODELS = $(MACRO_MODELS) $(wildcard rtl/lib/macros/umt_fake*_model.sv)
+# verilator builds swap the PDK's sequential cells for models it schedules correctly
+GATE_SEQ_MODELS ?= dv/gate/umt_asap7_seq_models.v
+VERILATOR_CELL_MODELS = $(filter-out $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*SEQ_RVT*.v),\
+  $(ASAP7_CELL_MODELS)) $(GATE_SEQ_MODELS)
 TB_DUT := -f $(RTL_F)
 ifneq ($(GATE_NETLIST),)
 OUT := $(OUT)/gate
-TB_DUT := $(addprefix +define+,$(BUILD_DEFINES)) rtl/umt_pkg.sv $(GATE_NETLIST) $(ASAP7_CELL_MODELS) \
+TB_DUT := $(addprefix +define+,$(BUILD_DEFINES)) rtl/umt_pkg.sv $(GATE_NETLIST) $(VERILATOR_CELL_MODELS) \
   $(GATE_MACRO_MODELS) dv/gate/umt_gate_probe.sv -Wno-SPECIFYIGN -Wno-TIMESCALEMOD
 endif
 
@@ -138,7 +142,7 @@ ifneq ($(GATE_UNITS),)
 OUT := $(OUT)/gate_units
 TB_DUT := $(addprefix +define+,$(BUILD_DEFINES)) +incdir+rtl \
   $(filter-out $(addprefix rtl/,$(addsuffix .sv,$(GATE_UNITS))),$(shell grep -E '^[^+-].*\.s?v$$' rtl/umt_large.f)) \
-  $(GATE_UNIT_NETLISTS) $(ASAP7_CELL_MODELS) -Wno-SPECIFYIGN -Wno-TIMESCALEMOD
+  $(GATE_UNIT_NETLISTS) $(VERILATOR_CELL_MODELS) -Wno-SPECIFYIGN -Wno-TIMESCALEMOD
 endif
 
 tb-build:
@@ -401,6 +405,27 @@ else
 	$(MAKE) --no-print-directory test BUILD=$(BUILD) TEST=$(GATE_TEST) SEED=$(GATE_SEED) \
 	  TEST_TIMEOUT=$(GATE_TIMEOUT) GATE_UNITS="$(GATE_UNITS)" GATE_UNIT_NETLISTS="$(GATE_UNIT_NETLISTS)"
 endif
+
+# a unit's rtl and its netlist of make synth-unit run side by side on the same random jobs,
+# every output compared in every cycle (dv/gate/<unit>_lockstep_tb.sv)
+LOCKSTEP_OUT = $(OUT)/gate_lockstep/$(UNIT)
+LOCKSTEP_NETLIST = $(sort $(wildcard $(UNIT_OUT)/link/*.v))
+GATE_LOCKSTEP_JOBS ?= 20000
+
+gate-lockstep:
+	@test -n "$(UNIT)" || { echo "gate-lockstep: set UNIT to a module name"; exit 1; }
+	@test -f dv/gate/$(UNIT)_lockstep_tb.sv || { echo "gate-lockstep: dv/gate/$(UNIT)_lockstep_tb.sv is missing"; exit 1; }
+	@test -f $(UNIT_OUT)/link/$(UNIT).v || \
+	  { echo "gate-lockstep: no netlist, run make synth-unit UNIT=$(UNIT) BUILD=$(BUILD)"; exit 1; }
+	@mkdir -p $(LOCKSTEP_OUT)
+	sed 's/^module $(UNIT)(/module $(UNIT)_gate(/' $(LOCKSTEP_NETLIST) > $(LOCKSTEP_OUT)/netlist.v
+	$(VERILATOR_SIM) $(addprefix +define+,$(BUILD_DEFINES)) -f $(RTL_F) $(LOCKSTEP_OUT)/netlist.v \
+	  $(VERILATOR_CELL_MODELS) dv/gate/$(UNIT)_lockstep_tb.sv -Wno-SPECIFYIGN -Wno-TIMESCALEMOD \
+	  --top-module $(UNIT)_lockstep_tb --Mdir $(LOCKSTEP_OUT) -o Vlockstep > $(LOCKSTEP_OUT)/build.log 2>&1 || \
+	  { tail -20 $(LOCKSTEP_OUT)/build.log; exit 1; }
+	$(LOCKSTEP_OUT)/Vlockstep +UMT_JOBS=$(GATE_LOCKSTEP_JOBS) +UMT_SEED=$(GATE_SEED) +verilator+seed+$(GATE_SEED) \
+	  +verilator+rand+reset+2 > $(LOCKSTEP_OUT)/run.log 2>&1; tail -25 $(LOCKSTEP_OUT)/run.log
+	@grep -q '^TEST $(patsubst umt_%,%,$(UNIT))_lockstep PASSED' $(LOCKSTEP_OUT)/run.log
 
 # formal, small build; simulations and tasks run FORMAL_JOBS at a time, in list order
 FORMAL_OUT := $(abspath $(BUILD_DIR))/formal
