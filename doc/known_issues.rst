@@ -29,8 +29,9 @@ Features not yet built
        BUILD=small``. ``make gate-test BUILD=small`` on the same netlist has not run:
        Verilator was still in its front end on the 1,012,265-cell netlist after 20
        minutes at 8 GB, with no C++ written, when the check was stopped for lack of time.
-       The engine-netlist fallback has not been run either. A run with two units'
-       netlists and the rest in RTL failed (weaknesses).
+       The engine-netlist fallback has not been run either. With the rest in RTL, the
+       netlist of umt_codecfg passed merge_sizes and matched its RTL cycle by cycle
+       (weaknesses).
 
 Targets not met or not measured in full
 ---------------------------------------
@@ -158,12 +159,19 @@ Weaknesses
        walker's hold and the hold of its two stages may be unreachable. The overrun in
        the closing cycle and a DURATION of 0 are tested by overrun_at_close and
        coreset_duration0.
-   * - Gate-level mismatch with the umt_codecfg netlist
-     - ``make gate-test BUILD=small GATE_UNITS="umt_screen umt_codecfg"``, with the
-       synthesized netlists of those two units and the rest in RTL, failed merge_sizes
-       at cycle 31,088 on the SCL core assertion info_count_is_k (the frozen mask and K
-       of umt_codecfg disagree). The same test passes on the RTL. Whether the netlist or
-       the simulation of the cell models is at fault has not been found.
+   * - Sequential cell models in Verilator gate runs
+     - Verilator 5.052 simulates the PDK's UDP flip-flop models so that a flip-flop fed
+       by another one can take that one's new value on the same edge. The earlier failure
+       of merge_sizes with the netlists of umt_screen and umt_codecfg (``info_count_is_k``
+       at cycle 31,088) came from this and not from the netlist of umt_codecfg, whose RTL
+       is unchanged. ``make gate-test`` and ``make gate-lockstep`` therefore use the
+       project's own flip-flop and latch models, so in those runs the sequential cells
+       follow these models and not the PDK's tables. With them, the netlist of ``make
+       synth-unit UNIT=umt_codecfg BUILD=small`` matched its RTL in every cycle of ``make
+       gate-lockstep`` and passed merge_sizes in ``make gate-test``, and with the PDK's
+       models both failed, merge_sizes again at cycle 31,088. The netlists of umt_screen
+       and umt_codecfg from ``make synth-unit`` also passed merge_sizes together (layout
+       chapter, section Gate-level checks).
    * - Hold at unit ports
      - Every registered input of a unit laid out alone needs hold buffers behind the
        clock tree, because the block's minimum input delay is 50 ps (umt_screen: 2,872

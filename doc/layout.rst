@@ -183,25 +183,52 @@ Gate-level checks
 -----------------
 
 Two checks run on the netlist of ``make synth BUILD=small``, which is the linked
-netlists of every part (``build/small/synth/link``). They are outside CI.
+netlists of every part (``build/small/synth/link``), and a third compares one unit's
+netlist with its RTL. They are outside CI.
 
-=============================== ========================================================
-Command                         Check
-=============================== ========================================================
-``make gate-reset BUILD=small`` Icarus, from unknown state: every control output is
-                                known, and every valid and ready is low, while reset is
-                                asserted, and every control output is known for 200
-                                cycles after it with the inputs idle
-``make gate-test BUILD=small``  Verilator: the top-level testbench with its scoreboard
-                                and reference model runs one test (``GATE_TEST``,
-                                default merge_sizes) on the netlist
-=============================== ========================================================
+================================================ ========================================
+Command                                          Check
+================================================ ========================================
+``make gate-reset BUILD=small``                  Icarus, from unknown state: every
+                                                 control output is known, and every valid
+                                                 and ready is low, while reset is
+                                                 asserted, and every control output is
+                                                 known for 200 cycles after it with the
+                                                 inputs idle
+``make gate-test BUILD=small``                   Verilator: the top-level testbench with
+                                                 its scoreboard and reference model runs
+                                                 one test (``GATE_TEST``, default
+                                                 merge_sizes) on the netlist
+``make gate-lockstep UNIT=<module> BUILD=small`` Verilator: the unit's RTL and its
+                                                 netlist of ``make synth-unit`` run side
+                                                 by side on the same random jobs, and
+                                                 every output is compared in every cycle
+================================================ ========================================
 
 The control outputs are ``irq_o``, ``s_axis_tready_o``, the AXI4-Lite valids and
-readies and the AXI4 write valids and ``m_axi_bready_o``. Both checks use the
-platform's RVT cell models and the project's own RAM macro models. merge_sizes is a case
-slot of 30,000 cycles with five transmitted DCIs whose candidates share CCEs across
-sizes, so it decodes, merges and writes records.
+readies and the AXI4 write valids and ``m_axi_bready_o``. Every check uses the
+platform's RVT combinational cell models, and the whole-netlist checks also use the
+project's own RAM macro models. merge_sizes is a case slot of 30,000 cycles with five
+transmitted DCIs whose candidates share CCEs across sizes, so it decodes, merges and
+writes records.
+
+Sequential cell models
+~~~~~~~~~~~~~~~~~~~~~~
+
+The Verilator builds replace the platform's flip-flop and latch models with the
+project's models in ``dv/gate/umt_asap7_seq_models.v`` (``GATE_SEQ_MODELS``), which
+give each cell its function with no timing. The platform's models are UDP tables, and
+Verilator 5.052 evaluates them so that a flip-flop fed by another flip-flop can take
+that flip-flop's new value on the same clock edge. Two DFFASRHQNx1 in series through an
+INVx1, with the first one's D from an XOR2x2, show it. In Verilator the second
+flip-flop follows the first in the same cycle, and in Icarus one cycle later, as it
+must. Icarus simulates the UDP tables correctly, so ``make gate-reset`` keeps the
+platform's models and its check of unknown values still rests on them. The project's models cover the
+cells that synthesis may use. The scan flip-flops and clock gates are on the flow's
+do-not-use list, and a netlist that used them would not build.
+
+Block and unit netlists
+~~~~~~~~~~~~~~~~~~~~~~~
 
 ``make gate-test`` builds the testbench with ``GATE_NETLIST`` set to the netlist. The
 build then takes the netlist, the cell and macro models and ``umt_pkg`` in place of
@@ -216,16 +243,68 @@ cannot run on the netlist. The RTL build is unchanged.
 ``make gate-test BUILD=small GATE_UNITS="<modules>"`` runs the same test with the
 listed units taken from their layout runs, the routed netlist (``6_final.v``) where the
 run finished and else its synthesized netlist, and the rest of the block in RTL. It
-works in ``build/small/gate_units``. This checks a unit's netlist in the block before
+works in ``build/small/gate_units``. ``GATE_UNIT_NETLISTS`` names other netlists, for
+example those of ``make synth-unit``. This checks a unit's netlist in the block before
 the whole netlist exists. It is no substitute for the whole-netlist checks.
 
-``make gate-test BUILD=small GATE_UNITS="umt_screen umt_codecfg"``, with the
-synthesized netlists of those two layout runs (``GATE_UNIT_NETLISTS``), failed
-merge_sizes (seed 1). The testbench build took 1,667 s and the run 96 s. At cycle 31,088
-the SCL core's assertion ``info_count_is_k`` fired: the number of information bits in
-the frozen mask that umt_codecfg delivered differed from its ``k_o``. The same test
-passes on the RTL. Whether the netlist of umt_codecfg or the simulation of its cell
-models is at fault has not been found yet.
+``make gate-lockstep UNIT=<module>`` needs the unit's netlist of ``make synth-unit``
+and a testbench ``dv/gate/<module>_lockstep_tb.sv``, which umt_codecfg alone has. It
+renames the netlist's module to ``<module>_gate`` and works in
+``build/small/gate_lockstep``. The umt_codecfg testbench starts ``GATE_LOCKSTEP_JOBS``
+jobs (20,000) of random aggregation level and DCI size, with ``GATE_SEED`` as the seed.
+One job in four draws an abort cycle from 0 to 140 cycles after its start and is
+aborted there unless it finishes first. One time in eight an abort also arrives between
+jobs, and the next job may start in the cycle after an abort. It compares ``busy_o``, ``done_o``, ``n_log2_o``, ``mode_o``, ``k_o``,
+``e_o``, ``frozen_o`` and ``node_class_o`` at every falling clock edge.
+
+Results
+~~~~~~~
+
+The netlist of umt_codecfg from ``make synth-unit UNIT=umt_codecfg BUILD=small``
+(27,149 cells, 3,365 flip-flops) was checked as follows on this revision.
+
+============================================================= =========================================
+Run                                                           Result
+============================================================= =========================================
+``make gate-lockstep UNIT=umt_codecfg BUILD=small``           Passed: 17,662 jobs done and 2,338
+                                                              aborted, 1,276,611 cycles compared with
+                                                              no difference. Build and run 205 s,
+                                                              run alone 41 s.
+``make gate-lockstep UNIT=umt_codecfg BUILD=small``           Failed in the first job, at cycle 59,
+with ``GATE_LOCKSTEP_JOBS=3000`` and ``GATE_SEQ_MODELS``      and differed in 192,478 of 192,591
+set to the platform's sequential file                         cycles. ``k_o`` agreed while the
+(``asap7sc7p5t_SEQ_RVT_TT_220101.v``)                         information bits of ``frozen_o`` did not.
+``make gate-test BUILD=small GATE_UNITS=umt_codecfg``         Passed merge_sizes (seed 1): 11 jobs,
+with ``GATE_UNIT_NETLISTS`` set to that netlist               5 of 5 sent DCIs found. Build 312 s,
+                                                              run 2 s.
+The same with ``GATE_SEQ_MODELS`` set to the                  Failed merge_sizes at cycle 31,088 on
+platform's sequential file                                    ``info_count_is_k``. Build 351 s, run
+                                                              34 s.
+``make gate-test BUILD=small``                                Passed merge_sizes (seed 1), as above.
+with ``GATE_UNITS="umt_screen umt_codecfg"`` and the          Build 327 s, run 5 s.
+netlists of ``make synth-unit`` (umt_screen 10,750 cells)
+============================================================= =========================================
+
+With the platform's models, the row number of the walk reached stage s of umt_codecfg
+one cycle early. One of the two flip-flop stages from ``r_row_q`` to ``s_row_q``, and
+likewise from ``r_pass2_q`` to ``s_pass2_q``, took its input's new value on the same
+edge, while the ranks kept their pace. Stage c then paired each row's ranks with the
+next row's number, both for the rank threshold and for the frozen mask, so the mask held
+a different number of information bits than ``k_o``.
+
+That block-level run failed at the same cycle and on the same assertion as the earlier
+run with the netlists of umt_screen and umt_codecfg from their layout runs, which used
+the platform's models too. The netlist of umt_codecfg matches its RTL, and the RTL was
+not changed. The two units' netlists together pass merge_sizes with the project's
+models. They come from ``make synth-unit`` and not from the layout runs, which were not
+run again.
+
+The lockstep testbench was also run by hand in Icarus 13, outside any make target, on
+the same netlist with the platform's own models, UDP tables included. Icarus does not
+accept two constructs of ``umt_codecfg.sv`` (the named assignment pattern in
+``leaf_attr`` and a conditional operator between enum values in ``classify``), so the
+RTL copy of that run had those two lines written out in equivalent form. A run of 300
+jobs matched in every cycle (266 jobs done, 34 aborted, 18,703 cycles, 8 minutes).
 
 ``make gate-reset BUILD=small`` passed on the whole netlist of this revision's
 ``make synth BUILD=small`` (1,012,265 cells). Icarus compiled it in about 3 minutes and

@@ -53,6 +53,7 @@ make pnr BUILD=small                       # layout unit by unit (layout chapter
 make pnr BUILD=small UNIT=umt_screen       # one entry of the unit list
 make gate-reset BUILD=small                # synthesized netlist from X in Icarus
 make gate-test BUILD=small                 # one top-level test on the synthesized netlist
+make gate-lockstep UNIT=umt_codecfg BUILD=small   # a unit's rtl and its synth-unit netlist, cycle by cycle
 make formal                                # sorter and scheduler proofs, small build
 make formal-ci                             # the formal subset that CI runs
 make test BUILD=large TEST=slot_throughput
@@ -106,6 +107,8 @@ against py3gpp's encoder and Gold sequence where they apply.
 | Whole block, large, same | 4,656,864 cells, 607,981 um2, 464,796 flops, 40 RAM macros; worst setup slack -99.1 ps on the tick-to-abort path into the four engines (4 failing endpoints), 13 paths under 150 ps (known issues); 50 min 56 s, 4.0 GB largest process | missed | `make synth BUILD=large` |
 | umt_nodes per engine, small | 53,127 cells | 80,000 cells | `make synth BUILD=small` |
 | Gate-level reset from X, whole small netlist | every control output known in reset and for 200 cycles after it, 420 s | known | `make gate-reset BUILD=small` |
+| Gate-level lockstep, umt_codecfg netlist of `make synth-unit` against its RTL, small | 17,662 jobs done and 2,338 aborted, every output equal in all 1,276,611 cycles | equal | `make gate-lockstep UNIT=umt_codecfg BUILD=small` |
+| merge_sizes with that netlist and the rest in RTL | passed, 5 of 5 sent DCIs found | pass | `make gate-test BUILD=small GATE_UNITS=umt_codecfg` with `GATE_UNIT_NETLISTS` set to that netlist |
 | Formal, whole | every task passed: sorter proved at list 2 and 4, five scheduler properties proved, the rest bounded (formal chapter), 1,386 s with two jobs | pass | `make formal FORMAL_JOBS=2` |
 | Formal, CI subset | passed in 139 s within CI | pass | `make formal-ci` |
 | Decode time alone and in the throughput slot, N = 512, A = 140, AL4 to AL16, large | 1,228 cycles worst alone and over the 192 decodes of the full slot | 1,400 | `make test BUILD=large TEST=decode_time` |
