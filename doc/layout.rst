@@ -303,8 +303,9 @@ The lockstep testbench was also run by hand in Icarus 13, outside any make targe
 the same netlist with the platform's own models, UDP tables included. Icarus does not
 accept two constructs of ``umt_codecfg.sv`` (the named assignment pattern in
 ``leaf_attr`` and a conditional operator between enum values in ``classify``), so the
-RTL copy of that run had those two lines written out in equivalent form. A run of 300
-jobs matched in every cycle (266 jobs done, 34 aborted, 18,703 cycles, 8 minutes).
+RTL copy of that run had those two lines written out in equivalent form. Two runs
+matched in every cycle: 300 jobs (266 done, 34 aborted, 18,703 cycles, 8 minutes) and
+2,000 jobs with seed 2 (1,760 done, 240 aborted, 126,328 cycles, 75 minutes).
 
 ``make gate-reset BUILD=small`` passed on the whole netlist of this revision's
 ``make synth BUILD=small`` (1,012,265 cells). Icarus compiled it in about 3 minutes and
