@@ -1545,87 +1545,53 @@ core removed its line, and m23 and m36 because they do not build (an enum assign
 ``'1`` or ``'0``). The control-only draws replaced the control rows that had left, so 19
 of the 38 rows are control.
 
-The 32 rows of the first six draws other than m10 and m17 were run on the RTL of this
-revision with ``make mutants MUTANTS="..." MUTANT_JOBS=2 MUTANT_BUILD_JOBS=1``,
-restricted to two cores of a six-core machine that other builds, tests and proofs shared.
-Before the runs, the old text of every row was looked up in the RTL. Seventeen rows (m02,
-m04, m07, m09, m11, m12, m13, m15, m18, m19, m25, m27, m28, m29, m30, m31 and m32) found
-it on another line than the one recorded, with the same text on exactly one line of the
-file, 1 to 33 lines away. Their lines were corrected in the table, so every row now
-applies on its recorded line.
+The whole table ran as one ``make mutants MUTANT_JOBS=3`` (``MUTANT_BUILD_JOBS=1``) on a
+clean clone, in 1 h 44 min of wall time, on an eight-core machine at a load of 10 to 17
+that it shared with synthesis, layout and coverage runs. Every row applied its old text
+on its recorded line. The run first built and ran the unchanged RTL against each of the
+eleven testbenches of the table (unit testbenches 47 s to 117 s to build, the small
+top-level testbench 249 s), and every reference run passed. A unit testbench row then took
+118 s to 513 s and a top-level row 478 s to 1,293 s to build and run.
 
-The rows were first run in three batches, and then all 32 in one run. After the
-top-level testbench changed, the seven rows of the CI set and the five top-level rows
-killed by an assertion were run once more in one run (present testbench). The table
-gives the results of that run for the rows it ran and of the run of all 32 rows for the
-others. The load is the one-minute load average of the machine, read during each run.
+======================== ====== =========== ===================================================
+Run                      Rows   Wall time   Result
+======================== ====== =========== ===================================================
+``make mutants``         38     1 h 44 min  35 killed, m42 survived and is proved equivalent,
+                                            m01 and m32 survived (waived), passed
+``MUTANT_SET=ci``        7      5 min       7 killed, passed (CI run, section Continuous
+                                            integration)
+======================== ====== =========== ===================================================
 
-======================== ====== =========== ======= =====================================
-Run                      Rows   Wall time   Load    Result
-======================== ====== =========== ======= =====================================
-unit testbench rows      19     13 min      1 to 8  17 killed, m01 and m32 survived
-                                                    (waived)
-top-level rows           13     33 min      4 to 9  11 killed, m11 and m12 did not build
-m11 and m12 again        2      6 min       3 to 6  2 killed
-CI set, first six draws  5      4 min       3 to 4  5 killed
-all 32 rows              32     39 min      3 to 7  30 killed, m01 and m32 survived
-                                                    (waived)
-present testbench        12     18 min      4 to 7  12 killed
-``MUTANT_SET=ci``        7      5 min       4 to 7  7 killed, passed
-======================== ====== =========== ======= =====================================
+No row was gone, timed out, crashed or failed to build. The eight top-level rows that had
+last run with an older top-level testbench (m02, m11, m15, m16, m19, m27, m28 and m40) were
+killed again by the present one, m27 and m28 by a register read-back, m02 by the error
+index after write errors, m11 by the AXI write port check and m15 and m19 by the ring
+fill checks, and m16 and m40 by the
+stream framing checks (table below).
 
-The builds of m11 and m12 in the second batch were ended by a signal from outside the
-run, which the run reports as no-build, so the two rows were run again alone. The first
-two batches counted every run that ended without a result line as a kill. The script now
-counts only an assertion among such endings (section Running), and the later runs used
-that verdict. Every row had the same verdict in the batches and in the run of all 32
-rows. In the batches the reference builds took 37 s to 102 s for the unit testbenches
-(nodes the longest) and 224 s for the small top-level testbench, each at ``-O0`` with one
-compile job, and the run of all 32 rows reused them. A unit testbench row took 36 s to
-149 s to build and run, and a top-level row 212 s to 328 s.
+The run used the revision before the last timing changes of this release. Those changes
+registered the slot tick in every engine, gave the path slices their own copies of the
+controller's read stage and moved the scheduler's record queue head into a register.
+They touch umt_top, umt_engine, umt_scl_ctrl, umt_scl_core, the PE array files and
+umt_sched_close, which hold no row, and leave every port of the block the same in every
+cycle. The top-level testbench changes made after the run (every sent DCI required in the
+case tests, the special inputs of the short noise run, message texts) touch none of the
+tests of the table. The rows were not run again on the later revision.
 
-The runs before the present testbench run used the top-level testbench from before a
-failed assertion ended the test in its FAILED line, when Verilator's own stop ended it
-instead. The RTL and the unit testbenches of those rows are the same in this revision.
-The run ``make mutants MUTANTS="m03 m08 m10 m25 m29 m33 m41 m07 m12 m18 m21 m38"`` used
-the present testbench, and the script reports such a FAILED line with the name of the first
-assertion that failed. The other eight top-level rows (m02, m11, m15, m16, m19, m27,
-m28 and m40), killed by a check of their test, were not run again with the present
-top-level testbench.
+Both waived survivors are equivalent, each with its reason in the table. m01 extends a loop
+by one iteration that writes only past the ends of its arrays, which SystemVerilog and
+synthesis drop. m32 widens a cast whose extra top bit is always 0 and is cut off by the
+assignment. Neither equivalence has been proved. ``mutants.py prove --jobs 1 m01`` split
+``umt_ratercv_ybuf`` into 1,482 eqy partitions and proved 59 of them, none failing, in 20
+minutes before it was stopped, and a variant that merges every partition into one gave a
+SAT problem of 5.3 million variables that yosys did not finish. For m32, eqy was still
+partitioning ``umt_codecfg`` when it was stopped after 11 minutes. The two waivers therefore
+rest on argument, and no further row may be waived, so any new survivor needs a new test.
+m42 in umt_crc is proved equivalent, not waived: ``mutants.py prove --jobs 1 m42`` proved
+all 2,198 eqy partitions of umt_crc equal to the unchanged module in 1,057 s.
 
-In the run of all 32 rows, 30 were killed and two, m01 and m32, survived. No row was
-gone, timed out, crashed or failed to build. Both survivors are equivalent and are the
-two waivers, each with its reason in the table. m01 extends a loop by one iteration that
-writes only past the ends of its arrays, which SystemVerilog and synthesis drop. m32
-widens a cast whose extra top bit is always 0 and is cut off by the assignment. Neither
-equivalence has been proved. ``mutants.py prove --jobs 1 m01`` split
-``umt_ratercv_ybuf`` into 1,482 eqy partitions and proved 59 of them, none failing, in
-20 minutes before it was stopped. A variant of its configuration that merges every
-partition into one gave a SAT problem of 5.3 million variables, and yosys was killed
-after 20 minutes, most likely for memory. For m32, eqy was still partitioning
-``umt_codecfg`` when it was stopped after 11 minutes. The two waivers therefore rest on
-argument, and no further row may be waived, so any new survivor needs a new test.
-
-m10 and m17 in umt_screen were not part of the batches or of the run of all 32 rows.
-They survived css_uss seed 6 and
-were then given to the screen unit testbench, which changes the inputs sampled at
-``start_i`` in every other cycle and holds ``rec_ready_i`` low from ``start_i`` in one
-job phase. With ``make mutants MUTANTS="m10 m17" MUTANT_JOBS=1 MUTANT_BUILD_JOBS=1``
-(reference build 76 s, run 9 s at ``-O0``) both were killed in their first job, m10
-because no DTX record was offered 8 cycles after ``start_i`` and m17 because ``done_o``
-did not follow the acceptance of the DTX record.
-
-m41 to m44 in umt_crc were run with ``make mutants MUTANTS="m41 m42 m43 m44"
-MUTANT_JOBS=1 MUTANT_BUILD_JOBS=1`` against the crc unit testbench. m41, m43 and m44
-were killed. m42 survived and is proved equivalent, not waived: ``mutants.py prove
---jobs 1 m42`` proved all 2,198 eqy partitions of umt_crc equal to the unchanged module
-in 1,057 s.
-
-Over the whole table 35 rows are killed, m42 survived and is proved equivalent, and m01
-and m32 survived and are waived. With these results ``MUTANT_SET=ci`` takes m03, m08,
-m10, m25, m29, m33 and m41, the first killed row of each unit testbench, as listed under
-Mutants in CI. ``make mutants MUTANT_SET=ci`` took exactly these seven on this revision,
-killed all of them and passed (last line of the run table).
+``MUTANT_SET=ci`` takes m03, m08, m10, m25, m29, m33 and m41, the first killed row of each
+unit testbench, as listed under Mutants in CI.
 
 .. list-table::
    :header-rows: 1
@@ -1648,55 +1614,55 @@ killed all of them and passed (last line of the run table).
      - invert_cond: ``if (!(m_axi_bresp_i[1])) begin``
      - control
      - write_error, seed 26
-     - killed: RING_ERR_IDX after write errors reads 80000000, expected 80000002
+     - killed: RING_ERR_IDX after write errors: 0068 reads 80000000, expected 80000002
    * - m03
      - umt_ratercv_order.sv:221
      - eq_ne: ``if (state_q != ST_DIVIDE) begin``
      - control
      - unit ratercv
-     - killed: setup timed out
+     - killed: setup timed out: D=1 il=0 L=6 R=1 shift=0 cces=48 base16=2 first=47 AL=1 A=1
    * - m04
      - umt_ratercv.sv:402
      - relation: ``for (int unsigned l = 0; l <= BEAT_LLRS; l++) begin``
      - control
      - unit ratercv
-     - killed: code position 20 is 0, expected 2 (puncturing)
+     - killed: code position 20 is 0, expected 2 (mode RM_PUNCTURING): D=1 il=0 L=6 R=1 shift=0 cces=48 base16=2 first=47 AL=1 A=1
    * - m05
      - umt_ratercv_order.sv:224
      - stuck_1: ``step_q <= '1;``
      - control
      - unit ratercv
-     - killed: reg read 2 at 480, expected 474
+     - killed: reg read 2 at 480, expected 474: D=1 il=1 L=2 R=2 shift=0 cces=48 base16=2 first=47 AL=1 A=1
    * - m06
      - umt_ratercv_ybuf.sv:159
      - invert_cond: ``if (!(read_valid_q)) begin``
      - control
      - unit ratercv
-     - killed: transfer timed out
+     - killed: transfer timed out: D=1 il=0 L=6 R=1 shift=0 cces=48 base16=2 first=47 AL=1 A=1
    * - m07
-     - umt_llr_in.sv:454
+     - umt_llr_in.sv:457
      - stuck_0: ``assign rd_valid_o = '0;``
      - control
      - stream_framing, seed 24
-     - killed: assertion valid_after_grant in umt_llr_in (1 assertion or model errors by cycle 20601)
+     - killed: assertion umt_tb.dut.u_llr_in.valid_after_grant failed (1 assertion or model errors by cycle 20601)
    * - m08
-     - umt_pm_sort.sv:287
+     - umt_pm_sort.sv:133
      - relation: ``for (int unsigned entry = 1; entry <= LIST_SIZE; entry++) begin``
      - control
      - unit pm_sort
-     - killed: assertion proposals_contiguous in umt_pm_sort
+     - killed: assertion umt_pm_sort_tb.dut.gen_request_check[0].proposals_contiguous failed (3 assertion or model errors)
    * - m09
      - umt_ratercv.sv:293
      - stuck_1: ``zero_count_q <= '1;``
      - control
      - unit ratercv
-     - killed: quality sums 6730 2047 55 0, expected 6730 0 55 0
+     - killed: sums 6730 2047 55 0, expected 6730 0 55 0: D=1 il=0 L=6 R=1 shift=0 cces=48 base16=2 first=47 AL=1 A=1
    * - m10
      - umt_screen.sv:84
      - invert_cond: ``if (!(start_i)) begin``
      - control
      - unit screen
-     - killed: job 0 (AL2, one DTX record): no record offered 8 cycles after start_i
+     - killed: 21 errors, first: job 0 (AL2, 1 records): no record offered 8 cycles after start_i
    * - m11
      - umt_out.sv:275
      - and_or: ``assign pos = issue_idx_q | pos_mask;``
@@ -1704,23 +1670,23 @@ killed all of them and passed (last line of the run table).
      - ring_full, seed 25
      - killed: axi write port: burst at 0080002040 of 32 bytes leaves the ring
    * - m12
-     - umt_llr_in.sv:369
+     - umt_llr_in.sv:372
      - stuck_1: ``rd_addr |= '1;``
      - datapath
      - stream_framing, seed 24
-     - killed: assertion addr_in_range in the bank RAM of umt_llr_in (1 assertion or model errors by cycle 20599)
+     - killed: assertion umt_tb.dut.u_llr_in.g_bank[0].u_ram.addr_in_range failed (1 assertion or model errors by cycle 20599)
    * - m13
      - umt_ratercv.sv:190
      - stuck_0: ``k_base_q <= '0;``
      - datapath
      - unit ratercv
-     - killed: code position 0 is 25, expected 49 (repetition)
+     - killed: code position 0 is 25, expected 49 (mode RM_REPETITION): D=1 il=0 L=6 R=1 shift=0 cces=48 base16=2 first=40 AL=8 A=57
    * - m14
-     - umt_pm_sort.sv:219
+     - umt_pm_sort_merge.sv:84
      - off_by_one: ``min_metric_q[stage] <= min_metric_q[stage-2];``
      - datapath
      - unit pm_sort
-     - killed: assertion survivors_smallest in umt_pm_sort
+     - killed: assertion umt_pm_sort_tb.dut.gen_layer[2].gen_list[0].gen_merge.u_merge.merge_output_ascending failed (4 assertion or model errors)
    * - m15
      - umt_out.sv:267
      - stuck_1: ``assign pos_mask = '1;``
@@ -1732,74 +1698,74 @@ killed all of them and passed (last line of the run table).
      - eq_ne: ``lane_zero[lane] = (lane_llr[lane] != '0);``
      - datapath
      - stream_framing, seed 24
-     - killed: slot 1, decode 0 (cell 0, CCE 0, AL4, size 41) gave 0 of its 1 records
+     - killed: slot 1: decode 0 cell 0 cce 0 al 4 size 41 cinit 000001f5 desc 0 mask ffff gave 0 of its 1 records
    * - m17
      - umt_screen.sv:229
      - and_or: ``assign out_free = !rec_valid_q && rec_ready_i;``
      - datapath
      - unit screen
-     - killed: job 0 (AL2, one DTX record): no done_o in the cycle after the last record
+     - killed: 20 errors, first: job 0 (AL2, 1 records): no done_o in the cycle after the last record was accepted
        was accepted
    * - m18
-     - umt_llr_in.sv:343
+     - umt_llr_in.sv:346
      - stuck_1: ``cce_zero_q[dec_bank_q]  <= '1;``
      - datapath
      - stream_framing, seed 24
-     - killed: assertion flags_need_valid in umt_llr_in (1 assertion or model errors by cycle 504)
+     - killed: assertion umt_tb.dut.u_llr_in.flags_need_valid failed (1 assertion or model errors by cycle 504)
    * - m19
      - umt_out.sv:282
      - stuck_0: ``assign unissued = '0;``
      - datapath
      - ring_full, seed 25
-     - killed: after the first record the ring holds 0 records, expected 1
+     - killed: after the first record: ring holds 0 records, expected 1
    * - m20
      - umt_ratercv_order.sv:245
      - stuck_1: ``emit_rank_q <= '1;``
      - datapath
      - unit ratercv
-     - killed: assertion no_extra_regs in umt_ratercv
+     - killed: assertion umt_ratercv_tb.dut.no_extra_regs failed (1 assertion or model errors)
    * - m21
      - umt_regs_axil.sv:121
      - invert_cond: ``if (!(!ar_held_q)) begin``
      - control
      - regs_access, seed 21
-     - killed: assertion ar_held_stable in umt_regs_axil (1 assertion or model errors by cycle 20)
+     - killed: assertion umt_tb.dut.u_regs.u_axil.ar_held_stable failed (1 assertion or model errors by cycle 20)
    * - m25
      - umt_sched.sv:400
      - invert_cond: ``if (!(job_fire)) begin``
      - control
      - unit sched
-     - killed: assertion dispatch_once in umt_sched
+     - killed: assertion umt_sched_tb.dut.dispatch_once failed (1 assertion or model errors)
    * - m27
-     - umt_regs.sv:436
+     - umt_regs.sv:468
      - stuck_1: ``cs_shadow_d[cs_cell].duration = '1;``
      - datapath
      - regs_access, seed 21
-     - killed: table read-back at 0804 reads 000b2703, expected 000b2701
+     - killed: table read-back: 0804 reads 000b2703, expected 000b2701
    * - m28
-     - umt_regs.sv:586
+     - umt_regs.sv:622
      - stuck_1: ``rd_data[14:12] = '1;``
      - datapath
      - regs_access, seed 21
-     - killed: reset value at 0804 reads 00007000, expected 00000000
+     - killed: reset value: 0804 reads 00007000, expected 00000000
    * - m29
      - umt_codecfg.sv:267
      - stuck_0: ``s_suffix_q <= '0;``
      - datapath
      - unit codecfg
-     - killed: assertion a_k_fits in umt_codecfg
+     - killed: assertion umt_codecfg_tb.dut.a_k_fits failed (1 assertion or model errors)
    * - m30
      - umt_sched_merge.sv:186
      - stuck_1: ``p1_addr_q <= '1;``
      - datapath
      - unit sched
-     - killed: assertion waddr_in_range in the merge index RAM
+     - killed: assertion umt_sched_tb.dut.u_merge.u_index_ram.waddr_in_range failed (1 assertion or model errors)
    * - m31
      - umt_codecfg.sv:430
      - stuck_1: ``limit_d = '1;``
      - datapath
      - unit codecfg
-     - killed: assertion a_k_fits in umt_codecfg
+     - killed: assertion umt_codecfg_tb.dut.a_k_fits failed (1 assertion or model errors)
    * - m32
      - umt_codecfg.sv:113
      - off_by_one: ``assign code_n = (LIMIT_W + 2)'(1'b1) << n_log2_q;``
@@ -1811,37 +1777,37 @@ killed all of them and passed (last line of the run table).
      - relation: ``for (int unsigned rank = 0; rank <= FLIP_POSITIONS; rank++) begin``
      - control
      - unit nodes
-     - killed: request 0 path 0 has valid proposals 00000011, expected 00001111
+     - killed: request 0 path 0: valid 00000011, expected 00001111
    * - m34
      - umt_nodes_pattern.sv:247
      - stuck_1: ``rank_tail_q <= '1;``
      - datapath
      - unit nodes
-     - killed: assertion pat_path_order in umt_nodes
+     - killed: assertion umt_nodes_tb.dut.pat_path_order failed (1 assertion or model errors)
    * - m37
      - umt_codecfg.sv:363
      - and_or: ``next.rate0 = frozen_q[2*pos] || frozen_q[2*pos+1];``
      - control
      - unit codecfg
-     - killed: 18305 mismatches, first node 2 class NC_RATE0, expected NC_REP (A 1, AL4)
+     - killed: 18305 mismatches
    * - m38
-     - umt_regs.sv:378
+     - umt_regs.sv:407
      - invert_cond: ``if (!(!wr_fire)) begin``
      - control
      - regs_access, seed 21
-     - killed: assertion armed_target_reachable in umt_regs (1 assertion or model errors by cycle 2791)
+     - killed: assertion umt_tb.dut.u_regs.armed_target_reachable failed (1 assertion or model errors by cycle 2791)
    * - m39
      - umt_codecfg.sv:124
      - relation: ``assign pass2 = (walk_q > rows);``
      - control
      - unit codecfg
-     - killed: 836 mismatches, first frozen set differs in 1 position (A 31, AL1)
+     - killed: 836 mismatches
    * - m40
      - umt_llr_in.sv:92
      - stuck_0: ``beat_sob_q  <= '0;``
      - control
      - stream_framing, seed 24
-     - killed: beats with no start-of-block give ERR_STATUS 000, expected 040
+     - killed: beats with no start-of-block: ERR_STATUS 000, expected 040
    * - m41
      - umt_crc.sv:64
      - invert_cond: ``if (!(start_i)) begin``
@@ -1859,7 +1825,7 @@ killed all of them and passed (last line of the run table).
      - stuck_1: ``assign payload_o = '1;``
      - datapath
      - unit crc
-     - killed: 9459 errors, first: job 1 A 89 K 113: payload of slot 2 is all ones
+     - killed: 9459 errors, first: job 1 A 89 K 113: payload of slot 2 is fffffffffffffffffffffffffffffffffff, expected 0000000000000a74c07942635064ba9d9e0
    * - m44
      - umt_crc.sv:137
      - stuck_1: ``k_kept_q   <= '1;``
