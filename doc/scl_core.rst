@@ -261,6 +261,13 @@ units drop their work in the same cycle. Selections already inside the sorter ar
 counted, and their results are dropped in order when they appear, so a new decode can
 start at once.
 
+``abort_next_i`` must be high exactly in the cycle before each cycle in which
+``abort_i`` is high. The engine drives it from the slot tick at the block's port and
+``abort_i`` from that tick's register. The core uses it to register whether a finished
+selection lands in the partial sums, so that the abort does not reach the parent copy
+selects of umt_psum through logic. An assertion checks that the registered value
+agrees with the selection and ``abort_i``.
+
 Measured decode time
 --------------------
 

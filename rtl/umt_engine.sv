@@ -243,6 +243,7 @@ module umt_engine
       .k_i(decode_k_q),
       .frozen_i(decode_frozen_q),
       .node_class_i(decode_node_class_q),
+      .abort_next_i(tick_i),
       .abort_i(abort_q),
       .ch_we_i(ch_we && decode_valid_q),
       .ch_idx_i(ch_idx),

@@ -8,6 +8,7 @@ module umt_scl_core
     input  logic        [                K_W-1:0]            k_i,
     input  logic        [              MAX_N-1:0]            frozen_i,
     input  node_class_e [           NODE_IDS-1:0]            node_class_i,
+    input  logic                                             abort_next_i,
     input  logic                                             abort_i,
     input  logic                                             ch_we_i,
     input  logic        [            N_IDX_W-1:0]            ch_idx_i,
@@ -507,7 +508,19 @@ module umt_scl_core
     end
   end
 
-  assign sel_done = sv_valid_q && !abort_i;
+  // The selection lands from a register that already knows the next cycle's abort, so
+  // the abort does not pass through the parent copy selects of the partial sums.
+  logic sel_done_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sel_done_q <= 1'b0;
+    end else begin
+      sel_done_q <= sv_load && !abort_next_i;
+    end
+  end
+
+  assign sel_done = sel_done_q;
 
   // partial sums and decided bits
   logic upd_valid;
@@ -593,6 +606,7 @@ module umt_scl_core
   `UMT_ASSERT(prop_not_overwritten, prop_load |-> !prop_ready_q)
   `UMT_ASSERT(sel_while_waiting, sv_load |-> wait_sel)
   `UMT_ASSERT(update_sources_exclusive, !(rate0_upd && sel_done))
+  `UMT_ASSERT(abort_announced, sel_done == (sv_valid_q && !abort_i))
   `UMT_ASSERT(metric_sources_exclusive, !(rate0_land && sel_done))
   `UMT_ASSERT(pipe_counts_bounded, rate0_pend_q != '1 && sort_stale_q != '1)
   `UMT_ASSERT(sum_chunk_accepted, sum_req |-> sum_ready)

@@ -32,7 +32,17 @@ module umt_scl_core_tb;
   logic [K_W-1:0] k;
   logic [MAX_N-1:0] frozen;
   node_class_e [NODE_IDS-1:0] node_class;
+  logic abort_next;
   logic abort;
+
+  // the core is told of an abort one cycle ahead, as the engine does from the slot tick
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort <= 1'b0;
+    end else begin
+      abort <= abort_next;
+    end
+  end
   logic ch_we;
   logic [N_IDX_W-1:0] ch_idx;
   llr_t [CH_LANES-1:0] ch_llr;
@@ -51,6 +61,7 @@ module umt_scl_core_tb;
       .k_i          (k),
       .frozen_i     (frozen),
       .node_class_i (node_class),
+      .abort_next_i (abort_next),
       .abort_i      (abort),
       .ch_we_i      (ch_we),
       .ch_idx_i     (ch_idx),
@@ -223,9 +234,10 @@ module umt_scl_core_tb;
     if (abort_after >= 0) begin
       repeat (abort_after) @(negedge clk);
       done_before = done_count;
-      abort = 1'b1;
+      abort_next = 1'b1;
       @(negedge clk);
-      abort = 1'b0;
+      abort_next = 1'b0;
+      @(negedge clk);
       if (busy) fail($sformatf("%s: busy after abort", name));
       repeat (3) @(negedge clk);
       if (done_count != done_before) fail($sformatf("%s: done after abort", name));
@@ -356,7 +368,7 @@ module umt_scl_core_tb;
     if (!$value$plusargs("UMT_SEED=%d", seed)) seed = 1;
     void'($urandom(seed));
     start = 1'b0;
-    abort = 1'b0;
+    abort_next = 1'b0;
     ch_we = 1'b0;
     ch_idx = '0;
     ch_llr = '0;
