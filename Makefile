@@ -203,6 +203,14 @@ unit:
 
 # the ci suite and the unit testbenches on the instrumented build, judged as make test
 # judges them, then the coverage of those runs; either failing fails the target
+ifneq ($(filter large,$(BUILD)),)
+coverage: $(COV_OUT)/bler_frames/.short_done
+endif
+
+$(COV_OUT)/bler_frames/.short_done: dv/scripts/gen_vectors.py $(wildcard dv/tests/cases/bler_esn0_*.ref)
+	python3 dv/scripts/gen_vectors.py bler --frames-only --frames-dir $(COV_OUT)/bler_frames --esn0 $(BLER_SHORT_ESN0)
+	touch $@
+
 coverage:
 	@rm -rf $(COV_OUT)/data
 	@mkdir -p $(COV_OUT)/data
