@@ -146,38 +146,44 @@ any unit fails.
 Results
 -------
 
-No run of the list has completed the flow, so this section has no routed figures. The
-runs were started one unit each with ``make pnr BUILD=small UNIT=<module>`` on a
-shared machine with a load of about 25 on 8 cores, two runs at a time with three cores
-each.
+The runs below were made one unit at a time with ``make pnr BUILD=small UNIT=<run>`` on
+this revision, each on a clean clone, with three cores (``NUM_CORES``) on an eight-core
+machine that synthesis, coverage and CI runs shared at a load of 10 to 17. The figures
+are the summary line of each run (``syn/pnr_summary.py``).
+
+==================  ======  ========  =====  ======  ======  ========  ===  ========  ======  =======  =======  =======  =======
+Run                 Cells   Area um2  Util   Macros  Routed  Unrouted  DRC  WC setup  WC TNS  BC hold  Wall     Peak GB  Verdict
+==================  ======  ========  =====  ======  ======  ========  ===  ========  ======  =======  =======  =======  =======
+umt_screen          14,645  1,735.1   49.1%  0       15,637  0         0    +549.4    0.0     +23.3    0:53:11  4.4      pass
+umt_out             17,353  2,256.7   43.7%  0       17,791  0         0    +103.2    0.0     +21.6    1:02:42  5.5      pass
+==================  ======  ========  =====  ======  ======  ========  ===  ========  ======  =======  =======  =======  =======
+
+Slacks are in ps. Both units are routed with no unrouted net and no DRC violation, and
+meet setup at the slow corner and hold at the fast corner at 1.74 ns, with the block's
+port delays on every port. The worst setup path of umt_out runs between two of its ports,
+which a unit run constrains with 600 ps at each end (section Constraints). The cells
+include the hold buffers that the unit ports need (weaknesses in the known issues).
 
 ================== ============================================================================
-Unit               State
+Run                State
 ================== ============================================================================
-umt_screen         Placed with 14,645 cells (including 2,872 hold buffers) on a 3,535 um2 core.
-                   After global route the flow's repair found no setup and no hold violation
-                   (global-route parasitics). Stopped in the second iteration of detailed
-                   route, with 2,265 violations after 40% of it (2,920 after the first).
-umt_codecfg        Placed on an 8,697 um2 core; 127 hold buffers after the clock tree. After
-                   global route one setup endpoint (``node_class_o[770]``, -1.7 ps) was
-                   repaired to +3.6 ps worst slack with 5 buffers, and no hold violation was
-                   left. Stopped in detailed route.
-every other entry  Not started
+umt_engine_verdict Started after umt_out, see the known issues for its state at the release.
+umt_codecfg        An earlier run on an earlier tree was placed, had its clock tree built and
+                   met setup and hold after global route, and was stopped in detailed route
+                   for lack of time. Not run on this revision.
+every other entry  Not started, for lack of machine time.
 ================== ============================================================================
 
-The first run of umt_screen stopped in the clock tree step, where hold repair reached the
-flow's limit of 20% of the instances (2,490 buffers, worst hold slack -35 ps left). Both
-runs were continued from placement with ``PNR_RESUME=1`` after the limit was raised, so
-their step logs hold the clock tree step of the second attempt only.
+The first run of umt_screen on an earlier tree stopped in the clock tree step, where hold
+repair reached the flow's limit of 20% of the instances (2,490 buffers, worst hold slack
+-35 ps left). The limit was raised (section Flow settings), and the runs above used the
+raised limit from the start.
 
-Entries not run, and why:
+Entries that cannot run as they stand:
 
-* umt_ratercv, umt_nodes and umt_psum are being divided into parts of about 45,000
-  cells or fewer, and their entries will be replaced by the parts.
 * umt_scl_core's glue has 59,554 cells after synthesis with its units black-boxed, over
-  the run limit, and umt_scl_core has no size parameter.
+  the run limit of about 45,000 cells, and umt_scl_core has no size parameter.
 * umt_scl_pe's glue keeps the eight crossbar ports and has 22,128 pins.
-* The remaining entries were not started, for lack of machine time.
 
 Gate-level checks
 -----------------
