@@ -74,9 +74,17 @@ Targets not met or not measured in full
        reference model has not changed since, and bler_awgn_short and noise_only_short
        compare the block with it in CI.
    * - Coverage of the large build
-     - Not measured. ``make coverage BUILD=large`` was started once on an earlier tree
-       and stopped after 75 minutes, when it had finished 4 of its 32 runs under a machine
-       load of 20 to 30, to free the cores for CI. The small build is measured in CI
+     - Measured once, not met in full. ``make coverage BUILD=large`` ran on the revision
+       before the last SCL core and scheduler timing changes of this release (which moved
+       no coverage exclusion) in 2 h 1 min with two jobs: lines 97.2% (3,525 of 3,628),
+       branches 95.4% (1,338 of 1,402), 112 of 116 test plan cover points and 20 of 25
+       design cover points, with 40 of its 41 runs passing. bler_awgn_short failed
+       because the target did not build the frames of that test, so its coverage is not
+       in the figures. The target now builds them, which was not run again. The four test
+       plan points that were not hit (cover_axil_read_error, cover_reset_slot_closing,
+       cover_reset_stream_beat and cover_stream_stall) are hit in the small build, whose
+       CI suite has ten tests that the large suite does not run (regs_access,
+       reset_mid_traffic_regs and stream_framing among them), so the target fails on them. The small build is measured on this revision in CI
        (verification chapter, section Coverage).
    * - CI time
      - Two cores not measured on this revision. A clean clone of this revision with an empty

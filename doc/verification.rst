@@ -2122,9 +2122,30 @@ state before the first reset, so a point can be hit once by that alone.
 Large build
 ~~~~~~~~~~~
 
-``make coverage BUILD=large JOBS=2`` was started once, on the tree before the module
-splits, and stopped after 75 minutes with 4 of its 32 runs done, to free the machine for
-CI, so the large build has no coverage figures (known issues).
+``make coverage BUILD=large JOBS=2`` ran once, on a clean clone of the revision before
+the last timing changes of the SCL core, the PE array and the scheduler's record queue,
+in 2 h 1 min at a load of 10 to 17. The build of the instrumented top-level testbench
+took 1,410 s. The target failed, for the two reasons given under the table.
+
+========================================== ========================= ==========
+Figure                                     Large build               Target
+========================================== ========================= ==========
+lines of ``rtl/``                          3,525 of 3,628 (97.2%)    90%
+branches of ``rtl/``                       1,338 of 1,402 (95.4%)    90%
+test plan cover points                     112 of 116 hit            all
+unreachable test plan cover points         8, none hit               none hit
+design cover points (``UMT_COVER``)        20 of 25 hit
+runs judged                                40 passed, 1 failed       all pass
+========================================== ========================= ==========
+
+bler_awgn_short failed at its start because the coverage target did not build the frames
+that it reads, as ``make test`` does, so its coverage is missing from the figures. The
+target now builds them, and the run was not repeated. The four test plan points not hit
+(``cover_axil_read_error``, ``cover_reset_slot_closing``, ``cover_reset_stream_beat`` and
+``cover_stream_stall``) are hit in the small build, whose CI suite holds ten tests that
+the large suite does not run. The design cover points not hit are ``count_with_clear``
+and ``error_with_clear``, as in the small build, and ``beat_in_tick_cycle``,
+``sob_inside_block`` and ``commit_in_tick_cycle``, which the small build's tests reach.
 
 Continuous integration
 ----------------------
