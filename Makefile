@@ -115,18 +115,77 @@ elab: check-top
 # simulation
 TB_BIN := $(OUT)/tb/Vumt_tb
 
-# GATE_NETLIST=<file> builds and runs the top-level testbench on a synthesized netlist of
-# umt_top with the platform's cell models, in a folder of its own
+# GATE_NETLIST=<files> builds and runs the top-level testbench on a synthesized netlist of
+# umt_top, one file per synthesis part, with the platform's combinational cell models and
+# the project's sequential ones, in a folder of its own
 GATE_NETLIST ?=
 ASAP7_CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+GATE_CELL_MODELS = $(filter-out $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*_SEQ_*.v), \
+  $(ASAP7_CELL_MODELS)) dv/gate/umt_gate_cells.sv
 GATE_MACRO_MODELS = $(MACRO_MODELS) $(wildcard rtl/lib/macros/umt_fake*_model.sv)
 TB_DUT := -f $(RTL_F)
+UNIT_DUT = -f dv/unit/$(UNIT)/unit.f
+
+# the modules in GATE_LIBS, lowest first, are each verilated alone into a library, and the
+# modules above read its wrapper. They are the synthesis parts below the top and the SCL
+# core, which is cut out of the engine's netlist, because Verilator takes about 30 kB a
+# cell and the SCL core testbench alone took 5.5 GB. A part with several instances is
+# verilated once.
+GATE_LIBS ?= umt_scl_pe_path umt_scl_pe umt_psum_path umt_psum umt_scl_core umt_engine
+GATE_LIB_OPT ?= -O1
+# GATE_MODULE=<module> takes that module of the netlist alone, for a unit testbench
+GATE_MODULE ?=
 ifneq ($(GATE_NETLIST),)
 OUT := $(OUT)/gate
-TB_DUT := $(addprefix +define+,$(BUILD_DEFINES)) rtl/umt_pkg.sv $(GATE_NETLIST) $(ASAP7_CELL_MODELS) \
-  $(GATE_MACRO_MODELS) dv/gate/umt_gate_probe.sv -Wno-SPECIFYIGN -Wno-TIMESCALEMOD
+GATE_SPLIT := $(OUT)/netlist
+GATE_LIB_OUT := $(OUT)/parts
+GATE_DUT_NETLIST = $(if $(GATE_MODULE),$(GATE_SPLIT)/$(GATE_MODULE).v,$(filter-out \
+  $(foreach part,$(GATE_LIBS),$(GATE_SPLIT)/$(part).v),$(addprefix $(GATE_SPLIT)/,$(notdir $(GATE_NETLIST)))))
+GATE_DUT = rtl/umt_pkg.sv $(GATE_DUT_NETLIST) \
+  $(foreach part,$(GATE_LIBS),$(GATE_LIB_OUT)/$(part)/$(part).sv) \
+  $(foreach part,$(call reverse,$(GATE_LIBS)),$(GATE_LIB_OUT)/$(part)/lib$(part).a) \
+  $(GATE_CELL_MODELS) $(GATE_MACRO_MODELS) -Wno-SPECIFYIGN -Wno-TIMESCALEMOD
+TB_DUT = $(addprefix +define+,$(BUILD_DEFINES)) $(GATE_DUT) dv/gate/umt_gate_probe.sv
+UNIT_DUT = $(GATE_DUT) $(shell grep -v '^rtl/' dv/unit/$(UNIT)/unit.f)
 endif
+
+# a library is kept while its netlist and every library below it are unchanged, attribute
+# lines aside, because they only name the source lines of the synthesis run. A library is
+# compiled while the next one is verilated, which needs only its wrapper.
+define gate_libs
+	python3 dv/scripts/gate_split.py --out $(GATE_SPLIT) $(addprefix --cut ,$(GATE_LIBS) $(GATE_MODULE)) \
+	  $(GATE_NETLIST)
+	@set -e; key=""; wrappers=""; compiling=""; \
+	  finish() { test -z "$$compiling" || wait $$compiling || \
+	    { tail -20 $(GATE_LIB_OUT)/$$compiled/compile.log; echo "gate: library $$compiled failed"; exit 1; }; \
+	    test -z "$$compiling" || grep '^gate: library' $(GATE_LIB_OUT)/$$compiled/compile.log; compiling=""; }; \
+	  for part in $(GATE_LIBS); do \
+	    netlist=$(GATE_SPLIT)/$$part.v; dir=$(GATE_LIB_OUT)/$$part; \
+	    test -f $$netlist || { echo "gate: GATE_NETLIST has no file $$part.v"; exit 1; }; \
+	    key="$$key $$(grep -v '^ *(\*.*\*)$$' $$netlist | cksum)"; \
+	    if test -f $$dir/lib$$part.a && test "$$(cat $$dir/key 2>/dev/null)" = "$$key"; then \
+	      echo "gate: library $$part is up to date"; \
+	    else \
+	      rm -rf $$dir; mkdir -p $$dir; echo "gate: library $$part started at $$(date +%T)"; \
+	      /usr/bin/time -f "gate: library $$part verilated in %e s, %M kB" \
+	        verilator --cc -Wno-fatal -x-assign unique -x-initial unique -j $(JOBS) \
+	        --output-split 20000 --output-split-cfuncs 20000 --timescale 1ns/1ps \
+	        -Wno-SPECIFYIGN -Wno-TIMESCALEMOD --lib-create $$part --top-module $$part \
+	        $$netlist $$wrappers $(GATE_CELL_MODELS) $(GATE_MACRO_MODELS) --Mdir $$dir \
+	        > $$dir/build.log 2>&1 || { tail -20 $$dir/build.log; echo "gate: library $$part failed"; exit 1; }; \
+	      grep '^gate: library' $$dir/build.log; finish; \
+	      jobs=1; test $$part != $(lastword $(GATE_LIBS)) || jobs=$(JOBS); \
+	      { /usr/bin/time -f "gate: library $$part compiled in %e s, %M kB" \
+	          $(MAKE) --no-print-directory -C $$dir -f V$$part.mk -j $$jobs lib$$part.a \
+	          OPT_FAST=$(GATE_LIB_OPT) OPT_SLOW=-O0 > $$dir/compile.log 2>&1 && \
+	        echo "$$key" > $$dir/key; } & \
+	      compiling=$$!; compiled=$$part; \
+	    fi; \
+	    wrappers="$$wrappers $$dir/$$part.sv"; \
+	  done; \
+	  finish
+endef
 
 # GATE_UNITS=<modules> keeps the rest of the block in rtl and takes those units from their
 # layout runs, the routed netlist where the run finished and else the synthesized one
@@ -138,19 +197,21 @@ ifneq ($(GATE_UNITS),)
 OUT := $(OUT)/gate_units
 TB_DUT := $(addprefix +define+,$(BUILD_DEFINES)) +incdir+rtl \
   $(filter-out $(addprefix rtl/,$(addsuffix .sv,$(GATE_UNITS))),$(shell grep -E '^[^+-].*\.s?v$$' rtl/umt_large.f)) \
-  $(GATE_UNIT_NETLISTS) $(ASAP7_CELL_MODELS) -Wno-SPECIFYIGN -Wno-TIMESCALEMOD
+  $(GATE_UNIT_NETLISTS) $(GATE_CELL_MODELS) -Wno-SPECIFYIGN -Wno-TIMESCALEMOD
 endif
 
 tb-build:
 	@test -f dv/tb/umt_tb.f || { echo "test: dv/tb/umt_tb.f is missing"; exit 1; }
 	@mkdir -p $(OUT)/tb
+	$(if $(GATE_NETLIST),$(gate_libs))
 	$(VERILATOR_TB) $(TB_DUT) -f dv/tb/umt_tb.f $(TB_EXTRA) --top-module umt_tb --Mdir $(OUT)/tb -o Vumt_tb
 
 unit-build:
 	@test -n "$(UNIT)" || { echo "unit: set UNIT"; exit 1; }
 	@test -f dv/unit/$(UNIT)/unit.f || { echo "unit: dv/unit/$(UNIT)/unit.f is missing"; exit 1; }
 	@mkdir -p $(OUT)/unit/$(UNIT)
-	$(VERILATOR_SIM) $(addprefix +define+,$(BUILD_DEFINES)) -f dv/unit/$(UNIT)/unit.f \
+	$(if $(GATE_NETLIST),$(gate_libs))
+	$(VERILATOR_SIM) $(addprefix +define+,$(BUILD_DEFINES)) $(UNIT_DUT) \
 	  --top-module umt_$(UNIT)_tb --Mdir $(OUT)/unit/$(UNIT) -o Vumt_$(UNIT)_tb
 
 # the accuracy tests read frames rebuilt from the committed summaries; SHARDS splits a
@@ -271,7 +332,7 @@ UNIT_PARTS ?=
 synth-unit: check-flow
 	@test -n "$(UNIT)" || { echo "synth-unit: set UNIT to a module name"; exit 1; }
 	$(call synth_flow,$(UNIT_OUT),$(UNIT),$(UNIT_PARTS) $(UNIT),make synth-unit UNIT=$(UNIT)$(if \
-	  $(UNIT_PARTS), UNIT_PARTS="$(UNIT_PARTS)") BUILD=$(BUILD),$(UNIT_PARAMS))
+	  $(UNIT_PARTS), UNIT_PARTS='$(UNIT_PARTS)') BUILD=$(BUILD),$(UNIT_PARAMS))
 
 # steps of one synthesis flow, run by synth_flow
 ORFS_WORK = $(SYNTH_WORK)
@@ -374,26 +435,39 @@ pnr-report:
 # gate-level checks of the netlist of make synth, outside CI: from unknown state in Icarus
 # every control output is known in reset and after it, and one top-level test passes in
 # Verilator with the same scoreboard
-# the netlist of the whole block is the linked netlists of every part of make synth
+# the netlist of the whole block is the linked netlists of every part of make synth, or
+# the files given in GATE_NETLIST
 SYNTH_NETLIST = $(sort $(wildcard $(SYNTH_OUT)/link/*.v))
+GATE_FILES = $(abspath $(if $(GATE_NETLIST),$(GATE_NETLIST),$(SYNTH_NETLIST)))
+GATE_OUT := $(abspath $(BUILD_DIR))/$(BUILD)/gate
 GATE_TEST ?= merge_sizes
 GATE_SEED ?= 1
 GATE_TIMEOUT ?= 14400
+# GATE_BENCH=<unit> runs that unit testbench on its module of the netlist instead, with the
+# parts below the SCL core as libraries
+GATE_BENCH ?=
+GATE_BENCH_LIBS ?= umt_scl_pe_path umt_scl_pe umt_psum_path umt_psum
 
 gate-reset:
-	@test -n "$(SYNTH_NETLIST)" || { echo "gate-reset: no netlist, run make synth BUILD=$(BUILD)"; exit 1; }
-	@mkdir -p $(OUT)/gate
-	iverilog -g2012 -o $(OUT)/gate/reset.vvp -s umt_gate_reset_tb dv/gate/umt_gate_reset_tb.sv \
-	  $(SYNTH_NETLIST) $(ASAP7_CELL_MODELS) $(GATE_MACRO_MODELS) > $(OUT)/gate/reset_build.log 2>&1 || \
-	  { grep -v sorry $(OUT)/gate/reset_build.log | tail -20; exit 1; }
-	vvp -n $(OUT)/gate/reset.vvp > $(OUT)/gate/reset.log 2>&1; tail -25 $(OUT)/gate/reset.log
-	@grep -q '^TEST gate_reset PASSED' $(OUT)/gate/reset.log
+	@test -n "$(GATE_FILES)" || { echo "gate-reset: no netlist, run make synth BUILD=$(BUILD)"; exit 1; }
+	@mkdir -p $(GATE_OUT)
+	iverilog -g2012 -o $(GATE_OUT)/reset.vvp -s umt_gate_reset_tb dv/gate/umt_gate_reset_tb.sv \
+	  $(GATE_FILES) $(ASAP7_CELL_MODELS) $(GATE_MACRO_MODELS) > $(GATE_OUT)/reset_build.log 2>&1 || \
+	  { grep -v sorry $(GATE_OUT)/reset_build.log | tail -20; exit 1; }
+	vvp -n $(GATE_OUT)/reset.vvp > $(GATE_OUT)/reset.log 2>&1; tail -25 $(GATE_OUT)/reset.log
+	@grep -q '^TEST gate_reset PASSED' $(GATE_OUT)/reset.log
 
 gate-test:
 ifeq ($(GATE_UNITS),)
-	@test -n "$(SYNTH_NETLIST)" || { echo "gate-test: no netlist, run make synth BUILD=$(BUILD)"; exit 1; }
+	@test -n "$(GATE_FILES)" || { echo "gate-test: no netlist, run make synth BUILD=$(BUILD)"; exit 1; }
+ifeq ($(GATE_BENCH),)
 	$(MAKE) --no-print-directory test BUILD=$(BUILD) TEST=$(GATE_TEST) SEED=$(GATE_SEED) \
-	  TEST_TIMEOUT=$(GATE_TIMEOUT) GATE_NETLIST="$(abspath $(SYNTH_NETLIST))"
+	  TEST_TIMEOUT=$(GATE_TIMEOUT) GATE_NETLIST="$(GATE_FILES)"
+else
+	$(MAKE) --no-print-directory unit BUILD=$(BUILD) UNIT=$(GATE_BENCH) SEED=$(GATE_SEED) \
+	  TEST_TIMEOUT=$(GATE_TIMEOUT) GATE_NETLIST="$(GATE_FILES)" GATE_MODULE=umt_$(GATE_BENCH) \
+	  GATE_LIBS="$(GATE_BENCH_LIBS)"
+endif
 else
 	@test $(words $(GATE_UNITS)) -eq $(words $(GATE_UNIT_NETLISTS)) || \
 	  { echo "gate-test: a unit of '$(GATE_UNITS)' has no netlist of make pnr"; exit 1; }
