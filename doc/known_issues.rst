@@ -24,13 +24,6 @@ Features not yet built
        units black-boxed) is over the run limit of about 45,000 cells and has no size
        parameter, and the PE array's glue has 22,128 pins. The layout chapter gives the
        state of each entry.
-   * - Gate-level checks
-     - ``make gate-reset BUILD=small`` passed on the whole netlist of ``make synth
-       BUILD=small``. ``make gate-test BUILD=small`` on the same netlist has not run:
-       Verilator was still in its front end on the 1,012,265-cell netlist after 20
-       minutes at 8 GB, with no C++ written, when the check was stopped for lack of time.
-       The engine-netlist fallback has not been run either. A run with two units'
-       netlists and the rest in RTL failed (weaknesses).
 
 Targets not met or not measured in full
 ---------------------------------------
@@ -158,12 +151,29 @@ Weaknesses
        walker's hold and the hold of its two stages may be unreachable. The overrun in
        the closing cycle and a DURATION of 0 are tested by overrun_at_close and
        coreset_duration0.
+   * - Reach of the gate-level checks
+     - ``make gate-test BUILD=small`` (merge_sizes, seed 1) passed on the whole
+       netlist of ``make synth BUILD=small`` (1,014,475 cells). It took 932 s and 4.6 GB
+       with its libraries built, and the libraries 2,550 s more. ``make gate-reset
+       BUILD=small`` passed on the previous netlist (1,012,265 cells), and its run on
+       this one was stopped at 6.7 GB in the Icarus compile, when the machine had no
+       free memory left. Only merge_sizes has run on the netlist. Tests that
+       judge decode times or verdict timing cannot run there, because those probes read
+       zero in the gate build. The SCL core testbench (``GATE_BENCH=scl_core``) has run
+       only on an earlier netlist of the SCL core, where it passed. The parts run as
+       separate Verilator models joined through their wrappers (layout chapter,
+       section Gate-level checks).
    * - Gate-level mismatch with the umt_codecfg netlist
      - ``make gate-test BUILD=small GATE_UNITS="umt_screen umt_codecfg"``, with the
        synthesized netlists of those two units and the rest in RTL, failed merge_sizes
        at cycle 31,088 on the SCL core assertion info_count_is_k (the frozen mask and K
-       of umt_codecfg disagree). The same test passes on the RTL. Whether the netlist or
-       the simulation of the cell models is at fault has not been found.
+       of umt_codecfg disagree), while the Verilator gate-level builds used the
+       platform's sequential cell models. Verilator evaluates their UDP tables with
+       blocking updates, so a flop can take the new value of the flop before it. The
+       codecfg testbench on the umt_codecfg netlist fails with those models (38,539
+       mismatches) and passes with the project's own, which the gate-level builds now
+       use (layout chapter, section Gate-level checks). The two-unit run has not been
+       repeated.
    * - Hold at unit ports
      - Every registered input of a unit laid out alone needs hold buffers behind the
        clock tree, because the block's minimum input delay is 50 ps (umt_screen: 2,872

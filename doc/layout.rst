@@ -182,36 +182,90 @@ Entries not run, and why:
 Gate-level checks
 -----------------
 
-Two checks run on the netlist of ``make synth BUILD=small``, which is the linked
-netlists of every part (``build/small/synth/link``). They are outside CI.
+The checks below run on the netlist of ``make synth BUILD=small``, which is the linked
+netlists of every part (``build/small/synth/link``), one file per part.
+``GATE_NETLIST`` names other files of that form instead. The checks are outside CI.
 
-=============================== ========================================================
-Command                         Check
-=============================== ========================================================
-``make gate-reset BUILD=small`` Icarus, from unknown state: every control output is
-                                known, and every valid and ready is low, while reset is
-                                asserted, and every control output is known for 200
-                                cycles after it with the inputs idle
-``make gate-test BUILD=small``  Verilator: the top-level testbench with its scoreboard
-                                and reference model runs one test (``GATE_TEST``,
-                                default merge_sizes) on the netlist
-=============================== ========================================================
+================================================== ===================================================
+Command                                            Check
+================================================== ===================================================
+``make gate-reset BUILD=small``                    Icarus, from unknown state: every control output is
+                                                   known, and every valid and ready is low, while reset
+                                                   is asserted, and every control output is known for
+                                                   200 cycles after it with the inputs idle
+``make gate-test BUILD=small``                     Verilator: the top-level testbench with its
+                                                   scoreboard and reference model runs one test
+                                                   (``GATE_TEST``, default merge_sizes) on the netlist
+``make gate-test BUILD=small GATE_BENCH=scl_core`` Verilator: the SCL core testbench runs on
+                                                   umt_scl_core of the netlist, with its PE array and
+                                                   partial sums
+================================================== ===================================================
 
 The control outputs are ``irq_o``, ``s_axis_tready_o``, the AXI4-Lite valids and
-readies and the AXI4 write valids and ``m_axi_bready_o``. Both checks use the
-platform's RVT cell models and the project's own RAM macro models. merge_sizes is a case
-slot of 30,000 cycles with five transmitted DCIs whose candidates share CCEs across
-sizes, so it decodes, merges and writes records.
+readies and the AXI4 write valids and ``m_axi_bready_o``. merge_sizes is a case slot of
+30,000 cycles with five transmitted DCIs whose candidates share CCEs across sizes, so it
+decodes, merges and writes records. Every check uses the project's own RAM macro models.
 
-``make gate-test`` builds the testbench with ``GATE_NETLIST`` set to the netlist. The
-build then takes the netlist, the cell and macro models and ``umt_pkg`` in place of
-``rtl/`` and works in ``build/small/gate``. The testbench probes two groups of RTL
-signals inside the block. The job handshake of the job monitor is read at the ports of
-the scheduler instance, which the kept hierarchy of the netlist preserves. The engines'
-decode-time and verdict probes name registers that synthesis renames, so in the gate
-build they read zero (``dv/gate/umt_gate_probe.sv``). Tests that judge decode times or
-verdict timing (decode_time, slot_throughput and the deadline corner tests) therefore
-cannot run on the netlist. The RTL build is unchanged.
+Cell models
+~~~~~~~~~~~
+
+``make gate-reset`` uses the platform's RVT cell models. The Verilator checks use the
+platform's combinational models and the project's own models of the sequential cells
+(``dv/gate/umt_gate_cells.sv``), which load on the clock edge with nonblocking
+assignments. The platform describes its flops and latches with UDP tables, and Verilator
+5.052 evaluates those with blocking updates, so a flop can take the value that the flop
+before it loads at the same edge. In a chain of three platform flops with an inverter
+between two of them, Verilator moved the data two stages in one edge where Icarus moved
+it one.
+
+The unit testbenches of umt_screen and umt_codecfg, run on the netlists of
+``make synth-unit UNIT=<module> BUILD=small`` with ``GATE_BENCH`` (below), show the
+effect.
+
+================= ======= ===================================================== ==============
+Netlist           Cells   Platform sequential models                            Project models
+================= ======= ===================================================== ==============
+umt_screen        10,750  failed, 22 errors, the first record offered 7 cycles  passed
+                          after ``start_i`` instead of 8
+umt_codecfg       27,149  failed, 38,539 mismatches, the first a frozen set     passed
+                          that differs in 15 positions (A = 1, AL1)
+================= ======= ===================================================== ==============
+
+Libraries
+~~~~~~~~~
+
+Verilator takes 20 to 30 kB of memory for each cell of the netlist, so one run on the
+whole netlist would need far more than 9 GB. A first attempt in one run was stopped
+after 20 minutes in its front end at 8 GB. The SCL core testbench on 744,784 cells with
+the parts as hierarchical blocks (``--hierarchical``) passed 10 GB within 90 seconds,
+while Verilator still read the whole design, and was stopped. The gate-level builds
+therefore verilate each module of ``GATE_LIBS`` alone into a library
+(``--lib-create``), lowest first, and every module above reads the library's wrapper. The list holds the synthesis parts below umt_top and the SCL core, which
+``dv/scripts/gate_split.py`` cuts out of the engine's netlist under its plain name. A
+part with several instances, such as the eight path slices, is verilated once. umt_top
+is verilated with the testbench, because the testbench probes the ports of the
+scheduler instance.
+
+A library is compiled while the next one is verilated. It is kept in
+``build/small/gate/parts`` while its netlist and the libraries below it are unchanged
+apart from attribute lines, which only name source lines of the synthesis run. The
+libraries start from random state, as the testbench does.
+
+The testbench probes two groups of RTL signals inside the block. The job handshake of
+the job monitor is read at the ports of the scheduler instance, which the kept
+hierarchy of the netlist preserves. The engines' decode-time and verdict probes name
+registers that synthesis renames, so in the gate build they read zero
+(``dv/gate/umt_gate_probe.sv``). Tests that judge decode times or verdict timing
+(decode_time, slot_throughput and the deadline corner tests) therefore cannot run on the
+netlist. The RTL build is unchanged.
+
+``GATE_BENCH=<unit>`` runs the unit's own testbench on its module of the netlist
+instead, cut out of its part's netlist, with the libraries of ``GATE_BENCH_LIBS`` (the
+PE array and the partial sums, which the SCL core needs). A unit without parts below it
+runs with ``GATE_BENCH_LIBS`` empty.
+
+Units from layout runs
+~~~~~~~~~~~~~~~~~~~~~~
 
 ``make gate-test BUILD=small GATE_UNITS="<modules>"`` runs the same test with the
 listed units taken from their layout runs, the routed netlist (``6_final.v``) where the
@@ -221,18 +275,65 @@ the whole netlist exists. It is no substitute for the whole-netlist checks.
 
 ``make gate-test BUILD=small GATE_UNITS="umt_screen umt_codecfg"``, with the
 synthesized netlists of those two layout runs (``GATE_UNIT_NETLISTS``), failed
-merge_sizes (seed 1). The testbench build took 1,667 s and the run 96 s. At cycle 31,088
-the SCL core's assertion ``info_count_is_k`` fired: the number of information bits in
-the frozen mask that umt_codecfg delivered differed from its ``k_o``. The same test
-passes on the RTL. Whether the netlist of umt_codecfg or the simulation of its cell
-models is at fault has not been found yet.
+merge_sizes (seed 1) when it still used the platform's sequential models. At cycle
+31,088 the SCL core's assertion ``info_count_is_k`` fired: the number of information
+bits in the frozen mask that umt_codecfg delivered differed from its ``k_o``. The
+umt_codecfg results above point to the flop models. The run has not been repeated with
+the project's models.
 
-``make gate-reset BUILD=small`` passed on the whole netlist of this revision's
-``make synth BUILD=small`` (1,012,265 cells). Icarus compiled it in about 3 minutes and
-the whole check took 420 s: all ten control outputs were unknown before reset, known
-in reset, and known for 200 cycles after it.
+Measured runs
+~~~~~~~~~~~~~
 
-``make gate-test BUILD=small`` on the same netlist has not run. Verilator was still in its
-front end after 20 minutes, at 8 GB of memory and with no C++ written yet, when the run
-was stopped for lack of time. Neither it nor the fallback on the engine's netlist has a
-result (known issues).
+The figures below are for the netlist of this revision's ``make synth BUILD=small``
+(1,014,475 cells), run with ``JOBS=2`` beside other builds.
+
+=============================== ================================== ========== =============
+Command                         Result                             Wall time  Peak memory
+=============================== ================================== ========== =============
+``make gate-test BUILD=small``  merge_sizes (seed 1) passed: two   932 s      4.6 GB
+                                slots, 5 DCI and 6 DTX records and
+                                11 jobs as the model predicts, 5
+                                of 5 sent DCIs found
+``make gate-reset BUILD=small`` stopped while Icarus compiled the  504 s      6.7 GB
+                                netlist
+=============================== ================================== ========== =============
+
+``make gate-reset BUILD=small`` was stopped after 504 s, with Icarus at 6.7 GB and still
+compiling, because the machine had no free memory left for the other runs on it. The
+check passed on the netlist of the previous ``make synth BUILD=small`` (1,012,265
+cells) in 420 s: all ten control outputs were unknown before reset, known in reset, and
+known for 200 cycles after it. Its Icarus compile took about 3 minutes.
+
+The 932 s of ``make gate-test`` are the testbench build (710 s, of which 331 s in
+Verilator) and the run (222 s for about 39,000 cycles, 176 cycles a second), with every
+library already built. Building the libraries took 2,550 s more, so the check takes
+about an hour from nothing. The peak memory is that of every process of the build
+together, Verilator alone reaching 2.4 GB.
+
+The libraries were built from the part netlists as the parts of that synthesis run
+finished, and the command above found every one of them up to date. The two partial-sum
+libraries came from an earlier synthesis of the same RTL, whose netlists differ only in
+attribute lines. Their verilation and compilation ran in one step.
+
+=============== ================== ============= ============= ==========
+Library         Cells              Verilated     Compiled      Verilator
+                                                               memory
+=============== ================== ============= ============= ==========
+umt_psum_path   6,583              23 s in all                 0.3 GB
+umt_psum        78,659             211 s         99 s          1.6 GB
+umt_scl_pe_path 42,208             48 s          176 s         0.8 GB
+umt_scl_pe      103,125            253 s         153 s         2.1 GB
+umt_scl_core    174,185            715 s         760 s         3.5 GB
+umt_engine      152,383            781 s         236 s         2.8 GB
+=============== ================== ============= ============= ==========
+
+A library is compiled with one job while the next is verilated, and the last with two.
+The cells of a library are its own, without the libraries below it.
+
+The SCL core testbench was run once before, on the netlist of ``make synth-unit
+UNIT=umt_scl_core UNIT_PARTS="umt_scl_pe_path umt_scl_pe umt_psum_path umt_psum"
+BUILD=small`` (744,784 cells) of the RTL before the last change to the read stage of the
+PE array, with ``GATE_BENCH=scl_core``. It passed: 84 decodes matched the reference
+model, over about 121,000 cycles in 210 s (580 cycles a second). Its build took 879 s
+(518 s in Verilator, 5.5 GB, and 323 s of compilation) with the four libraries already
+built.

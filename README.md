@@ -53,6 +53,7 @@ make pnr BUILD=small                       # layout unit by unit (layout chapter
 make pnr BUILD=small UNIT=umt_screen       # one entry of the unit list
 make gate-reset BUILD=small                # synthesized netlist from X in Icarus
 make gate-test BUILD=small                 # one top-level test on the synthesized netlist
+make gate-test BUILD=small GATE_BENCH=scl_core   # the SCL core testbench on its netlist
 make formal                                # sorter and scheduler proofs, small build
 make formal-ci                             # the formal subset that CI runs
 make test BUILD=large TEST=slot_throughput
@@ -105,7 +106,8 @@ against py3gpp's encoder and Gold sequence where they apply.
 | Whole block, small, slow corner, 1.74 ns, before placement | 1,012,265 cells, 158,985 um2, 117,417 flops, 20 RAM macros; worst setup slack +117.6 ps, no failing endpoint, one path under 150 ps (known issues); 33 min 41 s, 3.2 GB largest process | met, 150 ps margin missed on one path | `make synth BUILD=small` |
 | Whole block, large, same | 4,656,864 cells, 607,981 um2, 464,796 flops, 40 RAM macros; worst setup slack -99.1 ps on the tick-to-abort path into the four engines (4 failing endpoints), 13 paths under 150 ps (known issues); 50 min 56 s, 4.0 GB largest process | missed | `make synth BUILD=large` |
 | umt_nodes per engine, small | 53,127 cells | 80,000 cells | `make synth BUILD=small` |
-| Gate-level reset from X, whole small netlist | every control output known in reset and for 200 cycles after it, 420 s | known | `make gate-reset BUILD=small` |
+| Gate-level reset from X, whole small netlist | every control output known in reset and for 200 cycles after it, 420 s, on the previous netlist (1,012,265 cells); the run on the current one was stopped for lack of machine memory (known issues) | known | `make gate-reset BUILD=small` |
+| Gate-level test, whole small netlist (1,014,475 cells) | merge_sizes passed, 932 s and 4.6 GB with the part libraries built, 2,550 s more to build them (layout chapter) | pass | `make gate-test BUILD=small` |
 | Formal, whole | every task passed: sorter proved at list 2 and 4, five scheduler properties proved, the rest bounded (formal chapter), 1,386 s with two jobs | pass | `make formal FORMAL_JOBS=2` |
 | Formal, CI subset | passed in 139 s within CI | pass | `make formal-ci` |
 | Decode time alone and in the throughput slot, N = 512, A = 140, AL4 to AL16, large | 1,228 cycles worst alone and over the 192 decodes of the full slot | 1,400 | `make test BUILD=large TEST=decode_time` |
@@ -117,8 +119,8 @@ against py3gpp's encoder and Gold sequence where they apply.
 | Elaboration, large | 571,732 cells, 59,944 flop cells, 40 RAM macros, no latch, loop, undriven or multiply driven net | clean | `make elab BUILD=large` |
 | Elaboration, small | 137,276 cells, 14,986 flop cells, 20 RAM macros, no latch, loop, undriven or multiply driven net | clean | `make elab BUILD=small` |
 
-Not measured yet: a routed layout of any unit, the gate-level test on the whole netlist,
-coverage of the large build, and CI on two cores for this revision. The known-issues
+Not measured yet: a routed layout of any unit, coverage of the large build, and CI on
+two cores for this revision. The known-issues
 list gives the status of each.
 
 ## Status
