@@ -155,9 +155,9 @@ Weaknesses
      - ``make gate-test BUILD=small`` (merge_sizes, seed 1) passed on the whole
        netlist of ``make synth BUILD=small`` (1,014,475 cells). It took 932 s and 4.6 GB
        with its libraries built, and the libraries 2,550 s more. ``make gate-reset
-       BUILD=small`` passed on the previous netlist (1,012,265 cells), and its run on
-       this one was stopped at 6.7 GB in the Icarus compile, when the machine had no
-       free memory left. Only merge_sizes has run on the netlist. Tests that
+       BUILD=small`` passed on the previous netlist (1,012,265 cells). On this one it
+       was stopped twice in the Icarus compile, once at 6.7 GB when the machine had no
+       free memory left and once above the 9 GB limit of a build, so it has no result. Only merge_sizes has run on the netlist. Tests that
        judge decode times or verdict timing cannot run there, because those probes read
        zero in the gate build. The SCL core testbench (``GATE_BENCH=scl_core``) has run
        only on an earlier netlist of the SCL core, where it passed. The parts run as

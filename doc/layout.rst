@@ -294,12 +294,14 @@ Command                         Result                             Wall time  Pe
                                 slots, 5 DCI and 6 DTX records and
                                 11 jobs as the model predicts, 5
                                 of 5 sent DCIs found
-``make gate-reset BUILD=small`` stopped while Icarus compiled the  504 s      6.7 GB
-                                netlist
+``make gate-reset BUILD=small`` stopped twice while Icarus compiled  151 s      9.2 GB
+                                the netlist
 =============================== ================================== ========== =============
 
-``make gate-reset BUILD=small`` was stopped after 504 s, with Icarus at 6.7 GB and still
-compiling, because the machine had no free memory left for the other runs on it. The
+``make gate-reset BUILD=small`` did not finish on this netlist. The first run was
+stopped after 504 s, with Icarus at 6.7 GB and still compiling, because the machine had
+no free memory left for the other runs on it. The second was stopped after 151 s, when
+Icarus passed the 9 GB limit of a build on the shared machine, still compiling. The
 check passed on the netlist of the previous ``make synth BUILD=small`` (1,012,265
 cells) in 420 s: all ten control outputs were unknown before reset, known in reset, and
 known for 200 cycles after it. Its Icarus compile took about 3 minutes.

@@ -106,7 +106,7 @@ against py3gpp's encoder and Gold sequence where they apply.
 | Whole block, small, slow corner, 1.74 ns, before placement | 1,012,265 cells, 158,985 um2, 117,417 flops, 20 RAM macros; worst setup slack +117.6 ps, no failing endpoint, one path under 150 ps (known issues); 33 min 41 s, 3.2 GB largest process | met, 150 ps margin missed on one path | `make synth BUILD=small` |
 | Whole block, large, same | 4,656,864 cells, 607,981 um2, 464,796 flops, 40 RAM macros; worst setup slack -99.1 ps on the tick-to-abort path into the four engines (4 failing endpoints), 13 paths under 150 ps (known issues); 50 min 56 s, 4.0 GB largest process | missed | `make synth BUILD=large` |
 | umt_nodes per engine, small | 53,127 cells | 80,000 cells | `make synth BUILD=small` |
-| Gate-level reset from X, whole small netlist | every control output known in reset and for 200 cycles after it, 420 s, on the previous netlist (1,012,265 cells); the run on the current one was stopped for lack of machine memory (known issues) | known | `make gate-reset BUILD=small` |
+| Gate-level reset from X, whole small netlist | every control output known in reset and for 200 cycles after it, 420 s, on the previous netlist (1,012,265 cells); on the current one the Icarus compile was stopped at 6.7 GB for lack of machine memory and then above 9 GB (known issues) | known | `make gate-reset BUILD=small` |
 | Gate-level test, whole small netlist (1,014,475 cells) | merge_sizes passed, 932 s and 4.6 GB with the part libraries built, 2,550 s more to build them (layout chapter) | pass | `make gate-test BUILD=small` |
 | Formal, whole | every task passed: sorter proved at list 2 and 4, five scheduler properties proved, the rest bounded (formal chapter), 1,386 s with two jobs | pass | `make formal FORMAL_JOBS=2` |
 | Formal, CI subset | passed in 139 s within CI | pass | `make formal-ci` |
