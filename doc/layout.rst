@@ -294,8 +294,8 @@ Command                         Result                             Wall time  Pe
                                 slots, 5 DCI and 6 DTX records and
                                 11 jobs as the model predicts, 5
                                 of 5 sent DCIs found
-``make gate-reset BUILD=small`` stopped twice while Icarus compiled  151 s      9.2 GB
-                                the netlist
+``make gate-reset BUILD=small`` stopped twice while Icarus         151 s      9.2 GB
+                                compiled the netlist
 =============================== ================================== ========== =============
 
 ``make gate-reset BUILD=small`` did not finish on this netlist. The first run was
