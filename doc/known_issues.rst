@@ -24,14 +24,6 @@ Features not yet built
        units black-boxed) is over the run limit of about 45,000 cells and has no size
        parameter, and the PE array's glue has 22,128 pins. The layout chapter gives the
        state of each entry.
-   * - Gate-level checks
-     - ``make gate-reset BUILD=small`` passed on the whole netlist of ``make synth
-       BUILD=small``. ``make gate-test BUILD=small`` on the same netlist has not run:
-       Verilator was still in its front end on the 1,012,265-cell netlist after 20
-       minutes at 8 GB, with no C++ written, when the check was stopped for lack of time.
-       The engine-netlist fallback has not been run either. With the rest in RTL, the
-       netlist of umt_codecfg passed merge_sizes and matched its RTL cycle by cycle
-       (weaknesses).
 
 Targets not met or not measured in full
 ---------------------------------------
@@ -186,13 +178,25 @@ Weaknesses
        of merge_sizes with the netlists of umt_screen and umt_codecfg (``info_count_is_k``
        at cycle 31,088) came from this and not from the netlist of umt_codecfg, whose RTL
        is unchanged. ``make gate-test`` and ``make gate-lockstep`` therefore use the
-       project's own flip-flop and latch models, so in those runs the sequential cells
+       project's own flip-flop, latch and clock-gate models (``dv/gate/umt_gate_cells.sv``), so in those runs the sequential cells
        follow these models and not the PDK's tables. With them, the netlist of ``make
        synth-unit UNIT=umt_codecfg BUILD=small`` matched its RTL in every cycle of ``make
        gate-lockstep`` and passed merge_sizes in ``make gate-test``, and with the PDK's
        models both failed, merge_sizes again at cycle 31,088. The netlists of umt_screen
        and umt_codecfg from ``make synth-unit`` also passed merge_sizes together (layout
        chapter, section Gate-level checks).
+   * - Reach of the gate-level checks
+     - ``make gate-test BUILD=small`` (merge_sizes, seed 1) passed on the whole
+       netlist of ``make synth BUILD=small`` (1,014,475 cells). It took 932 s and 4.6 GB
+       with its libraries built, and the libraries 2,550 s more. ``make gate-reset
+       BUILD=small`` passed on the previous netlist (1,012,265 cells). On this one it
+       was stopped twice in the Icarus compile, once at 6.7 GB when the machine had no
+       free memory left and once above the 9 GB limit of a build, so it has no result. Only merge_sizes has run on the netlist. Tests that
+       judge decode times or verdict timing cannot run there, because those probes read
+       zero in the gate build. The SCL core testbench (``GATE_BENCH=scl_core``) has run
+       only on an earlier netlist of the SCL core, where it passed. The parts run as
+       separate Verilator models joined through their wrappers (layout chapter,
+       section Gate-level checks).
    * - Hold at unit ports
      - Every registered input of a unit laid out alone needs hold buffers behind the
        clock tree, because the block's minimum input delay is 50 ps (umt_screen: 2,872

@@ -188,63 +188,94 @@ Entries that cannot run as they stand:
 Gate-level checks
 -----------------
 
-Two checks run on the netlist of ``make synth BUILD=small``, which is the linked
-netlists of every part (``build/small/synth/link``), and a third compares one unit's
-netlist with its RTL. They are outside CI.
+The checks below run on the netlist of ``make synth BUILD=small``, which is the linked
+netlists of every part (``build/small/synth/link``), one file per part.
+``GATE_NETLIST`` names other files of that form instead. The checks are outside CI.
 
-================================================ ========================================
-Command                                          Check
-================================================ ========================================
-``make gate-reset BUILD=small``                  Icarus, from unknown state: every
-                                                 control output is known, and every valid
-                                                 and ready is low, while reset is
-                                                 asserted, and every control output is
-                                                 known for 200 cycles after it with the
-                                                 inputs idle
-``make gate-test BUILD=small``                   Verilator: the top-level testbench with
-                                                 its scoreboard and reference model runs
-                                                 one test (``GATE_TEST``, default
-                                                 merge_sizes) on the netlist
-``make gate-lockstep UNIT=<module> BUILD=small`` Verilator: the unit's RTL and its
-                                                 netlist of ``make synth-unit`` run side
-                                                 by side on the same random jobs, and
-                                                 every output is compared in every cycle
-================================================ ========================================
+================================================== ===================================================
+Command                                            Check
+================================================== ===================================================
+``make gate-reset BUILD=small``                    Icarus, from unknown state: every control output is
+                                                   known, and every valid and ready is low, while reset
+                                                   is asserted, and every control output is known for
+                                                   200 cycles after it with the inputs idle
+``make gate-test BUILD=small``                     Verilator: the top-level testbench with its
+                                                   scoreboard and reference model runs one test
+                                                   (``GATE_TEST``, default merge_sizes) on the netlist
+``make gate-test BUILD=small GATE_BENCH=scl_core`` Verilator: the SCL core testbench runs on
+                                                   umt_scl_core of the netlist, with its PE array and
+                                                   partial sums
+``make gate-lockstep UNIT=<module> BUILD=small``   Verilator: the unit's RTL and its netlist of
+                                                   ``make synth-unit`` run side by side on the same
+                                                   random jobs, and every output is compared in every
+                                                   cycle
+================================================== ===================================================
 
 The control outputs are ``irq_o``, ``s_axis_tready_o``, the AXI4-Lite valids and
-readies and the AXI4 write valids and ``m_axi_bready_o``. Every check uses the
-platform's RVT combinational cell models, and the whole-netlist checks also use the
-project's own RAM macro models. merge_sizes is a case slot of 30,000 cycles with five
-transmitted DCIs whose candidates share CCEs across sizes, so it decodes, merges and
-writes records.
+readies and the AXI4 write valids and ``m_axi_bready_o``. merge_sizes is a case slot of
+30,000 cycles with five transmitted DCIs whose candidates share CCEs across sizes, so it
+decodes, merges and writes records. Every check uses the project's own RAM macro models.
 
-Sequential cell models
+Cell models
+~~~~~~~~~~~
+
+``make gate-reset`` uses the platform's RVT cell models. The Verilator checks use the
+platform's combinational models and the project's own models of the sequential cells
+(``dv/gate/umt_gate_cells.sv``), which load on the clock edge with nonblocking
+assignments. The platform describes its flops and latches with UDP tables, and Verilator
+5.052 evaluates those with blocking updates, so a flop can take the value that the flop
+before it loads at the same edge. In a chain of three platform flops with an inverter
+between two of them, Verilator moved the data two stages in one edge where Icarus moved
+it one.
+
+The unit testbenches of umt_screen and umt_codecfg, run on the netlists of
+``make synth-unit UNIT=<module> BUILD=small`` with ``GATE_BENCH`` (below), show the
+effect.
+
+================= ======= ===================================================== ==============
+Netlist           Cells   Platform sequential models                            Project models
+================= ======= ===================================================== ==============
+umt_screen        10,750  failed, 22 errors, the first record offered 7 cycles  passed
+                          after ``start_i`` instead of 8
+umt_codecfg       27,149  failed, 38,539 mismatches, the first a frozen set     passed
+                          that differs in 15 positions (A = 1, AL1)
+================= ======= ===================================================== ==============
+
+Libraries
+~~~~~~~~~
+
+Verilator takes 20 to 30 kB of memory for each cell of the netlist, so one run on the
+whole netlist would need far more than 9 GB. A first attempt in one run was stopped
+after 20 minutes in its front end at 8 GB. The SCL core testbench on 744,784 cells with
+the parts as hierarchical blocks (``--hierarchical``) passed 10 GB within 90 seconds,
+while Verilator still read the whole design, and was stopped. The gate-level builds
+therefore verilate each module of ``GATE_LIBS`` alone into a library
+(``--lib-create``), lowest first, and every module above reads the library's wrapper. The list holds the synthesis parts below umt_top and the SCL core, which
+``dv/scripts/gate_split.py`` cuts out of the engine's netlist under its plain name. A
+part with several instances, such as the eight path slices, is verilated once. umt_top
+is verilated with the testbench, because the testbench probes the ports of the
+scheduler instance.
+
+A library is compiled while the next one is verilated. It is kept in
+``build/small/gate/parts`` while its netlist and the libraries below it are unchanged
+apart from attribute lines, which only name source lines of the synthesis run. The
+libraries start from random state, as the testbench does.
+
+The testbench probes two groups of RTL signals inside the block. The job handshake of
+the job monitor is read at the ports of the scheduler instance, which the kept
+hierarchy of the netlist preserves. The engines' decode-time and verdict probes name
+registers that synthesis renames, so in the gate build they read zero
+(``dv/gate/umt_gate_probe.sv``). Tests that judge decode times or verdict timing
+(decode_time, slot_throughput and the deadline corner tests) therefore cannot run on the
+netlist. The RTL build is unchanged.
+
+``GATE_BENCH=<unit>`` runs the unit's own testbench on its module of the netlist
+instead, cut out of its part's netlist, with the libraries of ``GATE_BENCH_LIBS`` (the
+PE array and the partial sums, which the SCL core needs). A unit without parts below it
+runs with ``GATE_BENCH_LIBS`` empty.
+
+Units from layout runs
 ~~~~~~~~~~~~~~~~~~~~~~
-
-The Verilator builds replace the platform's flip-flop and latch models with the
-project's models in ``dv/gate/umt_asap7_seq_models.v`` (``GATE_SEQ_MODELS``), which
-give each cell its function with no timing. The platform's models are UDP tables, and
-Verilator 5.052 evaluates them so that a flip-flop fed by another flip-flop can take
-that flip-flop's new value on the same clock edge. Two DFFASRHQNx1 in series through an
-INVx1, with the first one's D from an XOR2x2, show it. In Verilator the second
-flip-flop follows the first in the same cycle, and in Icarus one cycle later, as it
-must. Icarus simulates the UDP tables correctly, so ``make gate-reset`` keeps the
-platform's models and its check of unknown values still rests on them. The project's models cover the
-cells that synthesis may use. The scan flip-flops and clock gates are on the flow's
-do-not-use list, and a netlist that used them would not build.
-
-Block and unit netlists
-~~~~~~~~~~~~~~~~~~~~~~~
-
-``make gate-test`` builds the testbench with ``GATE_NETLIST`` set to the netlist. The
-build then takes the netlist, the cell and macro models and ``umt_pkg`` in place of
-``rtl/`` and works in ``build/small/gate``. The testbench probes two groups of RTL
-signals inside the block. The job handshake of the job monitor is read at the ports of
-the scheduler instance, which the kept hierarchy of the netlist preserves. The engines'
-decode-time and verdict probes name registers that synthesis renames, so in the gate
-build they read zero (``dv/gate/umt_gate_probe.sv``). Tests that judge decode times or
-verdict timing (decode_time, slot_throughput and the deadline corner tests) therefore
-cannot run on the netlist. The RTL build is unchanged.
 
 ``make gate-test BUILD=small GATE_UNITS="<modules>"`` runs the same test with the
 listed units taken from their layout runs, the routed netlist (``6_final.v``) where the
@@ -263,8 +294,8 @@ aborted there unless it finishes first. One time in eight an abort also arrives 
 jobs, and the next job may start in the cycle after an abort. It compares ``busy_o``, ``done_o``, ``n_log2_o``, ``mode_o``, ``k_o``,
 ``e_o``, ``frozen_o`` and ``node_class_o`` at every falling clock edge.
 
-Results
-~~~~~~~
+Unit netlist against its RTL
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The netlist of umt_codecfg from ``make synth-unit UNIT=umt_codecfg BUILD=small``
 (27,149 cells, 3,365 flip-flops) was checked as follows on this revision.
@@ -277,14 +308,14 @@ Run                                                           Result
                                                               no difference. Build and run 205 s,
                                                               run alone 41 s.
 ``make gate-lockstep UNIT=umt_codecfg BUILD=small``           Failed in the first job, at cycle 59,
-with ``GATE_LOCKSTEP_JOBS=3000`` and ``GATE_SEQ_MODELS``      and differed in 192,478 of 192,591
-set to the platform's sequential file                         cycles. ``k_o`` agreed while the
-(``asap7sc7p5t_SEQ_RVT_TT_220101.v``)                         information bits of ``frozen_o`` did not.
+with ``GATE_LOCKSTEP_JOBS=3000`` and the platform's           and differed in 192,478 of 192,591
+sequential file (``asap7sc7p5t_SEQ_RVT_TT_220101.v``) in      cycles. ``k_o`` agreed while the
+place of the project's models                                 information bits of ``frozen_o`` did not.
 ``make gate-test BUILD=small GATE_UNITS=umt_codecfg``         Passed merge_sizes (seed 1): 11 jobs,
 with ``GATE_UNIT_NETLISTS`` set to that netlist               5 of 5 sent DCIs found. Build 312 s,
                                                               run 2 s.
-The same with ``GATE_SEQ_MODELS`` set to the                  Failed merge_sizes at cycle 31,088 on
-platform's sequential file                                    ``info_count_is_k``. Build 351 s, run
+The same with the platform's sequential file                 Failed merge_sizes at cycle 31,088 on
+in place of the project's models                              ``info_count_is_k``. Build 351 s, run
                                                               34 s.
 ``make gate-test BUILD=small``                                Passed merge_sizes (seed 1), as above.
 with ``GATE_UNITS="umt_screen umt_codecfg"`` and the          Build 327 s, run 5 s.
@@ -322,3 +353,62 @@ in reset, and known for 200 cycles after it.
 front end after 20 minutes, at 8 GB of memory and with no C++ written yet, when the run
 was stopped for lack of time. Neither it nor the fallback on the engine's netlist has a
 result (known issues).
+
+Measured runs
+~~~~~~~~~~~~~
+
+The figures below are for the netlist of this revision's ``make synth BUILD=small``
+(1,014,475 cells), run with ``JOBS=2`` beside other builds.
+
+=============================== ================================== ========== =============
+Command                         Result                             Wall time  Peak memory
+=============================== ================================== ========== =============
+``make gate-test BUILD=small``  merge_sizes (seed 1) passed: two   932 s      4.6 GB
+                                slots, 5 DCI and 6 DTX records and
+                                11 jobs as the model predicts, 5
+                                of 5 sent DCIs found
+``make gate-reset BUILD=small`` stopped twice while Icarus         151 s      9.2 GB
+                                compiled the netlist
+=============================== ================================== ========== =============
+
+``make gate-reset BUILD=small`` did not finish on this netlist. The first run was
+stopped after 504 s, with Icarus at 6.7 GB and still compiling, because the machine had
+no free memory left for the other runs on it. The second was stopped after 151 s, when
+Icarus passed the 9 GB limit of a build on the shared machine, still compiling. The
+check passed on the netlist of the previous ``make synth BUILD=small`` (1,012,265
+cells) in 420 s: all ten control outputs were unknown before reset, known in reset, and
+known for 200 cycles after it. Its Icarus compile took about 3 minutes.
+
+The 932 s of ``make gate-test`` are the testbench build (710 s, of which 331 s in
+Verilator) and the run (222 s for about 39,000 cycles, 176 cycles a second), with every
+library already built. Building the libraries took 2,550 s more, so the check takes
+about an hour from nothing. The peak memory is that of every process of the build
+together, Verilator alone reaching 2.4 GB.
+
+The libraries were built from the part netlists as the parts of that synthesis run
+finished, and the command above found every one of them up to date. The two partial-sum
+libraries came from an earlier synthesis of the same RTL, whose netlists differ only in
+attribute lines. Their verilation and compilation ran in one step.
+
+=============== ================== ============= ============= ==========
+Library         Cells              Verilated     Compiled      Verilator
+                                                               memory
+=============== ================== ============= ============= ==========
+umt_psum_path   6,583              23 s in all                 0.3 GB
+umt_psum        78,659             211 s         99 s          1.6 GB
+umt_scl_pe_path 42,208             48 s          176 s         0.8 GB
+umt_scl_pe      103,125            253 s         153 s         2.1 GB
+umt_scl_core    174,185            715 s         760 s         3.5 GB
+umt_engine      152,383            781 s         236 s         2.8 GB
+=============== ================== ============= ============= ==========
+
+A library is compiled with one job while the next is verilated, and the last with two.
+The cells of a library are its own, without the libraries below it.
+
+The SCL core testbench was run once before, on the netlist of ``make synth-unit
+UNIT=umt_scl_core UNIT_PARTS="umt_scl_pe_path umt_scl_pe umt_psum_path umt_psum"
+BUILD=small`` (744,784 cells) of the RTL before the last change to the read stage of the
+PE array, with ``GATE_BENCH=scl_core``. It passed: 84 decodes matched the reference
+model, over about 121,000 cycles in 210 s (580 cycles a second). Its build took 879 s
+(518 s in Verilator, 5.5 GB, and 323 s of compilation) with the four libraries already
+built.

@@ -54,6 +54,7 @@ make pnr BUILD=small UNIT=umt_screen       # one entry of the unit list
 make gate-reset BUILD=small                # synthesized netlist from X in Icarus
 make gate-test BUILD=small                 # one top-level test on the synthesized netlist
 make gate-lockstep UNIT=umt_codecfg BUILD=small   # a unit's rtl and its synth-unit netlist, cycle by cycle
+make gate-test BUILD=small GATE_BENCH=scl_core   # the SCL core testbench on its netlist
 make formal                                # sorter and scheduler proofs, small build
 make formal-ci                             # the formal subset that CI runs
 make test BUILD=large TEST=slot_throughput
@@ -109,6 +110,8 @@ against py3gpp's encoder and Gold sequence where they apply.
 | Gate-level reset from X, whole small netlist | every control output known in reset and for 200 cycles after it, 420 s | known | `make gate-reset BUILD=small` |
 | Gate-level lockstep, umt_codecfg netlist of `make synth-unit` against its RTL, small | 17,662 jobs done and 2,338 aborted, every output equal in all 1,276,611 cycles | equal | `make gate-lockstep UNIT=umt_codecfg BUILD=small` |
 | merge_sizes with that netlist and the rest in RTL | passed, 5 of 5 sent DCIs found | pass | `make gate-test BUILD=small GATE_UNITS=umt_codecfg` with `GATE_UNIT_NETLISTS` set to that netlist |
+| Gate-level reset from X, whole small netlist | every control output known in reset and for 200 cycles after it, 420 s, on the previous netlist (1,012,265 cells); on the current one the Icarus compile was stopped at 6.7 GB for lack of machine memory and then above 9 GB (known issues) | known | `make gate-reset BUILD=small` |
+| Gate-level test, whole small netlist (1,014,475 cells) | merge_sizes passed, 932 s and 4.6 GB with the part libraries built, 2,550 s more to build them (layout chapter) | pass | `make gate-test BUILD=small` |
 | Formal, whole | every task passed: sorter proved at list 2 and 4, five scheduler properties proved, the rest bounded (formal chapter), 1,386 s with two jobs | pass | `make formal FORMAL_JOBS=2` |
 | Formal, CI subset | passed in 139 s within CI | pass | `make formal-ci` |
 | Decode time alone and in the throughput slot, N = 512, A = 140, AL4 to AL16, large | 1,228 cycles worst alone and over the 192 decodes of the full slot | 1,400 | `make test BUILD=large TEST=decode_time` |
@@ -120,8 +123,8 @@ against py3gpp's encoder and Gold sequence where they apply.
 | Elaboration, large | 571,732 cells, 59,944 flop cells, 40 RAM macros, no latch, loop, undriven or multiply driven net | clean | `make elab BUILD=large` |
 | Elaboration, small | 137,276 cells, 14,986 flop cells, 20 RAM macros, no latch, loop, undriven or multiply driven net | clean | `make elab BUILD=small` |
 
-Not measured yet: a routed layout of any unit, the gate-level test on the whole netlist,
-coverage of the large build, and CI on two cores for this revision. The known-issues
+Not measured yet: a routed layout of any unit, coverage of the large build, and CI on
+two cores for this revision. The known-issues
 list gives the status of each.
 
 ## Status
