@@ -316,7 +316,7 @@ place of the project's models                                 information bits o
 ``make gate-test BUILD=small GATE_UNITS=umt_codecfg``         Passed merge_sizes (seed 1): 11 jobs,
 with ``GATE_UNIT_NETLISTS`` set to that netlist               5 of 5 sent DCIs found. Build 312 s,
                                                               run 2 s.
-The same with the platform's sequential file                 Failed merge_sizes at cycle 31,088 on
+The same with the platform's sequential file                  Failed merge_sizes at cycle 31,088 on
 in place of the project's models                              ``info_count_is_k``. Build 351 s, run
                                                               34 s.
 ``make gate-test BUILD=small``                                Passed merge_sizes (seed 1), as above.
