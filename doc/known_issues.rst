@@ -15,15 +15,17 @@ Features not yet built
    * - Item
      - Reason
    * - Layout
-     - ``make pnr BUILD=small`` has not finished a unit, so no unit has routed figures and
-       ``make pnr`` fails. umt_screen and umt_codecfg were placed, had their clock trees
-       built and their hold repaired, met setup and hold after global route with the
-       global-route parasitics, and were stopped in detailed route, umt_screen in its
-       second iteration with 2,265 violations. The other entries of the unit list were
-       not started for lack of machine time. The SCL core's glue (59,554 cells with its
-       units black-boxed) is over the run limit of about 45,000 cells and has no size
-       parameter, and the PE array's glue has 22,128 pins. The layout chapter gives the
-       state of each entry.
+     - ``make pnr BUILD=small`` has finished two units of its list, umt_screen and
+       umt_out, both routed with no DRC violation and no negative slack at either corner
+       (layout chapter, section Results), so ``make pnr`` over the whole list still
+       fails. umt_engine_verdict failed its first run in the clock tree step, where hold
+       repair reached its limit of 12,000 buffers with -171.9 ps of hold slack left on
+       the paths from the ports of the cut-out umt_screen. umt_scl_ctrl failed its first
+       run in pin placement (3,118 pins on a die edge for 1,624) and was started again
+       with a utilization of 10%. The other entries were not started for lack of
+       machine time. The SCL core's glue (59,554 cells with its units black-boxed) is
+       over the run limit of about 45,000 cells and has no size parameter, and the PE
+       array's glue has 22,128 pins.
 
 Targets not met or not measured in full
 ---------------------------------------
@@ -35,22 +37,18 @@ Targets not met or not measured in full
    * - Target
      - Status
    * - Setup at 1.74 ns with 150 ps to spare, before placement
-     - Missed. ``make synth BUILD=large`` has four failing endpoints, the paths from
-       ``slot_tick_q`` to the ``abort_i`` input of each engine at -99.1 ps (total
-       negative slack -396.3 ps), and nine more paths under 150 ps: the read stage of
-       the step from the umt_scl_ctrl node stage into the operand registers of the eight
-       path slices at +141.1 ps, and umt_sched's closing state into the umt_out DTX count
-       at +144.1 ps. ``make synth BUILD=small`` has no failing endpoint, and one path
-       under 150 ps, the same abort path at +117.6 ps. The abort path ends at the setup
-       check of the engine's timing model, whose abort input drives the job registers of
-       every stage through one net that is not buffered before placement. An earlier run
-       of ``make synth BUILD=large``, before the partial-sum, sorter and register-table
-       splits, gave +51.4 ps on the abort path and +116.5 ps from the umt_scl_ctrl node
-       register into umt_psum, which the umt_psum split has since raised to +264.5 ps.
-       No RTL change was made for the remaining paths in this revision. The abort needs
-       a register per engine stage fed from the tick port, or a check after placement
-       with the net buffered, and the read stage a copy of the node stage per group of
-       path slices.
+     - Missed on one path of the large build. ``make synth BUILD=large`` has no failing
+       endpoint, and its worst path, at +144.0 ps, runs from umt_sched's context state
+       through the current-slot output, the slot compare of the engines' records and
+       the record arbiter of umt_out into its SLOT_END DTX count. ``make synth
+       BUILD=small`` has every register path above 150 ps (worst +249.5 ps), and this
+       path at +371.6 ps. One change was tried on it: umt_sched_close now drives its
+       record output from a register, which removed the record queue's read
+       multiplexer but left the path at +144.0 ps (from +144.1 ps), because the path
+       starts at the context state and not in the queue. The next step is a registered
+       current slot in umt_sched, computed one cycle ahead. The abort and read-stage
+       paths that failed or fell short before are fixed (synthesis chapter, section
+       Timing fixes).
    * - Unit port paths synthesized alone
      - ``make synth-unit UNIT=umt_scl_pe_chan BUILD=small`` has +102 ps from
        ``n_log2_i`` to ``read_b_o``, and ``make synth-unit UNIT=umt_regs_tables

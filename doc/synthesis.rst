@@ -141,24 +141,24 @@ Both builds were synthesized and timed with the parts flow on the RTL of this re
 ============================  ==========================  ==========================
 Figure                        ``make synth BUILD=small``  ``make synth BUILD=large``
 ============================  ==========================  ==========================
-Cells                         1,012,265                   4,656,864
-Area                          158,985 um2                 607,981 um2
-Flops                         117,417                     464,796
+Cells                         1,014,642                   4,683,559
+Area                          158,993 um2                 612,619 um2
+Flops                         117,213                     464,854
 RAM macros                    20                          40
-Worst setup slack             +117.6 ps                   -99.1 ps
-Total negative slack          0 ps                        -396.3 ps
-Failing endpoints             0                           4
-Register paths under 150 ps   1                           13
+Worst setup slack             +249.5 ps                   +144.0 ps
+Total negative slack          0 ps                        0 ps
+Failing endpoints             0                           0
+Register paths under 150 ps   0                           1
 Worst input port path         +641.3 ps                   +598.2 ps
 Worst output port path        +663.6 ps                   +663.6 ps
-Wall time, SYNTH_JOBS 3       33 min 41 s                 50 min 56 s
+Wall time, SYNTH_JOBS 3       53 min 1 s                  55 min 19 s
 Peak memory, largest process  3.2 GB                      4.0 GB
 ============================  ==========================  ==========================
 
-The small run shared the machine with another synthesis run, two layout runs and CI, and
-the large run with CI, the mutant table and the gate-level checks, so both wall times are
-upper bounds. The peak memory is that of the largest single process. Up to three part
-runs and their timing run at once.
+Both runs shared the eight-core machine with each other, a layout run, the coverage run
+of the large build and the gate-level checks, so the wall times are upper bounds. The peak
+memory is that of the largest single process. Up to three part runs and their timing run
+at once.
 
 Parts
 ~~~~~
@@ -168,12 +168,12 @@ Cells are those of one instance without its sub-parts.
 ===============  =======================  =======================  ==================  ==================
 Part             Small: instances, cells  Large: instances, cells  Worst slack, small  Worst slack, large
 ===============  =======================  =======================  ==================  ==================
-umt_scl_pe_path  8, 41,977                32, 57,221               +791.0 ps           +769.3 ps
-umt_scl_pe       1, 103,142               4, 176,494               +791.0 ps           +654.5 ps
+umt_scl_pe_path  8, 42,208                32, 58,112               +791.5 ps           +824.2 ps
+umt_scl_pe       1, 103,125               4, 176,075               +791.5 ps           +824.2 ps
 umt_psum_path    8, 6,583                 32, 6,787                +1,283.4 ps         +1,379.5 ps
 umt_psum         1, 78,659                4, 78,659                +831.6 ps           +840.3 ps
-umt_engine       1, 324,934               4, 332,208               +287.6 ps           +141.1 ps
-umt_top          1, 117,050               1, 259,164               +117.6 ps           -99.1 ps
+umt_engine       1, 326,735               4, 332,493               +275.6 ps           +297.4 ps
+umt_top          1, 115,795               1, 257,883               +249.5 ps           +144.0 ps
 ===============  =======================  =======================  ==================  ==================
 
 Units
@@ -185,60 +185,112 @@ Cells, area and flops of engine 0, and the cells of all engines of the large bui
 Unit             Small    Small area  Small   Small   Large    Large area  Large   Large cells,
                  cells    (um2)       flops   macros  cells    (um2)       flops   all engines
 ===============  =======  ==========  ======  ======  =======  ==========  ======  ============
-scl pe           438,958  56,318      52,785  0       634,262  77,018      60,464  2,537,048
-scl ctrl         6,630    591         31      0       6,657    596         30      26,628
-scl nodes        53,127   6,745       4,302   0       57,985   7,284       4,339   231,940
-scl pm_sort      68,046   9,212       7,910   0       68,091   9,218       7,910   272,364
-scl psum         131,323  13,586      5,664   0       132,955  13,748      5,920   531,820
-scl core, other  45,174   5,396       4,042   0       47,327   5,546       4,042   189,308
-crc              39,218   5,108       4,653   0       39,416   5,116       4,653   157,664
-screen           10,649   1,410       1,383   0       10,856   1,426       1,383   43,424
-ratercv          51,038   7,169       8,234   0       50,568   7,103       8,234   202,272
-codecfg          27,433   3,509       3,365   0       27,689   3,520       3,365   110,756
-engine, other    23,619   3,837       6,360   0       23,619   3,837       6,360   94,476
-sched            45,668   9,765       8,069   12      100,094  22,733      15,195  100,094
-regs             41,750   5,514       5,995   0       127,052  16,519      17,971  127,052
+scl pe           440,789  56,361      52,881  0       640,971  78,223      60,552  2,563,884
+scl ctrl         6,756    601         31      0       6,748    595         30      26,992
+scl nodes        53,052   6,742       4,302   0       59,456   7,368       4,339   237,824
+scl pm_sort      68,046   9,212       7,910   0       68,267   9,224       7,910   273,068
+scl psum         131,323  13,585      5,664   0       132,955  13,748      5,920   531,820
+scl core, other  46,568   5,514       4,043   0       45,358   5,417       4,043   181,432
+crc              39,218   5,108       4,653   0       39,416   5,115       4,653   157,664
+screen           10,570   1,397       1,383   0       10,719   1,418       1,383   42,876
+ratercv          50,778   7,181       8,234   0       50,801   7,116       8,234   203,204
+codecfg          28,106   3,553       3,365   0       28,087   3,554       3,365   112,348
+engine, other    23,641   3,838       6,361   0       23,641   3,838       6,361   94,564
+sched            44,413   9,556       7,767   12      98,796   22,525      14,893  98,796
+regs             41,750   5,513       5,995   0       127,069  16,518      17,971  127,069
 llr_in           14,312   28,766      2,132   8       14,927   28,862      2,334   14,927
-out              15,302   2,057       2,491   0       17,073   2,220       2,495   17,073
+out              15,302   2,056       2,491   0       17,073   2,220       2,495   17,073
 ===============  =======  ==========  ======  ======  =======  ==========  ======  ============
 
 The largest kept module is the SCL core's own logic outside its units (umt_scl_core,
-45,176 cells small and 47,329 large). Every other kept module has less than 40,000 cells
-in both builds: the largest are umt_crc, umt_ratercv_ybuf, umt_scl_pe_lanes (34,238
-large), umt_sched_merge (34,282 large) and umt_scl_pe_chan (26,397 small).
+46,568 cells small and 45,358 large, the row "scl core, other"). An earlier run of both
+builds gave every other kept module less than 40,000 cells: the largest were umt_crc,
+umt_ratercv_ybuf, umt_scl_pe_lanes (34,238 large), umt_sched_merge (34,282 large) and
+umt_scl_pe_chan (26,397 small). The per-module counts of these runs were not read.
 
 Worst paths
 ~~~~~~~~~~~
 
-=====  =========  =====  ======================================================================
-Build  Slack      Depth  Path
-=====  =========  =====  ======================================================================
-small  +117.6 ps  2      ``slot_tick_q`` to the engine's ``abort_i`` (model)
-small  +249.5 ps  27     umt_out ring size to the write FIFO ready
-small  +287.6 ps  31     SCL core selection valid to the umt_psum slices
-small  +327.9 ps  23     umt_scl_ctrl node stage to the PE operand registers
-large  -99.1 ps   2      ``slot_tick_q`` to the engine's ``abort_i`` (model), four endpoints
-large  +141.1 ps  14     umt_scl_ctrl node stage to the PE operand registers of all eight paths
-large  +144.1 ps  34     umt_sched closing state to the umt_out DTX count
-large  +224.1 ps  27     umt_out issue index to the write FIFO ready
-large  +264.5 ps  31     SCL core selection valid to the umt_psum slices
-=====  =========  =====  ======================================================================
+The ten worst register paths of each build, one for each pair of start and end unit,
+as ``syn/synth_summary.py`` lists them. Slacks are at the slow corner at 1.74 ns.
 
-The path from ``slot_tick_q`` ends at the setup check of the engine's timing model, so
-its depth counts the cells outside the engine. Before placement the engine's abort input
-drives the job registers of every stage through one unbuffered net, whose load the model
-takes into its setup time. It fails in the large build and has less than 150 ps in the
-small one (known issues). The read stage of the step loads the operand registers of all
-eight path slices from the node stage of umt_scl_ctrl, which in the large build has 64
-lanes per path.
+=====  =========  =====  ==========================================================================
+Build  Slack      Depth  Path
+=====  =========  =====  ==========================================================================
+small  +249.5 ps  27     umt_out ring size to the write FIFO ready
+small  +275.6 ps  29     umt_nodes pattern keys to the pattern penalty
+small  +371.6 ps  27     umt_sched context state to the umt_out DTX count
+small  +377.4 ps  29     SCL core selection landing (``sel_done``) to the umt_psum slices
+small  +390.1 ps  28     umt_regs_axil read address to the read data
+small  +408.9 ps  26     engine abort register to the umt_nodes pair sums
+small  +458.1 ps  19     engine abort register to the PE operand registers
+small  +464.5 ps  21     ``slot_tick_q`` to the bank RAM enables of umt_llr_in
+small  +464.9 ps  25     ``slot_tick_q`` to the first error slot of umt_regs_status
+small  +475.4 ps  20     umt_scl_ctrl node register to the read stage copies of the path slices
+large  +144.0 ps  34     umt_sched context state to the umt_out DTX count
+large  +168.8 ps  33     umt_regs_axil read address to the read data
+large  +224.1 ps  27     umt_out issue index to the write FIFO ready
+large  +297.4 ps  29     umt_nodes pattern keys to the pattern penalty
+large  +343.9 ps  25     umt_sched context state to the engine's ``rec_ready_i`` (model)
+large  +355.3 ps  28     engine abort register to the umt_nodes pair sums
+large  +358.2 ps  29     SCL core selection landing (``sel_done``) to the umt_psum slices
+large  +370.1 ps  22     umt_scl_ctrl node stage to the PE operand registers
+large  +398.8 ps  25     ``slot_tick_q`` to the first error slot of umt_regs_status
+large  +435.7 ps  26     ``slot_tick_q`` to the carry count of umt_llr_in
+=====  =========  =====  ==========================================================================
+
+The one path under 150 ps is the large build's path from the scheduler's context state
+into the SLOT_END counters of umt_out (known issues). It runs from ``ctx_state_q``
+through the current-slot output of umt_sched, the slot compare of the four engines'
+records, the record arbiter and the record type of the merged record into the
+enable of ``dtx_count_q``.
+
+The worst port paths are +641.3 ps (small) and +598.2 ps (large) from ``m_axi_wready_i``
+into umt_out, and +663.6 ps in both builds from the write FIFO's read pointer to
+``m_axi_wlast_o``.
 
 ===================  ===================  ===================
 Named group          Small                Large
 ===================  ===================  ===================
-scl_read_stage       +327.9 ps, depth 23  +141.1 ps, depth 14
-scl_calc_stage       +791.0 ps, depth 19  +782.9 ps, depth 18
-slot_tick_to_tables  +911.4 ps, depth 15  +797.1 ps, depth 16
+scl_read_stage       +458.1 ps, depth 19  +370.1 ps, depth 22
+scl_calc_stage       +791.5 ps, depth 18  +824.2 ps, depth 18
+slot_tick_to_tables  +911.4 ps, depth 15  +839.3 ps, depth 18
 ===================  ===================  ===================
+
+The read stage is the step from umt_scl_ctrl's node stage into the PE operand
+registers of every path slice, the calc stage the step from the operand registers
+through the f and g lanes into the stage memories, and slot_tick_to_tables the path
+from ``slot_tick_i``'s port register to the table write enables of umt_regs.
+
+Timing fixes
+~~~~~~~~~~~~
+
+Three changes of this release raised the paths that had less than 150 ps. Each leaves
+every port of the block the same in every cycle.
+
+=============================  ===============================  ===================  ===================
+Change                         Path                             Before               After
+=============================  ===============================  ===================  ===================
+Each engine registers the      tick to the engine's stages      -99.1 ps large,      +115.4 ps small,
+slot tick itself, and the      (the top's ``slot_tick_q`` into  +117.6 ps small      +126.1 ps large
+decode stage's data load       the engine model before)
+leaves out the abort
+The path slices register       read stage of the SCL core       +141.1 ps large      +362.8 ps large
+their own read stage, chunk
+and root flag
+The SCL core registers a       engine abort register through    +115.4 ps small,     +377.4 ps small,
+landing selection with the     ``sel_done`` into the umt_psum   +126.1 ps large      +358.2 ps large
+next cycle's abort             copy selects
+The scheduler's record queue   umt_sched into the umt_out DTX   +144.1 ps large      +144.0 ps large
+keeps its oldest record in a   count
+register
+=============================  ===============================  ===================  ===================
+
+The figures after the first two changes come from a run of both builds on the revision
+before the third, whose worst path in both builds then ran from the engine's new abort
+register through ``sel_done`` into the partial sums. The record queue change did not
+move the DTX path, because that path starts at the scheduler's context state and not at
+the record queue.
 
 The flow was first proven on umt_engine_verdict with umt_crc as a part, by
 ``make synth-unit UNIT=umt_engine_verdict UNIT_PARTS=umt_crc BUILD=small``:

@@ -104,14 +104,17 @@ against py3gpp's encoder and Gold sequence where they apply.
 | Decode time in that full slot, small | 1,248 cycles worst (AL4 1,219, AL8 and AL16 1,248) | 1,700 | `make test BUILD=small TEST=slot_throughput` |
 | False DCIs in noise-only decodes against 16 RNTIs, large | 0 in 20,028 (Gaussian at eight levels, all-zero, random-sign saturated, all +127, all -127), 865 s wall time in 3 shards | at most 2, none from all-zero or saturated input | `make test BUILD=large TEST=noise_only SHARDS=3` |
 | BLER at 1%, AL2, AL4, AL8, 2,000 frames per point, QPSK over AWGN | 1% points at -0.92, -2.97 and -4.29 dB against the reference's -0.88, -3.02 and -4.28 dB (within 0.05 dB), every record matching the model, 1,284 s wall time in 5 shards | within 0.25 dB of the reference | `make test BUILD=large TEST=bler_awgn SHARDS=5` |
-| Whole block, small, slow corner, 1.74 ns, before placement | 1,012,265 cells, 158,985 um2, 117,417 flops, 20 RAM macros; worst setup slack +117.6 ps, no failing endpoint, one path under 150 ps (known issues); 33 min 41 s, 3.2 GB largest process | met, 150 ps margin missed on one path | `make synth BUILD=small` |
-| Whole block, large, same | 4,656,864 cells, 607,981 um2, 464,796 flops, 40 RAM macros; worst setup slack -99.1 ps on the tick-to-abort path into the four engines (4 failing endpoints), 13 paths under 150 ps (known issues); 50 min 56 s, 4.0 GB largest process | missed | `make synth BUILD=large` |
+| Whole block, small, slow corner, 1.74 ns, before placement | 1,014,642 cells, 158,993 um2, 117,213 flops, 20 RAM macros; worst setup slack +249.5 ps, no failing endpoint, no register path under 150 ps; 53 min 1 s, 3.2 GB largest process | met with 150 ps to spare | `make synth BUILD=small` |
+| Whole block, large, same | 4,683,559 cells, 612,619 um2, 464,854 flops, 40 RAM macros; worst setup slack +144.0 ps (umt_sched context state to the umt_out DTX count), no failing endpoint, one path under 150 ps (known issues); 55 min 19 s, 4.0 GB largest process | met, 150 ps margin missed on one path | `make synth BUILD=large` |
 | umt_nodes per engine, small | 53,127 cells | 80,000 cells | `make synth BUILD=small` |
-| Gate-level reset from X, whole small netlist | every control output known in reset and for 200 cycles after it, 420 s | known | `make gate-reset BUILD=small` |
+| Layout, umt_screen, small | 14,645 cells, routed, 0 DRC violations, WC setup +549.4 ps, BC hold +23.3 ps, 53 min, 4.4 GB | routed, no violation, no negative slack | `make pnr BUILD=small UNIT=umt_screen` |
+| Layout, umt_out, small | 17,353 cells, routed, 0 DRC violations, WC setup +103.2 ps, BC hold +21.6 ps, 63 min, 5.5 GB | routed, no violation, no negative slack | `make pnr BUILD=small UNIT=umt_out` |
+| Layout, whole unit list, small | two units routed; umt_engine_verdict failed in hold repair and the other entries have not run (known issues) | every unit passes | `make pnr BUILD=small` |
+| Mutant table, 38 rows, one run | 35 killed, m42 proved equivalent, m01 and m32 survived (waived as equivalent); 1 h 44 min with three jobs | all killed but at most two waived | `make mutants MUTANT_JOBS=3` |
 | Gate-level lockstep, umt_codecfg netlist of `make synth-unit` against its RTL, small | 17,662 jobs done and 2,338 aborted, every output equal in all 1,276,611 cycles | equal | `make gate-lockstep UNIT=umt_codecfg BUILD=small` |
 | merge_sizes with that netlist and the rest in RTL | passed, 5 of 5 sent DCIs found | pass | `make gate-test BUILD=small GATE_UNITS=umt_codecfg` with `GATE_UNIT_NETLISTS` set to that netlist |
 | Gate-level reset from X, whole small netlist | every control output known in reset and for 200 cycles after it, 420 s, on the previous netlist (1,012,265 cells); on the current one the Icarus compile was stopped at 6.7 GB for lack of machine memory and then above 9 GB (known issues) | known | `make gate-reset BUILD=small` |
-| Gate-level test, whole small netlist (1,014,475 cells) | merge_sizes passed, 932 s and 4.6 GB with the part libraries built, 2,550 s more to build them (layout chapter) | pass | `make gate-test BUILD=small` |
+| Gate-level test, whole small netlist (1,014,475 cells, the revision before the last SCL core timing change) | merge_sizes passed, 932 s and 4.6 GB with the part libraries built, 2,550 s more to build them (layout chapter) | pass | `make gate-test BUILD=small` |
 | Formal, whole | every task passed: sorter proved at list 2 and 4, five scheduler properties proved, the rest bounded (formal chapter), 1,386 s with two jobs | pass | `make formal FORMAL_JOBS=2` |
 | Formal, CI subset | passed in 139 s within CI | pass | `make formal-ci` |
 | Decode time alone and in the throughput slot, N = 512, A = 140, AL4 to AL16, large | 1,228 cycles worst alone and over the 192 decodes of the full slot | 1,400 | `make test BUILD=large TEST=decode_time` |
@@ -119,13 +122,14 @@ against py3gpp's encoder and Gold sequence where they apply.
 | Simulation speed, large | 361,494 cycles (isolated cases and the full slot) in 133.2 s of CPU time (2,710 cycles per CPU second), beside nine other large simulations | | `make test BUILD=large TEST=decode_time` |
 | Simulation speed, small | 360,920 cycles (isolated cases and the full slot) in 20.1 s of CPU time (17,950 cycles per CPU second) at a load of about 8. The verification chapter (section Simulation speed) gives the profile and the options tried | | `make test BUILD=small TEST=decode_time` |
 | CI on eight cores, clean clone, empty HOME | passed, 91 tests, 3,330 s (56 minutes) beside a large synthesis, the mutant table, `make formal` and gate-level runs; two cores not measured on this revision (known issues) | 90 minutes on two cores | `.ci/run` |
-| Coverage, small build, CI suite and nine unit testbenches (the CI step) | lines 98.1% (3,553 of 3,623), branches 97.2% (1,361 of 1,400) of `rtl/`, 116 of 116 test plan cover points (8 unreachable bins listed with reasons), 49 runs passed. Large build not measured | 90%, 90%, all | `make coverage BUILD=small` |
+| Coverage, small build, CI suite and nine unit testbenches (the CI step) | @@COVSMALL@@ | 90%, 90%, all | `make coverage BUILD=small` |
+| Coverage, large build, CI suite and nine unit testbenches, once outside CI | lines 97.2% (3,525 of 3,628), branches 95.4% (1,338 of 1,402), 112 of 116 test plan cover points; bler_awgn_short did not run (frames not built) and four points are hit only by tests of the small suite, so the target failed; measured before the last timing changes (known issues) | 90%, 90%, all | `make coverage BUILD=large` |
 | Elaboration, large | 571,732 cells, 59,944 flop cells, 40 RAM macros, no latch, loop, undriven or multiply driven net | clean | `make elab BUILD=large` |
 | Elaboration, small | 137,276 cells, 14,986 flop cells, 20 RAM macros, no latch, loop, undriven or multiply driven net | clean | `make elab BUILD=small` |
 
-Not measured yet: a routed layout of any unit, coverage of the large build, and CI on
-two cores for this revision. The known-issues
-list gives the status of each.
+Not measured yet: the layout of every unit but two, `make gate-reset` on the present
+netlist, coverage of the large build on this revision, and CI on two cores for this
+revision. The known-issues list gives the status of each.
 
 ## Status
 
@@ -138,7 +142,8 @@ raised (interface specification, section Overlapping cells). No test is known to
 The big units are divided into submodules along their structure (per-path slices of the
 PE array and the partial sums, the sorter's stages and merges, one module per register
 table), and synthesis maps each distinct part once. `doc/known_issues.rst` lists what is
-missed or not measured (the failing abort path into the engines of the large build, layout,
-coverage of the large build, the undecided proofs) and the weaknesses found by reading.
+missed or not measured (one path of the large build at +144.0 ps against the 150 ps
+margin, the layout of most units, coverage of the large build, the undecided proofs) and
+the weaknesses found by reading.
 `doc/design_review.rst` maps each design-review finding to the test or run that covers
 it.
