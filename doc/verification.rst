@@ -2038,15 +2038,16 @@ Results
 
 The figures below are those of the test_small step of the final clean-clone run of
 ``.ci/run`` on this revision (``make coverage BUILD=small``, four lanes of two jobs on
-eight cores shared with synthesis and mutant runs), which passed. It ran the tests of
+eight cores shared with a synthesis run of each build, a layout run and gate-level
+checks). It ran the tests of
 the small CI suite and the nine unit testbenches of ``dv/unit/units.txt``, and all 49
 passed and left their coverage files.
 
 ========================================== ========================= ==========
 Figure                                     Small build               Target
 ========================================== ========================= ==========
-lines of ``rtl/``                          3,553 of 3,623 (98.1%)    90%
-branches of ``rtl/``                       1,361 of 1,400 (97.2%)    90%
+lines of ``rtl/``                          3,600 of 3,670 (98.1%)    90%
+branches of ``rtl/``                       1,381 of 1,420 (97.3%)    90%
 test plan cover points                     116 of 116 hit            all
 unreachable test plan cover points         8, none hit               none hit
 design cover points (``UMT_COVER``)        22 of 25 hit
