@@ -1558,8 +1558,8 @@ Run                      Rows   Wall time   Result
 ======================== ====== =========== ===================================================
 ``make mutants``         38     1 h 44 min  35 killed, m42 survived and is proved equivalent,
                                             m01 and m32 survived (waived), passed
-``MUTANT_SET=ci``        7      5 min       7 killed, passed (CI run, section Continuous
-                                            integration)
+``MUTANT_SET=ci``        7      23 min      7 killed, passed (the mutant step of the final
+                                            CI run, sharing its lane)
 ======================== ====== =========== ===================================================
 
 No row was gone, timed out, crashed or failed to build. The eight top-level rows that had
