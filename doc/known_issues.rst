@@ -184,17 +184,16 @@ Weaknesses
        and umt_codecfg from ``make synth-unit`` also passed merge_sizes together (layout
        chapter, section Gate-level checks).
    * - Reach of the gate-level checks
-     - ``make gate-test BUILD=small`` (merge_sizes, seed 1) passed on the whole
-       netlist of ``make synth BUILD=small`` (1,014,475 cells). It took 932 s and 4.6 GB
-       with its libraries built, and the libraries 2,550 s more. ``make gate-reset
-       BUILD=small`` passed on the previous netlist (1,012,265 cells). On this one it
-       was stopped twice in the Icarus compile, once at 6.7 GB when the machine had no
-       free memory left and once above the 9 GB limit of a build, so it has no result. Only merge_sizes has run on the netlist. Tests that
-       judge decode times or verdict timing cannot run there, because those probes read
-       zero in the gate build. The SCL core testbench (``GATE_BENCH=scl_core``) has run
-       only on an earlier netlist of the SCL core, where it passed. The parts run as
-       separate Verilator models joined through their wrappers (layout chapter,
-       section Gate-level checks).
+     - ``make gate-test BUILD=small`` (merge_sizes, seed 1) passed on the whole netlist of
+       ``make synth BUILD=small`` of the revision before the last SCL core timing change
+       (1,014,475 cells), and was not repeated on this revision's netlist, whose
+       libraries take about an hour to build. ``make gate-reset BUILD=small`` passed on
+       this revision's netlist (1,014,642 cells) and needs about 10 GB. Only merge_sizes
+       has run on a netlist. Tests that judge decode times or verdict timing cannot run
+       there, because those probes read zero in the gate build. The SCL core testbench
+       (``GATE_BENCH=scl_core``) has run only on an earlier netlist of the SCL core, where
+       it passed. The parts run as separate Verilator models joined through their
+       wrappers (layout chapter, section Gate-level checks).
    * - Hold at unit ports
      - Every registered input of a unit laid out alone needs hold buffers behind the
        clock tree, because the block's minimum input delay is 50 ps (umt_screen: 2,872

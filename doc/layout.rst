@@ -346,21 +346,14 @@ RTL copy of that run had those two lines written out in equivalent form. Two run
 matched in every cycle: 300 jobs (266 done, 34 aborted, 18,703 cycles, 8 minutes) and
 2,000 jobs with seed 2 (1,760 done, 240 aborted, 126,328 cycles, 75 minutes).
 
-``make gate-reset BUILD=small`` passed on the whole netlist of this revision's
-``make synth BUILD=small`` (1,012,265 cells). Icarus compiled it in about 3 minutes and
-the whole check took 420 s: all ten control outputs were unknown before reset, known
-in reset, and known for 200 cycles after it.
-
-``make gate-test BUILD=small`` on the same netlist has not run. Verilator was still in its
-front end after 20 minutes, at 8 GB of memory and with no C++ written yet, when the run
-was stopped for lack of time. Neither it nor the fallback on the engine's netlist has a
-result (known issues).
-
 Measured runs
 ~~~~~~~~~~~~~
 
-The figures below are for the netlist of this revision's ``make synth BUILD=small``
-(1,014,475 cells), run with ``JOBS=2`` beside other builds.
+The gate-level test ran on the netlist of ``make synth BUILD=small`` (1,014,475 cells)
+of the revision before the last timing change of the SCL core, which registers the
+landing of a selection (synthesis chapter, section Timing fixes). The reset check ran on
+the netlist of this revision (1,014,642 cells). Both ran beside other builds, the test
+with ``JOBS=2``.
 
 =============================== ================================== ========== =============
 Command                         Result                             Wall time  Peak memory
@@ -369,17 +362,16 @@ Command                         Result                             Wall time  Pe
                                 slots, 5 DCI and 6 DTX records and
                                 11 jobs as the model predicts, 5
                                 of 5 sent DCIs found
-``make gate-reset BUILD=small`` stopped twice while Icarus         151 s      9.2 GB
-                                compiled the netlist
+``make gate-reset BUILD=small`` passed: all ten control outputs    423 s      10.3 GB
+                                unknown before reset, known in
+                                reset and for 200 cycles after it
 =============================== ================================== ========== =============
 
-``make gate-reset BUILD=small`` did not finish on this netlist. The first run was
-stopped after 504 s, with Icarus at 6.7 GB and still compiling, because the machine had
-no free memory left for the other runs on it. The second was stopped after 151 s, when
-Icarus passed the 9 GB limit of a build on the shared machine, still compiling. The
-check passed on the netlist of the previous ``make synth BUILD=small`` (1,012,265
-cells) in 420 s: all ten control outputs were unknown before reset, known in reset, and
-known for 200 cycles after it. Its Icarus compile took about 3 minutes.
+Two earlier runs of ``make gate-reset`` on the netlist of the gate-level test were
+stopped while Icarus compiled, once after 504 s at 6.7 GB because the machine had no
+free memory left for its other runs, and once after 151 s above 9 GB. The check needs
+about 10 GB, which it had once the other runs had ended. The gate-level test was not
+repeated on this revision's netlist, because its libraries take about an hour to build.
 
 The 932 s of ``make gate-test`` are the testbench build (710 s, of which 331 s in
 Verilator) and the run (222 s for about 39,000 cycles, 176 cycles a second), with every

@@ -113,7 +113,7 @@ against py3gpp's encoder and Gold sequence where they apply.
 | Mutant table, 38 rows, one run | 35 killed, m42 proved equivalent, m01 and m32 survived (waived as equivalent); 1 h 44 min with three jobs | all killed but at most two waived | `make mutants MUTANT_JOBS=3` |
 | Gate-level lockstep, umt_codecfg netlist of `make synth-unit` against its RTL, small | 17,662 jobs done and 2,338 aborted, every output equal in all 1,276,611 cycles | equal | `make gate-lockstep UNIT=umt_codecfg BUILD=small` |
 | merge_sizes with that netlist and the rest in RTL | passed, 5 of 5 sent DCIs found | pass | `make gate-test BUILD=small GATE_UNITS=umt_codecfg` with `GATE_UNIT_NETLISTS` set to that netlist |
-| Gate-level reset from X, whole small netlist | every control output known in reset and for 200 cycles after it, 420 s, on the previous netlist (1,012,265 cells); on the current one the Icarus compile was stopped at 6.7 GB for lack of machine memory and then above 9 GB (known issues) | known | `make gate-reset BUILD=small` |
+| Gate-level reset from X, whole small netlist (1,014,642 cells) | every control output known in reset and for 200 cycles after it, 423 s, 10.3 GB | known | `make gate-reset BUILD=small` |
 | Gate-level test, whole small netlist (1,014,475 cells, the revision before the last SCL core timing change) | merge_sizes passed, 932 s and 4.6 GB with the part libraries built, 2,550 s more to build them (layout chapter) | pass | `make gate-test BUILD=small` |
 | Formal, whole | every task passed: sorter proved at list 2 and 4, five scheduler properties proved, the rest bounded (formal chapter), 1,386 s with two jobs | pass | `make formal FORMAL_JOBS=2` |
 | Formal, CI subset | passed in 139 s within CI | pass | `make formal-ci` |
@@ -127,9 +127,9 @@ against py3gpp's encoder and Gold sequence where they apply.
 | Elaboration, large | 571,732 cells, 59,944 flop cells, 40 RAM macros, no latch, loop, undriven or multiply driven net | clean | `make elab BUILD=large` |
 | Elaboration, small | 137,276 cells, 14,986 flop cells, 20 RAM macros, no latch, loop, undriven or multiply driven net | clean | `make elab BUILD=small` |
 
-Not measured yet: the layout of every unit but two, `make gate-reset` on the present
-netlist, coverage of the large build on this revision, and CI on two cores for this
-revision. The known-issues list gives the status of each.
+Not measured yet: the layout of every unit but two, the gate-level test on this
+revision's netlist, coverage of the large build on this revision, and CI on two cores for
+this revision. The known-issues list gives the status of each.
 
 ## Status
 
