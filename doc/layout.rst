@@ -167,7 +167,14 @@ include the hold buffers that the unit ports need (weaknesses in the known issue
 ================== ============================================================================
 Run                State
 ================== ============================================================================
-umt_engine_verdict Started after umt_out, see the known issues for its state at the release.
+umt_engine_verdict Failed in the clock tree step on this revision (21 minutes). Hold repair
+                   reached its limit of 12,000 buffers with -171.9 ps of hold slack left,
+                   on the paths from the ports of the cut-out umt_screen
+                   (``u_screen__rnti_value_i``) into its registers. Not run again.
+umt_scl_ctrl       The first run failed in pin placement, because its 3,118 pins need a die
+                   edge of about 300 um and the default utilization gave 162 um. The list
+                   now gives it a utilization of 10%, and the second run was still in
+                   detailed route when this revision was closed.
 umt_codecfg        An earlier run on an earlier tree was placed, had its clock tree built and
                    met setup and hold after global route, and was stopped in detailed route
                    for lack of time. Not run on this revision.
