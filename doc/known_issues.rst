@@ -21,9 +21,11 @@ Features not yet built
        fails. umt_engine_verdict failed its first run in the clock tree step, where hold
        repair reached its limit of 12,000 buffers with -171.9 ps of hold slack left on
        the paths from the ports of the cut-out umt_screen. umt_scl_ctrl failed its first
-       run in pin placement (3,118 pins on a die edge for 1,624) and was started again
-       with a utilization of 10%. The other entries were not started for lack of
-       machine time. The SCL core's glue (59,554 cells with its units black-boxed) is
+       run in pin placement (3,118 pins on a die edge for 1,624). Its second run, with a
+       utilization of 10%, routed with no DRC violation and met hold, but fails setup at
+       WC by -347.2 ps on paths from ``node_class_i`` to ``next_root_o``, which the run
+       constrains with 600 ps at each port and which have +475.4 ps between registers in
+       the block. The other entries were not started for lack of machine time. The SCL core's glue (59,554 cells with its units black-boxed) is
        over the run limit of about 45,000 cells and has no size parameter, and the PE
        array's glue has 22,128 pins.
 
@@ -77,14 +79,14 @@ Targets not met or not measured in full
        reset_mid_traffic_regs and stream_framing among them), so the target fails on them. The small build is measured on this revision in CI
        (verification chapter, section Coverage).
    * - CI time
-     - Two cores not measured on this revision. A clean clone of this revision with an empty
-       HOME passed ``.ci/run`` on eight cores in 3,330 s (56 minutes, 91 tests), while
-       the machine also ran ``make synth BUILD=large``, the whole mutant table,
-       ``make formal`` and the gate-level checks. The small CI suite now runs on the
-       instrumented testbench and CI runs the formal subset, which adds about 35 minutes
-       of step time to the two lanes of a two-core run. From the step times of an earlier
-       tree the two-core run is estimated at 75 to 85 minutes against the 90 aimed for.
-       The last two-core measurement, 4,064 s, was made before these steps were added.
+     - Two cores not measured on this revision. A clean clone of this revision's RTL and
+       testbench with an empty HOME passed ``.ci/run`` on eight cores in 4,357 s (73
+       minutes, 91 tests), while the machine also ran ``make synth`` of both builds, a
+       layout run and the gate-level checks at a load of 5 to 14. The gate-level make
+       targets and the documents changed after that run, and CI runs neither. The last
+       two-core measurement, 4,064 s, was made before the coverage and formal steps were
+       added. From the step times of an earlier tree the two-core run is estimated at 75
+       to 85 minutes against the 90 aimed for, which has not been checked.
 
 Formal
 ------

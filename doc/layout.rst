@@ -156,11 +156,13 @@ Run                 Cells   Area um2  Util   Macros  Routed  Unrouted  DRC  WC s
 ==================  ======  ========  =====  ======  ======  ========  ===  ========  ======  =======  =======  =======  =======
 umt_screen          14,645  1,735.1   49.1%  0       15,637  0         0    +549.4    0.0     +23.3    0:53:11  4.4      pass
 umt_out             17,353  2,256.7   43.7%  0       17,791  0         0    +103.2    0.0     +21.6    1:02:42  5.5      pass
+umt_scl_ctrl        9,804   836.2     14.2%  0       12,883  0         0    -347.2    -2,067  +23.5    0:38:36  4.6      fail
 ==================  ======  ========  =====  ======  ======  ========  ===  ========  ======  =======  =======  =======  =======
 
-Slacks are in ps. Both units are routed with no unrouted net and no DRC violation, and
-meet setup at the slow corner and hold at the fast corner at 1.74 ns, with the block's
-port delays on every port. The worst setup path of umt_out runs between two of its ports,
+Slacks are in ps. The three units are routed with no unrouted net and no DRC violation
+and meet hold at the fast corner. umt_screen and umt_out also meet setup at the slow
+corner at 1.74 ns, with the block's port delays on every port, and umt_scl_ctrl fails it
+on paths between two of its ports (below). The worst setup path of umt_out runs between two of its ports,
 which a unit run constrains with 600 ps at each end (section Constraints). The cells
 include the hold buffers that the unit ports need (weaknesses in the known issues).
 
@@ -171,13 +173,16 @@ umt_engine_verdict Failed in the clock tree step on this revision (21 minutes). 
                    reached its limit of 12,000 buffers with -171.9 ps of hold slack left,
                    on the paths from the ports of the cut-out umt_screen
                    (``u_screen__rnti_value_i``) into its registers. Not run again.
-umt_scl_ctrl       The first run failed in pin placement, because its 3,118 pins need a die
-                   edge of about 300 um and the default utilization gave 162 um. The list
-                   now gives it a utilization of 10%, and the second run was still in
-                   detailed route when this revision was closed.
-umt_codecfg        An earlier run on an earlier tree was placed, had its clock tree built and
-                   met setup and hold after global route, and was stopped in detailed route
-                   for lack of time. Not run on this revision.
+umt_scl_ctrl       Routed on this revision with 9,804 cells, no unrouted net and no DRC
+                   violation, and hold met at BC (+23.5 ps), but it fails setup at WC with
+                   -347.2 ps (TNS -2,067.4 ps), 38 min 36 s, 4.6 GB. The failing paths run
+                   from one port to another, from ``node_class_i`` through the next-state
+                   logic to ``next_root_o``, which the run constrains with 600 ps at each
+                   end. In the block they run from the engine's decode-stage registers to
+                   the read-stage copies of the path slices, with +475.4 ps in ``make synth
+                   BUILD=small``. The first run had failed in pin placement, because its
+                   3,118 pins need a die edge of about 300 um, so the list gives it a
+                   utilization of 10%.
 every other entry  Not started, for lack of machine time.
 ================== ============================================================================
 

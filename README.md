@@ -109,7 +109,8 @@ against py3gpp's encoder and Gold sequence where they apply.
 | umt_nodes per engine, small | 53,127 cells | 80,000 cells | `make synth BUILD=small` |
 | Layout, umt_screen, small | 14,645 cells, routed, 0 DRC violations, WC setup +549.4 ps, BC hold +23.3 ps, 53 min, 4.4 GB | routed, no violation, no negative slack | `make pnr BUILD=small UNIT=umt_screen` |
 | Layout, umt_out, small | 17,353 cells, routed, 0 DRC violations, WC setup +103.2 ps, BC hold +21.6 ps, 63 min, 5.5 GB | routed, no violation, no negative slack | `make pnr BUILD=small UNIT=umt_out` |
-| Layout, whole unit list, small | two units routed; umt_engine_verdict failed in hold repair and the other entries have not run (known issues) | every unit passes | `make pnr BUILD=small` |
+| Layout, umt_scl_ctrl, small | 9,804 cells, routed, 0 DRC violations, BC hold +23.5 ps, WC setup -347.2 ps on port-to-port paths (known issues); 39 min, 4.6 GB | routed, no violation, no negative slack | `make pnr BUILD=small UNIT=umt_scl_ctrl` |
+| Layout, whole unit list, small | two units pass; umt_scl_ctrl fails setup, umt_engine_verdict failed in hold repair and the other entries have not run (known issues) | every unit passes | `make pnr BUILD=small` |
 | Mutant table, 38 rows, one run | 35 killed, m42 proved equivalent, m01 and m32 survived (waived as equivalent); 1 h 44 min with three jobs | all killed but at most two waived | `make mutants MUTANT_JOBS=3` |
 | Gate-level lockstep, umt_codecfg netlist of `make synth-unit` against its RTL, small | 17,662 jobs done and 2,338 aborted, every output equal in all 1,276,611 cycles | equal | `make gate-lockstep UNIT=umt_codecfg BUILD=small` |
 | merge_sizes with that netlist and the rest in RTL | passed, 5 of 5 sent DCIs found | pass | `make gate-test BUILD=small GATE_UNITS=umt_codecfg` with `GATE_UNIT_NETLISTS` set to that netlist |
@@ -121,11 +122,11 @@ against py3gpp's encoder and Gold sequence where they apply.
 | Decode time alone and in the throughput slot, same, small | 1,248 cycles worst alone and over the 40 decodes of the full slot (AL4 1,219, AL8 and AL16 1,248) | 1,700 | `make test BUILD=small TEST=decode_time` |
 | Simulation speed, large | 361,494 cycles (isolated cases and the full slot) in 133.2 s of CPU time (2,710 cycles per CPU second), beside nine other large simulations | | `make test BUILD=large TEST=decode_time` |
 | Simulation speed, small | 360,920 cycles (isolated cases and the full slot) in 20.1 s of CPU time (17,950 cycles per CPU second) at a load of about 8. The verification chapter (section Simulation speed) gives the profile and the options tried | | `make test BUILD=small TEST=decode_time` |
-| CI on eight cores, clean clone, empty HOME | passed, 91 tests, 3,330 s (56 minutes) beside a large synthesis, the mutant table, `make formal` and gate-level runs; two cores not measured on this revision (known issues) | 90 minutes on two cores | `.ci/run` |
+| CI on eight cores, clean clone, empty HOME | passed, 91 tests, 4,357 s (73 minutes) beside synthesis of both builds, a layout run and gate-level checks; two cores not measured on this revision (known issues) | 90 minutes on two cores | `.ci/run` |
 | Coverage, small build, CI suite and nine unit testbenches (the CI step) | lines 98.1% (3,600 of 3,670), branches 97.3% (1,381 of 1,420) of `rtl/`, 116 of 116 test plan cover points (8 unreachable bins listed with reasons), 49 runs passed | 90%, 90%, all | `make coverage BUILD=small` |
 | Coverage, large build, CI suite and nine unit testbenches, once outside CI | lines 97.2% (3,525 of 3,628), branches 95.4% (1,338 of 1,402), 112 of 116 test plan cover points; bler_awgn_short did not run (frames not built) and four points are hit only by tests of the small suite, so the target failed; measured before the last timing changes (known issues) | 90%, 90%, all | `make coverage BUILD=large` |
-| Elaboration, large | 571,732 cells, 59,944 flop cells, 40 RAM macros, no latch, loop, undriven or multiply driven net | clean | `make elab BUILD=large` |
-| Elaboration, small | 137,276 cells, 14,986 flop cells, 20 RAM macros, no latch, loop, undriven or multiply driven net | clean | `make elab BUILD=small` |
+| Elaboration, large | 572,161 cells, 60,080 flop cells, 40 RAM macros, no latch, loop, undriven or multiply driven net | clean | `make elab BUILD=large` |
+| Elaboration, small | 137,381 cells, 15,020 flop cells, 20 RAM macros, no latch, loop, undriven or multiply driven net | clean | `make elab BUILD=small` |
 
 Not measured yet: the layout of every unit but two, the gate-level test on this
 revision's netlist, coverage of the large build on this revision, and CI on two cores for
