@@ -44,10 +44,11 @@ Targets not met or not measured in full
        through the current-slot output, the slot compare of the engines' records and
        the record arbiter of umt_out into its SLOT_END DTX count. ``make synth
        BUILD=small`` has every register path above 150 ps (worst +249.5 ps), and this
-       path at +371.6 ps. One change was tried on it: umt_sched_close now drives its
-       record output from a register, which removed the record queue's read
-       multiplexer but left the path at +144.0 ps (from +144.1 ps), because the path
-       starts at the context state and not in the queue. The next step is a registered
+       path at +371.6 ps. One change was tried on it: a record queue in umt_sched_close
+       whose output came from a register left the path at +144.0 ps (from +144.1 ps),
+       because the path starts at the context state and not in the record FIFO, and was
+       taken out again. The synthesis figures of this revision come from the runs with
+       that queue, and the common FIFO is back in umt_sched_close. The next step is a registered
        current slot in umt_sched, computed one cycle ahead. The abort and read-stage
        paths that failed or fell short before are fixed (synthesis chapter, section
        Timing fixes).

@@ -26,7 +26,7 @@ umt_sched           450   slot contexts, decode list RAMs, engine reports, error
 umt_sched_enum      283   descriptor and candidate walk, validation
 umt_sched_merge     295   class table, merge index and its layout, decode list updates
 umt_sched_dispatch  186   per-level lists, dispatch and job assembly
-umt_sched_close     272   skip store, SKIP, ABORT and SLOT_END records, record queue
+umt_sched_close     269   skip store, SKIP, ABORT and SLOT_END records, record FIFO
 umt_sched_pkg       53    context, decode word and skip entry types
 =================== ===== ==============================================================
 
@@ -212,10 +212,7 @@ Closing and records
 The oldest context in CLOSE is emitted once every dispatched decode has been
 reported. umt_sched_close then queues the slot's SKIP records, one ABORT record for
 each listed decode without a verdict, and the SLOT_END record, in that order, into a
-two-entry record queue. The queue holds its oldest record in a register that drives
-``rec_o`` directly, because umt_out compares the slot and type of the record on the way
-into its SLOT_END counters and has no time left for a read multiplexer. Ready and valid
-are registered, as in the common FIFO.
+two-entry record FIFO.
 
 SKIP records come from the skip store, a RAM of 4 x NUM_CAND entries written at P1
 in enumeration order and read in the same order. Two slots never hold more than

@@ -136,7 +136,9 @@ of the build again.
 Results
 -------
 
-Both builds were synthesized and timed with the parts flow on the RTL of this revision.
+Both builds were synthesized and timed with the parts flow on the RTL of this revision,
+except that umt_sched_close then held the record queue that was later taken out (section
+Timing fixes).
 
 ============================  ==========================  ==========================
 Figure                        ``make synth BUILD=small``  ``make synth BUILD=large``
@@ -266,7 +268,8 @@ Timing fixes
 ~~~~~~~~~~~~
 
 Three changes of this release raised the paths that had less than 150 ps. Each leaves
-every port of the block the same in every cycle.
+every port of the block the same in every cycle. A fourth, tried on the DTX path and
+since taken out, is in the last row.
 
 =============================  ===============================  ===================  ===================
 Change                         Path                             Before               After
@@ -281,16 +284,18 @@ and root flag
 The SCL core registers a       engine abort register through    +115.4 ps small,     +377.4 ps small,
 landing selection with the     ``sel_done`` into the umt_psum   +126.1 ps large      +358.2 ps large
 next cycle's abort             copy selects
-The scheduler's record queue   umt_sched into the umt_out DTX   +144.1 ps large      +144.0 ps large
-keeps its oldest record in a   count
-register
+Taken out: the scheduler's     umt_sched into the umt_out DTX   +144.1 ps large      +144.0 ps large
+record FIFO replaced by a      count
+queue with a head register
 =============================  ===============================  ===================  ===================
 
 The figures after the first two changes come from a run of both builds on the revision
 before the third, whose worst path in both builds then ran from the engine's new abort
-register through ``sel_done`` into the partial sums. The record queue change did not
-move the DTX path, because that path starts at the scheduler's context state and not at
-the record queue.
+register through ``sel_done`` into the partial sums. The record queue did not move the
+DTX path, because that path starts at the scheduler's context state and not at the
+record FIFO, so umt_sched_close was returned to the common FIFO (umt_fifo). The runs
+above were made with the queue in place. The synthesis of umt_sched_close with the FIFO
+is that of the earlier runs of this release, which gave the DTX path +144.1 ps.
 
 The flow was first proven on umt_engine_verdict with umt_crc as a part, by
 ``make synth-unit UNIT=umt_engine_verdict UNIT_PARTS=umt_crc BUILD=small``:

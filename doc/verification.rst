@@ -1571,9 +1571,8 @@ stream framing checks (table below).
 
 The run used the revision before the last timing changes of this release. Those changes
 registered the slot tick in every engine, gave the path slices their own copies of the
-controller's read stage and moved the scheduler's record queue head into a register.
-They touch umt_top, umt_engine, umt_scl_ctrl, umt_scl_core, the PE array files and
-umt_sched_close, which hold no row, and leave every port of the block the same in every
+controller's read stage and let the SCL core register a landing selection. They touch
+umt_top, umt_engine, umt_scl_ctrl, umt_scl_core and the PE array files, which hold no row, and leave every port of the block the same in every
 cycle. The top-level testbench changes made after the run (every sent DCI required in the
 case tests, the special inputs of the short noise run, message texts) touch none of the
 tests of the table. The rows were not run again on the later revision.
@@ -2124,7 +2123,7 @@ Large build
 ~~~~~~~~~~~
 
 ``make coverage BUILD=large JOBS=2`` ran once, on a clean clone of the revision before
-the last timing changes of the SCL core, the PE array and the scheduler's record queue,
+the last timing changes of the SCL core and the PE array,
 in 2 h 1 min at a load of 10 to 17. The build of the instrumented top-level testbench
 took 1,410 s. The target failed, for the two reasons given under the table.
 

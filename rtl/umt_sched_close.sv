@@ -72,6 +72,7 @@ module umt_sched_close
   logic push;
   logic push_ready;
   rec_t push_data;
+  logic [1:0] fifo_count;
 
   umt_ram_1r1w #(
     .WIDTH($bits(skip_entry_t)),
@@ -239,75 +240,30 @@ module umt_sched_close
     end
   end
 
-  // Two-record queue with the oldest record in its own register, so that rec_o comes
-  // straight from flops. umt_out compares its slot and type on the way into the SLOT_END
-  // counters, which leaves no time for a read multiplexer. The handshake is that of
-  // umt_fifo, with registered ready and valid.
-  localparam logic [1:0] QUEUE_FULL = 2'd2;
+  umt_fifo #(
+    .WIDTH(REC_W),
+    .DEPTH(2)
+  ) u_rec_fifo (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .flush_i    (1'b0),
+    .in_valid_i (push),
+    .in_ready_o (push_ready),
+    .in_data_i  (push_data),
+    .out_valid_o(rec_valid_o),
+    .out_ready_i(rec_ready_i),
+    .out_data_o (rec_o),
+    .count_o    (fifo_count)
+  );
 
-  rec_t head_q;
-  rec_t tail_q;
-  logic [1:0] queue_count_d, queue_count_q;
-  logic push_ready_q;
-  logic rec_valid_q;
-  logic queue_push;
-  logic queue_pop;
-
-  assign queue_push = push && push_ready_q;
-  assign queue_pop = rec_valid_q && rec_ready_i;
-
-  always_comb begin
-    queue_count_d = queue_count_q;
-    if (queue_push && !queue_pop) begin
-      queue_count_d = queue_count_q + 1'b1;
-    end else if (queue_pop && !queue_push) begin
-      queue_count_d = queue_count_q - 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      queue_count_q <= '0;
-      push_ready_q <= 1'b0;
-      rec_valid_q <= 1'b0;
-    end else begin
-      queue_count_q <= queue_count_d;
-      push_ready_q <= (queue_count_d != QUEUE_FULL);
-      rec_valid_q <= (queue_count_d != '0);
-    end
-  end
-
-  // the tail only counts with two records queued, so it takes every push
-  always_ff @(posedge clk_i) begin
-    if (queue_count_q == QUEUE_FULL) begin
-      if (queue_pop) begin
-        head_q <= tail_q;
-      end
-    end else if (queue_push && (queue_count_q == '0 || queue_pop)) begin
-      head_q <= push_data;
-    end
-    if (queue_push) begin
-      tail_q <= push_data;
-    end
-  end
-
-  assign push_ready = push_ready_q;
-  assign rec_valid_o = rec_valid_q;
-  assign rec_o = head_q;
-
-  logic unused_fields;
-  assign unused_fields = ^{dec_rdata_i.entry.global_cce, dec_rdata_i.entry.cinit,
-                          dec_rdata_i.entry.cce_zero_any, dec_rdata_i.entry.cce_sat_any,
-                          dec_rdata_i.merge.rnti_owner, dec_rdata_i.merge.rnti_multi};
+  logic unused_count;
+  assign unused_count = ^{fifo_count, dec_rdata_i.entry.global_cce, dec_rdata_i.entry.cinit,
+                         dec_rdata_i.entry.cce_zero_any, dec_rdata_i.entry.cce_sat_any,
+                         dec_rdata_i.merge.rnti_owner, dec_rdata_i.merge.rnti_multi};
 
   `UMT_ASSERT(skip_store_bound, skip_count_q <= SKIP_CNT_W'(SKIP_DEPTH))
   `UMT_ASSERT(skip_store_never_full, skip_count_q != SKIP_CNT_W'(SKIP_DEPTH))
   `UMT_ASSERT(no_start_while_busy, start_i |-> state_q == EMIT_IDLE)
   `UMT_ASSERT(rec_stable, rec_valid_o && !rec_ready_i |=> rec_valid_o && $stable(rec_o))
-  `UMT_ASSERT_KNOWN(rec_ready_known, rec_ready_i)
-  `UMT_ASSERT(queue_bound, queue_count_q <= QUEUE_FULL)
-  `UMT_ASSERT(queue_not_ready_when_full, push_ready_q |-> queue_count_q != QUEUE_FULL)
-  `UMT_ASSERT(queue_valid_matches_count, rec_valid_q == (queue_count_q != '0))
-  `UMT_ASSERT_KNOWN(rec_known, rec_valid_o ? rec_o : '0)
 
 endmodule
