@@ -234,8 +234,9 @@ $(BLER_FRAMES)/.done: dv/scripts/gen_vectors.py $(wildcard dv/tests/cases/bler_e
 	python3 dv/scripts/gen_vectors.py bler --frames-only --frames-dir $(BLER_FRAMES)
 	touch $@
 
-$(BLER_FRAMES)/.short_done: dv/scripts/gen_vectors.py $(wildcard dv/tests/cases/bler_esn0_*.ref)
-	python3 dv/scripts/gen_vectors.py bler --frames-only --frames-dir $(BLER_FRAMES) --esn0 $(BLER_SHORT_ESN0)
+# the short run's frames, in the build folder of make test or of make coverage
+%/bler_frames/.short_done: dv/scripts/gen_vectors.py $(wildcard dv/tests/cases/bler_esn0_*.ref)
+	python3 dv/scripts/gen_vectors.py bler --frames-only --frames-dir $*/bler_frames --esn0 $(BLER_SHORT_ESN0)
 	touch $@
 
 ifeq ($(TEST),)
@@ -263,10 +264,6 @@ unit:
 ifneq ($(filter large,$(BUILD)),)
 coverage: $(COV_OUT)/bler_frames/.short_done
 endif
-
-$(COV_OUT)/bler_frames/.short_done: dv/scripts/gen_vectors.py $(wildcard dv/tests/cases/bler_esn0_*.ref)
-	python3 dv/scripts/gen_vectors.py bler --frames-only --frames-dir $(COV_OUT)/bler_frames --esn0 $(BLER_SHORT_ESN0)
-	touch $@
 
 coverage:
 	@rm -rf $(COV_OUT)/data
