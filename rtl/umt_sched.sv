@@ -55,7 +55,9 @@ module umt_sched
 
   // slot contexts
   ctx_state_e [NUM_CTX-1:0] ctx_state_q;
+  ctx_state_e [NUM_CTX-1:0] ctx_state_d;
   slot_t [NUM_CTX-1:0] ctx_slot_q;
+  slot_t [NUM_CTX-1:0] ctx_slot_d;
   logic [NUM_CTX-1:0] ctx_no_tables_q;
   logic [NUM_CTX-1:0] ctx_enum_cut_q;
   logic [NUM_CTX-1:0] ctx_budget_q;
@@ -73,6 +75,7 @@ module umt_sched
   logic [NUM_CTX-1:0][DECODE_COUNT-1:0] aborted_q;
   logic [NUM_CTX-1:0][DECODE_COUNT-1:0] in_decode_q;
   logic newest_q;
+  logic newest_d;
   logic oldest;
   logic [NUM_CTX-1:0] ctx_live;
   logic [NUM_CTX-1:0] ctx_finished;
@@ -82,6 +85,8 @@ module umt_sched
   logic [NUM_CTX-1:0] ctx_named;
   logic [NUM_CTX-1:0] ctx_run;
   logic [NUM_CTX-1:0] ctx_disp_start;
+  logic [NUM_CTX-1:0] named_d;
+  logic oldest_d;
 
   // slot start and enumeration
   logic start_pending_q;
@@ -281,6 +286,55 @@ module umt_sched
     );
   end
 
+  // next context states
+  always_comb begin
+    ctx_state_d = ctx_state_q;
+    ctx_slot_d = ctx_slot_q;
+    newest_d = newest_q;
+
+    // tick: the running slot closes and a new one may start
+    if (slot_tick_i) begin
+      for (int b = 0; b < NUM_CTX; b++) begin
+        if (ctx_running[b]) begin
+          ctx_state_d[b] = CTX_CLOSE;
+        end
+      end
+      if (enable_i && !closing_any) begin
+        ctx_state_d[start_buf] = CTX_START;
+        newest_d = start_buf;
+      end
+    end
+
+    // first cycle after the tick; a second tick in this cycle has already closed the slot
+    if (start_pending_q) begin
+      ctx_slot_d[start_buf_q] = act_slot_i;
+      if (!slot_tick_i) begin
+        ctx_state_d[start_buf_q] = act_valid_i ? CTX_ENUM : CTX_RUN;
+      end
+    end
+
+    // dispatch waits for the last merge to be written
+    if (enum_done_q[1] && (ctx_state_q[enum_buf_q] == CTX_ENUM) && !slot_tick_i) begin
+      ctx_state_d[enum_buf_q] = CTX_RUN;
+    end
+
+    // early close once every decode has finished
+    for (int b = 0; b < NUM_CTX; b++) begin
+      if (ctx_run[b] && !slot_tick_i && (ctx_dispatched_q[b] == ctx_decodes_q[b]) &&
+          ctx_finished[b] && !(disp_active && (disp_ctx == 1'(b)))) begin
+        ctx_state_d[b] = CTX_CLOSE;
+      end
+    end
+
+    // the oldest closing slot emits once its engines are quiet
+    if (close_start) begin
+      ctx_state_d[oldest] = CTX_EMIT;
+    end
+    if (close_end) begin
+      ctx_state_d[close_ctx] = CTX_FREE;
+    end
+  end
+
   // slot contexts
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -308,15 +362,15 @@ module umt_sched
       enum_done_q <= '0;
       overrun_q <= '0;
     end else begin
+      ctx_state_q <= ctx_state_d;
+      ctx_slot_q <= ctx_slot_d;
+      newest_q <= newest_d;
       start_pending_q <= 1'b0;
       enum_done_q <= {enum_done_q[0], enum_done && !slot_tick_i};
 
-      // tick: the running slot closes and a new one may start
+      // tick: deadline flags and counters of the new slot
       if (slot_tick_i) begin
         for (int b = 0; b < NUM_CTX; b++) begin
-          if (ctx_running[b]) begin
-            ctx_state_q[b] <= CTX_CLOSE;
-          end
           if (ctx_running[b] || ctx_closing[b]) begin
             ctx_deadline_q[b] <= 1'b1;
           end
@@ -325,7 +379,6 @@ module umt_sched
           end
         end
         if (enable_i && !closing_any) begin
-          ctx_state_q[start_buf] <= CTX_START;
           ctx_no_tables_q[start_buf] <= 1'b0;
           ctx_enum_cut_q[start_buf] <= 1'b0;
           ctx_budget_q[start_buf] <= 1'b0;
@@ -341,18 +394,12 @@ module umt_sched
           in_decode_q[start_buf] <= '0;
           start_pending_q <= 1'b1;
           start_buf_q <= start_buf;
-          newest_q <= start_buf;
         end
       end
 
-      // first cycle after the tick: the active tables are visible; a second tick in this
-      // cycle has already closed the slot
+      // first cycle after the tick: the active tables are visible
       if (start_pending_q) begin
-        ctx_slot_q[start_buf_q] <= act_slot_i;
         ctx_no_tables_q[start_buf_q] <= !act_valid_i;
-        if (!slot_tick_i) begin
-          ctx_state_q[start_buf_q] <= act_valid_i ? CTX_ENUM : CTX_RUN;
-        end
         if (act_valid_i) begin
           enum_buf_q <= start_buf_q;
         end
@@ -372,28 +419,8 @@ module umt_sched
         ctx_skips_q[enum_buf_q] <= ctx_skips_q[enum_buf_q] + 1'b1;
       end
 
-      // dispatch waits for the last merge to be written
-      if (enum_done_q[1] && (ctx_state_q[enum_buf_q] == CTX_ENUM) && !slot_tick_i) begin
-        ctx_state_q[enum_buf_q] <= CTX_RUN;
-      end
       if (enum_busy && enum_budget) begin
         ctx_budget_q[enum_buf_q] <= 1'b1;
-      end
-
-      // early close once every decode has finished
-      for (int b = 0; b < NUM_CTX; b++) begin
-        if (ctx_run[b] && !slot_tick_i && (ctx_dispatched_q[b] == ctx_decodes_q[b]) &&
-            ctx_finished[b] && !(disp_active && (disp_ctx == 1'(b)))) begin
-          ctx_state_q[b] <= CTX_CLOSE;
-        end
-      end
-
-      // the oldest closing slot emits once its engines are quiet
-      if (close_start) begin
-        ctx_state_q[oldest] <= CTX_EMIT;
-      end
-      if (close_end) begin
-        ctx_state_q[close_ctx] <= CTX_FREE;
       end
 
       // dispatched jobs
@@ -489,10 +516,23 @@ module umt_sched
     .abort_rec_o (abort_rec_o)
   );
 
-  // the oldest slot without a queued slot end
+  // the oldest slot without a queued slot end, registered from the next context states
   always_comb begin
-    cur_slot_valid_o = ctx_named[oldest] || ctx_named[!oldest];
-    cur_slot_o = ctx_named[oldest] ? ctx_slot_q[oldest] : ctx_slot_q[!oldest];
+    for (int b = 0; b < NUM_CTX; b++) begin
+      named_d[b] = (ctx_state_d[b] != CTX_FREE) && (ctx_state_d[b] != CTX_START);
+    end
+    oldest_d = ((ctx_state_d[0] != CTX_FREE) && (ctx_state_d[1] != CTX_FREE)) ? !newest_d :
+               (ctx_state_d[1] != CTX_FREE);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cur_slot_valid_o <= 1'b0;
+      cur_slot_o <= '0;
+    end else begin
+      cur_slot_valid_o <= named_d[oldest_d] || named_d[!oldest_d];
+      cur_slot_o <= named_d[oldest_d] ? ctx_slot_d[oldest_d] : ctx_slot_d[!oldest_d];
+    end
   end
 
   // errors
@@ -511,6 +551,9 @@ module umt_sched
   `UMT_ASSERT(dispatch_once, job_fire |-> !sent_q[disp_ctx][job_idx])
   `UMT_ASSERT(dispatch_listed, job_fire |-> listed[disp_ctx][job_idx])
   `UMT_ASSERT(slot_end_after_reports, close_end |-> ctx_finished[close_ctx])
+  `UMT_ASSERT(cur_slot_oldest, (cur_slot_valid_o == (ctx_named[oldest] || ctx_named[!oldest])) &&
+                              (cur_slot_o == (ctx_named[oldest] ? ctx_slot_q[oldest] :
+                                                                  ctx_slot_q[!oldest])))
   `UMT_ASSERT(one_running_slot, !(ctx_running[0] && ctx_running[1]))
   `UMT_ASSERT(merge_done_before_dispatch, merge_busy |-> !(disp_active && (disp_ctx == enum_buf_q)))
   `UMT_ASSERT(pairs_accounted, merge_pair_done |-> $onehot({merge_new, merge_merged, merge_skip}))
