@@ -116,6 +116,8 @@ After the timing runs the target prints, from the reports alone:
   nodes, pm_sort and psum, crc, screen and the rest of the engine, then sched, regs,
   llr_in, out and the rest of umt_top) with cells, area, flops and RAM macros of engine
   0 and cells and area of all engines;
+* for every kept module, a table of its instances, cells, area, flops and RAM macros and
+  the worst setup slack into it (section Module table);
 * the ten worst register paths, one per pair of start and end unit, with their logic
   depth (cells between the registers, buffers included), taken from the 20,000 worst
   endpoints of each part (``STA_PATHS``), where a RAM macro counts as a register and a
@@ -129,9 +131,62 @@ A flop is a cell whose name starts with DFF, ASYNC_DFF, DHL, DLL or SDF, and a R
 fakeram or fakeregfile cell. A pin of a path is placed in the unit of the instance that
 holds its cell. A pin on a model is placed in the modelled part. A failed part run, a
 missing netlist, report or section, a line that does not parse, a pin outside every
-known instance, an empty path table and a named group without a path end the target
-with an error. ``make synth-report`` prints the figures of the last ``make synth`` run
-of the build again.
+known instance, an empty path table, a path table out of slack order, a module with area
+but no cell count and a named group without a path end the target with an error.
+``make synth-report`` prints the figures of the last ``make synth`` run of the build
+again.
+
+Module table
+~~~~~~~~~~~~
+
+The module table has one row for every RTL module that synthesis kept, which is every
+part and every module below a part, in name order. A module with several parameter
+sets is one row.
+
+==============  ============================================================================
+Column          Content
+==============  ============================================================================
+module          RTL module name (the yosys module name up to ``$``)
+instances       instances in the block, where every instance of a part counts
+cells           cells of one instance, without its kept submodules and sub-parts
+area um2        area of these cells
+flops           flops among these cells
+macros          RAM macros among these cells
+worst slack ps  worst setup slack of the paths that end at a flop or RAM macro of the
+                module, over all its instances
+==============  ============================================================================
+
+Where the instances of a module differ, a column gives the smallest and the largest
+value (``209 to 10922``). A module without a cell line in its statistics report has no
+cells, which is accepted only if its area is zero as well (umt_scl_pe_path holds only
+its two submodules).
+
+The endpoints of a module are timed in the run of its part and in the runs of the parts
+above it, up to the first modelled part or the top. Each run lists only its worst
+``STA_PATHS`` endpoints, one path each, sorted by slack. The slack column therefore
+holds one of the following:
+
+===================  ===========================================================================
+Value                Meaning
+===================  ===========================================================================
+a slack              the worst slack of the module's listed endpoints. It is exact, because it
+                     is no larger than the last listed slack of any run that times the module.
+``at least`` slack   the module has endpoints that some run leaves out, and that run's last
+                     listed slack bounds them from below. A larger ``STA_PATHS`` that lists
+                     them gives the exact figure.
+``no register``      the module contains no flop and no RAM macro, and no path ends in it
+``not reported``     a run that times the module reports more than one path group, so its path
+                     list gives no bound for the endpoints it leaves out
+``unconstrained``    no run that times the module lists a path
+===================  ===========================================================================
+
+OpenSTA sorts the unrounded slacks, so neighbouring lines of a path list can be out of
+order by 0.1 ps. A larger step ends the target with an error. A bound is taken from the
+last line as printed.
+
+Paths into a modelled part from outside end at the model's inputs. They are left out of
+the slack of the modules inside the part, and their worst slack is printed below the
+table, one figure for each modelled part.
 
 Results
 -------

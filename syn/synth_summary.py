@@ -2,7 +2,8 @@
 """Synthesis figures of one flow run, from the parts' statistics and timing logs.
 
 A missing report, section or line, a line that does not parse, a path pin outside every
-known instance or a named path group without a path gives exit code 1.
+known instance, a path list out of slack order or a named path group without a path gives
+exit code 1.
 """
 
 import argparse
@@ -100,7 +101,10 @@ def parse_stat(lines, parts):
     for name, module in modules.items():
         if module["area"] is None:
             fail(f"no chip area for module {name}")
+        # yosys leaves out the cell line of a module without cells
         if module["cells"] is None:
+            if module["area"]:
+                fail(f"no cell count for module {name}")
             module["cells"] = 0
     return modules
 
@@ -136,10 +140,13 @@ def parse_sta(path):
     ports = {}
     run = None
     count = None
+    path_groups = set()
     for line in read(path):
         if line.startswith("Warning") and re.match(r"^Warning (19[89]|20[01]):", line):
             fail(f"{path}: unlinked instance or port: {line}")
         fields = line.split()
+        if line.startswith("Path Group:") and timing is None:
+            path_groups.add(line)
         if line.startswith("UMT_TIMING "):
             match = re.match(
                 rf"^UMT_TIMING worst_setup_slack_ps (-?{NUMBER}) tns_ps (-?{NUMBER}) "
@@ -169,7 +176,14 @@ def parse_sta(path):
         fail(f"{path}: timing, path list or run time missing")
     if count != len(paths):
         fail(f"{path} lists {len(paths)} paths, not {count}")
-    return {"timing": timing, "paths": paths, "groups": groups, "ports": ports, "run": run}
+    # the path list is sorted by slack and cut at a count per path group, so with one group an
+    # endpoint it leaves out has at least the slack of the last path listed. The sort uses the
+    # unrounded slacks, so neighbours can be out of order by the last printed digit.
+    if any(later[0] < earlier[0] - 0.11 for earlier, later in zip(paths, paths[1:])):
+        fail(f"{path}: path list not sorted by slack")
+    floor = float("inf") if not paths else paths[-1][0] if len(path_groups) == 1 else -float("inf")
+    return {"timing": timing, "paths": paths, "groups": groups, "ports": ports, "run": run,
+            "floor": floor}
 
 
 def run_figures(log):
@@ -229,7 +243,7 @@ def main():
 
     # cells, area, flops and macros of every module instance
     total = {"cells": 0, "area": 0.0, "flops": 0, "macros": 0}
-    units, known, own = {}, set(), {}
+    units, known, own, members = {}, {}, {}, {}
     for part in parts:
         if not prefixes[part]:
             fail(f"part {part} has no instance below {top}")
@@ -241,7 +255,8 @@ def main():
                 fail(f"module {module} of part {part} has no instance path")
             for prefix in prefixes[part]:
                 full = join(prefix, path)
-                known.add(full)
+                known[full] = module.split("$", 1)[0]
+                members.setdefault(known[full], []).append((part, figures))
                 for key in total:
                     total[key] += figures[key]
                 if top != "umt_top":
@@ -267,6 +282,17 @@ def main():
         if top != "umt_top":
             return parent or top
         return unit_of(parent)[1]
+
+    def pin_module(pin, part):
+        return known[join(prefixes[part][0], ".".join(pin.replace("\\", "").split("/")[:-2]))]
+
+    # a part's endpoints are timed in its own run and in its parents' runs up to a model
+    parents = {part: [p for p in parts for _, _, child in children[p] if child == part]
+               for part in parts}
+
+    def floor(part):
+        above = [] if part == top or part in args.models else [floor(p) for p in parents[part]]
+        return min([timing[part]["floor"]] + above)
 
     # timing of every part; the top and the modelled parts each time their own endpoints
     timing = {part: parse_sta(os.path.join(work, f"sta_{part}.log")) for part in parts}
@@ -319,12 +345,15 @@ def main():
         table(rows, ("unit", "cells", "area um2", "flops", "macros", "cells, all", "area, all"))
 
     # register paths of all parts, one per pair of start and end unit
-    groups, close = {}, {}
+    groups, close, ends = {}, {}, {}
     for part in parts:
         for slack, depth, start, end in timing[part]["paths"]:
             units_of = (pin_unit(start, part), pin_unit(end, part))
             if None in units_of:
                 fail(f"sta_{part}.log: cannot place {start} or {end} in a unit")
+            if units_of[1] != "port":
+                module = units_of[1] if units_of[1].endswith(" model") else pin_module(end, part)
+                ends[module] = min(slack, ends.get(module, slack))
             if "port" in units_of:
                 continue
             row = (slack, depth, full_pin(prefixes[part][0], start), full_pin(prefixes[part][0], end))
@@ -364,6 +393,40 @@ def main():
             fail(f"no worst {name} port path in sta_{top}.log")
         print(f"worst {name} port path: {entry[0]:.1f} ps, depth {entry[1]}, "
               f"{entry[2]} to {entry[3]}")
+
+    def slack_text(module, bound, sequential):
+        found = ends.get(module)
+        if found is not None and found <= bound:
+            return f"{found:.1f}"
+        if found is None and not sequential:
+            return "no register"
+        if bound == float("inf"):
+            return "unconstrained"
+        return f"at least {bound:.1f}" if bound > -float("inf") else "not reported"
+
+    def spread(values, form):
+        low, high = min(values), max(values)
+        return form.format(low) if low == high else f"{form.format(low)} to {form.format(high)}"
+
+    rows = []
+    forms = {"cells": "{}", "area": "{:.1f}", "flops": "{}", "macros": "{}"}
+    for module in sorted(members):
+        figures = [entry for _, entry in members[module]]
+        bound = min(floor(part) for part, _ in members[module])
+        sequential = any(entry["flops"] or entry["macros"] for entry in figures)
+        rows.append([module, len(figures)]
+                    + [spread([entry[key] for entry in figures], form)
+                       for key, form in forms.items()]
+                    + [slack_text(module, bound, sequential)])
+    print("\nper module, one instance without its kept submodules, and the worst setup slack "
+          "into its registers and RAM macros")
+    table(rows, ("module", "instances", "cells", "area um2", "flops", "macros",
+                 "worst slack ps"))
+    for model in args.models:
+        if model != top:
+            bound = min(floor(part) for part in parents[model])
+            print(f"paths into {model} from outside end at its model inputs: worst slack "
+                  f"{slack_text(model + ' model', bound, True)} ps")
 
     print(f"\nregister paths under {CLOSE_SLACK_PS:.0f} ps: {len(close)}")
     if close:
