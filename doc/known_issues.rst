@@ -38,20 +38,6 @@ Targets not met or not measured in full
 
    * - Target
      - Status
-   * - Setup at 1.74 ns with 150 ps to spare, before placement
-     - Missed on one path of the large build. ``make synth BUILD=large`` has no failing
-       endpoint, and its worst path, at +144.0 ps, runs from umt_sched's context state
-       through the current-slot output, the slot compare of the engines' records and
-       the record arbiter of umt_out into its SLOT_END DTX count. ``make synth
-       BUILD=small`` has every register path above 150 ps (worst +249.5 ps), and this
-       path at +371.6 ps. One change was tried on it: a record queue in umt_sched_close
-       whose output came from a register left the path at +144.0 ps (from +144.1 ps),
-       because the path starts at the context state and not in the record FIFO, and was
-       taken out again. The synthesis figures of this revision come from the runs with
-       that queue, and the common FIFO is back in umt_sched_close. The next step is a registered
-       current slot in umt_sched, computed one cycle ahead. The abort and read-stage
-       paths that failed or fell short before are fixed (synthesis chapter, section
-       Timing fixes).
    * - Unit port paths synthesized alone
      - ``make synth-unit UNIT=umt_scl_pe_chan BUILD=small`` has +102 ps from
        ``n_log2_i`` to ``read_b_o``, and ``make synth-unit UNIT=umt_regs_tables

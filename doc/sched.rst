@@ -241,6 +241,9 @@ from the records just queued, the overrun count, and the flags. A slot whose
 enumeration was cut by its deadline closes like any other. Its decodes were never
 dispatched, so each gets an ABORT record of stage 0. While SLOT_END is
 queued the context becomes FREE and ``cur_slot_o`` moves to the next slot.
+``cur_slot_o`` and ``cur_slot_valid_o`` come from registers. They are loaded from the
+next state of both contexts, so they change in the same cycle as the context state
+they describe.
 
 Timing
 ------

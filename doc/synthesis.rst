@@ -191,31 +191,29 @@ table, one figure for each modelled part.
 Results
 -------
 
-Both builds were synthesized and timed with the parts flow on the RTL of this revision,
-except that umt_sched_close then held the record queue that was later taken out (section
-Timing fixes).
+Both builds were synthesized and timed with the parts flow on the RTL of this revision.
 
 ============================  ==========================  ==========================
 Figure                        ``make synth BUILD=small``  ``make synth BUILD=large``
 ============================  ==========================  ==========================
-Cells                         1,014,642                   4,683,559
-Area                          158,993 um2                 612,619 um2
-Flops                         117,213                     464,854
+Cells                         1,015,205                   4,687,713
+Area                          159,158 um2                 612,982 um2
+Flops                         117,533                     465,174
 RAM macros                    20                          40
-Worst setup slack             +249.5 ps                   +144.0 ps
+Worst setup slack             +249.5 ps                   +224.1 ps
 Total negative slack          0 ps                        0 ps
 Failing endpoints             0                           0
-Register paths under 150 ps   0                           1
+Register paths under 150 ps   0                           0
 Worst input port path         +641.3 ps                   +598.2 ps
 Worst output port path        +663.6 ps                   +663.6 ps
-Wall time, SYNTH_JOBS 3       53 min 1 s                  55 min 19 s
+Wall time, SYNTH_JOBS 3       34 min 24 s                 38 min 12 s
 Peak memory, largest process  3.2 GB                      4.0 GB
 ============================  ==========================  ==========================
 
-Both runs shared the eight-core machine with each other, a layout run, the coverage run
-of the large build and the gate-level checks, so the wall times are upper bounds. The peak
-memory is that of the largest single process. Up to three part runs and their timing run
-at once.
+The two runs were made one after the other, each beside two layout runs and the
+simulation builds of other work on the eight-core machine, so the wall times are upper
+bounds. The peak memory is that of the largest single process. Up to three part runs and
+their timing run go at once.
 
 Parts
 ~~~~~
@@ -230,7 +228,7 @@ umt_scl_pe       1, 103,125               4, 176,075               +791.5 ps    
 umt_psum_path    8, 6,583                 32, 6,787                +1,283.4 ps         +1,379.5 ps
 umt_psum         1, 78,659                4, 78,659                +831.6 ps           +840.3 ps
 umt_engine       1, 326,735               4, 332,493               +275.6 ps           +297.4 ps
-umt_top          1, 115,795               1, 257,883               +249.5 ps           +144.0 ps
+umt_top          1, 116,358               1, 262,037               +249.5 ps           +224.1 ps
 ===============  =======================  =======================  ==================  ==================
 
 Units
@@ -253,17 +251,76 @@ screen           10,570   1,397       1,383   0       10,719   1,418       1,383
 ratercv          50,778   7,181       8,234   0       50,801   7,116       8,234   203,204
 codecfg          28,106   3,553       3,365   0       28,087   3,554       3,365   112,348
 engine, other    23,641   3,838       6,361   0       23,641   3,838       6,361   94,564
-sched            44,413   9,556       7,767   12      98,796   22,525      14,893  98,796
-regs             41,750   5,513       5,995   0       127,069  16,518      17,971  127,069
-llr_in           14,312   28,766      2,132   8       14,927   28,862      2,334   14,927
+sched            45,767   9,780       8,087   12      102,967  22,888      15,213  102,967
+regs             41,750   5,513       5,995   0       127,052  16,518      17,971  127,052
+llr_in           13,521   28,708      2,132   8       14,927   28,862      2,334   14,927
 out              15,302   2,056       2,491   0       17,073   2,220       2,495   17,073
 ===============  =======  ==========  ======  ======  =======  ==========  ======  ============
 
-The largest kept module is the SCL core's own logic outside its units (umt_scl_core,
-46,568 cells small and 45,358 large, the row "scl core, other"). An earlier run of both
-builds gave every other kept module less than 40,000 cells: the largest were umt_crc,
-umt_ratercv_ybuf, umt_scl_pe_lanes (34,238 large), umt_sched_merge (34,282 large) and
-umt_scl_pe_chan (26,397 small). The per-module counts of these runs were not read.
+Modules
+~~~~~~~
+
+Every kept module with its instances, the cells of one instance without its kept
+submodules, and the worst setup slack into it (section Module table), from the same
+runs. The largest kept module is the SCL core's own logic outside its units
+(umt_scl_core, 46,568 cells small), and no other has more than 40,000.
+
+===================  ======  ==============  ======================  ======  ==============  ======================
+Module               Small   Small cells     Small worst slack       Large   Large cells     Large worst slack
+===================  ======  ==============  ======================  ======  ==============  ======================
+umt_arb_rr           2       1               no register             2       40              at least +760.6 ps
+umt_codecfg          1       28,106          +694.1 ps               4       28,087          +695.1 ps
+umt_crc              1       39,218          at least +861.9 ps      4       39,416          at least +736.5 ps
+umt_engine           1       16,597          +842.4 ps               4       16,597          at least +736.5 ps
+umt_engine_verdict   1       1,719           at least +861.9 ps      4       1,719           at least +736.5 ps
+umt_fifo             5       209 to 10,922   +249.5 ps               8       209 to 10,922   +224.1 ps
+umt_llr_in           1       13,510          +355.7 ps               1       14,877          +467.4 ps
+umt_nodes            1       3,434           at least +861.9 ps      4       3,434           at least +736.5 ps
+umt_nodes_least      1       18,963          +490.0 ps               4       18,963          +490.0 ps
+umt_nodes_pattern    1       13,083          +275.6 ps               4       13,439          +297.4 ps
+umt_nodes_sum        1       17,572          +408.9 ps               4       23,620          +355.3 ps
+umt_out              1       3,198           +412.0 ps               1       4,930           +269.8 ps
+umt_pm_sort          1       37              at least +861.9 ps      4       37              at least +736.5 ps
+umt_pm_sort_merge    7       5,671 to 6,331  at least +861.9 ps      28      5,671 to 6,331  at least +736.5 ps
+umt_pm_sort_order    1       27,652          +849.6 ps               4       27,873          at least +736.5 ps
+umt_psum             1       1,243           +708.7 ps               4       1,243           +699.3 ps
+umt_psum_path        8       6,583           +377.4 ps               32      6,787           +358.2 ps
+umt_psum_xbar        8       9,677           no register             32      9,677           no register
+umt_ram_1p           2       1               no register             2       1               no register
+umt_ram_1r1w         4       1 to 450        +1,364.4 ps             4       480 to 695      +756.0 ps
+umt_ram_macro_1p     8       1               +319.9 ps               8       1               at least +760.6 ps
+umt_ram_macro_2p     12      2               +798.2 ps               32      2               +639.7 ps
+umt_ratercv          1       6,268           at least +861.9 ps      4       6,396           at least +736.5 ps
+umt_ratercv_order    1       8,244           +748.7 ps               4       8,407           +711.4 ps
+umt_ratercv_scram    1       548             +751.4 ps               4       548             at least +736.5 ps
+umt_ratercv_ybuf     1       35,718          +599.1 ps               4       35,450          +604.9 ps
+umt_regs             1       2,136           +822.8 ps               1       4,420           +713.2 ps
+umt_regs_axil        1       425             +390.1 ps               1       425             +314.3 ps
+umt_regs_cand        3       4,846           +870.3 ps               3       20,215          +613.7 ps
+umt_regs_desc        3       3,816           +863.9 ps               3       16,160          +691.7 ps
+umt_regs_rnti        3       3,064           +870.8 ps               3       3,064           +740.5 ps
+umt_regs_status      1       1,201           +451.0 ps               1       1,201           +448.4 ps
+umt_regs_tables      1       2,810           no register             1       2,689           no register
+umt_sched            1       5,197           +681.7 ps               1       27,418          +640.5 ps
+umt_sched_close      1       1,744           +570.0 ps               1       5,052           +479.3 ps
+umt_sched_dispatch   1       7,665           +652.3 ps               1       26,024          +501.1 ps
+umt_sched_enum       1       5,020           +576.8 ps               1       5,684           +551.4 ps
+umt_sched_merge      1       23,307          +813.9 ps               1       34,276          +715.5 ps
+umt_scl_core         1       46,568          +704.3 ps               4       45,358          +681.9 ps
+umt_scl_ctrl         1       6,756           +573.3 ps               4       6,748           +590.9 ps
+umt_scl_pe           1       3,320           at least +861.9 ps      4       3,338           at least +736.5 ps
+umt_scl_pe_chan      1       26,397          at least +861.9 ps      4       25,929          at least +736.5 ps
+umt_scl_pe_lanes     8       18,131          +458.1 ps               32      35,805          +370.1 ps
+umt_scl_pe_mem       8       24,077          +475.4 ps               32      22,307          +501.7 ps
+umt_scl_pe_path      8       0               no register             32      0               no register
+umt_scl_pe_xbar      8       9,176           no register             32      18,351          no register
+umt_screen           1       10,570          at least +861.9 ps      4       10,719          at least +736.5 ps
+umt_top              1       18              +1,110.0 ps             1       18              at least +760.6 ps
+===================  ======  ==============  ======================  ======  ==============  ======================
+
+The paths from outside umt_engine end at its timing model's inputs and are not counted
+in the modules inside it. Their worst slack is +450.8 ps (small) and +269.8 ps (large),
+both from an engine's record output into the DTX count of umt_out.
 
 Worst paths
 ~~~~~~~~~~~
@@ -276,42 +333,36 @@ Build  Slack      Depth  Path
 =====  =========  =====  ==========================================================================
 small  +249.5 ps  27     umt_out ring size to the write FIFO ready
 small  +275.6 ps  29     umt_nodes pattern keys to the pattern penalty
-small  +371.6 ps  27     umt_sched context state to the umt_out DTX count
+small  +319.9 ps  23     ``slot_tick_q`` to the bank RAM enables of umt_llr_in
 small  +377.4 ps  29     SCL core selection landing (``sel_done``) to the umt_psum slices
 small  +390.1 ps  28     umt_regs_axil read address to the read data
 small  +408.9 ps  26     engine abort register to the umt_nodes pair sums
+small  +450.8 ps  20     engine record output (model) to the umt_out DTX count
+small  +451.0 ps  25     ``slot_tick_q`` to the first error slot of umt_regs_status
 small  +458.1 ps  19     engine abort register to the PE operand registers
-small  +464.5 ps  21     ``slot_tick_q`` to the bank RAM enables of umt_llr_in
-small  +464.9 ps  25     ``slot_tick_q`` to the first error slot of umt_regs_status
 small  +475.4 ps  20     umt_scl_ctrl node register to the read stage copies of the path slices
-large  +144.0 ps  34     umt_sched context state to the umt_out DTX count
-large  +168.8 ps  33     umt_regs_axil read address to the read data
 large  +224.1 ps  27     umt_out issue index to the write FIFO ready
+large  +269.8 ps  25     engine record output (model) to the umt_out DTX count
 large  +297.4 ps  29     umt_nodes pattern keys to the pattern penalty
-large  +343.9 ps  25     umt_sched context state to the engine's ``rec_ready_i`` (model)
+large  +314.3 ps  32     umt_regs_axil read address to the read data
 large  +355.3 ps  28     engine abort register to the umt_nodes pair sums
 large  +358.2 ps  29     SCL core selection landing (``sel_done``) to the umt_psum slices
 large  +370.1 ps  22     umt_scl_ctrl node stage to the PE operand registers
-large  +398.8 ps  25     ``slot_tick_q`` to the first error slot of umt_regs_status
-large  +435.7 ps  26     ``slot_tick_q`` to the carry count of umt_llr_in
+large  +448.4 ps  24     ``slot_tick_q`` to the first error slot of umt_regs_status
+large  +467.4 ps  26     ``slot_tick_q`` to the carry count of umt_llr_in
+large  +474.7 ps  16     engine record output (model) to another engine's ``rec_ready_i``
 =====  =========  =====  ==========================================================================
 
-The one path under 150 ps is the large build's path from the scheduler's context state
-into the SLOT_END counters of umt_out (known issues). It runs from ``ctx_state_q``
-through the current-slot output of umt_sched, the slot compare of the four engines'
-records, the record arbiter and the record type of the merged record into the
-enable of ``dtx_count_q``.
-
-The worst port paths are +641.3 ps (small) and +598.2 ps (large) from ``m_axi_wready_i``
-into umt_out, and +663.6 ps in both builds from the write FIFO's read pointer to
-``m_axi_wlast_o``.
+No register path of either build has less than 150 ps. The worst port paths are +641.3
+ps (small) and +598.2 ps (large) from ``m_axi_wready_i`` into umt_out, and +663.6 ps in
+both builds from the write FIFO's read pointer to ``m_axi_wlast_o``.
 
 ===================  ===================  ===================
 Named group          Small                Large
 ===================  ===================  ===================
 scl_read_stage       +458.1 ps, depth 19  +370.1 ps, depth 22
 scl_calc_stage       +791.5 ps, depth 18  +824.2 ps, depth 18
-slot_tick_to_tables  +911.4 ps, depth 15  +839.3 ps, depth 18
+slot_tick_to_tables  +898.9 ps, depth 15  +797.3 ps, depth 16
 ===================  ===================  ===================
 
 The read stage is the step from umt_scl_ctrl's node stage into the PE operand
@@ -322,9 +373,9 @@ from ``slot_tick_i``'s port register to the table write enables of umt_regs.
 Timing fixes
 ~~~~~~~~~~~~
 
-Three changes of this release raised the paths that had less than 150 ps. Each leaves
-every port of the block the same in every cycle. A fourth, tried on the DTX path and
-since taken out, is in the last row.
+Four changes of this release raised the paths that had less than 150 ps. Each leaves
+every port of the block the same in every cycle. A fifth, tried on the DTX path and
+taken out again, is in the last row.
 
 =============================  ===============================  ===================  ===================
 Change                         Path                             Before               After
@@ -339,6 +390,11 @@ and root flag
 The SCL core registers a       engine abort register through    +115.4 ps small,     +377.4 ps small,
 landing selection with the     ``sel_done`` into the umt_psum   +126.1 ps large      +358.2 ps large
 next cycle's abort             copy selects
+umt_sched registers its        umt_sched context state through  +144.0 ps large,     +269.8 ps large,
+current slot from the next     the current slot into the        +371.6 ps small      +450.8 ps small
+context states                 umt_out DTX count                                     (from the engine
+                                                                                     record, the worst
+                                                                                     path into it)
 Taken out: the scheduler's     umt_sched into the umt_out DTX   +144.1 ps large      +144.0 ps large
 record FIFO replaced by a      count
 queue with a head register
@@ -348,9 +404,11 @@ The figures after the first two changes come from a run of both builds on the re
 before the third, whose worst path in both builds then ran from the engine's new abort
 register through ``sel_done`` into the partial sums. The record queue did not move the
 DTX path, because that path starts at the scheduler's context state and not at the
-record FIFO, so umt_sched_close was returned to the common FIFO (umt_fifo). The runs
-above were made with the queue in place. The synthesis of umt_sched_close with the FIFO
-is that of the earlier runs of this release, which gave the DTX path +144.1 ps.
+record FIFO, so umt_sched_close was returned to the common FIFO (umt_fifo). umt_sched
+now computes the next state of both slot contexts in one block, which loads the context
+registers, and registers the current slot and its valid flag from it. Both outputs
+equal the former combinational ones in every cycle, which an assertion in umt_sched
+checks. The DTX count's worst path now starts at an engine's record output.
 
 The flow was first proven on umt_engine_verdict with umt_crc as a part, by
 ``make synth-unit UNIT=umt_engine_verdict UNIT_PARTS=umt_crc BUILD=small``:
