@@ -1553,6 +1553,10 @@ eleven testbenches of the table (unit testbenches 47 s to 117 s to build, the sm
 top-level testbench 249 s), and every reference run passed. A unit testbench row then took
 118 s to 513 s and a top-level row 478 s to 1,293 s to build and run.
 
+That run was made before the scheduler's context state moved into a next-state block,
+which moved m25's line from 400 to 427 with its text unchanged. ``make mutants
+MUTANTS=m25`` on the moved line killed it again (assertion ``dispatch_once``, 28 s).
+
 ======================== ====== =========== ===================================================
 Run                      Rows   Wall time   Result
 ======================== ====== =========== ===================================================
