@@ -1422,7 +1422,7 @@ Unit      Files                                                       Default te
 pm_sort   umt_pm_sort, umt_pm_sort_order, umt_pm_sort_merge           unit pm_sort
 ratercv   umt_ratercv, umt_ratercv_order, umt_ratercv_scram,          unit ratercv
           umt_ratercv_ybuf
-crc       umt_crc                                                     unit crc
+crc       umt_crc, umt_crc_paths                                      unit crc
 screen    umt_screen                                                  unit screen
 out       umt_out                                                     ring_full 25
 llr_in    umt_llr_in                                                  stream_framing 24
@@ -1808,25 +1808,25 @@ unit testbench, as listed under Mutants in CI.
      - stream_framing, seed 24
      - killed: beats with no start-of-block: ERR_STATUS 000, expected 040
    * - m41
-     - umt_crc.sv:64
+     - umt_crc.sv:62
      - invert_cond: ``if (!(start_i)) begin``
      - control
      - unit crc
      - killed: 87766 errors, first: job 0 A 128 K 152 at done: best overall metric 718655, expected 775
    * - m42
-     - umt_crc.sv:272
+     - umt_crc.sv:219
      - relation: ``for (int unsigned rnti = 0; rnti <= NUM_RNTI; rnti++) begin``
      - control
      - unit crc
      - survived, proved equivalent by eqy
    * - m43
-     - umt_crc.sv:293
+     - umt_crc.sv:233
      - stuck_1: ``assign payload_o = '1;``
      - datapath
      - unit crc
      - killed: 9459 errors, first: job 1 A 89 K 113: payload of slot 2 is fffffffffffffffffffffffffffffffffff, expected 0000000000000a74c07942635064ba9d9e0
    * - m44
-     - umt_crc.sv:137
+     - umt_crc.sv:135
      - stuck_1: ``k_kept_q   <= '1;``
      - datapath
      - unit crc

@@ -27,8 +27,6 @@ module umt_crc
   localparam int unsigned LANE_W = $clog2(LANES);
   localparam int unsigned ROW_W = $clog2(IL_ROWS);
   localparam int unsigned TAKE_W = LANE_W + 1;
-  localparam int unsigned WINDOW = 2 * LANES;
-  localparam int unsigned OFFSET_W = $clog2(WINDOW);
   localparam int unsigned PATTERN_W = 8;
   localparam int unsigned CHECK_W = CRC_W - RNTI_W;
   localparam int unsigned PIPE_STAGES = 3;
@@ -140,83 +138,32 @@ module umt_crc
     k_column_q <= r_column_q;
   end
 
-  // stage b, survivor bits taken in c' order, syndromes and c-order frames
-  logic [LIST_SIZE-1:0][MAX_K-1:0] bits_q;
-  logic [OFFSET_W-1:0] offset_q;
-  logic [OFFSET_W-1:0] offset_sum;
-  logic [LIST_SIZE-1:0][WINDOW-1:0] window;
-  logic [LIST_SIZE-1:0][LANES-1:0] lane_bit;
-  logic [LIST_SIZE-1:0][CRC_W-1:0] syndrome_q, syndrome_d;
+  // survivor bits, syndromes and frames
+  logic [LIST_SIZE-1:0][CRC_W-1:0] syndrome_q;
   logic [CRC_W-1:0] leading_ones;
-  logic [LIST_SIZE-1:0][MAX_K-1:0] frame_q;
+  logic [MAX_A-1:0] payload_q;
 
-  assign offset_sum   = offset_q + k_take_q;
   assign leading_ones = crc_ones(k_q);
 
-  for (genvar path = 0; path < LIST_SIZE; path++) begin : g_window
-    assign window[path] = bits_q[path][WINDOW-1:0];
-  end
-
-  always_comb begin
-    for (int unsigned path = 0; path < LIST_SIZE; path++) begin
-      syndrome_d[path] = syndrome_q[path];
-      for (int unsigned lane = 0; lane < LANES; lane++) begin
-        lane_bit[path][lane] = window[path][offset_q+OFFSET_W'(k_prefix_q[lane])];
-        if (k_kept_q[lane] && lane_bit[path][lane]) begin
-          syndrome_d[path] ^= k_column_q[lane*CRC_W+:CRC_W];
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (start_i) begin
-      bits_q <= surv_bits_i;
-    end else if (k_valid_q && offset_sum[OFFSET_W-1]) begin
-      for (int unsigned path = 0; path < LIST_SIZE; path++) begin
-        bits_q[path] <= bits_q[path] >> LANES;
-      end
-    end
-
-    if (state_q == ST_PREP) begin
-      for (int unsigned path = 0; path < LIST_SIZE; path++) begin
-        syndrome_q[path] <= leading_ones;
-      end
-    end else if (k_valid_q) begin
-      syndrome_q <= syndrome_d;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      offset_q <= '0;
-    end else if (state_q == ST_PREP) begin
-      offset_q <= '0;
-    end else if (k_valid_q) begin
-      offset_q <= {1'b0, offset_sum[OFFSET_W-2:0]};
-    end
-  end
-
-  function automatic int unsigned pattern_entry(int unsigned entry);
-    logic [LANES*PATTERN_W-1:0] row;
-    row = il_pattern_row(ROW_W'(entry / LANES));
-    return 32'(row[(entry%LANES)*PATTERN_W+:PATTERN_W]);
-  endfunction
-
-  // each pattern entry lands on a fixed frame bit, c_j at frame bit j + 164 - K
-  for (genvar entry = 0; entry < MAX_K; entry++) begin : g_frame
-    localparam int unsigned Row = entry / LANES;
-    localparam int unsigned Lane = entry % LANES;
-    localparam int unsigned Target = pattern_entry(entry);
-
-    always_ff @(posedge clk_i) begin
-      if (k_valid_q && (k_row_q == ROW_W'(Row))) begin
-        for (int unsigned path = 0; path < LIST_SIZE; path++) begin
-          frame_q[path][Target] <= lane_bit[path][Lane];
-        end
-      end
-    end
-  end
+  umt_crc_paths u_paths (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .start_i       (start_i),
+      .surv_bits_i   (surv_bits_i),
+      .prep_i        (state_q == ST_PREP),
+      .leading_ones_i(leading_ones),
+      .k_valid_i     (k_valid_q),
+      .k_row_i       (k_row_q),
+      .k_kept_i      (k_kept_q),
+      .k_prefix_i    (k_prefix_q),
+      .k_take_i      (k_take_q),
+      .k_column_i    (k_column_q),
+      .drop_i        (drop_q),
+      .payload_mask_i(payload_mask_q),
+      .payload_path_i(payload_path_i),
+      .syndrome_o    (syndrome_q),
+      .payload_o     (payload_q)
+  );
 
   // rnti match
   logic [LIST_SIZE-1:0][NUM_RNTI-1:0] hit_q;
@@ -283,13 +230,6 @@ module umt_crc
     end
   end
 
-  // payload of one path in natural order, one cycle after its path
-  logic [MAX_A-1:0] payload_q;
-
-  always_ff @(posedge clk_i) begin
-    payload_q <= MAX_A'(frame_q[payload_path_i] >> drop_q) & payload_mask_q;
-  end
-
   assign payload_o = payload_q;
 
   // sequencing
@@ -348,7 +288,6 @@ module umt_crc
   `UMT_ASSERT(a_k_in_range, start_i |-> (k_i >= K_W'(MIN_K)) && (k_i <= K_W'(MAX_K)))
   `UMT_ASSERT(a_a_fits_k, start_i |-> (a_i + K_W'(CRC_W) <= k_i) && (a_i != '0))
   `UMT_ASSERT(a_first_path_active, start_i |-> surv_active_i[0])
-  `UMT_ASSERT(a_offset_in_window, k_valid_q |-> !offset_q[OFFSET_W-1])
   `UMT_ASSERT(a_done_pulse, done_o |=> !done_o)
   `UMT_ASSERT_KNOWN(a_done_known, done_o)
   `UMT_ASSERT_KNOWN(a_result_known, done_o ? {match_o, best_path_o, best_overall_metric_o} : '0)

@@ -44,6 +44,7 @@ rtl/umt_pm_sort.sv
 rtl/umt_scl_ctrl.sv
 rtl/umt_scl_core.sv
 rtl/umt_codecfg.sv
+rtl/umt_crc_paths.sv
 rtl/umt_crc.sv
 rtl/umt_screen.sv
 rtl/umt_ratercv_scram.sv

@@ -22,7 +22,7 @@ UNITS = {
     "pm_sort": (["umt_pm_sort.sv", "umt_pm_sort_order.sv", "umt_pm_sort_merge.sv"], "unit pm_sort"),
     "ratercv": (["umt_ratercv.sv", "umt_ratercv_order.sv", "umt_ratercv_scram.sv",
                  "umt_ratercv_ybuf.sv"], "unit ratercv"),
-    "crc": (["umt_crc.sv"], "unit crc"),
+    "crc": (["umt_crc.sv", "umt_crc_paths.sv"], "unit crc"),
     "screen": (["umt_screen.sv"], "unit screen"),
     "out": (["umt_out.sv"], "ring_full 25"),
     "llr_in": (["umt_llr_in.sv"], "stream_framing 24"),
