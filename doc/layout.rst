@@ -38,23 +38,79 @@ Identical instances are laid out once. The eight path slices of the PE array
 its stage memories (umt_scl_pe_mem) stands for all eight, and one run of
 umt_scl_pe_xbar stands for the eight crossbar ports. umt_scl_pe_path itself holds only
 those two instances. In the sorter, one run of umt_pm_sort_merge stands for the six
-merges of the tree that do not normalize. A unit whose synthesized size is still well
-past about 45,000 cells is laid out at a reduced size through its parameters
-(``VERILOG_TOP_PARAMS``), and the list says why. No entry runs at a reduced size yet.
+merges of the tree that do not normalize. In the register tables, one run each of
+umt_regs_cand and umt_regs_desc stands for the three copies of its table.
+
+Run size
+~~~~~~~~
+
+A run must stay below about 45,000 cells. About 60,000 ASAP7 cells take 18 GB in the
+flow, which a 24 GB machine cannot give beside its other work, and 30,000 cells route
+in about an hour. The flow's own
+synthesis flattens the run, and port buffers, hold repair and the clock tree then add
+cells (umt_screen grew from 10,750 cells in ``make synth-unit`` to 14,645 after layout),
+so a unit with more than about 35,000 cells in ``make synth BUILD=small`` is split. The
+split follows the unit's own submodules: a submodule that is a direct instance of the
+unit gets an entry of its own, and the unit becomes a glue run. A unit that is still
+past the limit after the split is laid out at a reduced size through its parameters
+(``VERILOG_TOP_PARAMS``), and the list says why. No entry runs at a reduced size.
+
+The cells below are those of the kept hierarchy of ``make synth BUILD=small`` (synthesis
+chapter), summed over the modules of each run, and for umt_crc those of ``make synth-unit
+UNIT=umt_crc UNIT_PARTS=umt_crc_paths BUILD=small``. Every run of the table is laid out
+at full size.
+
+============= ====== =================================================================
+Unit          Cells  Runs and their cells
+============= ====== =================================================================
+umt_crc       39,825 umt_crc_paths (23,507), glue umt_crc (16,318)
+umt_sched     44,413 umt_sched_merge (23,765), glue umt_sched (20,648)
+umt_regs      41,750 umt_regs_cand (4,846), umt_regs_desc (3,816), glue umt_regs_tables
+                     (12,002), glue umt_regs (3,762)
+umt_ratercv   50,778 umt_ratercv_ybuf (35,718), glue umt_ratercv (15,060)
+umt_nodes     53,052 umt_nodes_pattern (32,046), glue umt_nodes (21,006)
+umt_llr_in    14,312 umt_llr_in, with its eight RAM macros
+umt_pm_sort   68,046 umt_pm_sort_order (27,652), umt_pm_sort_merge (5,671),
+                     umt_pm_sort_merge_normalize (6,331), glue umt_pm_sort (37)
+============= ====== =================================================================
+
+umt_crc holds its survivors' datapath in umt_crc_paths: the survivor bits, their
+syndromes, the frames in c order and the payload register. umt_crc keeps the walk
+through the interleaver pattern, the job registers, the RNTI match and the selection of
+the best paths. umt_crc_paths adds no pipeline stage, so umt_crc keeps its timing at the
+ports.
+
+umt_regs_tables (35,306 cells) would fit whole, but it is split further. Nearly all of
+it is table flops loaded from the register port through one multiplexer, and in a unit
+run these short paths from the ports need hold buffers (section Flow settings). The
+three RNTI tables (3,064 cells each) stay in the glue of umt_regs_tables, since cutting
+them out would add 1,764 pins to it.
+
+umt_nodes_pattern keeps umt_nodes_least inside it. umt_nodes_sum stays in the glue of
+umt_nodes, because it takes the same LLR ports as umt_nodes, and cutting it out would
+raise the glue from 6,547 to 9,402 pins.
+
+umt_ratercv_ybuf, a flop array of 32 banks of 16 sums, is the largest of these runs. It
+has no submodule, and with 350 pins it gains few port buffers, so it stays whole.
+
+umt_sched's figures are those of the synthesis before umt_sched_close went back to the
+common record FIFO (synthesis chapter, section Timing fixes). The FIFO is in the glue of
+umt_sched, and the earlier runs with it gave the unit 46,355 cells.
 
 Glue runs
 ~~~~~~~~~
 
 The logic of a parent outside its units (umt_top, umt_engine, umt_engine_verdict, the
-SCL core, the PE array and the sorter) is laid out in a glue run. The parent is read with its units
-as black boxes (``SYNTH_BLACKBOXES``), and ``syn/pnr_glue.tcl``, sourced after the
-design is read (``SYNTH_CANONICALIZE_TCL``), cuts every black-boxed instance out and
-turns its pins into ports of the parent, named after the instance and the pin
-(``u_screen__rec_o``). The clock and reset pins of a cut-out unit are dropped, since
+SCL core, the PE array, the sorter and the units split above) is laid out in a glue
+run. The parent is read with its units as black boxes (``SYNTH_BLACKBOXES``), and
+``syn/pnr_glue.tcl``, sourced after the design is read (``SYNTH_CANONICALIZE_TCL``),
+cuts every black-boxed instance out and turns its pins into ports of the parent, named
+after the instance and the pin (``u_screen__rec_o``). A black box must be a direct
+instance of the parent. The clock and reset pins of a cut-out unit are dropped, since
 they would only be feedthroughs of the parent's own clock and reset.
 
-A glue run has few cells and many pins, so its die is sized by its pins. The IO placer
-puts about ten pins on a micrometre of die edge (two tracks apart on M4 and M5), and the
+A glue run often has few cells and many pins, so its die is sized by its pins. The IO
+placer puts about ten pins on a micrometre of die edge (two tracks apart on M4 and M5), and the
 list gives each glue run a utilization that leaves a margin over its pin count.
 
 =================== ================================ ====== ======= ===========
@@ -68,12 +124,21 @@ umt_engine          ratercv, codecfg, SCL core,      13,174 18,548  2.2%
 umt_scl_pe          channel bank, eight path slices  22,128 not run 1.2%
 umt_scl_core        ctrl, PE array, nodes, sorter,   20,895 59,554  2.5%
                     psum
+umt_crc             umt_crc_paths                    4,375  16,318  14%
+umt_sched           umt_sched_merge                  2,980  20,648  40%
+umt_regs_tables     three copies each of             1,447  12,002  40%
+                    umt_regs_cand and umt_regs_desc
+umt_regs            umt_regs_tables                  1,820  3,762   18%
+umt_ratercv         umt_ratercv_ybuf                 791    15,060  40%
+umt_nodes           umt_nodes_pattern                6,547  21,006  7%
 =================== ================================ ====== ======= ===========
 
 Pins are counted from the ports of the parent and of its cut-out instances. Cells are
-those of the glue netlist after synthesis (``synth_stat.txt``), and for the sorter those
-of its own chapter. The crossbar ports stay in the PE array's glue, because cutting
-them out as well would give it 68,232 pins. The SCL core's glue is past the run limit of
+those of the glue netlist after synthesis (``synth_stat.txt``), for the sorter those
+of its own chapter, and for the units split above those of section Run size. The
+utilization of umt_crc, umt_regs and umt_nodes gives each a die edge at least ten
+percent longer than its pins need. The crossbar ports stay in the PE array's glue,
+because cutting them out as well would give it 68,232 pins. The SCL core's glue is past the run limit of
 about 45,000 cells, and umt_scl_core has no parameter that reduces it.
 
 Constraints
