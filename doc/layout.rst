@@ -46,25 +46,27 @@ Run size
 
 A run must stay below about 45,000 cells. About 60,000 ASAP7 cells take 18 GB in the
 flow, which a 24 GB machine cannot give beside its other work, and 30,000 cells route
-in about an hour. The flow's own
-synthesis flattens the run, and port buffers, hold repair and the clock tree then add
-cells (umt_screen grew from 10,750 cells in ``make synth-unit`` to 14,645 after layout),
-so a unit with more than about 35,000 cells in ``make synth BUILD=small`` is split. The
+in about an hour. The flow's own synthesis flattens the run, and port buffers, hold
+repair and the clock tree then add cells (umt_screen grew from 10,750 cells in ``make
+synth-unit`` to 14,645 after layout), so a unit with more than about 35,000 cells in ``make synth BUILD=small`` is split. The
 split follows the unit's own submodules: a submodule that is a direct instance of the
 unit gets an entry of its own, and the unit becomes a glue run. A unit that is still
 past the limit after the split is laid out at a reduced size through its parameters
 (``VERILOG_TOP_PARAMS``), and the list says why. No entry runs at a reduced size.
 
 The cells below are those of the kept hierarchy of ``make synth BUILD=small`` (synthesis
-chapter), summed over the modules of each run, and for umt_crc those of ``make synth-unit
-UNIT=umt_crc UNIT_PARTS=umt_crc_paths BUILD=small``. Every run of the table is laid out
-at full size.
+chapter), summed over the modules of each run. For umt_crc they come from ``make
+synth-unit UNIT=umt_crc UNIT_PARTS=umt_crc_paths BUILD=small``, and for umt_sched from
+the two part reports of ``make synth-unit UNIT=umt_sched UNIT_PARTS=umt_sched_merge
+BUILD=small``. That run synthesized both parts and then failed in its parameter probe,
+which does not read the RAM macro models (``unknown module 'fakeregfile_128x64'``), so
+it has no linked netlist or timing. Every run of the table is laid out at full size.
 
 ============= ====== =================================================================
 Unit          Cells  Runs and their cells
 ============= ====== =================================================================
 umt_crc       39,825 umt_crc_paths (23,507), glue umt_crc (16,318)
-umt_sched     44,413 umt_sched_merge (23,765), glue umt_sched (20,648)
+umt_sched     45,724 umt_sched_merge (23,674), glue umt_sched (22,050)
 umt_regs      41,750 umt_regs_cand (4,846), umt_regs_desc (3,816), glue umt_regs_tables
                      (12,002), glue umt_regs (3,762)
 umt_ratercv   50,778 umt_ratercv_ybuf (35,718), glue umt_ratercv (15,060)
@@ -80,11 +82,12 @@ through the interleaver pattern, the job registers, the RNTI match and the selec
 the best paths. umt_crc_paths adds no pipeline stage, so umt_crc keeps its timing at the
 ports.
 
-umt_regs_tables (35,306 cells) would fit whole, but it is split further. Nearly all of
-it is table flops loaded from the register port through one multiplexer, and in a unit
-run these short paths from the ports need hold buffers (section Flow settings). The
-three RNTI tables (3,064 cells each) stay in the glue of umt_regs_tables, since cutting
-them out would add 1,764 pins to it.
+umt_regs_tables alone has 37,988 cells, nearly all of them table flops loaded from the
+register port through one multiplexer, and in a unit run these short paths from the
+ports need hold buffers (section Flow settings). Its copies of the candidate and
+descriptor tables therefore get runs of their own. The three RNTI tables (3,064 cells
+each) stay in the glue of umt_regs_tables, since cutting them out would add 1,764 pins
+to it.
 
 umt_nodes_pattern keeps umt_nodes_least inside it. umt_nodes_sum stays in the glue of
 umt_nodes, because it takes the same LLR ports as umt_nodes, and cutting it out would
@@ -92,10 +95,6 @@ raise the glue from 6,547 to 9,402 pins.
 
 umt_ratercv_ybuf, a flop array of 32 banks of 16 sums, is the largest of these runs. It
 has no submodule, and with 350 pins it gains few port buffers, so it stays whole.
-
-umt_sched's figures are those of the synthesis before umt_sched_close went back to the
-common record FIFO (synthesis chapter, section Timing fixes). The FIFO is in the glue of
-umt_sched, and the earlier runs with it gave the unit 46,355 cells.
 
 Glue runs
 ~~~~~~~~~
@@ -125,7 +124,7 @@ umt_scl_pe          channel bank, eight path slices  22,128 not run 1.2%
 umt_scl_core        ctrl, PE array, nodes, sorter,   20,895 59,554  2.5%
                     psum
 umt_crc             umt_crc_paths                    4,375  16,318  14%
-umt_sched           umt_sched_merge                  2,980  20,648  40%
+umt_sched           umt_sched_merge                  2,980  22,050  40%
 umt_regs_tables     three copies each of             1,447  12,002  40%
                     umt_regs_cand and umt_regs_desc
 umt_regs            umt_regs_tables                  1,820  3,762   18%
