@@ -48,9 +48,10 @@ A run must stay below about 45,000 cells. About 60,000 ASAP7 cells take 18 GB in
 flow, which a 24 GB machine cannot give beside its other work, and 30,000 cells route
 in about an hour. The flow's own synthesis flattens the run, and port buffers, hold
 repair and the clock tree then add cells (umt_screen grew from 10,750 cells in ``make
-synth-unit`` to 14,645 after layout), so a unit with more than about 35,000 cells in ``make synth BUILD=small`` is split. The
-split follows the unit's own submodules: a submodule that is a direct instance of the
-unit gets an entry of its own, and the unit becomes a glue run. A unit that is still
+synth-unit`` to 14,645 after layout), so a unit with more than about 35,000 cells in
+``make synth BUILD=small`` is split. The split follows the unit's own submodules: a
+submodule that is a direct instance of the unit gets an entry of its own, and the unit
+becomes a glue run. A unit that is still
 past the limit after the split is laid out at a reduced size through its parameters
 (``VERILOG_TOP_PARAMS``), and the list says why. No entry runs at a reduced size.
 
@@ -109,8 +110,8 @@ instance of the parent. The clock and reset pins of a cut-out unit are dropped, 
 they would only be feedthroughs of the parent's own clock and reset.
 
 A glue run often has few cells and many pins, so its die is sized by its pins. The IO
-placer puts about ten pins on a micrometre of die edge (two tracks apart on M4 and M5), and the
-list gives each glue run a utilization that leaves a margin over its pin count.
+placer puts about ten pins on a micrometre of die edge (two tracks apart on M4 and M5),
+and the list gives each glue run a utilization that leaves a margin over its pin count.
 
 =================== ================================ ====== ======= ===========
 Glue run            Black boxes                      Pins   Cells   Utilization
@@ -137,8 +138,9 @@ those of the glue netlist after synthesis (``synth_stat.txt``), for the sorter t
 of its own chapter, and for the units split above those of section Run size. The
 utilization of umt_crc, umt_regs and umt_nodes gives each a die edge at least ten
 percent longer than its pins need. The crossbar ports stay in the PE array's glue,
-because cutting them out as well would give it 68,232 pins. The SCL core's glue is past the run limit of
-about 45,000 cells, and umt_scl_core has no parameter that reduces it.
+because cutting them out as well would give it 68,232 pins. The SCL core's glue is
+past the run limit of about 45,000 cells, and umt_scl_core has no parameter that
+reduces it.
 
 Constraints
 ~~~~~~~~~~~
