@@ -25,8 +25,9 @@ Features not yet built
        utilization of 10%, routed with no DRC violation and met hold, but fails setup at
        WC by -347.2 ps on paths from ``node_class_i`` to ``next_root_o``, which the run
        constrains with 600 ps at each port and which have +475.4 ps between registers in
-       the block. The other entries were not started for lack of machine time. The SCL core's glue (59,554 cells with its units black-boxed) is
-       over the run limit of about 45,000 cells and has no size parameter, and the PE
+       the block. The other entries were not started for lack of machine time. The SCL
+       core's glue has 12,455 cells and 21,632 pins with its units and its four proposal
+       beta lanes (8,579 cells each) black-boxed, and neither has been laid out. The PE
        array's glue has 22,128 pins.
 
 Targets not met or not measured in full

@@ -38,7 +38,8 @@ Identical instances are laid out once. The eight path slices of the PE array
 its stage memories (umt_scl_pe_mem) stands for all eight, and one run of
 umt_scl_pe_xbar stands for the eight crossbar ports. umt_scl_pe_path itself holds only
 those two instances. In the sorter, one run of umt_pm_sort_merge stands for the six
-merges of the tree that do not normalize. A unit whose synthesized size is still well
+merges of the tree that do not normalize, and in the SCL core one run of
+umt_scl_core_beta stands for the four lanes of the proposal betas. A unit whose synthesized size is still well
 past about 45,000 cells is laid out at a reduced size through its parameters
 (``VERILOG_TOP_PARAMS``), and the list says why. No entry runs at a reduced size yet.
 
@@ -66,15 +67,36 @@ umt_top             regs, llr_in, sched, engine, out 7,645  4,066   0.6%
 umt_engine          ratercv, codecfg, SCL core,      13,174 18,548  2.2%
                     verdict
 umt_scl_pe          channel bank, eight path slices  22,128 not run 1.2%
-umt_scl_core        ctrl, PE array, nodes, sorter,   20,895 59,554  2.5%
-                    psum
+umt_scl_core        ctrl, PE array, nodes, sorter,   21,632 12,455  0.5%
+                    psum, four beta lanes
 =================== ================================ ====== ======= ===========
 
 Pins are counted from the ports of the parent and of its cut-out instances. Cells are
 those of the glue netlist after synthesis (``synth_stat.txt``), and for the sorter those
 of its own chapter. The crossbar ports stay in the PE array's glue, because cutting
-them out as well would give it 68,232 pins. The SCL core's glue is past the run limit of
-about 45,000 cells, and umt_scl_core has no parameter that reduces it.
+them out as well would give it 68,232 pins.
+
+The SCL core's figures come from the synthesis step of its part alone, with the same
+black boxes, because its layout run has not been started:
+
+.. code-block:: none
+
+   make BUILD=small SYNTH_WORK=<folder> \
+     SYNTH_PARTS="umt_scl_ctrl umt_scl_pe umt_nodes umt_pm_sort umt_psum umt_scl_core_beta umt_scl_core" \
+     <folder>/synth_umt_scl_core.done
+
+Pins were counted from the ports of its netlist and of its black-boxed instances, without
+the clock and reset of the instances. Before the proposal betas were taken out, the same
+step gave 48,636 cells and 20,912 pins, and the layout flow's own synthesis of the glue,
+on an earlier revision, 59,554 cells and 20,895 pins, past the run limit. The store and
+read of the betas now form four identical lanes (SCL core chapter, section Proposal beta
+partition). One lane has 8,579 cells and 512 flops (``make synth-unit
+UNIT=umt_scl_core_beta BUILD=small``, which prints these figures and then ends with an
+error, because the lane has no register-to-register path), and the glue keeps 12,455 cells (1,735 um2) with
+1,995 flops. The four lanes add 720 pins to the glue. At 0.5% the glue's area gives a core
+of about 590 um a side, against the 540 um that its pins need. The proposal penalties,
+ranks and valid bits stay in the glue, because taking them out as well would add about
+1,800 pins to move 1,280 of its flops.
 
 Constraints
 ~~~~~~~~~~~
@@ -191,11 +213,8 @@ repair reached the flow's limit of 20% of the instances (2,490 buffers, worst ho
 -35 ps left). The limit was raised (section Flow settings), and the runs above used the
 raised limit from the start.
 
-Entries that cannot run as they stand:
-
-* umt_scl_core's glue has 59,554 cells after synthesis with its units black-boxed, over
-  the run limit of about 45,000 cells, and umt_scl_core has no size parameter.
-* umt_scl_pe's glue keeps the eight crossbar ports and has 22,128 pins.
+The entry that cannot run as it stands is umt_scl_pe, whose glue keeps the eight crossbar
+ports and has 22,128 pins.
 
 Gate-level checks
 -----------------

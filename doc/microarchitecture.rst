@@ -17,7 +17,8 @@ Module          Contents
 umt_top         umt_regs, umt_llr_in, umt_sched, NUM_ENGINES x umt_engine, umt_out
 umt_sched       umt_sched_enum, umt_sched_merge, umt_sched_dispatch, umt_sched_close
 umt_engine      umt_ratercv, umt_codecfg, umt_scl_core, umt_crc, umt_screen, record FIFO
-umt_scl_core    umt_scl_ctrl, umt_scl_pe, umt_nodes, umt_pm_sort, umt_psum
+umt_scl_core    umt_scl_ctrl, umt_scl_pe, umt_nodes, umt_pm_sort, umt_psum,
+                4 x umt_scl_core_beta
 umt_scl_pe      umt_scl_pe_chan, LIST_SIZE x umt_scl_pe_path, LIST_SIZE x umt_scl_pe_xbar
 umt_scl_pe_path umt_scl_pe_lanes, umt_scl_pe_mem
 umt_psum        LIST_SIZE x umt_psum_xbar, LIST_SIZE x umt_psum_path

@@ -11,27 +11,30 @@ count differ.
 Structure
 ---------
 
-================ ======================================================================
-Module           Contents
-================ ======================================================================
-umt_scl_ctrl     Depth-first walk of the node class tree, one f or g step per cycle
-umt_scl_pe       Step control of the calc stage, path pointers and forwarding, with
-                 umt_scl_pe_chan, eight umt_scl_pe_path and eight umt_scl_pe_xbar
-umt_scl_pe_chan  Channel bank and its read for the root
-umt_scl_pe_path  One physical path: umt_scl_pe_lanes and umt_scl_pe_mem
-umt_scl_pe_lanes Operand registers, f and g lanes and output register of one path
-umt_scl_pe_mem   Stage memories of one path and their read
-umt_scl_pe_xbar  Operand read of one path through its stage pointer
-umt_nodes        Penalty sums for rate-0 and repetition nodes, rate-1 and SPC proposals
-                 (chapter Fast nodes)
-umt_pm_sort      Selection of eight survivors with normalization
-umt_psum         Information bit count and mask and the copy pointers, with eight
-                 umt_psum_xbar and eight umt_psum_path
-umt_psum_path    Partial sums and information bits of one path, their update and the
-                 registered beta read for g
-umt_psum_xbar    Parent copy for one path through its copy pointer
-umt_scl_core     Proposal register, survivor decode, metrics and offset
-================ ======================================================================
+================= ======================================================================
+Module            Contents
+================= ======================================================================
+umt_scl_ctrl      Depth-first walk of the node class tree, one f or g step per cycle
+umt_scl_pe        Step control of the calc stage, path pointers and forwarding, with
+                  umt_scl_pe_chan, eight umt_scl_pe_path and eight umt_scl_pe_xbar
+umt_scl_pe_chan   Channel bank and its read for the root
+umt_scl_pe_path   One physical path: umt_scl_pe_lanes and umt_scl_pe_mem
+umt_scl_pe_lanes  Operand registers, f and g lanes and output register of one path
+umt_scl_pe_mem    Stage memories of one path and their read
+umt_scl_pe_xbar   Operand read of one path through its stage pointer
+umt_nodes         Penalty sums for rate-0 and repetition nodes, rate-1 and SPC proposals
+                  (chapter Fast nodes)
+umt_pm_sort       Selection of eight survivors with normalization
+umt_psum          Information bit count and mask and the copy pointers, with eight
+                  umt_psum_xbar and eight umt_psum_path
+umt_psum_path     Partial sums and information bits of one path, their update and the
+                  registered beta read for g
+umt_psum_xbar     Parent copy for one path through its copy pointer
+umt_scl_core_beta One lane of eight bits of the rate-1 and SPC proposal betas, read for
+                  every survivor
+umt_scl_core      Proposal register, survivor decode, metrics and offset, with four
+                  umt_scl_core_beta
+================= ======================================================================
 
 The controller holds the heap index of the node being produced, its stage (log2 of its
 size) and a chunk counter, and it issues at most one step per cycle. A step passes
@@ -150,6 +153,36 @@ mapped to 73,366 cells (``make synth-unit UNIT=umt_psum_xbar BUILD=small``), so 
 divided by path like the operand crossbar. A path uses the crossbar output only while
 an update is applied, so the crossbar does not gate it with the update valid.
 
+Proposal beta partition
+-----------------------
+
+The store of the rate-1 and SPC proposal betas (eight proposals of 32 bits for each of
+the eight paths) and its read, a 64-to-1 selection of 32 bits for each of the eight
+survivors, are most of the core's own logic. The store is therefore divided by bit into
+four lanes of eight bits (layout chapter, section Glue runs). Instance
+``g_lane[i].u_beta`` of umt_scl_core_beta holds bits 8i to 8i + 7 of every proposal of
+every path. It is written when the pattern unit delivers a path, and it reads for every
+survivor the proposal named by the survivor's parent and rank. The four instances are
+identical and take no parameter. The lanes have no reset, because a survivor only uses
+betas that the pattern unit wrote for the same node.
+
+============== ========= ==============================================================
+Port           Direction Meaning
+============== ========= ==============================================================
+write_i        in        a path's proposals leave the pattern unit (``pat_out_live``)
+write_path_i   in        path of those proposals
+write_beta_i   in        this lane of its eight proposal betas
+read_parent_i  in        parent of every survivor, from the sorter
+read_rank_i    in        rank of every survivor within its parent's proposals
+read_beta_o    out       this lane of every survivor's beta, not masked
+============== ========= ==============================================================
+
+umt_scl_core joins the lanes, masks the beta to the node size and forms the information
+bits. The polar transform mixes the bits of all lanes, so it stays in umt_scl_core with
+the proposal penalties, ranks and valid bits, the survivor registers, the metrics and
+offset, the pending counts of the node units and the sorter, and the step tags. The
+lanes add no register, so the core keeps its cycle timing.
+
 Schedule
 --------
 
@@ -240,7 +273,7 @@ Stage memories       8 paths x 510 LLRs x 10 bits (stages 1 to 8)  largest 2,560
 Stage pointers       8 stages x 8 paths x 3 bits                   reset to identity
 Partial sums         8 paths x 511 bits (stages 0 to 8)            copied at selection
 Information bits     8 paths x 164 bits                            cleared at start
-Proposal betas       8 x 8 x 32 bits                               one node at a time
+Proposal betas       8 x 8 x 32 bits                               four lanes of 8 bits
 Step operands        2 x 8 paths x NUM_PE x 10 bits                calc stage of a step
 Step betas           8 paths x NUM_PE bits                         in umt_psum
 ==================== ============================================= ===================

@@ -204,8 +204,11 @@ llr_in           14,312   28,766      2,132   8       14,927   28,862      2,334
 out              15,302   2,056       2,491   0       17,073   2,220       2,495   17,073
 ===============  =======  ==========  ======  ======  =======  ==========  ======  ============
 
-The largest kept module is the SCL core's own logic outside its units (umt_scl_core,
-46,568 cells small and 45,358 large, the row "scl core, other"). An earlier run of both
+The largest kept module was the SCL core's own logic outside its units (umt_scl_core,
+46,568 cells small and 45,358 large, the row "scl core, other"). Its proposal betas have
+since been moved into four lanes of umt_scl_core_beta (SCL core chapter, section Proposal
+beta partition), which the row "scl core, other" includes. The lanes are not synthesis
+parts, because each is small and the engine's run maps all four. An earlier run of both
 builds gave every other kept module less than 40,000 cells: the largest were umt_crc,
 umt_ratercv_ybuf, umt_scl_pe_lanes (34,238 large), umt_sched_merge (34,282 large) and
 umt_scl_pe_chan (26,397 small). The per-module counts of these runs were not read.

@@ -1433,9 +1433,10 @@ nodes     umt_nodes, umt_nodes_pattern, umt_nodes_sum,                unit nodes
 codecfg   umt_codecfg                                                 unit codecfg
 regs      umt_regs, umt_regs_axil, umt_regs_status, umt_regs_tables,  regs_access 21
           umt_regs_desc, umt_regs_cand, umt_regs_rnti
-scl_core  umt_scl_core, umt_scl_ctrl, umt_scl_pe, umt_scl_pe_chan,      unit scl_core
-          umt_scl_pe_mem, umt_scl_pe_lanes, umt_scl_pe_path,
-          umt_scl_pe_xbar, umt_psum, umt_psum_path, umt_psum_xbar
+scl_core  umt_scl_core, umt_scl_core_beta, umt_scl_ctrl, umt_scl_pe,  unit scl_core
+          umt_scl_pe_chan, umt_scl_pe_mem, umt_scl_pe_lanes,
+          umt_scl_pe_path, umt_scl_pe_xbar, umt_psum, umt_psum_path,
+          umt_psum_xbar
 engine    umt_engine, umt_engine_verdict                              blind_slot 11
 ========= =========================================================== ==================
 

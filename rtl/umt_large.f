@@ -42,6 +42,7 @@ rtl/umt_pm_sort_order.sv
 rtl/umt_pm_sort_merge.sv
 rtl/umt_pm_sort.sv
 rtl/umt_scl_ctrl.sv
+rtl/umt_scl_core_beta.sv
 rtl/umt_scl_core.sv
 rtl/umt_codecfg.sv
 rtl/umt_crc.sv

@@ -32,6 +32,8 @@ module umt_scl_core
   localparam logic [METRIC_W-1:0] OFFSET_MAX = '1;
   localparam logic [PM_W-1:0] METRIC_MAX = '1;
   localparam int unsigned SUM_LANES = 16;
+  localparam int unsigned BETA_LANE_W = 8;
+  localparam int unsigned BETA_LANES = NODE_MAX_R1 / BETA_LANE_W;
 
   typedef logic [PIPE_CNT_W-1:0] pipe_cnt_t;
 
@@ -316,7 +318,6 @@ module umt_scl_core
   logic [LIST_SIZE-1:0][LIST_SIZE-1:0] prop_valid_d, prop_valid_q;
   pm_t [LIST_SIZE-1:0][LIST_SIZE-1:0] prop_penalty_d, prop_penalty_q;
   logic [LIST_SIZE-1:0][LIST_SIZE-1:0][RANK_W-1:0] prop_rank_d, prop_rank_q;
-  logic [LIST_SIZE-1:0][LIST_SIZE-1:0][NODE_MAX_R1-1:0] beta_store_q;
   logic leaf_load;
   logic rep_load;
 
@@ -395,9 +396,6 @@ module umt_scl_core
         prop_penalty_q[path] <= prop_penalty_d[path];
         prop_rank_q[path] <= prop_rank_d[path];
       end
-      if (pat_out_live && pat_path == PATH_W'(path)) begin
-        beta_store_q[path] <= pat_beta;
-      end
     end
   end
 
@@ -426,6 +424,33 @@ module umt_scl_core
       .surv_metric_o  (surv_metric),
       .min_metric_o   (min_metric)
   );
+
+  // proposal betas by lane
+  logic [LIST_SIZE-1:0][NODE_MAX_R1-1:0] surv_beta;
+
+  for (genvar lane = 0; lane < BETA_LANES; lane++) begin : g_lane
+    logic [LIST_SIZE-1:0][BETA_LANE_W-1:0] write_beta;
+    logic [LIST_SIZE-1:0][BETA_LANE_W-1:0] read_beta;
+
+    for (genvar entry = 0; entry < LIST_SIZE; entry++) begin : g_entry
+      assign write_beta[entry] = pat_beta[entry][lane*BETA_LANE_W+:BETA_LANE_W];
+    end
+
+    umt_scl_core_beta u_beta (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .write_i      (pat_out_live),
+        .write_path_i (pat_path),
+        .write_beta_i (write_beta),
+        .read_parent_i(surv_parent),
+        .read_rank_i  (surv_rank),
+        .read_beta_o  (read_beta)
+    );
+
+    for (genvar path = 0; path < LIST_SIZE; path++) begin : g_path
+      assign surv_beta[path][lane*BETA_LANE_W+:BETA_LANE_W] = read_beta[path];
+    end
+  end
 
   // survivor decisions
   function automatic logic [NODE_MAX_R1-1:0] polar_transform(logic [NODE_MAX_R1-1:0] value);
@@ -474,7 +499,7 @@ module umt_scl_core
     u_bits = '0;
     if (sv_load) begin
       for (int unsigned path = 0; path < LIST_SIZE; path++) begin
-        chosen = beta_store_q[surv_parent[path]][surv_rank[path]] & size_mask;
+        chosen = surv_beta[path] & size_mask;
         u_bits = polar_transform(chosen);
         if (fast_node) begin
           sv_beta_d[path] = chosen;
@@ -601,6 +626,7 @@ module umt_scl_core
   assign offset_o = offset_q;
 
   `UMT_ASSERT_INIT(pe_covers_fast_nodes, NUM_PE >= NODE_MAX_R1)
+  `UMT_ASSERT_INIT(beta_lanes_cover_node, BETA_LANES * BETA_LANE_W == NODE_MAX_R1)
   `UMT_ASSERT(one_selection, sort_issue |-> !sort_pend_q && !sv_valid_q)
   `UMT_ASSERT(one_pattern, pat_req |-> !pat_pend_q && !prop_ready_q)
   `UMT_ASSERT(prop_not_overwritten, prop_load |-> !prop_ready_q)

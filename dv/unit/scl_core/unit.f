@@ -18,6 +18,7 @@ rtl/umt_psum_path.sv
 rtl/umt_psum_xbar.sv
 rtl/umt_psum.sv
 rtl/umt_scl_ctrl.sv
+rtl/umt_scl_core_beta.sv
 rtl/umt_scl_core.sv
 dv/unit/scl_core/umt_scl_core_tb.sv
 dv/tb/umt_exit.cpp
