@@ -265,63 +265,7 @@ submodules, and the worst setup slack into it (section Module table), from the s
 runs. The largest kept module is the SCL core's own logic outside its units
 (umt_scl_core, 46,568 cells small), and no other has more than 40,000.
 
-===================  ======  ==============  ======================  ======  ==============  ======================
-Module               Small   Small cells     Small worst slack       Large   Large cells     Large worst slack
-===================  ======  ==============  ======================  ======  ==============  ======================
-umt_arb_rr           2       1               no register             2       40              at least +760.6 ps
-umt_codecfg          1       28,106          +694.1 ps               4       28,087          +695.1 ps
-umt_crc              1       39,218          at least +861.9 ps      4       39,416          at least +736.5 ps
-umt_engine           1       16,597          +842.4 ps               4       16,597          at least +736.5 ps
-umt_engine_verdict   1       1,719           at least +861.9 ps      4       1,719           at least +736.5 ps
-umt_fifo             5       209 to 10,922   +249.5 ps               8       209 to 10,922   +224.1 ps
-umt_llr_in           1       13,510          +355.7 ps               1       14,877          +467.4 ps
-umt_nodes            1       3,434           at least +861.9 ps      4       3,434           at least +736.5 ps
-umt_nodes_least      1       18,963          +490.0 ps               4       18,963          +490.0 ps
-umt_nodes_pattern    1       13,083          +275.6 ps               4       13,439          +297.4 ps
-umt_nodes_sum        1       17,572          +408.9 ps               4       23,620          +355.3 ps
-umt_out              1       3,198           +412.0 ps               1       4,930           +269.8 ps
-umt_pm_sort          1       37              at least +861.9 ps      4       37              at least +736.5 ps
-umt_pm_sort_merge    7       5,671 to 6,331  at least +861.9 ps      28      5,671 to 6,331  at least +736.5 ps
-umt_pm_sort_order    1       27,652          +849.6 ps               4       27,873          at least +736.5 ps
-umt_psum             1       1,243           +708.7 ps               4       1,243           +699.3 ps
-umt_psum_path        8       6,583           +377.4 ps               32      6,787           +358.2 ps
-umt_psum_xbar        8       9,677           no register             32      9,677           no register
-umt_ram_1p           2       1               no register             2       1               no register
-umt_ram_1r1w         4       1 to 450        +1,364.4 ps             4       480 to 695      +756.0 ps
-umt_ram_macro_1p     8       1               +319.9 ps               8       1               at least +760.6 ps
-umt_ram_macro_2p     12      2               +798.2 ps               32      2               +639.7 ps
-umt_ratercv          1       6,268           at least +861.9 ps      4       6,396           at least +736.5 ps
-umt_ratercv_order    1       8,244           +748.7 ps               4       8,407           +711.4 ps
-umt_ratercv_scram    1       548             +751.4 ps               4       548             at least +736.5 ps
-umt_ratercv_ybuf     1       35,718          +599.1 ps               4       35,450          +604.9 ps
-umt_regs             1       2,136           +822.8 ps               1       4,420           +713.2 ps
-umt_regs_axil        1       425             +390.1 ps               1       425             +314.3 ps
-umt_regs_cand        3       4,846           +870.3 ps               3       20,215          +613.7 ps
-umt_regs_desc        3       3,816           +863.9 ps               3       16,160          +691.7 ps
-umt_regs_rnti        3       3,064           +870.8 ps               3       3,064           +740.5 ps
-umt_regs_status      1       1,201           +451.0 ps               1       1,201           +448.4 ps
-umt_regs_tables      1       2,810           no register             1       2,689           no register
-umt_sched            1       5,197           +681.7 ps               1       27,418          +640.5 ps
-umt_sched_close      1       1,744           +570.0 ps               1       5,052           +479.3 ps
-umt_sched_dispatch   1       7,665           +652.3 ps               1       26,024          +501.1 ps
-umt_sched_enum       1       5,020           +576.8 ps               1       5,684           +551.4 ps
-umt_sched_merge      1       23,307          +813.9 ps               1       34,276          +715.5 ps
-umt_scl_core         1       46,568          +704.3 ps               4       45,358          +681.9 ps
-umt_scl_ctrl         1       6,756           +573.3 ps               4       6,748           +590.9 ps
-umt_scl_pe           1       3,320           at least +861.9 ps      4       3,338           at least +736.5 ps
-umt_scl_pe_chan      1       26,397          at least +861.9 ps      4       25,929          at least +736.5 ps
-umt_scl_pe_lanes     8       18,131          +458.1 ps               32      35,805          +370.1 ps
-umt_scl_pe_mem       8       24,077          +475.4 ps               32      22,307          +501.7 ps
-umt_scl_pe_path      8       0               no register             32      0               no register
-umt_scl_pe_xbar      8       9,176           no register             32      18,351          no register
-umt_screen           1       10,570          at least +861.9 ps      4       10,719          at least +736.5 ps
-umt_top              1       18              +1,110.0 ps             1       18              at least +760.6 ps
-===================  ======  ==============  ======================  ======  ==============  ======================
-
-The paths from outside umt_engine end at its timing model's inputs and are not counted
-in the modules inside it. Their worst slack is +450.8 ps (small) and +269.8 ps (large),
-both from an engine's record output into the DTX count of umt_out.
-
+===================  ======  ==============  ======================  ======  ==============  ===============
 Worst paths
 ~~~~~~~~~~~
 
