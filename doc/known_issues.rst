@@ -15,19 +15,20 @@ Features not yet built
    * - Item
      - Reason
    * - Layout
-     - ``make pnr BUILD=small`` has finished two units of its list, umt_screen and
-       umt_out, both routed with no DRC violation and no negative slack at either corner
-       (layout chapter, section Results), so ``make pnr`` over the whole list still
-       fails. umt_engine_verdict failed its first run in the clock tree step, where hold
-       repair reached its limit of 12,000 buffers with -171.9 ps of hold slack left on
-       the paths from the ports of the cut-out umt_screen. umt_scl_ctrl failed its first
-       run in pin placement (3,118 pins on a die edge for 1,624). Its second run, with a
-       utilization of 10%, routed with no DRC violation and met hold, but fails setup at
-       WC by -347.2 ps on paths from ``node_class_i`` to ``next_root_o``, which the run
-       constrains with 600 ps at each port and which have +475.4 ps between registers in
-       the block. The other entries were not started for lack of machine time. The SCL core's glue (59,554 cells with its units black-boxed) is
-       over the run limit of about 45,000 cells and has no size parameter, and the PE
-       array's glue has 22,128 pins.
+     - ``make pnr BUILD=small`` has finished three units of its list, umt_screen,
+       umt_out and umt_engine_verdict, all routed with no DRC violation and no negative
+       slack at either corner (layout chapter, section Results), so ``make pnr`` over
+       the whole list still fails. umt_engine_verdict passes in its second run, with
+       the pins on four layers one track apart. Its first run, with a die of 176.7 um
+       for its pins, had failed in hold repair after the clock tree. umt_scl_ctrl
+       failed its first run in pin placement (3,118 pins on a die edge for 1,624). Its
+       second run, with a utilization of 10%, routed with no DRC violation and met
+       hold, but fails setup at WC by -347.2 ps on paths from ``node_class_i`` to
+       ``next_root_o``, which the run constrains with 600 ps at each port and which
+       have +475.4 ps between registers in the block. The other entries were not
+       started for lack of machine time. The SCL core's glue (59,554 cells with its
+       units black-boxed) is over the run limit of about 45,000 cells and has no size
+       parameter, and the PE array's glue has 22,128 pins.
 
 Targets not met or not measured in full
 ---------------------------------------

@@ -54,19 +54,20 @@ turns its pins into ports of the parent, named after the instance and the pin
 they would only be feedthroughs of the parent's own clock and reset.
 
 A glue run has few cells and many pins, so its die is sized by its pins. The IO placer
-puts about ten pins on a micrometre of die edge (two tracks apart on M4 and M5), and the
-list gives each glue run a utilization that leaves a margin over its pin count.
+puts about 35 pins on a micrometre of die edge (section Flow settings), and the list
+gives each glue run a utilization that leaves a margin of about a fifth over its pin
+count, or a lower utilization where its cells and hold buffers need the room.
 
 =================== ================================ ====== ======= ===========
 Glue run            Black boxes                      Pins   Cells   Utilization
 =================== ================================ ====== ======= ===========
-umt_pm_sort         order stage, seven merges        8,514  37      0.015%
-umt_engine_verdict  umt_crc, umt_screen              6,015  4,027   4%
-umt_top             regs, llr_in, sched, engine, out 7,645  4,066   0.6%
-umt_engine          ratercv, codecfg, SCL core,      13,174 18,548  2.2%
+umt_pm_sort         order stage, seven merges        8,514  37      0.18%
+umt_engine_verdict  umt_crc, umt_screen              6,015  4,027   30%
+umt_top             regs, llr_in, sched, engine, out 7,645  4,066   7%
+umt_engine          ratercv, codecfg, SCL core,      13,174 18,548  26%
                     verdict
-umt_scl_pe          channel bank, eight path slices  22,128 not run 1.2%
-umt_scl_core        ctrl, PE array, nodes, sorter,   20,895 59,554  2.5%
+umt_scl_pe          channel bank, eight path slices  22,128 not run 14%
+umt_scl_core        ctrl, PE array, nodes, sorter,   20,895 59,554  30%
                     psum
 =================== ================================ ====== ======= ===========
 
@@ -74,7 +75,10 @@ Pins are counted from the ports of the parent and of its cut-out instances. Cell
 those of the glue netlist after synthesis (``synth_stat.txt``), and for the sorter those
 of its own chapter. The crossbar ports stay in the PE array's glue, because cutting
 them out as well would give it 68,232 pins. The SCL core's glue is past the run limit of
-about 45,000 cells, and umt_scl_core has no parameter that reduces it.
+about 45,000 cells, and umt_scl_core has no parameter that reduces it. The utilizations
+of the glue runs other than umt_engine_verdict, and that of umt_scl_pe_xbar, were scaled
+from those of the earlier pin placement (two tracks apart on M4 and M5) by the square of
+the gain in pins per micrometre and have not been run.
 
 Constraints
 ~~~~~~~~~~~
@@ -97,6 +101,9 @@ Floorplan                   ``CORE_UTILIZATION = 40``, lower for the pin-limited
 Placement                   ``PLACE_DENSITY = 0.55``, timing-driven global placement
 RAM macros                  placed by the flow, ``MACRO_PLACE_HALO = 2 2``
 Clock tree                  the flow's CTS, then setup and hold repair at both corners
+Pins                        M4 and M6 horizontally, M5 and M7 vertically, one track
+                            apart (``IO_PLACER_H``, ``IO_PLACER_V``,
+                            ``PLACE_PINS_ARGS``)
 Hold repair                 up to as many buffers as the design has instances
                             (``syn/pnr_repair.tcl``)
 Route                       the flow's global and detailed router
@@ -110,6 +117,32 @@ buffers than the flow's limit of 20% of the instances. On umt_screen, 808 endpoi
 failed hold by up to 131 ps after the clock tree, and 2,872 buffers (13.6% more area)
 fixed them. ``syn/pnr_repair.tcl`` raises the limit for the repair after the clock tree
 and after global route, and leaves the port delays as they are.
+
+A glue run needs far more. Its registers are placed next to their pins on every side of
+a die that the pins size, so the clock tree spans the whole die, and on ASAP7 wires its
+insertion delay grows quickly with the die. The first run of umt_engine_verdict placed
+its 6,016 pins two tracks apart on M4 and M5, on a die of 176.7 um. Its clock tree
+reached the 1,563 sinks through five buffers, with 266.8 um of wire per sink on average.
+Hold repair, which covers both corners, started from -435.1 ps on 1,576 endpoints and
+stopped at its limit of 12,000 buffers with -171.9 ps left. The failing paths run from
+the job port (``job_i``) into the registers that feed the cut-out umt_screen
+(``u_screen__rnti_value_i``) and from the screen's record port (``u_screen__rec_o``)
+into the record FIFO. Timed by hand in
+OpenROAD on the placed design of that run, with the flow's clock tree command and
+placement parasitics, their data arrives about 85 ps after the edge at BC through an
+input buffer and the two gates of the load enable, while the clock arrives 216 ps to
+537 ps after it at WC and up to 412 ps after it at BC.
+
+The pins are therefore placed on four layers, one track apart, which gives about 35 pins
+per micrometre of die edge instead of about ten. In the second run of
+umt_engine_verdict (``make pnr BUILD=small UNIT=umt_engine_verdict``) the die shrinks
+to 65.8 um at a utilization of 30% (9,356 pin slots), its clock tree has four buffers on
+every path and 96.7 um of wire per sink, and hold repair starts from -129.0 ps on 1,575
+endpoints and converges with 3,255 buffers (19.4% more area). In placements tried by
+hand, with no timing repair, the worst hold slack after the clock tree was -187 ps with
+the pins two tracks apart on the same layers (a die of 102.9 um) and -174 ps with them
+one track apart. The detailed router of the second run needed 22 iterations to clear
+the last spacing violation, between two pins one track apart (section Results).
 
 Reported figures
 ----------------
@@ -149,7 +182,8 @@ Results
 The runs below were made one unit at a time with ``make pnr BUILD=small UNIT=<run>`` on
 this revision, each on a clean clone, with three cores (``NUM_CORES``) on an eight-core
 machine that synthesis, coverage and CI runs shared at a load of 10 to 17. The figures
-are the summary line of each run (``syn/pnr_summary.py``).
+are the summary line of each run (``syn/pnr_summary.py``). umt_engine_verdict was run
+with two cores, in a working tree of this revision rather than a clean clone.
 
 ==================  ======  ========  =====  ======  ======  ========  ===  ========  ======  =======  =======  =======  =======
 Run                 Cells   Area um2  Util   Macros  Routed  Unrouted  DRC  WC setup  WC TNS  BC hold  Wall     Peak GB  Verdict
@@ -157,11 +191,12 @@ Run                 Cells   Area um2  Util   Macros  Routed  Unrouted  DRC  WC s
 umt_screen          14,645  1,735.1   49.1%  0       15,637  0         0    +549.4    0.0     +23.3    0:53:11  4.4      pass
 umt_out             17,353  2,256.7   43.7%  0       17,791  0         0    +103.2    0.0     +21.6    1:02:42  5.5      pass
 umt_scl_ctrl        9,804   836.2     14.2%  0       12,883  0         0    -347.2    -2,067  +23.5    0:38:36  4.6      fail
+umt_engine_verdict  11,926  1,438.3   35.6%  0       14,685  0         0    +204.1    0.0     +21.6    1:24:08  4.2      pass
 ==================  ======  ========  =====  ======  ======  ========  ===  ========  ======  =======  =======  =======  =======
 
-Slacks are in ps. The three units are routed with no unrouted net and no DRC violation
-and meet hold at the fast corner. umt_screen and umt_out also meet setup at the slow
-corner at 1.74 ns, with the block's port delays on every port, and umt_scl_ctrl fails it
+Slacks are in ps. The four units are routed with no unrouted net and no DRC violation
+and meet hold at the fast corner. umt_screen, umt_out and umt_engine_verdict also meet
+setup at the slow corner at 1.74 ns, with the block's port delays on every port, and umt_scl_ctrl fails it
 on paths between two of its ports (below). The worst setup path of umt_out runs between two of its ports,
 which a unit run constrains with 600 ps at each end (section Constraints). The cells
 include the hold buffers that the unit ports need (weaknesses in the known issues).
@@ -169,10 +204,15 @@ include the hold buffers that the unit ports need (weaknesses in the known issue
 ================== ============================================================================
 Run                State
 ================== ============================================================================
-umt_engine_verdict Failed in the clock tree step on this revision (21 minutes). Hold repair
-                   reached its limit of 12,000 buffers with -171.9 ps of hold slack left,
-                   on the paths from the ports of the cut-out umt_screen
-                   (``u_screen__rnti_value_i``) into its registers. Not run again.
+umt_engine_verdict Passes in its second run, with the pins on four layers one track apart, a
+                   utilization of 30% and two cores (section Flow settings). Hold repair
+                   converged after the clock tree with 3,255 buffers, and the repair after
+                   global route found no hold violation. Hold is also met at WC
+                   (+22.7 ps). Detailed routing took 30 iterations and 64 minutes, going
+                   from 1,823 violations to one in eight iterations. That one, a metal
+                   spacing on M5 between the pins of ``clk_i`` and ``surv_bits_i[0]`` on
+                   neighbouring tracks of the top edge, was cleared in the last. The first run, with
+                   the earlier pin placement, failed in the clock tree step.
 umt_scl_ctrl       Routed on this revision with 9,804 cells, no unrouted net and no DRC
                    violation, and hold met at BC (+23.5 ps), but it fails setup at WC with
                    -347.2 ps (TNS -2,067.4 ps), 38 min 36 s, 4.6 GB. The failing paths run
@@ -185,6 +225,9 @@ umt_scl_ctrl       Routed on this revision with 9,804 cells, no unrouted net and
                    utilization of 10%.
 every other entry  Not started, for lack of machine time.
 ================== ============================================================================
+
+The runs of umt_screen, umt_out and umt_scl_ctrl above placed their pins two tracks
+apart on M4 and M5, before the pin settings changed, and were not repeated.
 
 The first run of umt_screen on an earlier tree stopped in the clock tree step, where hold
 repair reached the flow's limit of 20% of the instances (2,490 buffers, worst hold slack
