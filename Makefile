@@ -132,7 +132,7 @@ UNIT_DUT = -f dv/unit/$(UNIT)/unit.f
 # core, which is cut out of the engine's netlist, because Verilator takes about 30 kB a
 # cell and the SCL core testbench alone took 5.5 GB. A part with several instances is
 # verilated once.
-GATE_LIBS ?= umt_psum_path umt_psum umt_scl_pe_path umt_scl_pe umt_scl_core umt_engine
+GATE_LIBS ?= umt_psum_group umt_psum umt_scl_pe_path umt_scl_pe umt_scl_core umt_engine
 GATE_LIB_OPT ?= -O1
 # GATE_MODULE=<module> takes that module of the netlist alone, for a unit testbench
 GATE_MODULE ?=
@@ -451,7 +451,7 @@ GATE_TIMEOUT ?= 14400
 # GATE_BENCH=<unit> runs that unit testbench on its module of the netlist instead, with the
 # parts below the SCL core as libraries
 GATE_BENCH ?=
-GATE_BENCH_LIBS ?= umt_psum_path umt_psum umt_scl_pe_path umt_scl_pe
+GATE_BENCH_LIBS ?= umt_psum_group umt_psum umt_scl_pe_path umt_scl_pe
 
 gate-reset:
 	@test -n "$(GATE_FILES)" || { echo "gate-reset: no netlist, run make synth BUILD=$(BUILD)"; exit 1; }

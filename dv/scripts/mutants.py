@@ -32,7 +32,7 @@ UNITS = {
               "unit nodes"),
     "scl_core": (["umt_scl_core.sv", "umt_scl_ctrl.sv", "umt_scl_pe.sv", "umt_scl_pe_chan.sv",
                   "umt_scl_pe_mem.sv", "umt_scl_pe_lanes.sv", "umt_scl_pe_path.sv",
-                  "umt_scl_pe_xbar.sv", "umt_psum.sv", "umt_psum_path.sv", "umt_psum_xbar.sv"],
+                  "umt_scl_pe_xbar.sv", "umt_psum.sv", "umt_psum_group.sv", "umt_psum_info.sv"],
                  "unit scl_core"),
     "engine": (["umt_engine.sv", "umt_engine_verdict.sv"], "blind_slot 11"),
     "codecfg": (["umt_codecfg.sv"], "unit codecfg"),

@@ -14,8 +14,8 @@ rtl/umt_scl_pe_lanes.sv
 rtl/umt_scl_pe_path.sv
 rtl/umt_scl_pe_xbar.sv
 rtl/umt_scl_pe.sv
-rtl/umt_psum_path.sv
-rtl/umt_psum_xbar.sv
+rtl/umt_psum_group.sv
+rtl/umt_psum_info.sv
 rtl/umt_psum.sv
 rtl/umt_scl_ctrl.sv
 rtl/umt_scl_core.sv
