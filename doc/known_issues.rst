@@ -27,7 +27,7 @@ Features not yet built
        constrains with 600 ps at each port and which have +475.4 ps between registers in
        the block. The other entries were not started for lack of machine time. The SCL core's glue (59,554 cells with its units black-boxed) is
        over the run limit of about 45,000 cells and has no size parameter, and the PE
-       array's glue has 22,128 pins.
+       array's glue keeps its crossbar ports, with 76,736 cells and 22,128 pins.
 
 Targets not met or not measured in full
 ---------------------------------------

@@ -35,27 +35,29 @@ afresh, for a change of the layout settings that does not touch the steps before
 
 Identical instances are laid out once. The eight path slices of the PE array
 (umt_scl_pe_path) take no parameter, so one run each of its lanes (umt_scl_pe_lanes) and
-its stage memories (umt_scl_pe_mem) stands for all eight, and one run of
-umt_scl_pe_xbar stands for the eight crossbar ports. umt_scl_pe_path itself holds only
-those two instances. In the sorter, one run of umt_pm_sort_merge stands for the six
-merges of the tree that do not normalize. A unit whose synthesized size is still well
-past about 45,000 cells is laid out at a reduced size through its parameters
+its stage memories (umt_scl_pe_mem) stands for all eight, and one run of umt_scl_pe_xbar
+stands for the eight crossbar ports. umt_scl_pe_path itself holds only those two
+instances. One run of umt_psum_group stands for the eight groups of the partial sums,
+which take no parameter either. In the sorter, one run of umt_pm_sort_merge stands for
+the six merges of the tree that do not normalize. A unit whose synthesized size is still
+well past about 45,000 cells is laid out at a reduced size through its parameters
 (``VERILOG_TOP_PARAMS``), and the list says why. No entry runs at a reduced size yet.
 
 Glue runs
 ~~~~~~~~~
 
 The logic of a parent outside its units (umt_top, umt_engine, umt_engine_verdict, the
-SCL core, the PE array and the sorter) is laid out in a glue run. The parent is read with its units
-as black boxes (``SYNTH_BLACKBOXES``), and ``syn/pnr_glue.tcl``, sourced after the
-design is read (``SYNTH_CANONICALIZE_TCL``), cuts every black-boxed instance out and
-turns its pins into ports of the parent, named after the instance and the pin
-(``u_screen__rec_o``). The clock and reset pins of a cut-out unit are dropped, since
-they would only be feedthroughs of the parent's own clock and reset.
+SCL core, the PE array, the partial sums and the sorter) is laid out in a glue run. The
+parent is read with its units as black boxes (``SYNTH_BLACKBOXES``), and
+``syn/pnr_glue.tcl``, sourced after the design is read (``SYNTH_CANONICALIZE_TCL``),
+cuts every black-boxed instance out and turns its pins into ports of the parent, named
+after the instance and the pin (``u_screen__rec_o``). The clock and reset pins of a
+cut-out unit are dropped, since they would only be feedthroughs of the parent's own
+clock and reset.
 
-A glue run has few cells and many pins, so its die is sized by its pins. The IO placer
-puts about ten pins on a micrometre of die edge (two tracks apart on M4 and M5), and the
-list gives each glue run a utilization that leaves a margin over its pin count.
+A glue run has few cells for its many pins, so its die is sized by its pins. The IO
+placer puts about ten pins on a micrometre of die edge (two tracks apart on M4 and M5),
+and the list gives each glue run a utilization that leaves a margin over its pin count.
 
 =================== ================================ ====== ======= ===========
 Glue run            Black boxes                      Pins   Cells   Utilization
@@ -65,16 +67,26 @@ umt_engine_verdict  umt_crc, umt_screen              6,015  4,027   4%
 umt_top             regs, llr_in, sched, engine, out 7,645  4,066   0.6%
 umt_engine          ratercv, codecfg, SCL core,      13,174 18,548  2.2%
                     verdict
-umt_scl_pe          channel bank, eight path slices  22,128 not run 1.2%
+umt_psum            eight groups                     3,197  32,254  25%
+umt_scl_pe          channel bank, eight path slices  22,128 76,736  1.2%
 umt_scl_core        ctrl, PE array, nodes, sorter,   20,895 59,554  2.5%
                     psum
 =================== ================================ ====== ======= ===========
 
 Pins are counted from the ports of the parent and of its cut-out instances. Cells are
 those of the glue netlist after synthesis (``synth_stat.txt``), and for the sorter those
-of its own chapter. The crossbar ports stay in the PE array's glue, because cutting
-them out as well would give it 68,232 pins. The SCL core's glue is past the run limit of
-about 45,000 cells, and umt_scl_core has no parameter that reduces it.
+of its own chapter. The glue of the partial sums contains umt_psum_info (30,694 of its
+cells), and its cells are those of the part umt_psum in ``make synth-unit UNIT=umt_psum
+UNIT_PARTS=umt_psum_group BUILD=small``. The cells of the PE array's glue are its own
+and its crossbar ports' in ``make synth BUILD=small``.
+
+The crossbar ports stay in the PE array's glue, because cutting them out as well would
+give it 68,232 pins. A module of one path slice and its crossbar port would leave only
+wiring in the glue, but every port reads the operands of all eight paths (5,120 bits),
+so the glue would have about 58,000 pins. The partial sums were divided by path in the
+same way before, with a glue of about 64,000 pins, and are now divided by bit position
+(SCL core chapter, section Partial-sum partition). The SCL core's glue is past the run
+limit of about 45,000 cells, and umt_scl_core has no parameter that reduces it.
 
 Constraints
 ~~~~~~~~~~~
@@ -195,7 +207,11 @@ Entries that cannot run as they stand:
 
 * umt_scl_core's glue has 59,554 cells after synthesis with its units black-boxed, over
   the run limit of about 45,000 cells, and umt_scl_core has no size parameter.
-* umt_scl_pe's glue keeps the eight crossbar ports and has 22,128 pins.
+* umt_scl_pe's glue keeps the eight crossbar ports and has 76,736 cells and 22,128
+  pins. Only a division of the array by lanes, with the same lanes of every path and
+  their crossbar in one part, would keep the crossbar out of the glue's pins. The second
+  operand and the forwarding of stages 1 to 3 cross lanes, so such parts would exchange
+  those stages.
 
 Gate-level checks
 -----------------
@@ -409,7 +425,9 @@ umt_engine      152,383            781 s         236 s         2.8 GB
 =============== ================== ============= ============= ==========
 
 A library is compiled with one job while the next is verilated, and the last with two.
-The cells of a library are its own, without the libraries below it.
+The cells of a library are its own, without the libraries below it. The partial sums
+were then divided by path (umt_psum_path), and their libraries are now umt_psum_group
+and umt_psum, which have not been built.
 
 The SCL core testbench was run once before, on the netlist of ``make synth-unit
 UNIT=umt_scl_core UNIT_PARTS="umt_scl_pe_path umt_scl_pe umt_psum_path umt_psum"

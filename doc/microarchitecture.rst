@@ -20,7 +20,7 @@ umt_engine      umt_ratercv, umt_codecfg, umt_scl_core, umt_crc, umt_screen, rec
 umt_scl_core    umt_scl_ctrl, umt_scl_pe, umt_nodes, umt_pm_sort, umt_psum
 umt_scl_pe      umt_scl_pe_chan, LIST_SIZE x umt_scl_pe_path, LIST_SIZE x umt_scl_pe_xbar
 umt_scl_pe_path umt_scl_pe_lanes, umt_scl_pe_mem
-umt_psum        LIST_SIZE x umt_psum_xbar, LIST_SIZE x umt_psum_path
+umt_psum        umt_psum_info, 8 x umt_psum_group
 lib             umt_fifo, umt_arb_rr, umt_ram_1p, umt_ram_1r1w
 =============== ======================================================================
 

@@ -25,11 +25,12 @@ umt_scl_pe_xbar  Operand read of one path through its stage pointer
 umt_nodes        Penalty sums for rate-0 and repetition nodes, rate-1 and SPC proposals
                  (chapter Fast nodes)
 umt_pm_sort      Selection of eight survivors with normalization
-umt_psum         Information bit count and mask and the copy pointers, with eight
-                 umt_psum_xbar and eight umt_psum_path
-umt_psum_path    Partial sums and information bits of one path, their update and the
-                 registered beta read for g
-umt_psum_xbar    Parent copy for one path through its copy pointer
+umt_psum         Copy pointers and the partial sums of stages 0 to 2, with umt_psum_info
+                 and eight umt_psum_group
+umt_psum_group   Partial sums of stages 3 to 8 of every path at one bit index modulo 8,
+                 their parent copy and update, and the registered beta read of its lanes
+umt_psum_info    Information bits of every path, their parent copy and append, and the
+                 bit count
 umt_scl_core     Proposal register, survivor decode, metrics and offset
 ================ ======================================================================
 
@@ -138,17 +139,39 @@ out_llr_o        out          output register for the node units
 Partial-sum partition
 ---------------------
 
-umt_psum is divided in the same way. Instance ``g_slice[l].u_path`` of umt_psum_path holds
-path l's partial sums (511 bits) and information bits (164 bits), reads the beta of a g
-step, combines a node's beta into the partial sums of its ancestors and appends the
-information bits. The eight instances are identical and take no parameter. umt_psum
-computes the copy pointer of every path (its parent in the cycle that applies a
-selection, the path itself otherwise) and the information mask from the bit count.
-Instance ``g_slice[l].u_xbar`` of umt_psum_xbar passes path l the partial sums and
-information bits of the path named by its pointer. The whole crossbar in one module
-mapped to 73,366 cells (``make synth-unit UNIT=umt_psum_xbar BUILD=small``), so it is
-divided by path like the operand crossbar. A path uses the crossbar output only while
-an update is applied, so the crossbar does not gate it with the update valid.
+umt_psum is divided by bit position and not by path, because the parent copy connects
+every path to every other. A division by path, with a copy port per path, gives every
+port the partial sums and information bits of all eight paths (5,400 bits) at its pins,
+and the glue of umt_psum about 64,000 pins (layout chapter, section Glue runs).
+
+Instance ``g_group[g].u_group`` of umt_psum_group holds, for every path and every stage
+s from 3 to 8, the partial sums whose index within the stage is g modulo 8, which are
+2^(s-3) bits of each stage and 63 bits of each path. The combine into the ancestors
+forms bit i of stage s from bit i mod 2^(s-1) of stage s-1, so above stage 3 a bit
+depends only on bits of its own group, and the parent copy never crosses groups. The
+beta read of chunk c takes bit ``c * NUM_PE + l`` of the stage to lane l, so the group
+reads lanes g, g + 8, g + 16 and so on (``NUM_PE`` / 8 lanes per path). The eight
+instances are identical and take no parameter. The group index enters only through the
+wiring in umt_psum.
+
+umt_psum keeps stages 0 to 2 (7 bits per path), whose bits feed the combine of more than
+one group. Its combine runs one stage further, and bit g of stage 3 is the carry into
+group g, which the group uses unless the node is of stage 3 and takes its beta directly.
+Its beta read gives group g lane g of these stages, which the group registers with its
+own lanes. The copy pointer of a path is its parent in the cycle that applies a
+selection and the path itself otherwise. umt_psum forms the pointers for its own stages
+and for umt_psum_info, and every group forms its own from ``upd_copy_i`` and
+``upd_parent_i``. With one set of pointers in umt_psum for all groups, synthesis left a
+pointer bit unbuffered on 66 loads across the group ports, and the worst port path of
+umt_psum had +120 ps instead of +264 ps (``make synth-unit UNIT=umt_psum
+UNIT_PARTS=umt_psum_group BUILD=small``).
+
+umt_psum_info holds the information bits of all paths with their parent copy, the bit
+count and the mask. It is not divided, because the append shifts a node's bits by the
+count across all 164 positions.
+
+A path uses the copied partial sums only while an update is applied, so the copy is not
+gated with the update valid.
 
 Schedule
 --------
@@ -208,10 +231,21 @@ umt_scl_pe_mem   small 24,110 5,100 +181 ps     ``read_chunk_i`` to ``read_a_o``
 umt_scl_pe_chan  small 26,397 4,096 +102 ps     ``n_log2_i`` to ``read_b_o``
 umt_scl_pe_xbar  large 18,351 0     +226 ps     ``ptr_i`` to ``b_o``
 umt_scl_pe_xbar  small 9,176  0     +224 ps     ``ptr_i`` to ``a_o``
-umt_psum_path    large 6,787  739   +503 ps     ``upd_stage_i`` to the partial sums
-umt_psum_path    small 6,583  707   +497 ps     ``upd_stage_i`` to the partial sums
-umt_psum_xbar    small 9,677  0     +227 ps     ``ptr_i`` to ``left_o``
+umt_psum_group   small 10,272 536   +514 ps     ``upd_parent_i`` to the partial sums
+umt_psum_info    small 30,419 1,320 +548 ps     ``upd_info_len_i`` to the information bits
+umt_psum         small 32,254 1,376 +264 ps     ``upd_parent_i`` to the partial sums of a
+                                                group
 ================ ===== ====== ===== =========== ============================================
+
+The rows of the partial sums were made on this revision. The row of umt_psum is the part
+umt_psum of ``make synth-unit UNIT=umt_psum UNIT_PARTS=umt_psum_group BUILD=small``,
+with umt_psum_info inside and without the eight groups. With them, umt_psum has 114,430
+cells (12,746 um2) against 119,716 when it was synthesized whole before its division,
+and its worst path runs through the copy pointers, the parent copy and the combine of a
+group. Its worst register path, +1,032 ps, lies within a group. ``make synth-unit`` of
+umt_psum_group and of umt_psum_info alone prints the figures of the table and then ends
+with an error, because every endpoint of either module is also reached from a port, so
+no register path is among its worst endpoints.
 
 Every kept module with logic of its own stays below 45,000 cells. umt_scl_pe_path only
 connects its two parts, so its count is theirs. The large-build run of umt_scl_pe_path was
@@ -281,13 +315,14 @@ Build AL     To done   With verdict Target    Command
 ===== ====== ========= ============ ========= ==========================================
 small 4      1,179     1,234        1,700     ``make unit UNIT=scl_core BUILD=small``
 small 8, 16  1,208     1,263        1,700     ``make unit UNIT=scl_core BUILD=small``
+large 4      1,159     1,214        1,400     ``make unit UNIT=scl_core BUILD=large``
+large 8, 16  1,188     1,243        1,400     ``make unit UNIT=scl_core BUILD=large``
 ===== ====== ========= ============ ========= ==========================================
 
-The unit testbench of the large build has not been run since the step pipeline was
-added. Before it, the large build gave 1,126 (AL4) and 1,154 (AL8, AL16) cycles to done,
-and the small build 1,146 and 1,174. The calc stage delays every node output by one
-cycle, which costs one cycle per selection (33 at AL4, 34 at AL8 and AL16), as the small
-build shows. The decode time of both builds through the whole block
+Before the step pipeline was added, the large build gave 1,126 (AL4) and 1,154 (AL8,
+AL16) cycles to done, and the small build 1,146 and 1,174. The calc stage delays every
+node output by one cycle, which costs one cycle per selection (33 at AL4, 34 at AL8 and
+AL16) in both builds. The decode time of both builds through the whole block
 (``make test TEST=decode_time``) is given in the README.
 
 Before the node unit was shared by the paths the same counts were 876 and 897 (large)

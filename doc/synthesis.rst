@@ -39,9 +39,9 @@ in the list at its place in the hierarchy.
 ========================  ============================================  ==================
 Build                     Parts, lowest first                           Timing model
 ========================  ============================================  ==================
-small                     umt_scl_pe_path, umt_scl_pe, umt_psum_path,   umt_engine
+small                     umt_scl_pe_path, umt_scl_pe, umt_psum_group,  umt_engine
                           umt_psum, umt_engine, umt_top
-large                     umt_scl_pe_path, umt_scl_pe, umt_psum_path,   umt_engine
+large                     umt_scl_pe_path, umt_scl_pe, umt_psum_group,  umt_engine
                           umt_psum, umt_engine, umt_top
 ========================  ============================================  ==================
 
@@ -138,7 +138,10 @@ Results
 
 Both builds were synthesized and timed with the parts flow on the RTL of this revision,
 except that umt_sched_close then held the record queue that was later taken out (section
-Timing fixes).
+Timing fixes) and that the partial sums were then divided by path. Their parts were
+umt_psum_path, one per path, and umt_psum with a copy port per path. The present groups
+by bit position (SCL core chapter, section Partial-sum partition) have not been through
+``make synth`` of either build.
 
 ============================  ==========================  ==========================
 Figure                        ``make synth BUILD=small``  ``make synth BUILD=large``

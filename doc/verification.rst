@@ -1435,7 +1435,7 @@ regs      umt_regs, umt_regs_axil, umt_regs_status, umt_regs_tables,  regs_acces
           umt_regs_desc, umt_regs_cand, umt_regs_rnti
 scl_core  umt_scl_core, umt_scl_ctrl, umt_scl_pe, umt_scl_pe_chan,      unit scl_core
           umt_scl_pe_mem, umt_scl_pe_lanes, umt_scl_pe_path,
-          umt_scl_pe_xbar, umt_psum, umt_psum_path, umt_psum_xbar
+          umt_scl_pe_xbar, umt_psum, umt_psum_group, umt_psum_info
 engine    umt_engine, umt_engine_verdict                              blind_slot 11
 ========= =========================================================== ==================
 
