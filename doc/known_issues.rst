@@ -28,7 +28,8 @@ Features not yet built
        have +475.4 ps between registers in the block. The other entries were not
        started for lack of machine time. The SCL core's glue has 12,455 cells and
        21,632 pins with its units and its four proposal beta lanes (8,579 cells each)
-       black-boxed, and neither has been laid out. The PE array's glue has 22,128 pins.
+       black-boxed, and neither has been laid out. The PE array's glue keeps its crossbar ports, with 76,736 cells and
+       22,128 pins.
 
 Targets not met or not measured in full
 ---------------------------------------

@@ -37,7 +37,8 @@ Identical instances are laid out once. The eight path slices of the PE array
 (umt_scl_pe_path) take no parameter, so one run each of its lanes (umt_scl_pe_lanes) and
 its stage memories (umt_scl_pe_mem) stands for all eight, and one run of
 umt_scl_pe_xbar stands for the eight crossbar ports. umt_scl_pe_path itself holds only
-those two instances. In the sorter, one run of umt_pm_sort_merge stands for the six
+those two instances. One run of umt_psum_group stands for the eight groups of the
+partial sums, which take no parameter either. In the sorter, one run of umt_pm_sort_merge stands for the six
 merges of the tree that do not normalize, and in the SCL core one run of
 umt_scl_core_beta stands for the four lanes of the proposal betas. In the register tables, one run each of
 umt_regs_cand and umt_regs_desc stands for the three copies of its table.
@@ -102,7 +103,7 @@ Glue runs
 ~~~~~~~~~
 
 The logic of a parent outside its units (umt_top, umt_engine, umt_engine_verdict, the
-SCL core, the PE array, the sorter and the units split above) is laid out in a glue
+SCL core, the PE array, the partial sums, the sorter and the units split above) is laid out in a glue
 run. The parent is read with its units as black boxes (``SYNTH_BLACKBOXES``), and
 ``syn/pnr_glue.tcl``, sourced after the design is read (``SYNTH_CANONICALIZE_TCL``),
 cuts every black-boxed instance out and turns its pins into ports of the parent, named
@@ -123,7 +124,8 @@ umt_engine_verdict  umt_crc, umt_screen              6,015  4,027   30%
 umt_top             regs, llr_in, sched, engine, out 7,645  4,066   7%
 umt_engine          ratercv, codecfg, SCL core,      13,174 18,548  26%
                     verdict
-umt_scl_pe          channel bank, eight path slices  22,128 not run 14%
+umt_psum            eight groups                     3,197  32,254  40%
+umt_scl_pe          channel bank, eight path slices  22,128 76,736  14%
 umt_scl_core        ctrl, PE array, nodes, sorter,   21,632 12,455  6%
                     psum, four beta lanes
 umt_crc             umt_crc_paths                    4,375  16,318  40%
@@ -137,9 +139,18 @@ umt_nodes           umt_nodes_pattern                6,547  21,006  40%
 
 Pins are counted from the ports of the parent and of its cut-out instances. Cells are
 those of the glue netlist after synthesis (``synth_stat.txt``), for the sorter those
-of its own chapter, and for the units split above those of section Run size. The
-crossbar ports stay in the PE array's glue, because cutting them out as well would give
-it 68,232 pins. The utilizations of the glue runs other than umt_engine_verdict, and that
+of its own chapter, and for the units split above those of section Run size. The glue
+of the partial sums contains umt_psum_info (30,694 of its cells), and its cells are
+those of the part umt_psum in ``make synth-unit UNIT=umt_psum UNIT_PARTS=umt_psum_group
+BUILD=small``. The cells of the PE array's glue are its own and its crossbar ports' in
+``make synth BUILD=small``.
+
+The crossbar ports stay in the PE array's glue, because cutting them out as well would
+give it 68,232 pins. A module of one path slice and its crossbar port would leave only
+wiring in the glue, but every port reads the operands of all eight paths (5,120 bits),
+so the glue would have about 58,000 pins. The partial sums were divided by path in the
+same way before, with a glue of about 64,000 pins, and are now divided by bit position
+(SCL core chapter, section Partial-sum partition). The utilizations of the glue runs other than umt_engine_verdict, and that
 of umt_scl_pe_xbar, were scaled from those of the earlier pin placement (two tracks
 apart on M4 and M5) by the square of the gain in pins per micrometre and have not been
 run. With the denser pins umt_crc, umt_regs, umt_nodes and umt_scl_ctrl fit their pins
@@ -322,7 +333,10 @@ repair reached the flow's limit of 20% of the instances (2,490 buffers, worst ho
 raised limit from the start.
 
 The entry that cannot run as it stands is umt_scl_pe, whose glue keeps the eight crossbar
-ports and has 22,128 pins.
+ports and has 76,736 cells and 22,128 pins. Only a division of the array by lanes, with
+the same lanes of every path and their crossbar in one part, would keep the crossbar out
+of the glue's pins. The second operand and the forwarding of stages 1 to 3 cross lanes,
+so such parts would exchange those stages.
 
 Gate-level checks
 -----------------
@@ -536,7 +550,9 @@ umt_engine      152,383            781 s         236 s         2.8 GB
 =============== ================== ============= ============= ==========
 
 A library is compiled with one job while the next is verilated, and the last with two.
-The cells of a library are its own, without the libraries below it.
+The cells of a library are its own, without the libraries below it. The partial sums
+were then divided by path (umt_psum_path), and their libraries are now umt_psum_group
+and umt_psum, which have not been built.
 
 The SCL core testbench was run once before, on the netlist of ``make synth-unit
 UNIT=umt_scl_core UNIT_PARTS="umt_scl_pe_path umt_scl_pe umt_psum_path umt_psum"

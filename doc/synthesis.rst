@@ -39,9 +39,9 @@ in the list at its place in the hierarchy.
 ========================  ============================================  ==================
 Build                     Parts, lowest first                           Timing model
 ========================  ============================================  ==================
-small                     umt_scl_pe_path, umt_scl_pe, umt_psum_path,   umt_engine
+small                     umt_scl_pe_path, umt_scl_pe, umt_psum_group,  umt_engine
                           umt_psum, umt_engine, umt_top
-large                     umt_scl_pe_path, umt_scl_pe, umt_psum_path,   umt_engine
+large                     umt_scl_pe_path, umt_scl_pe, umt_psum_group,  umt_engine
                           umt_psum, umt_engine, umt_top
 ========================  ============================================  ==================
 
