@@ -912,6 +912,13 @@ coreset_duration0  the coreset_shape2 and coreset_shape3 cases (one symbol, inte
                    both slots must give the same records
 cell_overlap       overlapping cells in two slots between a slot of one cell and a slot
                    with every cell apart, see Overlapping cells
+early_close_tick   a slot that closes early, with its deadline swept over the cycles
+                   in which its last records are queued and written and the next slot
+                   decoding from that tick, see Early close
+slot_boundaries    deadlines while decodes run, a slot that closed early held behind a
+                   stalled write port across its own deadline and the next tick, and
+                   ``slot_tick_i`` high in two consecutive cycles with and without a
+                   slot decoding, under random backpressure, see Slot boundaries
 ================== ====================================================================
 
 Overrun at the close
@@ -1003,6 +1010,82 @@ left the walker.
 The wall times, two runs at a time on a machine at a load average of 25 to 38, were
 17 s to 33 s per test in the small build and 58 s (coreset_duration0) to 209 s
 (overrun_at_close) in the large one.
+
+Early close
+~~~~~~~~~~~
+
+early_close_tick decodes the CSS case on cell 0 with a descriptor of three AL1
+candidates on cell 1, which is configured and never streamed, so each slot ends with
+three SKIP records of reason CCE_MISSING behind its verdict records. The large build
+adds the six decodes of deadline_mid_decode, because its four engines would otherwise
+finish before the next slot's tables are written. DTX reporting is on, the write port
+is always ready and every write response takes two cycles, so a slot's records leave at
+the same cycles in every point.
+
+Each point ticks the start of the slot, writes the same tables and LLRs for the next
+slot, and ticks the deadline at a chosen offset from the start. The next slot decodes
+from that tick, and its deadline comes 2,000 cycles after the calibration slot's
+SLOT_END, so it decodes in full. A slot without tables follows. A first point with
+its deadline 20,000 cycles after the start gives the cycles of the slot's last verdict
+record and of its SLOT_END. The sweep then places the deadline every eighth cycle from
+400 cycles before that verdict record, every fourth cycle from 24 cycles before it to
+24 cycles before the SLOT_END, and at every cycle from there to 3 cycles after the
+SLOT_END.
+
+The scoreboard compares every record with the model. At every point the next slot
+must give no ABORT record, OVERRUN_COUNT must stay 0, ABORT_COUNT must equal the ABORT
+records and ERR_STATUS must stay clear. The number of ABORT records must not grow as
+the deadline moves later, and at least one deadline must abort a decode. A deadline at
+or after the calibration slot's last verdict record must abort nothing, because every
+verdict was done by then. At least eight points must place the deadline within 16
+cycles before the SLOT_END write, which is where the scheduler queues the slot's
+closing records.
+
+Slot boundaries
+~~~~~~~~~~~~~~~
+
+slot_boundaries uses a ring of eight records, the CSS case on cell 0 and an empty
+cell 1, and DTX reporting throughout. Outside the stalled part AWREADY and WREADY are
+high in 15% to 70% of cycles, write responses take 0 to 48 cycles and the firmware
+reads at most eight records after up to 600 cycles, drawn again for each part. The
+parts run in this order:
+
+1. Three rounds of the ten decodes of deadline_mid_decode with the deadline 300 to
+   6,000 cycles after the start, so it falls while decodes run in the small build, and
+   the next slot decoding the same tables from that tick behind the cut slot's records.
+   The next deadline waits until the cut slot's SLOT_END has been written, so it is no
+   overrun.
+2. A slot of the CSS case and a descriptor of eight AL1 candidates and two sizes on
+   cell 1, whose 16 SKIP records fill the writer's buffer and the scheduler's record
+   FIFO, with the write port stalled from before its start. Its decodes all finish,
+   as the verdict probe shows, so it closes early, but its SLOT_END cannot be queued.
+   Its deadline comes 200 cycles after the last verdict and starts a slot of the CSS
+   case. A second tick 600 to 2,000 cycles later finds the first slot past its
+   deadline and still closing, so the slot that tick would start is overrun. The port
+   is released 300 cycles after that tick.
+3. ``slot_tick_i`` high in two consecutive cycles, 300 to 1,000 cycles after the start
+   of a slot of the ten decodes. The first tick is that slot's deadline and starts a
+   slot of the CSS case. The second cuts the new slot in its START cycle and, with the
+   first slot still closing, overruns the slot it would start.
+4. The same two ticks after a slot without tables has closed, so the second tick only
+   cuts the new slot, and the slot after it starts without tables.
+5. One more round of the first part.
+
+Parts 2 to 5 run twice.
+
+The expectations follow the interface specification's sections Slot timing, Record
+order and Scheduling. A slot that closed early does not overrun at its own deadline, a
+tick while a slot past its deadline is still closing does, and the overrun is counted in
+the next SLOT_END queued. The scoreboard compares every record with the model, with an
+overrun of 1 in the SLOT_END of the early-closed slot of part 2 and of the decoding
+slot of part 3. In parts 3 and 4 the cut slot is predicted with no pairs, and its only
+record is a SLOT_END with the ENUM_DEADLINE flag. A slot that was overrun must write no
+record. Part 2 also requires no ABORT record and all 16 SKIP records of the slot that
+closed early, and no record on the port while it is stalled. After each part
+ABORT_COUNT must equal the ABORT records, OVERRUN_COUNT must be 1 after parts 2 and 3
+and 0 otherwise, and ERR_STATUS must hold exactly OVERRUN after part 2, OVERRUN and
+ENUM_DEADLINE after part 3, ENUM_DEADLINE after part 4 and nothing after the others.
+SLOT must count both ticks of a pair.
 
 Slot throughput and decode time
 -------------------------------

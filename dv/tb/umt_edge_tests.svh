@@ -28,6 +28,8 @@ class umt_edge_tests extends umt_corner_tests;
       "skip_store_full": skip_store_full();
       "coreset_duration0": coreset_duration0();
       "cell_overlap": cell_overlap();
+      "early_close_tick": early_close_tick();
+      "slot_boundaries": slot_boundaries();
       default: known = 1'b0;
     endcase
     if (known && !failed && ring_errors != 0) fail(ring_first_error);
@@ -658,6 +660,454 @@ class umt_edge_tests extends umt_corner_tests;
       else used[match] = 1'b1;
     end
   endfunction
+
+  // slot boundaries
+
+  localparam longint unsigned BOUNDARY_LIMIT = 60000;
+  localparam longint unsigned CLOSE_CALIBRATION = 20000;
+  localparam int unsigned ERR_OVERRUN_BIT = 1 << umt_pkg::ERR_OVERRUN;
+  localparam int unsigned ERR_ENUM_DEADLINE_BIT = 1 << umt_pkg::ERR_ENUM_DEADLINE;
+
+  // deadline of the slot that follows the swept one, from its start
+  longint unsigned next_deadline;
+
+  // the tables and a descriptor on cell 1, which streams nothing, so that its pairs give
+  // SKIP records of reason CCE_MISSING after the decodes
+  static function umt_slot_txn missing_tables(umt_slot_txn base, int unsigned candidates,
+                                              bit two_sizes);
+    umt_slot_txn txn = new();
+    int unsigned free_cand = 0;
+    int unsigned free_desc = 0;
+    copy_tables(txn, base);
+    foreach (base.desc[d]) begin
+      if (!base.desc[d].valid) continue;
+      free_desc = d + 1;
+      if (int'(base.desc[d].cand_first + base.desc[d].cand_count) > free_cand)
+        free_cand = base.desc[d].cand_first + base.desc[d].cand_count;
+    end
+    txn.desc[free_desc] = base.desc[0];
+    txn.desc[free_desc].cell_id = 1;
+    txn.desc[free_desc].two_sizes = two_sizes;
+    txn.desc[free_desc].dci_size1 = 8'd20;
+    txn.desc[free_desc].cand_first = umt_pkg::CAND_W'(free_cand);
+    txn.desc[free_desc].cand_count = umt_pkg::CAND_CNT_W'(candidates);
+    for (int unsigned i = 0; i < candidates; i++)
+      txn.cand[free_cand+i] = '{first_cce: umt_pkg::CCE_W'(8 + i), al: umt_pkg::AL1};
+    return txn;
+  endfunction
+
+  // pairs of the tables on one cell
+  static function int unsigned cell_pairs(umt_slot_txn txn, int unsigned cell_id);
+    int unsigned pairs = 0;
+    foreach (txn.desc[d])
+      if (txn.desc[d].valid && txn.desc[d].cell_id == umt_pkg::CELL_W'(cell_id))
+        pairs += txn.desc[d].cand_count * (txn.desc[d].two_sizes ? 2 : 1);
+    return pairs;
+  endfunction
+
+  // the case's cell and an empty cell 1 of sixteen CCEs
+  task automatic boundary_coresets(umt_slot_txn base);
+    umt_pkg::coreset_t cells[umt_pkg::NUM_CELLS];
+    foreach (cells[c]) cells[c] = '0;
+    cells[0] = base.coreset[0];
+    cells[1] = plain_coreset(1, 16);
+    write_coresets(cells);
+    commit_coresets(cells, env.seq.hw_slot + 1);
+    wait_ticks_apart(300);
+    tick_slot();
+    settle();
+    expect_error(-1, "after bring-up");
+  endtask
+
+  function int unsigned port_count(int unsigned slot, umt_pkg::rec_type_e kind);
+    int unsigned count = 0;
+    foreach (port_rec[i]) begin
+      umt_pkg::rec_hdr_t hdr = header(port_rec[i]);
+      if (int'(hdr.slot) == slot && hdr.rec_type == kind) count++;
+    end
+    return count;
+  endfunction
+
+  function int unsigned port_records(int unsigned slot);
+    int unsigned count = 0;
+    foreach (port_rec[i]) if (int'(header(port_rec[i]).slot) == slot) count++;
+    return count;
+  endfunction
+
+  // cycles of the slot's last verdict record and of its SLOT_END on the write port, 0 when
+  // not written
+  function void port_times(int unsigned slot, output longint unsigned last_verdict,
+                           output longint unsigned slot_end);
+    last_verdict = 0;
+    slot_end = 0;
+    foreach (port_rec[i]) begin
+      umt_pkg::rec_hdr_t hdr = header(port_rec[i]);
+      if (int'(hdr.slot) != slot) continue;
+      if (hdr.rec_type inside {umt_pkg::REC_DCI, umt_pkg::REC_DTX}) last_verdict = port_rec_cycle[i];
+      if (hdr.rec_type == umt_pkg::REC_SLOT_END) slot_end = port_rec_cycle[i];
+    end
+  endfunction
+
+  task automatic wait_slot_end_written(int unsigned slot, string what);
+    longint unsigned last_verdict;
+    longint unsigned slot_end;
+    longint unsigned waited = 0;
+    port_times(slot, last_verdict, slot_end);
+    while (slot_end == 0 && waited < BOUNDARY_LIMIT) begin
+      wait_cycles(8);
+      waited += 8;
+      port_times(slot, last_verdict, slot_end);
+    end
+    if (slot_end == 0)
+      fail($sformatf("%s: SLOT_END of slot %0d not written within %0d cycles", what, slot, waited));
+  endtask
+
+  // ABORT_COUNT against the ABORT records written since port_rec was cleared, then the
+  // overrun count and the error bits, each cleared after
+  task automatic check_counters(int unsigned overruns, int unsigned errors, string what);
+    logic [31:0] value;
+    int unsigned aborts = 0;
+    foreach (port_rec[i]) if (header(port_rec[i]).rec_type == umt_pkg::REC_ABORT) aborts++;
+    rd(umt_pkg::REG_ABORT_COUNT, value);
+    if (value != aborts)
+      fail($sformatf("%s: ABORT_COUNT %0d, %0d ABORT records", what, value, aborts));
+    wr_expect(umt_pkg::REG_ABORT_COUNT, 0, 0, "ABORT_COUNT clear");
+    rd(umt_pkg::REG_OVERRUN_COUNT, value);
+    if (value != overruns) fail($sformatf("%s: OVERRUN_COUNT %0d, expected %0d", what, value, overruns));
+    wr_expect(umt_pkg::REG_OVERRUN_COUNT, 0, 0, "OVERRUN_COUNT clear");
+    check_errors(errors, what);
+  endtask
+
+  function void random_backpressure();
+    env.mem.aw_ready_percent = $urandom_range(70, 15);
+    env.mem.w_ready_percent = $urandom_range(70, 15);
+    env.mem.min_resp_delay = $urandom_range(8, 0);
+    env.mem.max_resp_delay = env.mem.min_resp_delay + $urandom_range(40, 0);
+    env.fw_min_delay = 20;
+    env.fw_max_delay = $urandom_range(600, 60);
+    env.fw_max_batch = $urandom_range(8, 1);
+    $display("slot_boundaries: AWREADY %0d%%, WREADY %0d%%, response delay %0d to %0d, firmware up to %0d cycles and %0d records",
+             env.mem.aw_ready_percent, env.mem.w_ready_percent, env.mem.min_resp_delay,
+             env.mem.max_resp_delay, env.fw_max_delay, env.fw_max_batch);
+  endfunction
+
+  // early close
+
+  // the tables in one slot with its deadline offset cycles after its start, the next slot
+  // decoding the same tables from that deadline, then a slot without tables
+  task automatic early_close_point(umt_slot_txn tables, umt_slot_txn base, longint unsigned offset,
+                                   output longint unsigned measured,
+                                   output longint unsigned last_verdict,
+                                   output longint unsigned slot_end, output int unsigned aborts);
+    int unsigned swept;
+    int unsigned next;
+    longint unsigned start;
+    string what;
+    settle();
+    port_rec.delete();
+    port_rec_cycle.delete();
+    late_tables(tables, 1'b0);
+    send_case(base);
+    wait_ticks_apart(300);
+    swept = filling.slot;
+    tick_slot();
+    start = port_tick;
+    next = filling.slot;
+    late_tables(tables, 1'b0);
+    send_case(base);
+    if (env.seq.cycles_since_tick >= longint'(offset))
+      fail($sformatf("the next slot's tables and LLRs took %0d cycles, past the deadline at %0d",
+                     env.seq.cycles_since_tick, offset));
+    wait_ticks_apart(int'(offset));
+    tick_slot();
+    measured = port_tick - start;
+    what = $sformatf("deadline %0d cycles after the start", measured);
+    wait_ticks_apart(int'(next_deadline));
+    tick_slot();
+    settle();
+    port_times(swept, last_verdict, slot_end);
+    if (last_verdict != 0) last_verdict -= start;
+    if (slot_end != 0) slot_end -= start;
+    aborts = port_count(swept, umt_pkg::REC_ABORT);
+    if (port_count(next, umt_pkg::REC_ABORT) != 0)
+      fail($sformatf("%s: the next slot was aborted at its own deadline", what));
+    check_counters(0, 0, what);
+  endtask
+
+  // a slot that closes early, with its deadline swept over the cycles in which its last
+  // records are queued and written
+  task automatic early_close_tick();
+    umt_slot_txn base;
+    umt_slot_txn tables;
+    longint unsigned measured;
+    longint unsigned last_verdict;
+    longint unsigned slot_end;
+    longint unsigned shift;
+    longint unsigned calibration_verdict;
+    longint unsigned targets[$];
+    int unsigned aborts;
+    int unsigned aborted_points = 0;
+    int unsigned previous_aborts = 0;
+    bit near_close[int];
+
+    base = load_case("css_uss_css");
+    if (base == null) return;
+
+    // four engines finish the four decodes of the case before the next slot's tables are
+    // written, so the large build decodes ten
+    tables = missing_tables((umt_pkg::NUM_ENGINES > 1) ? deadline_tables(base) : base, 3, 1'b0);
+    env.seq.irq_enable = 3'b100;
+    env.mem.aw_ready_percent = 100;
+    env.mem.w_ready_percent = 100;
+    env.mem.min_resp_delay = 2;
+    env.mem.max_resp_delay = 2;
+    env.fw_min_delay = 5;
+    env.fw_max_delay = 40;
+    bring_up(6);
+    issue_slots = 1'b1;
+    ring_check = 1'b1;
+    boundary_coresets(base);
+
+    next_deadline = CLOSE_CALIBRATION;
+    early_close_point(tables, base, CLOSE_CALIBRATION, measured, last_verdict, slot_end, aborts);
+    if (failed) return;
+    $display("early_close_tick: last verdict record %0d and SLOT_END %0d cycles after the start",
+             last_verdict, slot_end);
+    if (aborts != 0 || last_verdict < 100 || slot_end <= last_verdict || slot_end > last_verdict + 200) begin
+      fail($sformatf("calibration slot: %0d ABORT records, last verdict record at %0d, SLOT_END at %0d",
+                     aborts, last_verdict, slot_end));
+      return;
+    end
+    shift = measured - CLOSE_CALIBRATION;
+    calibration_verdict = last_verdict;
+    next_deadline = slot_end + 2000;
+
+    // every eighth cycle over the last decodes, every fourth up to the closing records,
+    // then every cycle
+    for (longint unsigned t = last_verdict - 400; t < last_verdict - 24; t += 8) targets.push_back(t);
+    for (longint unsigned t = last_verdict - 24; t < slot_end - 24; t += 4) targets.push_back(t);
+    for (longint unsigned t = slot_end - 24; t <= slot_end + 3; t++) targets.push_back(t);
+    foreach (targets[n]) begin
+      int relative;
+      early_close_point(tables, base, targets[n] - shift, measured, last_verdict, slot_end, aborts);
+      if (failed) return;
+      relative = int'(measured) - int'(slot_end);
+      $display("early_close_tick: deadline %0d cycles after the start, %0d from the SLOT_END write, %0d ABORT records",
+               measured, relative, aborts);
+      if (aborts != 0) aborted_points++;
+      if (n > 0 && aborts > previous_aborts)
+        fail($sformatf("deadline %0d cycles after the start aborted %0d decodes, %0d at the point before",
+                       measured, aborts, previous_aborts));
+      previous_aborts = aborts;
+      if (aborts != 0 && measured >= calibration_verdict)
+        fail($sformatf("deadline %0d cycles after the start aborted %0d decodes, all verdicts were written by %0d",
+                       measured, aborts, calibration_verdict));
+      if (relative >= -16 && relative <= 0) near_close[relative] = 1'b1;
+    end
+    if (aborted_points == 0) fail("no deadline fell before the last decode's verdict");
+    if (near_close.num() < 8)
+      fail($sformatf("only %0d deadlines fell within 16 cycles before the SLOT_END write", near_close.num()));
+    ring_check = 1'b0;
+  endtask
+
+  // slot boundaries under backpressure
+
+  // a deadline while the slot's decodes run, and the next slot decoding the same tables at
+  // once behind its records; the next deadline waits for the cut slot's SLOT_END, so it
+  // is no overrun
+  task automatic deadline_round(umt_slot_txn busy, umt_slot_txn base);
+    int unsigned cut_slot;
+    int unsigned next_slot;
+    int unsigned offset = $urandom_range(6000, 300);
+    string what;
+    random_backpressure();
+    settle();
+    port_rec.delete();
+    port_rec_cycle.delete();
+    late_tables(busy, 1'b0);
+    send_case(base);
+    wait_ticks_apart(300);
+    cut_slot = filling.slot;
+    tick_slot();
+    next_slot = filling.slot;
+    late_tables(busy, 1'b0);
+    send_case(base);
+    wait_ticks_apart(offset);
+    tick_slot();
+    what = $sformatf("deadline %0d cycles into slot %0d", offset, cut_slot);
+    wait_ticks_apart(12000);
+    wait_slot_end_written(cut_slot, what);
+    tick_slot();
+    settle();
+    $display("slot_boundaries: deadline %0d cycles into slot %0d: %0d ABORT records, slot %0d %0d ABORT records",
+             offset, cut_slot, port_count(cut_slot, umt_pkg::REC_ABORT), next_slot,
+             port_count(next_slot, umt_pkg::REC_ABORT));
+    check_counters(0, 0, what);
+  endtask
+
+  // a slot closes early behind the stalled write port with more SKIP records than the
+  // record FIFOs hold, so its SLOT_END cannot be queued. Its own deadline is no overrun,
+  // but the next tick, with the slot past that deadline and still closing, overruns the
+  // slot it would start.
+  task automatic stalled_close(umt_slot_txn early, umt_slot_txn base);
+    umt_verdict_entry_t verdicts[$];
+    umt_job_entry_t jobs[$];
+    int unsigned closing_slot;
+    int unsigned next_slot;
+    int unsigned lost_slot;
+    int unsigned decodes = cell_pairs(early, 0);
+    int unsigned done = 0;
+    longint unsigned waited = 0;
+    string what = "slot closed early behind the stalled port";
+
+    env.mem.aw_ready_percent = 100;
+    env.mem.w_ready_percent = 100;
+    env.mem.min_resp_delay = 0;
+    env.mem.max_resp_delay = 4;
+    env.fw_min_delay = 20;
+    env.fw_max_delay = 200;
+    env.fw_max_batch = 16;
+    settle();
+    port_rec.delete();
+    port_rec_cycle.delete();
+    env.mem.stall = 1'b1;
+    late_tables(early, 1'b0);
+    send_case(base);
+    wait_ticks_apart(300);
+    closing_slot = filling.slot;
+    tick_slot();
+    next_slot = filling.slot;
+    late_tables(base, 1'b0);
+    send_case(base);
+
+    // every verdict done before the deadline
+    while ((jobs.size() < decodes || done < decodes) && waited < BOUNDARY_LIMIT) begin
+      wait_cycles(16);
+      waited += 16;
+      umt_job_log::select(closing_slot, jobs);
+      umt_job_log::select_verdicts(closing_slot, verdicts);
+      done = 0;
+      foreach (verdicts[v]) if (verdicts[v].done) done++;
+    end
+    if (jobs.size() != decodes || done != decodes) begin
+      fail($sformatf("%s: %0d jobs and %0d verdicts done of %0d decodes", what, jobs.size(), done,
+                     decodes));
+      env.mem.stall = 1'b0;
+      return;
+    end
+    wait_cycles(200);
+    tick_slot();
+    wait_cycles($urandom_range(2000, 600));
+    lost_slot = filling.slot;
+    issue_slots = 1'b0;
+    tick_slot();
+    issue_slots = 1'b1;
+    env.scoreboard.expected_overrun = 1;
+    wait_cycles(300);
+    if (port_rec.size() != 0) fail($sformatf("%s: a record was written with the port stalled", what));
+    env.mem.stall = 1'b0;
+    wait_slot_end_written(next_slot, what);
+    tick_slot();
+    settle();
+    $display("slot_boundaries: slot %0d closed early, %0d records; slot %0d %0d ABORT records; slot %0d overrun",
+             closing_slot, port_records(closing_slot), next_slot,
+             port_count(next_slot, umt_pkg::REC_ABORT), lost_slot);
+    if (port_count(closing_slot, umt_pkg::REC_ABORT) != 0)
+      fail($sformatf("%s: slot %0d was aborted at its deadline", what, closing_slot));
+    if (port_count(closing_slot, umt_pkg::REC_SKIP) != cell_pairs(early, 1))
+      fail($sformatf("%s: %0d SKIP records, expected %0d", what,
+                     port_count(closing_slot, umt_pkg::REC_SKIP), cell_pairs(early, 1)));
+    if (port_records(lost_slot) != 0) fail($sformatf("%s: slot %0d was overrun but wrote records", what, lost_slot));
+    check_counters(1, ERR_OVERRUN_BIT, what);
+  endtask
+
+  // slot_tick_i high in two consecutive cycles: the second tick cuts the slot that the first
+  // started in its START cycle. With a slot still decoding, the first tick is that slot's
+  // deadline, and the second overruns the slot it would start, because the slot is still
+  // closing.
+  task automatic double_tick_round(umt_slot_txn busy, umt_slot_txn base, bit running);
+    int unsigned first_slot = 0;
+    int unsigned cut_slot;
+    int unsigned after_slot;
+    logic [31:0] value;
+    bit both_seen;
+    string what = running ? "two ticks in a row while a slot decodes" :
+        "two ticks in a row after an early close";
+    random_backpressure();
+    settle();
+    port_rec.delete();
+    port_rec_cycle.delete();
+    if (running) begin
+      late_tables(busy, 1'b0);
+      send_case(base);
+      wait_ticks_apart(300);
+      first_slot = filling.slot;
+      tick_slot();
+    end
+    cut_slot = filling.slot;
+    late_tables(base, 1'b0);
+    send_case(base);
+    wait_ticks_apart(running ? $urandom_range(1000, 300) : 300);
+
+    @(posedge sif.clk);
+    sif.slot_tick <= 1'b1;
+    @(posedge sif.clk);
+    both_seen = sif.slot_tick;
+    count_tick();
+    env.scoreboard.cut_enumeration(cut_slot, 0, 0);
+    after_slot = filling.slot;
+    @(posedge sif.clk);
+    both_seen &= sif.slot_tick;
+    sif.slot_tick <= 1'b0;
+    issue_slots = !running;
+    count_tick();
+    issue_slots = 1'b1;
+    if (running) env.scoreboard.expected_overrun = 1;
+    if (!both_seen) fail("slot_tick_i was not high in two consecutive cycles");
+    rd(umt_pkg::REG_SLOT, value);
+    if (int'(value[umt_pkg::SLOT_W-1:0]) != env.seq.hw_slot)
+      fail($sformatf("%s: SLOT is %0d, expected %0d", what, value[umt_pkg::SLOT_W-1:0],
+                     env.seq.hw_slot));
+
+    wait_slot_end_written(cut_slot, what);
+    wait_ticks_apart(3000);
+    tick_slot();
+    settle();
+    if (running) begin
+      $display("slot_boundaries: two ticks in a row: slot %0d %0d ABORT records, slot %0d cut, slot %0d overrun",
+               first_slot, port_count(first_slot, umt_pkg::REC_ABORT), cut_slot, after_slot);
+      if (port_records(after_slot) != 0)
+        fail($sformatf("%s: slot %0d was overrun but wrote records", what, after_slot));
+    end
+    if (port_records(cut_slot) != 1)
+      fail($sformatf("%s: slot %0d cut in its START cycle wrote %0d records", what, cut_slot,
+                     port_records(cut_slot)));
+    check_counters(running ? 1 : 0,
+                   running ? (ERR_OVERRUN_BIT | ERR_ENUM_DEADLINE_BIT) : ERR_ENUM_DEADLINE_BIT, what);
+  endtask
+
+  task automatic slot_boundaries();
+    umt_slot_txn base;
+    umt_slot_txn busy;
+    umt_slot_txn early;
+    base = load_case("css_uss_css");
+    if (base == null) return;
+    busy = deadline_tables(base);
+    early = missing_tables(base, 8, 1'b1);
+    env.seq.irq_enable = 3'b100;
+    bring_up(3);
+    issue_slots = 1'b1;
+    ring_check = 1'b1;
+    boundary_coresets(base);
+    for (int round = 0; round < 3 && !failed; round++) deadline_round(busy, base);
+    for (int round = 0; round < 2 && !failed; round++) begin
+      stalled_close(early, base);
+      if (!failed) double_tick_round(busy, base, 1'b1);
+      if (!failed) double_tick_round(busy, base, 1'b0);
+      if (!failed) deadline_round(busy, base);
+    end
+    ring_check = 1'b0;
+  endtask
 
   static function umt_pkg::rec_t plain_record(umt_pkg::rec_t rec);
     umt_pkg::rec_hdr_t hdr = rec[$bits(umt_pkg::rec_hdr_t)-1:0];
