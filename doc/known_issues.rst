@@ -138,7 +138,8 @@ No test is known to fail, so ``dv/tests/known_failures.txt`` is empty. cell_over
 was listed there while the overlapping-cells rule had a model and test but no RTL, and
 passes in both builds with it. The tests outside the CI suites
 (``dv/tests/full_<build>.txt``) have not been run on this revision, apart from
-coreset_shapes and clipped in the large build, which passed with their suite seeds.
+coreset_shapes, clipped and early_close_tick in the large build, which passed with their
+suite seeds.
 
 Weaknesses
 ----------

@@ -1087,6 +1087,29 @@ and 0 otherwise, and ERR_STATUS must hold exactly OVERRUN after part 2, OVERRUN 
 ENUM_DEADLINE after part 3, ENUM_DEADLINE after part 4 and nothing after the others.
 SLOT must count both ticks of a pair.
 
+Both tests were run alone with their suite seeds (``make test BUILD=<build>
+TEST=<test> SEED=<seed> JOBS=2``) on the testbench of this revision and pass in both
+builds.
+
+================ ====== ===================================================== ========
+Test             Build  Outcome                                               Run
+================ ====== ===================================================== ========
+early_close_tick small  last verdict record 3,035 and SLOT_END 3,046 cycles
+                        after the start, deadlines from 2,635 to 2,987 cycles
+                        abort the last decode, 78 points                      44 s
+early_close_tick large  last verdict record 2,934 and SLOT_END 2,945 cycles
+                        after the start, ABORT records falling from 3 to 1 as
+                        the deadline moves from 2,534 to 2,886 cycles and 0
+                        from 2,894 cycles, 78 points                          278 s
+slot_boundaries  small  22 slots, 47 ABORT records, both overruns as expected  4 s
+slot_boundaries  large  34 slots, 47 ABORT records, both overruns in each of   33 s
+                        the two passes as expected
+================ ====== ===================================================== ========
+
+The run times are those of the simulation alone on the shared machine. Because of its
+run time in the large build, early_close_tick is in the small CI suite and in the large
+build's full list, and slot_boundaries is in both CI suites.
+
 Slot throughput and decode time
 -------------------------------
 
