@@ -1096,20 +1096,18 @@ Test             Build  Outcome                                               Ru
 ================ ====== ===================================================== ========
 early_close_tick small  last verdict record 3,035 and SLOT_END 3,046 cycles
                         after the start, deadlines from 2,635 to 2,987 cycles
-                        abort the last decode, 78 points                      44 s
+                        abort the last decode, 78 points                      45 s
 early_close_tick large  last verdict record 2,934 and SLOT_END 2,945 cycles
                         after the start, ABORT records falling from 3 to 1 as
                         the deadline moves from 2,534 to 2,886 cycles and 0
                         from 2,894 cycles, 78 points                          278 s
-slot_boundaries  small  22 slots, 47 ABORT records, the overrun of parts 2    4 s
-                        and 3 as expected, before parts 2 to 5 ran twice
-                        and part 1 reached 6,000 cycles
+slot_boundaries  small  34 slots, 59 ABORT records, both overruns in each of   7 s
+                        the two passes as expected
 slot_boundaries  large  34 slots, 47 ABORT records, both overruns in each of   33 s
                         the two passes as expected
 ================ ====== ===================================================== ========
 
-The small build has not run slot_boundaries in its final form, which the large build
-passed. The run times are those of the simulation alone on the shared machine. Because of its
+The run times are those of the simulation alone on the shared machine. Because of its
 run time in the large build, early_close_tick is in the small CI suite and in the large
 build's full list, and slot_boundaries is in both CI suites.
 
