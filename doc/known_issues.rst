@@ -25,7 +25,9 @@ Features not yet built
        utilization of 10%, routed with no DRC violation and met hold, but fails setup at
        WC by -347.2 ps on paths from ``node_class_i`` to ``next_root_o``, which the run
        constrains with 600 ps at each port and which have +475.4 ps between registers in
-       the block. The other entries were not started for lack of machine time. The SCL core's glue (59,554 cells with its units black-boxed) is
+       the block. The controller has since registered the node class and forms its
+       next-step outputs from registers, but it has not been laid out again.
+       The other entries were not started for lack of machine time. The SCL core's glue (59,554 cells with its units black-boxed) is
        over the run limit of about 45,000 cells and has no size parameter, and the PE
        array's glue has 22,128 pins.
 

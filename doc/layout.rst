@@ -173,16 +173,18 @@ umt_engine_verdict Failed in the clock tree step on this revision (21 minutes). 
                    reached its limit of 12,000 buffers with -171.9 ps of hold slack left,
                    on the paths from the ports of the cut-out umt_screen
                    (``u_screen__rnti_value_i``) into its registers. Not run again.
-umt_scl_ctrl       Routed on this revision with 9,804 cells, no unrouted net and no DRC
-                   violation, and hold met at BC (+23.5 ps), but it fails setup at WC with
-                   -347.2 ps (TNS -2,067.4 ps), 38 min 36 s, 4.6 GB. The failing paths run
-                   from one port to another, from ``node_class_i`` through the next-state
-                   logic to ``next_root_o``, which the run constrains with 600 ps at each
-                   end. In the block they run from the engine's decode-stage registers to
-                   the read-stage copies of the path slices, with +475.4 ps in ``make synth
-                   BUILD=small``. The first run had failed in pin placement, because its
-                   3,118 pins need a die edge of about 300 um, so the list gives it a
-                   utilization of 10%.
+umt_scl_ctrl       Routed before the controller registered the node class, with 9,804 cells, no
+                   unrouted net and no DRC violation, and hold met at BC (+23.5 ps), but it
+                   fails setup at WC with -347.2 ps (TNS -2,067.4 ps), 38 min 36 s, 4.6 GB. The
+                   failing paths run from one port to another, from ``node_class_i`` through
+                   the next-state logic to ``next_root_o``, which the run constrains with 600
+                   ps at each end. In the block they run from the engine's decode-stage
+                   registers to the read-stage copies of the path slices, with +475.4 ps in
+                   ``make synth BUILD=small``. The first run had failed in pin placement,
+                   because its 3,118 pins need a die edge of about 300 um, so the list gives it
+                   a utilization of 10%. The controller now registers the class of the current
+                   node and forms the next step from registers (SCL core chapter, section
+                   Timing). It has not been laid out since that change.
 every other entry  Not started, for lack of machine time.
 ================== ============================================================================
 

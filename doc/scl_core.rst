@@ -34,7 +34,11 @@ umt_scl_core     Proposal register, survivor decode, metrics and offset
 ================ ======================================================================
 
 The controller holds the heap index of the node being produced, its stage (log2 of its
-size) and a chunk counter, and it issues at most one step per cycle. A step passes
+size), its class and a chunk counter, and it issues at most one step per cycle. The class
+register is loaded when the walk moves to a node, with the class of node 2 at the start,
+of the left child after a split and of the next right sibling after a rate-0 node or a
+selection. ``node_class_i`` must hold from the start to the end of the decode, which the
+engine ensures because it loads its class register only while the core is idle. A step passes
 through two pipeline stages of umt_scl_pe. In the read stage the parent's LLRs are
 selected through the crossbar into operand registers, and umt_psum registers the left
 sibling's partial sums for a g step. In the calc stage f (left child) or g (right
@@ -225,6 +229,38 @@ chunk last it had +119 ps from ``read_chunk_i`` to ``read_b_o`` (24,493 cells). 
 block ``n_log2_i`` holds for the whole decode and ``read_chunk_i`` comes from the
 controller, but no timing exception covers either, so the channel read is an open timing
 item.
+
+The controller registers the class of the current node, so that ``node_class_i`` (3,072
+bits from the engine's decode-stage register) reaches none of its outputs and none of its
+next-state logic. It reads the classes of the left child and of the next right sibling
+through the node register and loads one of them when the walk moves. The next stage,
+chunk and root flag that the path slices register are formed from registers, and
+``start_i`` and ``sel_done_i`` only select among them. The two class candidates are
+combined as an and-or, because synthesis otherwise shares one multiplexer between them and
+places its data behind the next-state logic. Before this change the class of the current
+node was selected from ``node_class_i`` and decided the next stage in the same cycle, and
+the unit layout run failed on that path (layout chapter, section Results). The step
+schedule is the same.
+
+The table gives the worst path of each kind in ``make synth-unit UNIT=umt_scl_ctrl
+BUILD=small`` before and after the change. A path between two ports has 540 ps, and a
+path between a port and a register 1,140 ps less the register's own delay. The summary of
+that target ends with an error for this unit, because every register is also reached from
+a port, so its list of worst endpoints holds no register-to-register path. The last two
+rows come from a report on the same netlist restricted to register start points.
+
+==================== ========= ========= =====================================================
+Path                 Before    After     Worst path after the change
+==================== ========= ========= =====================================================
+input to output      -118.1 ps +310.8 ps ``sel_done_i`` to ``next_stage_o``, 229 ps of logic
+input to register    +472.4 ps +647.6 ps ``node_class_i`` to the class register, 457 ps of logic
+register to output   +250.1 ps +434.3 ps node register to ``next_root_o``
+register to register +858.1 ps +866.2 ps node register to the class register
+==================== ========= ========= =====================================================
+
+Before the change the worst path from an input ran from ``node_class_i`` to
+``next_root_o`` with 658 ps of logic. The unit has 6,784 cells and 34 flops after the
+change (6,756 and 31 before).
 
 Memories
 --------

@@ -38,6 +38,7 @@ module umt_scl_ctrl
 
   localparam logic [STAGE_W-1:0] FAST_MAX_STAGE = STAGE_W'($unsigned($clog2(NODE_MAX_R1)));
   localparam int unsigned HOLD_W = $clog2(2 * NUM_PE / SUM_LANES + 1);
+  localparam int unsigned CLASS_W = $bits(node_class_e);
 
   typedef enum logic [1:0] {
     ST_IDLE,
@@ -55,11 +56,23 @@ module umt_scl_ctrl
   logic g_d, g_q;
   logic done_d, done_q;
   logic [HOLD_W-1:0] hold_d, hold_q;
+  node_class_e class_d, class_q;
 
-  node_class_e node_class;
+  node_class_e child_class;
+  node_class_e sibling_class;
   logic [STAGE_W-1:0] ones;
   logic [NODE_W-1:0] top;
   logic tree_done;
+  logic node_end;
+  logic start_now;
+  logic descend_now;
+  logic climb_now;
+  logic ascend_now;
+  logic walk_root;
+  logic climb_root;
+  logic [STAGE_W-1:0] climb_stage;
+  logic [STAGE_W-1:0] walk_stage;
+  logic [CHUNK_W-1:0] walk_chunk;
 
   function automatic logic [CHUNK_W-1:0] last_chunk(logic [STAGE_W-1:0] stage);
     logic [CHUNK_W-1:0] last;
@@ -83,8 +96,6 @@ module umt_scl_ctrl
     return HOLD_W'(repetition ? 2 * blocks : blocks);
   endfunction
 
-  assign node_class = node_class_i[node_q];
-
   // first left ancestor of the node just completed, or the root when the
   // node index is all ones
   always_comb begin
@@ -98,6 +109,23 @@ module umt_scl_ctrl
 
   assign top = node_q >> ones;
   assign tree_done = ((node_q + NODE_W'(1'b1)) & node_q) == '0;
+  assign climb_stage = stage_q + ones;
+
+  assign node_end = state_q == ST_STEP && hold_q == '0 && chunk_q == chunk_last_q;
+  assign start_now = state_q == ST_IDLE && start_i;
+  assign descend_now = node_end && class_q == NC_SPLIT;
+  assign climb_now = state_q == ST_WAIT_SEL && sel_done_i && !tree_done;
+  assign ascend_now = climb_now || (node_end && class_q == NC_RATE0 && !tree_done);
+
+  // The class of the current node is registered when the walk moves to it. Both
+  // candidates are read through the node register alone and combined as an and-or, so
+  // that synthesis cannot share one class multiplexer between them and put node_class_i
+  // behind the next-state logic.
+  assign child_class = node_class_i[{node_q[NODE_W-2:0], 1'b0}];
+  assign sibling_class = node_class_i[top|NODE_W'(1'b1)];
+  assign class_d = node_class_e'(({CLASS_W{start_now}} & node_class_i[2])
+      | ({CLASS_W{descend_now}} & child_class) | ({CLASS_W{ascend_now}} & sibling_class)
+      | ({CLASS_W{!start_now && !descend_now && !ascend_now}} & class_q));
 
   assign node_stage_o = stage_q;
   assign node_target_o = stage_q + ones;
@@ -107,9 +135,6 @@ module umt_scl_ctrl
   always_comb begin
     state_d = state_q;
     node_d = node_q;
-    stage_d = stage_q;
-    n_log2_d = n_log2_q;
-    chunk_d = chunk_q;
     chunk_last_d = chunk_last_q;
     g_d = g_q;
     done_d = 1'b0;
@@ -120,26 +145,17 @@ module umt_scl_ctrl
       ST_IDLE: begin
         if (start_i) begin
           state_d = ST_STEP;
-          n_log2_d = n_log2_i;
           node_d = NODE_W'(2);
-          stage_d = n_log2_i - STAGE_W'(1'b1);
-          chunk_d = '0;
           chunk_last_d = last_chunk(n_log2_i - STAGE_W'(1'b1));
           g_d = 1'b0;
         end
       end
 
       ST_STEP: begin
-        if (hold_q != '0) begin
-          state_d = ST_STEP;
-        end else if (chunk_q != chunk_last_q) begin
-          chunk_d = chunk_q + CHUNK_W'(1'b1);
-        end else begin
-          chunk_d = '0;
-          case (node_class)
+        if (node_end) begin
+          case (class_q)
             NC_SPLIT: begin
               node_d = {node_q[NODE_W-2:0], 1'b0};
-              stage_d = stage_q - STAGE_W'(1'b1);
               chunk_last_d = last_chunk(stage_q - STAGE_W'(1'b1));
               g_d = 1'b0;
             end
@@ -149,8 +165,7 @@ module umt_scl_ctrl
                 state_d = ST_FINISH;
               end else begin
                 node_d = top | NODE_W'(1'b1);
-                stage_d = stage_q + ones;
-                chunk_last_d = last_chunk(stage_q + ones);
+                chunk_last_d = last_chunk(climb_stage);
                 g_d = 1'b1;
               end
             end
@@ -171,9 +186,7 @@ module umt_scl_ctrl
           end else begin
             state_d = ST_STEP;
             node_d = top | NODE_W'(1'b1);
-            stage_d = stage_q + ones;
-            chunk_d = '0;
-            chunk_last_d = last_chunk(stage_q + ones);
+            chunk_last_d = last_chunk(climb_stage);
             g_d = 1'b1;
           end
         end
@@ -191,9 +204,8 @@ module umt_scl_ctrl
       end
     endcase
 
-    if (state_q == ST_STEP && hold_q == '0
-        && (node_class == NC_RATE0 || node_class == NC_REP)) begin
-      hold_d = sum_cycles(stage_q, node_class == NC_REP) - HOLD_W'(1'b1);
+    if (state_q == ST_STEP && hold_q == '0 && (class_q == NC_RATE0 || class_q == NC_REP)) begin
+      hold_d = sum_cycles(stage_q, class_q == NC_REP) - HOLD_W'(1'b1);
     end
 
     if (abort_i) begin
@@ -213,6 +225,7 @@ module umt_scl_ctrl
       chunk_q <= '0;
       chunk_last_q <= '0;
       g_q <= 1'b0;
+      class_q <= NC_SPLIT;
       done_q <= 1'b0;
       hold_q <= '0;
     end else begin
@@ -223,6 +236,7 @@ module umt_scl_ctrl
       chunk_q <= chunk_d;
       chunk_last_q <= chunk_last_d;
       g_q <= g_d;
+      class_q <= class_d;
       done_q <= done_d;
       hold_q <= hold_d;
     end
@@ -237,28 +251,66 @@ module umt_scl_ctrl
   assign step_chunk_o = chunk_q;
   assign step_first_o = (chunk_q == '0);
   assign step_last_o = (chunk_q == chunk_last_q);
-  assign step_class_o = node_class;
+  assign step_class_o = class_q;
   assign wait_sel_o = (state_q == ST_WAIT_SEL);
 
-  // next step, for the copies that the path slices register
+  // stage and chunk of the next step
+  always_comb begin
+    walk_stage = stage_q;
+    walk_chunk = chunk_q;
+    if (state_q == ST_STEP && hold_q == '0) begin
+      if (chunk_q != chunk_last_q) begin
+        walk_chunk = chunk_q + CHUNK_W'(1'b1);
+      end else begin
+        walk_chunk = '0;
+        if (class_q == NC_SPLIT) begin
+          walk_stage = stage_q - STAGE_W'(1'b1);
+        end else if (class_q == NC_RATE0 && !tree_done) begin
+          walk_stage = climb_stage;
+        end
+      end
+    end
+  end
+
+  // The path slices register the next step as their own copies. A start or a landing
+  // selection only picks among values formed from registers, which keeps the paths from
+  // start_i and sel_done_i to these outputs short.
+  always_comb begin
+    stage_d  = walk_stage;
+    chunk_d  = walk_chunk;
+    n_log2_d = n_log2_q;
+    if (start_now) begin
+      stage_d  = n_log2_i - STAGE_W'(1'b1);
+      chunk_d  = '0;
+      n_log2_d = n_log2_i;
+    end else if (climb_now) begin
+      stage_d = climb_stage;
+      chunk_d = '0;
+    end
+  end
+
+  assign walk_root = (walk_stage == n_log2_q - STAGE_W'(1'b1));
+  assign climb_root = (climb_stage == n_log2_q - STAGE_W'(1'b1));
+  assign next_root_o = start_now || (climb_now && climb_root) || (!climb_now && walk_root);
+
   assign next_stage_o = stage_d;
   assign next_chunk_o = chunk_d;
-  assign next_root_o = (stage_d == n_log2_d - STAGE_W'(1'b1));
 
   `UMT_ASSERT(start_when_idle, start_i |-> state_q == ST_IDLE)
   `UMT_ASSERT(root_is_split, start_i |-> node_class_i[1] == NC_SPLIT)
   `UMT_ASSERT(n_in_range,
               start_i |-> n_log2_i >= STAGE_W'(LOG_MAX_N - 2) && n_log2_i <= STAGE_W'(LOG_MAX_N))
+  `UMT_ASSERT(class_matches_node, state_q != ST_IDLE |-> class_q == node_class_i[node_q])
   `UMT_ASSERT(sel_done_only_waiting, sel_done_i |-> state_q == ST_WAIT_SEL)
   `UMT_ASSERT(split_has_children,
-              state_q == ST_STEP && step_last_o && node_class == NC_SPLIT |-> stage_q != '0)
+              state_q == ST_STEP && step_last_o && class_q == NC_SPLIT |-> stage_q != '0)
   `UMT_ASSERT(
       class_known,
-      state_q == ST_STEP |-> node_class inside {NC_SPLIT, NC_RATE0, NC_REP, NC_RATE1, NC_SPC, NC_INFO_LEAF})
-  `UMT_ASSERT(leaf_at_stage0, state_q == ST_STEP && node_class == NC_INFO_LEAF |-> stage_q == '0)
+      state_q == ST_STEP |-> class_q inside {NC_SPLIT, NC_RATE0, NC_REP, NC_RATE1, NC_SPC, NC_INFO_LEAF})
+  `UMT_ASSERT(leaf_at_stage0, state_q == ST_STEP && class_q == NC_INFO_LEAF |-> stage_q == '0)
   `UMT_ASSERT(
       fast_node_size,
-      state_q == ST_STEP && node_class inside {NC_RATE1, NC_SPC} |-> stage_q != '0 && stage_q <= FAST_MAX_STAGE)
+      state_q == ST_STEP && class_q inside {NC_RATE1, NC_SPC} |-> stage_q != '0 && stage_q <= FAST_MAX_STAGE)
   `UMT_ASSERT(done_pulse, done_q |=> !done_q)
 
 endmodule

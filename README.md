@@ -109,7 +109,7 @@ against py3gpp's encoder and Gold sequence where they apply.
 | umt_nodes per engine, small | 53,127 cells | 80,000 cells | `make synth BUILD=small` |
 | Layout, umt_screen, small | 14,645 cells, routed, 0 DRC violations, WC setup +549.4 ps, BC hold +23.3 ps, 53 min, 4.4 GB | routed, no violation, no negative slack | `make pnr BUILD=small UNIT=umt_screen` |
 | Layout, umt_out, small | 17,353 cells, routed, 0 DRC violations, WC setup +103.2 ps, BC hold +21.6 ps, 63 min, 5.5 GB | routed, no violation, no negative slack | `make pnr BUILD=small UNIT=umt_out` |
-| Layout, umt_scl_ctrl, small | 9,804 cells, routed, 0 DRC violations, BC hold +23.5 ps, WC setup -347.2 ps on port-to-port paths (known issues); 39 min, 4.6 GB | routed, no violation, no negative slack | `make pnr BUILD=small UNIT=umt_scl_ctrl` |
+| Layout, umt_scl_ctrl, small | 9,804 cells, routed, 0 DRC violations, BC hold +23.5 ps, WC setup -347.2 ps on port-to-port paths (known issues); 39 min, 4.6 GB; run before the controller registered the node class, not run since | routed, no violation, no negative slack | `make pnr BUILD=small UNIT=umt_scl_ctrl` |
 | Layout, whole unit list, small | two units pass; umt_scl_ctrl fails setup, umt_engine_verdict failed in hold repair and the other entries have not run (known issues) | every unit passes | `make pnr BUILD=small` |
 | Mutant table, 38 rows, one run | 35 killed, m42 proved equivalent, m01 and m32 survived (waived as equivalent); 1 h 44 min with three jobs | all killed but at most two waived | `make mutants MUTANT_JOBS=3` |
 | Gate-level lockstep, umt_codecfg netlist of `make synth-unit` against its RTL, small | 17,662 jobs done and 2,338 aborted, every output equal in all 1,276,611 cycles | equal | `make gate-lockstep UNIT=umt_codecfg BUILD=small` |
