@@ -317,10 +317,11 @@ Build AL     To done   With verdict Target    Command
 ===== ====== ========= ============ ========= ==========================================
 small 4      1,179     1,234        1,700     ``make unit UNIT=scl_core BUILD=small``
 small 8, 16  1,208     1,263        1,700     ``make unit UNIT=scl_core BUILD=small``
+large 4      1,159     1,214        1,400     ``make unit UNIT=scl_core BUILD=large``
+large 8, 16  1,188     1,243        1,400     ``make unit UNIT=scl_core BUILD=large``
 ===== ====== ========= ============ ========= ==========================================
 
-The unit testbench of the large build has not been run since the step pipeline was
-added. Before it, the large build gave 1,126 (AL4) and 1,154 (AL8, AL16) cycles to done,
+Before the step pipeline was added, the large build gave 1,126 (AL4) and 1,154 (AL8, AL16) cycles to done,
 and the small build 1,146 and 1,174. The calc stage delays every node output by one
 cycle, which costs one cycle per selection (33 at AL4, 34 at AL8 and AL16), as the small
 build shows. The decode time of both builds through the whole block
