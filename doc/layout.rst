@@ -320,7 +320,10 @@ umt_scl_ctrl       Routed on this revision with 9,804 cells, no unrouted net and
                    BUILD=small``. The first run had failed in pin placement, because its
                    3,118 pins needed a die edge of about 300 um, so the second had a
                    utilization of 10%. With the denser pins the list now gives
-                   it the default.
+                   it the default. The controller now registers the class of the
+                   current node and forms the next step from registers (SCL core
+                   chapter, section Timing). It has not been laid out since that
+                   change.
 every other entry  Not started, for lack of machine time.
 ================== ============================================================================
 
