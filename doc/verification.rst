@@ -1664,6 +1664,10 @@ top-level testbench 249 s), and every reference run passed. A unit testbench row
 That run was made before the scheduler's context state moved into a next-state block,
 which moved m25's line from 400 to 427 with its text unchanged. ``make mutants
 MUTANTS=m25`` on the moved line killed it again (assertion ``dispatch_once``, 28 s).
+Later the survivors' datapath of umt_crc moved into umt_crc_paths, which moved the lines
+of m41 to m44 within umt_crc.sv, again with their text unchanged. ``make mutants
+MUTANTS="m41 m42 m43 m44"`` killed m41, m43 and m44 on the moved lines, m42 survived,
+and ``mutants.py prove --jobs 1 m42`` proved it equivalent again (eqy, 2,025 s).
 
 ======================== ====== =========== ===================================================
 Run                      Rows   Wall time   Result
