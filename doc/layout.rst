@@ -2,7 +2,7 @@ Layout
 ======
 
 The small build is laid out unit by unit with the OpenROAD flow for ASAP7, because the
-whole block (1,015,205 cells after ``make synth BUILD=small``) is far past what the flow
+whole block (998,423 cells after ``make synth BUILD=small``) is far past what the flow
 places and routes in the memory and time of one run. Every unit is its own run of the
 stock flow with the module as ``DESIGN_NAME``, the project's one configuration
 (``syn/config_small.mk``) and one constraint file (``syn/constraint.sdc``). A run

@@ -104,9 +104,9 @@ against py3gpp's encoder and Gold sequence where they apply.
 | Decode time in that full slot, small | 1,248 cycles worst (AL4 1,219, AL8 and AL16 1,248) | 1,700 | `make test BUILD=small TEST=slot_throughput` |
 | False DCIs in noise-only decodes against 16 RNTIs, large | 0 in 20,028 (Gaussian at eight levels, all-zero, random-sign saturated, all +127, all -127), 865 s wall time in 3 shards | at most 2, none from all-zero or saturated input | `make test BUILD=large TEST=noise_only SHARDS=3` |
 | BLER at 1%, AL2, AL4, AL8, 2,000 frames per point, QPSK over AWGN | 1% points at -0.92, -2.97 and -4.29 dB against the reference's -0.88, -3.02 and -4.28 dB (within 0.05 dB), every record matching the model, 1,284 s wall time in 5 shards | within 0.25 dB of the reference | `make test BUILD=large TEST=bler_awgn SHARDS=5` |
-| Whole block, small, slow corner, 1.74 ns, before placement | 1,015,205 cells, 159,158 um2, 117,533 flops, 20 RAM macros; worst setup slack +249.5 ps, no failing endpoint, no register path under 150 ps; 34 min 24 s, 3.2 GB largest process | met with 150 ps to spare | `make synth BUILD=small` |
-| Whole block, large, same | 4,687,713 cells, 612,982 um2, 465,174 flops, 40 RAM macros; worst setup slack +224.1 ps, no failing endpoint, no register path under 150 ps; 38 min 12 s, 4.0 GB largest process | met with 150 ps to spare | `make synth BUILD=large` |
-| umt_nodes per engine, small | 53,052 cells | 80,000 cells | `make synth BUILD=small` |
+| Whole block, small, slow corner, 1.74 ns, before placement | 998,423 cells, 158,371 um2, 117,536 flops, 20 RAM macros; worst setup slack +249.5 ps, no failing endpoint, no register path under 150 ps; 52 min 39 s, 3.2 GB largest process | met with 150 ps to spare | `make synth BUILD=small` |
+| Whole block, large, same | 4,618,589 cells, 609,885 um2, 465,186 flops, 40 RAM macros; worst setup slack +224.1 ps, no failing endpoint, no register path under 150 ps; 55 min 38 s, 4.0 GB largest process | met with 150 ps to spare | `make synth BUILD=large` |
+| umt_nodes per engine, small | 52,767 cells | 80,000 cells | `make synth BUILD=small` |
 | Layout, umt_screen, small | 14,645 cells, routed, 0 DRC violations, WC setup +549.4 ps, BC hold +23.3 ps, 53 min, 4.4 GB | routed, no violation, no negative slack | `make pnr BUILD=small UNIT=umt_screen` |
 | Layout, umt_out, small | 17,353 cells, routed, 0 DRC violations, WC setup +103.2 ps, BC hold +21.6 ps, 63 min, 5.5 GB | routed, no violation, no negative slack | `make pnr BUILD=small UNIT=umt_out` |
 | Layout, umt_scl_ctrl, small | 9,804 cells, routed, 0 DRC violations, BC hold +23.5 ps, WC setup -347.2 ps on port-to-port paths (known issues); 39 min, 4.6 GB; run before the controller registered the node class, not run since | routed, no violation, no negative slack | `make pnr BUILD=small UNIT=umt_scl_ctrl` |
