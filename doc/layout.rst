@@ -276,11 +276,13 @@ any unit fails.
 Results
 -------
 
-The runs below were made one unit at a time with ``make pnr BUILD=small UNIT=<run>`` on
-this revision, each on a clean clone, with three cores (``NUM_CORES``) on an eight-core
-machine that synthesis, coverage and CI runs shared at a load of 10 to 17. The figures
-are the summary line of each run (``syn/pnr_summary.py``). umt_engine_verdict was run
-with two cores, in a working tree of this revision rather than a clean clone.
+The runs below were made one unit at a time with ``make pnr BUILD=small UNIT=<run>``,
+each on a clean clone of the tree of its day, with three cores (``NUM_CORES``) on an
+eight-core machine that synthesis, coverage and CI runs shared at a load of 10 to 17.
+The RTL of umt_screen, umt_out, umt_engine_verdict and umt_pm_sort_merge has not
+changed since their runs. The figures are the summary line of each run
+(``syn/pnr_summary.py``). umt_engine_verdict was run with two cores, in a working tree
+rather than a clean clone.
 
 ==================  ======  ========  =====  ======  ======  ========  ===  ========  ======  =======  =======  =======  =======
 Run                 Cells   Area um2  Util   Macros  Routed  Unrouted  DRC  WC setup  WC TNS  BC hold  Wall     Peak GB  Verdict
@@ -289,10 +291,12 @@ umt_screen          14,645  1,735.1   49.1%  0       15,637  0         0    +549
 umt_out             17,353  2,256.7   43.7%  0       17,791  0         0    +103.2    0.0     +21.6    1:02:42  5.5      pass
 umt_scl_ctrl        9,804   836.2     14.2%  0       12,883  0         0    -347.2    -2,067  +23.5    0:38:36  4.6      fail
 umt_engine_verdict  11,926  1,438.3   35.6%  0       14,685  0         0    +204.1    0.0     +21.6    1:24:08  4.2      pass
+umt_pm_sort_merge   6,317   821.1     43.4%  0       6,651   0         0    +503.5    0.0     +22.4    0:44:53  3.3      pass
 ==================  ======  ========  =====  ======  ======  ========  ===  ========  ======  =======  =======  =======  =======
 
-Slacks are in ps. The four units are routed with no unrouted net and no DRC violation
-and meet hold at the fast corner. umt_screen, umt_out and umt_engine_verdict also meet
+Slacks are in ps. The five units are routed with no unrouted net and no DRC violation
+and meet hold at the fast corner. umt_screen, umt_out, umt_engine_verdict and
+umt_pm_sort_merge also meet
 setup at the slow corner at 1.74 ns, with the block's port delays on every port, and umt_scl_ctrl fails it
 on paths between two of its ports (below). The worst setup path of umt_out runs between two of its ports,
 which a unit run constrains with 600 ps at each end (section Constraints). The cells
@@ -324,6 +328,15 @@ umt_scl_ctrl       Routed on this revision with 9,804 cells, no unrouted net and
                    current node and forms the next step from registers (SCL core
                    chapter, section Timing). It has not been laid out since that
                    change.
+umt_codecfg        First run, with the earlier pin placement, stopped by hand in detailed
+                   route after 2 h 20 min of the flow: 11,709 router violations after the
+                   first pass and 1,752 after the second, at 10 GB, with the runs after it
+                   waiting for memory. Not run again.
+umt_llr_in         First run, with the earlier pin placement, killed by the kernel for
+                   memory in detailed route at 10.5 GB, 20% into the first pass. Its die is
+                   271 um a side (72,332 um2 of core for 29,027 um2 of cells and macros at
+                   40%), because the eight RAM macros make up most of its area. Not run
+                   again.
 every other entry  Not started, for lack of machine time.
 ================== ============================================================================
 
