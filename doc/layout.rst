@@ -279,8 +279,9 @@ Results
 The runs below were made one unit at a time with ``make pnr BUILD=small UNIT=<run>``,
 each on a clean clone of the tree of its day, with three cores (``NUM_CORES``) on an
 eight-core machine that synthesis, coverage and CI runs shared at a load of 10 to 17.
-The RTL of umt_screen, umt_out, umt_engine_verdict and umt_pm_sort_merge has not
-changed since their runs. The figures are the summary line of each run
+The RTL of umt_screen, umt_out, umt_engine_verdict, umt_pm_sort_merge and
+umt_regs_desc has not changed since their runs. umt_pm_sort_merge and umt_regs_desc ran
+with the denser pin placement of section Flow settings. The figures are the summary line of each run
 (``syn/pnr_summary.py``). umt_engine_verdict was run with two cores, in a working tree
 rather than a clean clone.
 
@@ -292,11 +293,12 @@ umt_out             17,353  2,256.7   43.7%  0       17,791  0         0    +103
 umt_scl_ctrl        9,804   836.2     14.2%  0       12,883  0         0    -347.2    -2,067  +23.5    0:38:36  4.6      fail
 umt_engine_verdict  11,926  1,438.3   35.6%  0       14,685  0         0    +204.1    0.0     +21.6    1:24:08  4.2      pass
 umt_pm_sort_merge   6,317   821.1     43.4%  0       6,651   0         0    +503.5    0.0     +22.4    0:44:53  3.3      pass
+umt_regs_desc       4,480   552.9     43.3%  0       4,493   0         0    +124.6    0.0     +21.5    0:23:45  2.3      pass
 ==================  ======  ========  =====  ======  ======  ========  ===  ========  ======  =======  =======  =======  =======
 
-Slacks are in ps. The five units are routed with no unrouted net and no DRC violation
-and meet hold at the fast corner. umt_screen, umt_out, umt_engine_verdict and
-umt_pm_sort_merge also meet
+Slacks are in ps. The six units are routed with no unrouted net and no DRC violation
+and meet hold at the fast corner. umt_screen, umt_out, umt_engine_verdict,
+umt_pm_sort_merge and umt_regs_desc also meet
 setup at the slow corner at 1.74 ns, with the block's port delays on every port, and umt_scl_ctrl fails it
 on paths between two of its ports (below). The worst setup path of umt_out runs between two of its ports,
 which a unit run constrains with 600 ps at each end (section Constraints). The cells
@@ -519,10 +521,10 @@ Measured runs
 ~~~~~~~~~~~~~
 
 The gate-level test ran on the netlist of ``make synth BUILD=small`` (1,014,475 cells)
-of the revision before the last timing change of the SCL core, which registers the
-landing of a selection (synthesis chapter, section Timing fixes). The reset check ran on
-the netlist of this revision (1,014,642 cells). Both ran beside other builds, the test
-with ``JOBS=2``.
+of an earlier revision, before the last timing change of the SCL core, which registers
+the landing of a selection (synthesis chapter, section Timing fixes), and before the
+partial sums were divided by bit position. The reset check ran on the netlist of this
+revision (998,423 cells). Both ran beside other builds, the test with ``JOBS=2``.
 
 =============================== ================================== ========== =============
 Command                         Result                             Wall time  Peak memory
@@ -531,7 +533,7 @@ Command                         Result                             Wall time  Pe
                                 slots, 5 DCI and 6 DTX records and
                                 11 jobs as the model predicts, 5
                                 of 5 sent DCIs found
-``make gate-reset BUILD=small`` passed: all ten control outputs    423 s      10.3 GB
+``make gate-reset BUILD=small`` passed: all ten control outputs    441 s      10.1 GB
                                 unknown before reset, known in
                                 reset and for 200 cycles after it
 =============================== ================================== ========== =============
@@ -540,7 +542,8 @@ Two earlier runs of ``make gate-reset`` on the netlist of the gate-level test we
 stopped while Icarus compiled, once after 504 s at 6.7 GB because the machine had no
 free memory left for its other runs, and once after 151 s above 9 GB. The check needs
 about 10 GB, which it had once the other runs had ended. The gate-level test was not
-repeated on this revision's netlist, because its libraries take about an hour to build.
+repeated on this revision's netlist, because its libraries take about an hour to build
+and those of the partial sums (now umt_psum_group and umt_psum) have not been built.
 
 The 932 s of ``make gate-test`` are the testbench build (710 s, of which 331 s in
 Verilator) and the run (222 s for about 39,000 cycles, 176 cycles a second), with every

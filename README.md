@@ -115,8 +115,8 @@ against py3gpp's encoder and Gold sequence where they apply.
 | Mutant table, 38 rows, one run | 35 killed, m42 proved equivalent, m01 and m32 survived (waived as equivalent); 1 h 44 min with three jobs | all killed but at most two waived | `make mutants MUTANT_JOBS=3` |
 | Gate-level lockstep, umt_codecfg netlist of `make synth-unit` against its RTL, small | 17,662 jobs done and 2,338 aborted, every output equal in all 1,276,611 cycles | equal | `make gate-lockstep UNIT=umt_codecfg BUILD=small` |
 | merge_sizes with that netlist and the rest in RTL | passed, 5 of 5 sent DCIs found | pass | `make gate-test BUILD=small GATE_UNITS=umt_codecfg` with `GATE_UNIT_NETLISTS` set to that netlist |
-| Gate-level reset from X, whole small netlist (1,014,642 cells) | every control output known in reset and for 200 cycles after it, 423 s, 10.3 GB | known | `make gate-reset BUILD=small` |
-| Gate-level test, whole small netlist (1,014,475 cells, the revision before the last SCL core timing change) | merge_sizes passed, 932 s and 4.6 GB with the part libraries built, 2,550 s more to build them (layout chapter) | pass | `make gate-test BUILD=small` |
+| Gate-level reset from X, whole small netlist (998,423 cells) | every control output known in reset and for 200 cycles after it, 441 s, 10.1 GB | known | `make gate-reset BUILD=small` |
+| Gate-level test, whole small netlist (1,014,475 cells, an earlier revision, before the last SCL core timing change and the partial-sum groups) | merge_sizes passed, 932 s and 4.6 GB with the part libraries built, 2,550 s more to build them (layout chapter) | pass | `make gate-test BUILD=small` |
 | Formal, whole | every task passed: sorter proved at list 2 and 4, five scheduler properties proved, the rest bounded (formal chapter), 1,386 s with two jobs | pass | `make formal FORMAL_JOBS=2` |
 | Formal, CI subset | passed in 139 s within CI | pass | `make formal-ci` |
 | Decode time alone and in the throughput slot, N = 512, A = 140, AL4 to AL16, large | 1,228 cycles worst alone and over the 192 decodes of the full slot | 1,400 | `make test BUILD=large TEST=decode_time` |
