@@ -15,23 +15,22 @@ Features not yet built
    * - Item
      - Reason
    * - Layout
-     - ``make pnr BUILD=small`` has finished three units of its list, umt_screen,
-       umt_out and umt_engine_verdict, all routed with no DRC violation and no negative
-       slack at either corner (layout chapter, section Results), so ``make pnr`` over
-       the whole list still fails. umt_engine_verdict passes in its second run, with
-       the pins on four layers one track apart. Its first run, with a die of 176.7 um
-       for its pins, had failed in hold repair after the clock tree. umt_scl_ctrl
-       failed its first run in pin placement (3,118 pins on a die edge for 1,624). Its
-       second run, with a utilization of 10%, routed with no DRC violation and met
-       hold, but fails setup at WC by -347.2 ps on paths from ``node_class_i`` to
-       ``next_root_o``, which the run constrains with 600 ps at each port and which
-       have +475.4 ps between registers in the block. The controller has since
-       registered the node class and forms its next-step outputs from registers, but
-       it has not been laid out again. The other entries were not started for lack of
-       machine time. The SCL core's glue has 12,455 cells and
-       21,632 pins with its units and its four proposal beta lanes (8,579 cells each)
-       black-boxed, and neither has been laid out. The PE array's glue keeps its crossbar ports, with 76,736 cells and
-       22,128 pins.
+     - ``make pnr BUILD=small`` has finished five units of its list, umt_screen,
+       umt_out, umt_engine_verdict, umt_pm_sort_merge and umt_regs_desc, all routed with
+       no DRC violation and no negative slack at either corner (layout chapter, section
+       Results), so ``make pnr`` over the whole list still fails. umt_engine_verdict
+       passes in its second run, with the pins on four layers one track apart. Its first
+       run, with a die of 176.7 um for its pins, had failed in hold repair after the
+       clock tree. umt_scl_ctrl failed setup at WC by -347.2 ps on port-to-port paths
+       from ``node_class_i`` to ``next_root_o`` in its second run. The controller has
+       since registered the node class and forms its next-step outputs from registers
+       (section State of the layout chapter for its run since). umt_codecfg was stopped
+       in detailed route after 2 h 20 min with 1,752 router violations left at 10 GB,
+       and umt_llr_in was killed for memory in detailed route at 10.5 GB, both in their
+       first runs with the earlier pin placement. The other entries were not started
+       for lack of machine time. The PE array's glue keeps its crossbar ports, with
+       76,736 cells and 22,128 pins, past the run limit, and needs a division of the
+       array by lanes.
 
 Targets not met or not measured in full
 ---------------------------------------

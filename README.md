@@ -111,7 +111,9 @@ against py3gpp's encoder and Gold sequence where they apply.
 | Layout, umt_out, small | 17,353 cells, routed, 0 DRC violations, WC setup +103.2 ps, BC hold +21.6 ps, 63 min, 5.5 GB | routed, no violation, no negative slack | `make pnr BUILD=small UNIT=umt_out` |
 | Layout, umt_scl_ctrl, small | 9,804 cells, routed, 0 DRC violations, BC hold +23.5 ps, WC setup -347.2 ps on port-to-port paths (known issues); 39 min, 4.6 GB; run before the controller registered the node class, not run since | routed, no violation, no negative slack | `make pnr BUILD=small UNIT=umt_scl_ctrl` |
 | Layout, umt_engine_verdict (glue), small | 11,926 cells, routed, 0 DRC violations, WC setup +204.1 ps, BC hold +21.6 ps, 84 min, 4.2 GB | routed, no violation, no negative slack | `make pnr BUILD=small UNIT=umt_engine_verdict` |
-| Layout, whole unit list, small | three units pass; umt_scl_ctrl fails setup and the other entries have not run (known issues) | every unit passes | `make pnr BUILD=small` |
+| Layout, umt_pm_sort_merge, small | 6,317 cells, routed, 0 DRC violations, WC setup +503.5 ps, BC hold +22.4 ps, 45 min, 3.3 GB | routed, no violation, no negative slack | `make pnr BUILD=small UNIT=umt_pm_sort_merge` |
+| Layout, umt_regs_desc, small | 4,480 cells, routed, 0 DRC violations, WC setup +124.6 ps, BC hold +21.5 ps, 24 min, 2.3 GB | routed, no violation, no negative slack | `make pnr BUILD=small UNIT=umt_regs_desc` |
+| Layout, whole unit list, small | five units pass; umt_scl_ctrl failed setup before its RTL fix, umt_codecfg and umt_llr_in did not finish their first runs, and the other entries have not run (known issues) | every unit passes | `make pnr BUILD=small` |
 | Mutant table, 38 rows, one run | 35 killed, m42 proved equivalent, m01 and m32 survived (waived as equivalent); 1 h 44 min with three jobs | all killed but at most two waived | `make mutants MUTANT_JOBS=3` |
 | Gate-level lockstep, umt_codecfg netlist of `make synth-unit` against its RTL, small | 17,662 jobs done and 2,338 aborted, every output equal in all 1,276,611 cycles | equal | `make gate-lockstep UNIT=umt_codecfg BUILD=small` |
 | merge_sizes with that netlist and the rest in RTL | passed, 5 of 5 sent DCIs found | pass | `make gate-test BUILD=small GATE_UNITS=umt_codecfg` with `GATE_UNIT_NETLISTS` set to that netlist |
