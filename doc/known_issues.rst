@@ -79,10 +79,10 @@ Targets not met or not measured in full
        (verification chapter, section Coverage).
    * - CI time
      - Two cores not measured on this revision. A clean clone of this revision's RTL and
-       testbench with an empty HOME passed ``.ci/run`` on eight cores in 4,357 s (73
-       minutes, 91 tests), while the machine also ran ``make synth`` of both builds, a
-       layout run and the gate-level checks at a load of 5 to 14. The gate-level make
-       targets and the documents changed after that run, and CI runs neither. The last
+       testbench with an empty HOME passed ``.ci/run`` on eight cores in 4,940 s (82
+       minutes, 94 tests), while the machine also ran ``make synth`` of both builds, two
+       layout runs and the gate-level reset check. The documents changed after that
+       run. The last
        two-core measurement, 4,064 s, was made before the coverage and formal steps were
        added. From the step times of an earlier tree the two-core run is estimated at 75
        to 85 minutes against the 90 aimed for, which has not been checked.

@@ -2153,20 +2153,19 @@ Results
 
 The figures below are those of the test_small step of the final clean-clone run of
 ``.ci/run`` on this revision (``make coverage BUILD=small``, four lanes of two jobs on
-eight cores shared with a synthesis run of each build, a layout run and gate-level
-checks). It ran the tests of
-the small CI suite and the nine unit testbenches of ``dv/unit/units.txt``, and all 49
-passed and left their coverage files.
+eight cores shared with a synthesis run of each build, two layout runs and the
+gate-level reset check). It ran the tests of the small CI suite and the nine unit
+testbenches of ``dv/unit/units.txt``, and all 51 passed and left their coverage files.
 
 ========================================== ========================= ==========
 Figure                                     Small build               Target
 ========================================== ========================= ==========
-lines of ``rtl/``                          3,600 of 3,670 (98.1%)    90%
-branches of ``rtl/``                       1,381 of 1,420 (97.3%)    90%
+lines of ``rtl/``                          3,666 of 3,736 (98.1%)    90%
+branches of ``rtl/``                       1,405 of 1,444 (97.3%)    90%
 test plan cover points                     116 of 116 hit            all
 unreachable test plan cover points         8, none hit               none hit
 design cover points (``UMT_COVER``)        22 of 25 hit
-runs judged                                49 passed, 0 failed       all pass
+runs judged                                51 passed, 0 failed       all pass
 ========================================== ========================= ==========
 
 An earlier ``make coverage BUILD=small JOBS=2`` on the tree before the module splits,
@@ -2182,7 +2181,11 @@ bin of ``drawn_sets_cg.rntis``. The design cover points that were not hit are
 ``read_contention`` in umt_llr_in (needs two engines) and ``count_with_clear`` and
 ``error_with_clear`` in umt_regs_status.
 
-These lines and branches were not hit. A branch arm is listed when its lines are hit
+This run leaves 70 lines and 39 branches not hit, as many as the run before. The list
+below was read from that run, on the tree before the splits of umt_crc, the SCL core's
+proposal betas and the partial sums, and was not checked line by line against this run,
+in which four of the lines listed under umt_crc are in umt_crc_paths. These lines and
+branches were not hit. A branch arm is listed when its lines are hit
 elsewhere or it has none of its own (an absent ``else`` or one side of a conditional
 operator).
 

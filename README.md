@@ -125,8 +125,8 @@ against py3gpp's encoder and Gold sequence where they apply.
 | Decode time alone and in the throughput slot, same, small | 1,248 cycles worst alone and over the 40 decodes of the full slot (AL4 1,219, AL8 and AL16 1,248) | 1,700 | `make test BUILD=small TEST=decode_time` |
 | Simulation speed, large | 361,494 cycles (isolated cases and the full slot) in 133.2 s of CPU time (2,710 cycles per CPU second), beside nine other large simulations | | `make test BUILD=large TEST=decode_time` |
 | Simulation speed, small | 360,920 cycles (isolated cases and the full slot) in 20.1 s of CPU time (17,950 cycles per CPU second) at a load of about 8. The verification chapter (section Simulation speed) gives the profile and the options tried | | `make test BUILD=small TEST=decode_time` |
-| CI on eight cores, clean clone, empty HOME | passed, 91 tests, 4,357 s (73 minutes) beside synthesis of both builds, a layout run and gate-level checks; two cores not measured on this revision (known issues) | 90 minutes on two cores | `.ci/run` |
-| Coverage, small build, CI suite and nine unit testbenches (the CI step) | lines 98.1% (3,600 of 3,670), branches 97.3% (1,381 of 1,420) of `rtl/`, 116 of 116 test plan cover points (8 unreachable bins listed with reasons), 49 runs passed | 90%, 90%, all | `make coverage BUILD=small` |
+| CI on eight cores, clean clone, empty HOME | passed, 94 tests, 4,940 s (82 minutes) beside synthesis of both builds, two layout runs and the gate-level reset check; two cores not measured on this revision (known issues) | 90 minutes on two cores | `.ci/run` |
+| Coverage, small build, CI suite and nine unit testbenches (the CI step) | lines 98.1% (3,666 of 3,736), branches 97.3% (1,405 of 1,444) of `rtl/`, 116 of 116 test plan cover points (8 unreachable bins listed with reasons), 51 runs passed | 90%, 90%, all | `make coverage BUILD=small` |
 | Coverage, large build, CI suite and nine unit testbenches, once outside CI | lines 97.2% (3,525 of 3,628), branches 95.4% (1,338 of 1,402), 112 of 116 test plan cover points; bler_awgn_short did not run (frames not built) and four points are hit only by tests of the small suite, so the target failed; measured before the last timing changes (known issues) | 90%, 90%, all | `make coverage BUILD=large` |
 | Elaboration, large | 572,161 cells, 60,080 flop cells, 40 RAM macros, no latch, loop, undriven or multiply driven net | clean | `make elab BUILD=large` |
 | Elaboration, small | 137,381 cells, 15,020 flop cells, 20 RAM macros, no latch, loop, undriven or multiply driven net | clean | `make elab BUILD=small` |
