@@ -24,7 +24,9 @@ Features not yet built
        clock tree. umt_scl_ctrl failed setup at WC by -347.2 ps on port-to-port paths
        from ``node_class_i`` to ``next_root_o`` in its second run. The controller has
        since registered the node class and forms its next-step outputs from registers
-       (section State of the layout chapter for its run since). umt_codecfg was stopped
+       (its synthesis alone gives +310.8 ps between two ports). Its third run, after that
+       change, was stopped in detailed route with six router violations left, so it
+       has no figures. umt_codecfg was stopped
        in detailed route after 2 h 20 min with 1,752 router violations left at 10 GB,
        and umt_llr_in was killed for memory in detailed route at 10.5 GB, both in their
        first runs with the earlier pin placement. The other entries were not started

@@ -328,8 +328,11 @@ umt_scl_ctrl       Routed on this revision with 9,804 cells, no unrouted net and
                    utilization of 10%. With the denser pins the list now gives
                    it the default. The controller now registers the class of the
                    current node and forms the next step from registers (SCL core
-                   chapter, section Timing). It has not been laid out since that
-                   change.
+                   chapter, section Timing). A third run after that change, with
+                   the denser pins and the default utilization, did not finish: it
+                   was stopped in detailed route after about 1 h 40 min of the flow, with
+                   six router violations (five shorts and one metal spacing) left
+                   after four passes, so it gives no figures.
 umt_codecfg        First run, with the earlier pin placement, stopped by hand in detailed
                    route after 2 h 20 min of the flow: 11,709 router violations after the
                    first pass and 1,752 after the second, at 10 GB, with the runs after it
