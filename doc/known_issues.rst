@@ -15,8 +15,9 @@ Features not yet built
    * - Item
      - Reason
    * - Layout
-     - ``make pnr BUILD=small`` has finished five units of its list, umt_screen,
-       umt_out, umt_engine_verdict, umt_pm_sort_merge and umt_regs_desc, all routed with
+     - ``make pnr BUILD=small`` has finished six units of its list, umt_screen,
+       umt_out, umt_engine_verdict, umt_pm_sort_merge, umt_regs_desc and umt_regs_cand,
+       all routed with
        no DRC violation and no negative slack at either corner (layout chapter, section
        Results), so ``make pnr`` over the whole list still fails. umt_engine_verdict
        passes in its second run, with the pins on four layers one track apart. Its first

@@ -279,9 +279,9 @@ Results
 The runs below were made one unit at a time with ``make pnr BUILD=small UNIT=<run>``,
 each on a clean clone of the tree of its day, with three cores (``NUM_CORES``) on an
 eight-core machine that synthesis, coverage and CI runs shared at a load of 10 to 17.
-The RTL of umt_screen, umt_out, umt_engine_verdict, umt_pm_sort_merge and
-umt_regs_desc has not changed since their runs. umt_pm_sort_merge and umt_regs_desc ran
-with the denser pin placement of section Flow settings. The figures are the summary line of each run
+The RTL of umt_screen, umt_out, umt_engine_verdict, umt_pm_sort_merge, umt_regs_desc
+and umt_regs_cand has not changed since their runs. The last three ran with the denser
+pin placement of section Flow settings. The figures are the summary line of each run
 (``syn/pnr_summary.py``). umt_engine_verdict was run with two cores, in a working tree
 rather than a clean clone.
 
@@ -294,11 +294,12 @@ umt_scl_ctrl        9,804   836.2     14.2%  0       12,883  0         0    -347
 umt_engine_verdict  11,926  1,438.3   35.6%  0       14,685  0         0    +204.1    0.0     +21.6    1:24:08  4.2      pass
 umt_pm_sort_merge   6,317   821.1     43.4%  0       6,651   0         0    +503.5    0.0     +22.4    0:44:53  3.3      pass
 umt_regs_desc       4,480   552.9     43.3%  0       4,493   0         0    +124.6    0.0     +21.5    0:23:45  2.3      pass
+umt_regs_cand       5,611   684.9     42.3%  0       5,605   0         0    +31.7     0.0     +25.8    0:25:29  3.1      pass
 ==================  ======  ========  =====  ======  ======  ========  ===  ========  ======  =======  =======  =======  =======
 
-Slacks are in ps. The six units are routed with no unrouted net and no DRC violation
+Slacks are in ps. The seven units are routed with no unrouted net and no DRC violation
 and meet hold at the fast corner. umt_screen, umt_out, umt_engine_verdict,
-umt_pm_sort_merge and umt_regs_desc also meet
+umt_pm_sort_merge, umt_regs_desc and umt_regs_cand also meet
 setup at the slow corner at 1.74 ns, with the block's port delays on every port, and umt_scl_ctrl fails it
 on paths between two of its ports (below). The worst setup path of umt_out runs between two of its ports,
 which a unit run constrains with 600 ps at each end (section Constraints). The cells
@@ -342,6 +343,8 @@ umt_llr_in         First run, with the earlier pin placement, killed by the kern
                    271 um a side (72,332 um2 of core for 29,027 um2 of cells and macros at
                    40%), because the eight RAM macros make up most of its area. Not run
                    again.
+normalizing merge  umt_pm_sort_merge_normalize started last and was stopped after a few
+                   minutes, unfinished, when this revision was landed. No figures.
 every other entry  Not started, for lack of machine time.
 ================== ============================================================================
 

@@ -113,7 +113,8 @@ against py3gpp's encoder and Gold sequence where they apply.
 | Layout, umt_engine_verdict (glue), small | 11,926 cells, routed, 0 DRC violations, WC setup +204.1 ps, BC hold +21.6 ps, 84 min, 4.2 GB | routed, no violation, no negative slack | `make pnr BUILD=small UNIT=umt_engine_verdict` |
 | Layout, umt_pm_sort_merge, small | 6,317 cells, routed, 0 DRC violations, WC setup +503.5 ps, BC hold +22.4 ps, 45 min, 3.3 GB | routed, no violation, no negative slack | `make pnr BUILD=small UNIT=umt_pm_sort_merge` |
 | Layout, umt_regs_desc, small | 4,480 cells, routed, 0 DRC violations, WC setup +124.6 ps, BC hold +21.5 ps, 24 min, 2.3 GB | routed, no violation, no negative slack | `make pnr BUILD=small UNIT=umt_regs_desc` |
-| Layout, whole unit list, small | five units pass; umt_scl_ctrl failed setup before its RTL fix and did not finish its run after it, umt_codecfg and umt_llr_in did not finish their first runs, and the other entries have not run (known issues) | every unit passes | `make pnr BUILD=small` |
+| Layout, umt_regs_cand, small | 5,611 cells, routed, 0 DRC violations, WC setup +31.7 ps, BC hold +25.8 ps, 25 min, 3.1 GB | routed, no violation, no negative slack | `make pnr BUILD=small UNIT=umt_regs_cand` |
+| Layout, whole unit list, small | six units pass; umt_scl_ctrl failed setup before its RTL fix and did not finish its run after it, umt_codecfg and umt_llr_in did not finish their first runs, and the other entries have not run (known issues) | every unit passes | `make pnr BUILD=small` |
 | Mutant table, 38 rows, one run | 35 killed, m42 proved equivalent, m01 and m32 survived (waived as equivalent); 1 h 44 min with three jobs | all killed but at most two waived | `make mutants MUTANT_JOBS=3` |
 | Gate-level lockstep, umt_codecfg netlist of `make synth-unit` against its RTL, small | 17,662 jobs done and 2,338 aborted, every output equal in all 1,276,611 cycles | equal | `make gate-lockstep UNIT=umt_codecfg BUILD=small` |
 | merge_sizes with that netlist and the rest in RTL | passed, 5 of 5 sent DCIs found | pass | `make gate-test BUILD=small GATE_UNITS=umt_codecfg` with `GATE_UNIT_NETLISTS` set to that netlist |
@@ -131,7 +132,7 @@ against py3gpp's encoder and Gold sequence where they apply.
 | Elaboration, large | 572,161 cells, 60,080 flop cells, 40 RAM macros, no latch, loop, undriven or multiply driven net | clean | `make elab BUILD=large` |
 | Elaboration, small | 137,381 cells, 15,020 flop cells, 20 RAM macros, no latch, loop, undriven or multiply driven net | clean | `make elab BUILD=small` |
 
-Not measured yet: the layout of every unit but five, the gate-level test on this
+Not measured yet: the layout of every unit but six, the gate-level test on this
 revision's netlist, coverage of the large build on this revision, and CI on two cores for
 this revision. The known-issues list gives the status of each.
 
