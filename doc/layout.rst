@@ -331,7 +331,7 @@ umt_scl_ctrl       Routed on this revision with 9,804 cells, no unrouted net and
                    current node and forms the next step from registers (SCL core
                    chapter, section Timing). A third run after that change, with
                    the denser pins and the default utilization, did not finish: it
-                   was stopped in detailed route after about 1 h 40 min of the flow, with
+                   was stopped in detailed route after about 1 h 30 min of the flow, with
                    six router violations (five shorts and one metal spacing) left
                    after four passes, so it gives no figures.
 umt_codecfg        First run, with the earlier pin placement, stopped by hand in detailed
