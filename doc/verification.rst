@@ -613,7 +613,12 @@ A variant that let the workers leave their loops, served the reset by polling an
 with ``disable fork`` made every run of the small build end with a segmentation fault
 after its verdict, so it was not kept. Every issued slot is held to the end of the run,
 and queues of slot handles and loop indices that are used across a wait or by a forked
-process are class members, because Verilator 5.052 crashed on such locals.
+process are class members, because Verilator 5.052 crashed on such locals. It also
+crashed while it freed member and static queues of class handles at the end of a run
+(exit code 139 after the TEST line), so the run ends from a final block through a DPI-C
+call (``umt_quick_exit``) that prints the simulator's summary and exits without tearing
+the model down. The coverage build writes its coverage file from a final block of its
+coverage module and then exits the same way.
 
 Directed top-level tests
 ------------------------
@@ -2440,3 +2445,24 @@ two lanes, about 17 to 20 minutes to a balanced two-core run. That puts CI near 
 the 90 minutes that CI must meet, and the load of the machine decides the rest. On
 eight cores test_small gets two jobs, as in the measured run, so that step alone takes
 about 50 to 60 minutes and CI does not finish within 45 minutes there (known issues).
+
+Simulation speed
+----------------
+
+decode_time simulates its isolated cases and then the throughput slot, so its CPU time
+gives the speed of the top-level testbench on a full load of decodes.
+
+===== ======== ======== ================ ============================================
+Build Cycles   CPU time Cycles per CPU s Run
+===== ======== ======== ================ ============================================
+large 361,494  159.2 s  2,270            ``make test BUILD=large`` (decode_time in the
+                                         CI suite), in the clean-clone CI run on the
+                                         revision before the held_verdict test, beside
+                                         synthesis and layout runs
+small 360,920  20.1 s   17,950           ``make test BUILD=small TEST=decode_time`` at
+                                         a load of about 8, on an earlier tree
+===== ======== ======== ================ ============================================
+
+``SIM_OPT=-O2`` rebuilds the testbench with the model at ``-O2``, which triples its
+compile time and simulates about a quarter faster, so it pays for the long accuracy runs
+only.
