@@ -2,20 +2,10 @@ Design review
 =============
 
 The plan was reviewed before design work by reviewers who had no part in it and had only
-the requirements and the plan. Each row is a fault shown with a concrete case, the fix now in the
-specification, and the test or run that covers it. A test is named as it stands in a
-suite file (``dv/tests/suite_<build>.txt``, ``dv/tests/full_<build>.txt`` or
+the requirements and the plan. Each row is a fault shown with a concrete case, the fix now
+in the specification, and the test or run that covers it. A test is named as it stands in
+a suite file (``dv/tests/suite_<build>.txt``, ``dv/tests/full_<build>.txt`` or
 ``dv/unit/units.txt``), and a run by its make target.
-
-Every test named below passed in the CI run of this revision (``.ci/run``). That run
-takes the small build's CI suite and the unit testbenches through ``make coverage
-BUILD=small``, and the large build's CI suite and unit testbenches through ``make test
-BUILD=large``.
-commit_races, coreset_commit, stream_framing, overrun and reset_mid_traffic_regs ran in
-the small build only, and coreset_shapes and clipped also ran in the large build with
-their suite seeds. ``make test-full BUILD=large`` runs all of them in the large build.
-``make formal`` passed on this revision. The runs of ``make synth-unit`` and the long
-accuracy tests were made on earlier trees, as the rows say.
 
 Plan review
 -----------
@@ -75,7 +65,8 @@ Plan review
      - high
      - Issue only while the issue index is less than one ring size ahead of the read
        index.
-     - ``ring_full``
+     - ``ring_full`` (slow write responses and slow firmware reads) and
+       ``ring_read_ahead`` (records in flight with the write responses held)
    * - 6
      - The screen rejected saturated input, so a strong genuine DCI became DTX.
      - high
@@ -85,7 +76,7 @@ Plan review
        ``noise_only_short``, whose first slot holds all-zero, all +127, all -127 and
        random-sign saturated input and which fails when any of them was not decoded;
        ``make test BUILD=large TEST=noise_only SHARDS=3`` (no false DCI in 20,028
-       decodes), run on an earlier tree whose model decoder is unchanged
+       decodes)
    * - 7
      - Decode time was measured on an isolated decode only. In a full slot the next job's
        channel bank was written a decode early and the time reached about 1,635 cycles.
@@ -100,14 +91,12 @@ Plan review
      - high
      - Rate-1 and SPC nodes are decided in one selection from per-path 8 best children of
        13 flip patterns, then bitonic merges at one level per cycle.
-     - ``make synth BUILD=large`` and ``make synth BUILD=small`` on this revision, with
-       no register path under 150 ps in umt_pm_sort or umt_nodes (synthesis chapter);
+     - ``make synth BUILD=large`` and ``make synth BUILD=small``, with no register path under 150 ps in umt_pm_sort or umt_nodes (synthesis chapter);
        ``make synth-unit UNIT=umt_pm_sort BUILD=small`` and ``make synth-unit
        UNIT=umt_nodes BUILD=large`` (sorter and fast node chapters), run on an earlier
        tree whose sorter and node RTL is unchanged; ``decode_time`` at AL4, AL8 and
        AL16; ``bler_awgn_short`` checks AWGN decodes against the model. The BLER figures
-       come from ``make test BUILD=large TEST=bler_awgn SHARDS=5``, which is in no suite
-       and passed on this revision.
+       come from ``make test BUILD=large TEST=bler_awgn SHARDS=5``, which is in no suite.
    * - 9
      - The split count was about 124, not 70, and the per-node ordering was not budgeted.
      - medium
@@ -131,8 +120,8 @@ Plan review
        survivors at ``start_i``, walks the constant pattern and CRC column tables in the
        verdict stage, and holds its results until the next ``start_i``.
      - ``crc`` unit testbench (another K and new survivors driven while the results are
-       held and the payloads read); ``blind_slot`` meets decodes of different K under
-       output backpressure at random only (known issues)
+       held and the payloads read); ``held_verdict`` (a verdict held by the record writer
+       while its engine takes a decode of another K through setup, at AL1, AL2 and AL4)
    * - 12
      - A merged decode reported only the descriptor that created it.
      - medium
@@ -150,7 +139,7 @@ Plan review
        without bound.
      - medium
      - Overrun slots are counted in the next SLOT_END.
-     - ``overrun``
+     - ``overrun`` and ``overrun_at_close``
    * - 15
      - After a write error firmware could read a stale record from the previous lap.
      - medium
@@ -197,3 +186,41 @@ Second review
      - CORESET registers are shadowed and copied as a complete set under their own
        commit, named by the first slot they apply to.
      - ``coreset_commit``
+
+Where the tests run
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Where it runs
+     - Tests and runs named above
+   * - CI suites of both builds
+     - blind_slot, css_uss, merge_cinit, punct_sizes, tables_rewrite_drain,
+       deadline_mid_decode, merge_deadline, merge_sizes, merge_list_full,
+       shared_candidate, ring_full, ring_read_ahead, write_error, overrun_at_close,
+       reset_mid_traffic, decode_time, slot_throughput and noise_only_short
+   * - CI suite of the large build
+     - bler_awgn_short
+   * - CI suite of the small build, and the large build's full list (``make test-full
+       BUILD=large``)
+     - coreset_shapes, clipped, commit_races, coreset_commit, stream_framing, overrun,
+       reset_mid_traffic_regs and held_verdict
+   * - Unit testbenches, in the CI runs of both builds
+     - ratercv, codecfg, sched, scl_core and crc
+   * - Long runs outside CI
+     - ``make test BUILD=large TEST=noise_only SHARDS=3`` and ``make test BUILD=large
+       TEST=bler_awgn SHARDS=5``
+   * - Other runs outside CI
+     - ``make formal``, ``make synth`` of both builds and ``make synth-unit``
+
+Every test of the CI suites and unit testbenches named above passed in the clean-clone CI
+run (``.ci/run``) of the pre-release RTL, before the layout fixes of umt_scl_core_beta and
+umt_regs_tables. That run takes the small build's CI suite and the unit testbenches through
+``make coverage BUILD=small``, and the large build's CI suite and unit testbenches through
+``make test BUILD=large``. The tests of the large build's full list passed on the same RTL,
+each run alone with ``make test`` and its listed seed, and ``make test-full`` was not run as
+one command. ``make formal``, ``make synth`` of both builds and the two long runs also
+passed on the pre-release RTL. None of these runs has been made on the release revision.
+The runs of ``make synth-unit`` were made on earlier trees, as the rows say.
