@@ -127,7 +127,7 @@ last timing changes of the SCL core and the PE array.
 | Coverage, large, same | lines 97.2% (3,525 of 3,628), branches 95.4% (1,338 of 1,402), 112 of 116 test plan cover points, 40 of 41 runs passed; bler_awgn_short did not run (frames not built) and four points are hit only by tests of the small suite, so the target failed | 90%, 90%, all | `make coverage BUILD=large` | earlier |
 | Formal | every task passed: sorter proved at list 2 and 4, five scheduler safety properties and the walker hold proved, the rest bounded at the depths of the formal chapter; 1,124 s with two jobs. The CI subset passed in 256 s within CI | pass | `make formal FORMAL_JOBS=2 JOBS=2`, `make formal-ci` | pre-release |
 | Mutants, 38 rows | 35 killed, m42 proved equivalent, m01 and m32 survived and are waived as equivalent; 1 h 44 min with three jobs, with m25 and m41 to m44 run again later on their moved lines | all killed, at most two waived | `make mutants MUTANT_JOBS=3` | earlier |
-| Elaboration | large 593,056 cells, small 143,790 cells; no latch, loop, undriven or multiply driven net | clean | `make elab BUILD=large`, `make elab BUILD=small` | pre-release |
+| Elaboration | large 593,056 cells, 61,334 flop cells, 40 RAM macros; small 143,790 cells, 15,335 flop cells, 20 RAM macros; no latch, loop, undriven or multiply driven net | clean | `make elab BUILD=large`, `make elab BUILD=small` | pre-release |
 | CI, clean clone, empty HOME | passed, 95 tests, 4,104 s (68 minutes) on eight cores beside two layout runs, a large-build coverage run and other builds; two cores not measured on this tree | half an hour | `.ci/run` | pre-release |
 
 The per-unit layout figures are in the layout chapter (section Results), the unit netlist
