@@ -7,10 +7,13 @@ checks the CRC against up to 16 RNTIs in one pass, screens false alarms, and wri
 records into a memory ring over AXI4. It targets ASAP7 at 575 MHz (1.74 ns) on one clock.
 
 Release 1.0 is in preparation. It will hold the RTL of both builds, the testbench and
-reference model, the proofs, the synthesis and layout scripts and this specification. Every
-unit is built and no test is known to fail. Still open are the layout of most units, the
-coverage target of the large build and the CI time on two cores, and the release runs have
-not been made on the final revision. The Known issues chapter gives the state of each.
+reference model, the proofs, the synthesis and layout scripts and the specification in
+`doc/`. Every unit is built and no test is known to fail. Still open are the layout of most
+units, the coverage target of the large build and the CI time, which is missed on eight
+cores and not measured on two. The release runs (`make test-full` and `make synth` of both
+builds, `make coverage BUILD=large`, `make formal`, `make mutants`, the gate-level checks
+and the two long accuracy runs) have not been made on the final revision. The Known issues
+chapter gives the state of each item.
 
 ```
               AXI4-Lite                                   slot_tick_i
@@ -83,9 +86,10 @@ make gate-test BUILD=small                 # one top-level test on the synthesiz
 
 `SHARDS=N` splits the two long accuracy runs over N simulations and judges their merged
 counts. `make pnr` lays out the small build unit by unit, because the block has about a
-million cells, from one configuration and one constraint file. Units past about 45,000
-cells are divided into their submodules and a glue run, and the glue of the PE array runs
-at four path slices instead of eight (layout chapter, section Glue runs).
+million cells, from one configuration and one constraint file. A unit too large for one
+run (about 45,000 cells) is divided into its submodules and a glue run, and the glue of the
+PE array runs at four path slices instead of eight (layout chapter, sections Run size and
+Glue runs).
 
 `.ci/run` installs what the checks need, apt packages included, and passes with an empty
 HOME. It runs lint of both builds, elab of both builds, the CI suite of the large build,
