@@ -112,10 +112,10 @@ against py3gpp's encoder and Gold sequence where they apply.
 ## Results
 
 No figure below was measured on the release revision. "Pre-release" is the RTL before the
-layout fixes of umt_scl_core_beta and umt_regs_tables. Synthesis, formal, the accuracy runs
-and the gate-level checks ran before the PE array took its number of path slices as a
-parameter, whose default leaves the design as it was. "Earlier" is the revision before the
-last timing changes of the SCL core and the PE array.
+layout fixes of umt_scl_core_beta and umt_regs_tables. Synthesis, elaboration, formal, the
+accuracy runs and the gate-level checks ran before the PE array took its number of path
+slices as a parameter, whose default leaves the design as it was. "Earlier" is the revision before the
+last timing changes.
 
 | Figure | Result | Target | Measured by | Tree |
 |---|---|---|---|---|
