@@ -114,8 +114,8 @@ against py3gpp's encoder and Gold sequence where they apply.
 No figure below was measured on the release revision. "Pre-release" is the RTL before the
 layout fixes of umt_scl_core_beta and umt_regs_tables. Synthesis, elaboration, formal, the
 accuracy runs and the gate-level checks ran before the PE array took its number of path
-slices as a parameter, whose default leaves the design as it was. "Earlier" is the revision before the
-last timing changes.
+slices as a parameter, whose default leaves the design as it was. "Earlier" is the
+revision before the last timing changes.
 
 | Figure | Result | Target | Measured by | Tree |
 |---|---|---|---|---|
@@ -132,7 +132,7 @@ last timing changes.
 | Formal | every task passed: sorter proved at list 2 and 4, five scheduler safety properties and the walker hold proved, the rest bounded at the depths of the formal chapter; 1,124 s with two jobs. The CI subset passed in 256 s within CI | pass | `make formal FORMAL_JOBS=2 JOBS=2`, `make formal-ci` | pre-release |
 | Mutants, 38 rows | 35 killed, m42 proved equivalent, m01 and m32 survived and are waived as equivalent; 1 h 44 min with three jobs, with m25 and m41 to m44 run again later on their moved lines | all killed, at most two waived | `make mutants MUTANT_JOBS=3` | earlier |
 | Elaboration | large 593,056 cells, 61,334 flop cells, 40 RAM macros; small 143,790 cells, 15,335 flop cells, 20 RAM macros; no latch, loop, undriven or multiply driven net | clean | `make elab BUILD=large`, `make elab BUILD=small` | pre-release |
-| CI, clean clone, empty HOME | passed, 95 tests, 4,104 s (68 minutes) on eight cores beside two layout runs, a large-build coverage run and other builds; two cores not measured on this tree | half an hour | `.ci/run` | pre-release |
+| CI, clean clone, empty HOME | passed, 95 tests, 4,104 s (68 minutes) on eight cores beside two layout runs, a large-build coverage run and other builds, so the aim is missed; two cores not measured on this tree | half an hour | `.ci/run` | pre-release |
 
 The per-unit layout figures are in the layout chapter (section Results), the unit netlist
 checks in its section Gate-level checks, and the simulation speeds in the verification
