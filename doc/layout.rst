@@ -17,7 +17,7 @@ gives the run's name, the module, the units that are black boxes in a glue run, 
 parameters of a run at a reduced size or of a second configuration of a module, five
 layout settings of the run (section Flow settings) and a note. A run is named by its
 module unless the module has two runs (the normalizing merge of the sorter is
-``umt_pm_sort_merge_normalize``).
+``umt_pm_sort_merge_normalize``). umt_top has no entry (section Glue runs).
 
 ================================================== =============================================
 Command                                            What it does
@@ -41,10 +41,12 @@ Identical instances are laid out once. The eight path slices of the PE array
 its stage memories (umt_scl_pe_mem) stands for all eight, and one run of
 umt_scl_pe_xbar stands for the eight crossbar ports. umt_scl_pe_path itself holds only
 those two instances. One run of umt_psum_group stands for the eight groups of the
-partial sums, which take no parameter either. In the sorter, one run of umt_pm_sort_merge stands for the six
-merges of the tree that do not normalize, and in the SCL core one run of
-umt_scl_core_beta stands for the four lanes of the proposal betas. In the register tables, one run each of
-umt_regs_cand and umt_regs_desc stands for the three copies of its table.
+partial sums, which take no parameter either. In the sorter, one run of
+umt_pm_sort_merge stands for the six merges of the tree that do not normalize, and the
+sorter itself runs whole at list 4 (section Run size). In the SCL core one run of
+umt_scl_core_beta stands for the four lanes of the proposal betas. In the register
+tables, one run each of umt_regs_cand and umt_regs_desc stands for the three copies of
+its table.
 
 Run size
 ~~~~~~~~
@@ -58,15 +60,18 @@ synth-unit`` to 14,645 after layout), so a unit with more than about 35,000 cell
 submodule that is a direct instance of the unit gets an entry of its own, and the unit
 becomes a glue run. A unit that is still
 past the limit after the split is laid out at a reduced size through its parameters
-(``VERILOG_TOP_PARAMS``), and the list says why. The glue of the PE array is the one
-entry at a reduced size (section Glue runs).
+(``VERILOG_TOP_PARAMS``), and the list says why. So is a unit whose glue holds little
+logic behind thousands of pins, because such a run is sized by its pins. Two entries are
+at a reduced size: the whole sorter at list 4 (below) and the glue of the PE array with
+four path slices (section Glue runs).
 
 The cells below are those of the kept hierarchy of ``make synth BUILD=small`` (synthesis
 chapter), summed over the modules of each run. For umt_crc they come from ``make
 synth-unit UNIT=umt_crc UNIT_PARTS=umt_crc_paths BUILD=small``, and for umt_sched from
 the two part reports of ``make synth-unit UNIT=umt_sched UNIT_PARTS=umt_sched_merge
 BUILD=small``, whose timing is in the synthesis chapter (section Units synthesized alone).
-Every run of the table is laid out at full size.
+Every run of the table but umt_pm_sort is laid out at full size, and the cells of
+umt_pm_sort at list 4 come from the flow's synthesis step of its entry (below).
 
 ============= ====== =================================================================
 Unit          Cells  Runs and their cells
@@ -79,7 +84,8 @@ umt_ratercv   50,778 umt_ratercv_ybuf (35,718), glue umt_ratercv (15,060)
 umt_nodes     53,052 umt_nodes_pattern (32,046), glue umt_nodes (21,006)
 umt_llr_in    14,312 umt_llr_in, with its eight RAM macros
 umt_pm_sort   68,046 umt_pm_sort_order (27,652), umt_pm_sort_merge (5,671),
-                     umt_pm_sort_merge_normalize (6,331), glue umt_pm_sort (37)
+                     umt_pm_sort_merge_normalize (6,331), umt_pm_sort at list 4
+                     (11,269)
 ============= ====== =================================================================
 
 umt_crc holds its survivors' datapath in umt_crc_paths: the survivor bits, their
@@ -102,12 +108,47 @@ raise the glue from 6,547 to 9,402 pins.
 umt_ratercv_ybuf, a flop array of 32 banks of 16 sums, is the largest of these runs. It
 has no submodule, and with 350 pins it gains few port buffers, so it stays whole.
 
+The sorter's order stage and merges are laid out at list 8, and the sorter whole at list
+4 (``PATH_COUNT=4``). The sorter passes the list size to its order stage and every merge
+(Path-metric sorter chapter), and takes only powers of two. The sorter at list 8 has
+68,046 cells, past the run limit, so 4 is the largest size that fits. The flow's
+synthesis step of the entry, run as shown for the PE array in section Glue runs, gives
+the figures below.
+
+============================================= ====== ==========
+Module at list 4                              Cells  Area um2
+============================================= ====== ==========
+umt_pm_sort_order                             4,766  687.4
+umt_pm_sort_merge, first level, two instances 2,048  275.4
+umt_pm_sort_merge, second level, normalizing  2,386  320.1
+umt_pm_sort, own logic                        21     4.0
+whole sorter                                  11,269 1,562.2
+============================================= ====== ==========
+
+The run has 1,448 flops and 476 pins, so it takes the default settings. It holds the
+order stage and the merge tree as the block does, with one merge level fewer than at
+list 8 and three compare steps in each merge instead of four. The full-size runs of the
+order stage and the two kinds of merge stand for the logic at list 8.
+
+The list-4 run replaces the glue run of the sorter at list 8. That glue had 37 cells
+(``make synth BUILD=small``) behind 8,514 pins, and the flow's synthesis step added 4,201
+buffers on nets that pass from one port to another (4,238 cells). Its one run was killed
+for memory in detailed route at 13.7 GB (section Results).
+
+The sorter at list 4 is proved in the formal chapter with 6-bit metrics. The same
+wrapper was also simulated at list 4 with the 16-bit metrics of the layout run, for
+20,000 cycles of random requests with the nine properties as assertions, and passed:
+
+.. code-block:: none
+
+   make formal-sim-pm_sort_layout
+
 Glue runs
 ~~~~~~~~~
 
-The logic of a parent outside its units (umt_top, umt_engine, umt_engine_verdict, the
-SCL core, the PE array, the partial sums, the sorter and the units split above) is laid out in a glue
-run. The parent is read with its units as black boxes (``SYNTH_BLACKBOXES``), and
+The logic of a parent outside its units (umt_engine, umt_engine_verdict, the SCL core,
+the PE array, the partial sums and the units split above) is laid out in a glue run. The
+parent is read with its units as black boxes (``SYNTH_BLACKBOXES``), and
 ``syn/pnr_glue.tcl``, sourced after the design is read (``SYNTH_CANONICALIZE_TCL``),
 cuts every black-boxed instance out and turns its pins into ports of the parent, named
 after the instance and the pin (``u_screen__rec_o``). A black box must be a direct
@@ -122,14 +163,12 @@ count, or a lower utilization where its cells and hold buffers need the room.
 =================== ================================ ====== ======= ===========
 Glue run            Black boxes                      Pins   Cells   Utilization
 =================== ================================ ====== ======= ===========
-umt_pm_sort         order stage, seven merges        8,514  37      0.18%
 umt_engine_verdict  umt_crc, umt_screen              6,015  4,027   30%
-umt_top             regs, llr_in, sched, engine, out 7,645  4,066   7%
-umt_engine          ratercv, codecfg, SCL core,      13,174 18,548  26%
+umt_engine          ratercv, codecfg, SCL core,      13,178 18,559  26%
                     verdict
 umt_psum            eight groups                     3,197  32,254  40%
 umt_scl_pe          channel bank, four path slices   11,536 24,845  24%
-umt_scl_core        ctrl, PE array, nodes, sorter,   21,632 12,455  6%
+umt_scl_core        ctrl, PE array, nodes, sorter,   21,632 22,989  6%
                     psum, four beta lanes
 umt_crc             umt_crc_paths                    4,375  16,318  40%
 umt_sched           umt_sched_merge                  2,980  22,050  40%
@@ -141,12 +180,12 @@ umt_nodes           umt_nodes_pattern                6,547  21,006  40%
 =================== ================================ ====== ======= ===========
 
 Pins are counted from the ports of the parent and of its cut-out instances. Cells are
-those of the glue netlist after synthesis (``synth_stat.txt``), for the sorter those
-of its own chapter, and for the units split above those of section Run size. The glue
-of the partial sums contains umt_psum_info (30,694 of its cells), and its cells are
-those of the part umt_psum in ``make synth-unit UNIT=umt_psum UNIT_PARTS=umt_psum_group
-BUILD=small``. The PE array's glue runs with four path slices (below), and its figures
-come from the flow's synthesis step of its entry.
+those of the glue netlist after synthesis (``synth_stat.txt``), and for the units split
+above those of section Run size. The glue of the partial sums contains umt_psum_info
+(30,694 of its cells), and its cells are those of the part umt_psum in ``make synth-unit
+UNIT=umt_psum UNIT_PARTS=umt_psum_group BUILD=small``. The PE array's glue runs with
+four path slices (below). Its figures and those of umt_engine and umt_scl_core come from
+the flow's synthesis step of the entry.
 
 The crossbar ports stay in the PE array's glue, because cutting them out as well would
 give it 68,232 pins. A module of one path slice and its crossbar port would leave only
@@ -193,10 +232,12 @@ with ``NUM_PATHS`` 5 and 8 for the other two sizes:
      UMT_UTILIZATION=24 <folder>/results/asap7/umt_scl_pe_small/base/1_2_yosys.v' glue-synth
 
 The pins are the port bits of that netlist, which include the pins of the cut-out
-instances. The layout run of the entry has not been started.
+instances. The layout run of the entry has not been started. The other measurements of
+this chapter with the same step change only the module, the black boxes, the parameters
+and the utilization to those of their entry.
 
-The SCL core's figures come from the synthesis step of its part alone, with the same
-black boxes, because its layout run has not been started:
+The SCL core's cells without buffers come from the synthesis step of its part alone,
+with the same black boxes:
 
 .. code-block:: none
 
@@ -211,9 +252,41 @@ on an earlier revision, 59,554 cells and 20,895 pins, past the run limit. The st
 read of the betas now form four identical lanes (SCL core chapter, section Proposal beta
 partition). One lane has 8,579 cells and 512 flops (``make synth-unit
 UNIT=umt_scl_core_beta BUILD=small``), and the glue keeps 12,455 cells (1,735 um2) with
-1,995 flops. The four lanes add 720 pins to the glue. The proposal penalties,
-ranks and valid bits stay in the glue, because taking them out as well would add about
-1,800 pins to move 1,280 of its flops.
+1,995 flops. The flow's synthesis step of the entry gives 22,989 cells (2,503 um2),
+because it adds the buffers of the nets between two ports (below). The four lanes add
+720 pins to the glue. The proposal penalties, ranks and valid bits stay in the glue,
+because taking them out as well would add about 1,800 pins to move 1,280 of its flops.
+
+The flow's synthesis puts a buffer on every net that runs from one port of a glue run to
+another (``SYNTH_INSBUF``), so a net between two cut-out units costs a buffer and two
+pins. A glue that is mostly such nets is wiring whose die the pins size, and its router
+has little but those nets to route across it. The glue of the sorter at list 8 was such a
+run and was killed for memory, and its entry now lays out the whole sorter at list 4
+(section Run size). The synthesis step gives these figures for the glue of the sorter
+at list 8 and of umt_top, umt_engine and umt_scl_core:
+
+============ ====== ====== ======= ===== ==========================================
+Glue         Pins   Cells  Buffers Flops Layout
+============ ====== ====== ======= ===== ==========================================
+umt_pm_sort  8,514  4,238  4,201   14    none, the whole sorter runs at list 4
+umt_top      7,662  4,074  4,056   1     none
+umt_engine   13,178 18,559 3,202   4,798 glue run
+umt_scl_core 21,632 22,989 12,078  1,995 glue run
+============ ====== ====== ======= ===== ==========================================
+
+umt_top is not laid out. Its own logic is 18 cells (the slot tick register with its
+output inverter, the OR of the error flags and a tie cell), and the rest of its glue is
+the buffers between its five units, behind nearly as many pins as the sorter's glue had.
+It takes no parameter, and the small build has 998,423 cells, so no reduced size fits a
+run. Its paths are timed in ``make synth BUILD=small``, in which umt_top is the top part
+(synthesis chapter).
+
+The glue runs of umt_engine and umt_scl_core stay, because neither unit takes a
+parameter that sizes it (umt_engine takes only ``ENGINE_ID``) and their own registers
+are laid out in no other run. The engine's glue is mostly its own logic. The SCL core's
+glue holds 12,078 buffers between its units beside 10,911 other cells, and it has the
+most pins of any run, so it is the run most likely to run out of memory in detailed
+route as the sorter's glue did.
 
 Constraints
 ~~~~~~~~~~~
