@@ -424,8 +424,7 @@ pnr: check-flow check-top
 
 # one entry: module, black-boxed units of a glue run, parameters, utilization, placement
 # density, macro placement, pin distance and M2/M3 adjustment; PNR_RESUME=1 continues the
-# run from its last finished step, and PNR_STAGE=grt stops it after global route, without
-# the report
+# run from its last finished step, and PNR_STAGE=grt stops it after global route
 PNR_STAGE ?= finish
 pnr-run:
 	@entry=$$(awk -v unit=$(PNR_UNIT) '$$1 == unit' $(PNR_LIST)); \
@@ -451,14 +450,7 @@ pnr-run:
 	    UMT_UTILIZATION="$$utilization" UMT_PLACE_DENSITY="$$density" UMT_MACRO_PLACEMENT="$$macros" \
 	    UMT_PIN_TRACKS="$$pin_tracks" UMT_LOW_LAYER_ADJUSTMENT="$$low_layers" \
 	    $(PNR_STAGE) > $(PNR_OUT)/$(PNR_UNIT)/flow.log 2>&1 || \
-	    { tail -20 $(PNR_OUT)/$(PNR_UNIT)/flow.log; echo "pnr $(PNR_UNIT): flow failed"; exit 1; }; \
-	  test "$(PNR_STAGE)" != finish || \
-	  $(ORFS_PNR) $$settings UMT_BLACKBOXES="$$blackboxes" UMT_TOP_PARAMS="$$params" \
-	    UMT_UTILIZATION="$$utilization" UMT_PLACE_DENSITY="$$density" UMT_MACRO_PLACEMENT="$$macros" \
-	    UMT_PIN_TRACKS="$$pin_tracks" UMT_LOW_LAYER_ADJUSTMENT="$$low_layers" \
-	    RUN_SCRIPT=$(ROOT)/syn/pnr_report.tcl RUN_LOG_NAME_STEM=umt_pnr run \
-	    > $(PNR_OUT)/$(PNR_UNIT)/report.log 2>&1 || \
-	    { tail -20 $(PNR_OUT)/$(PNR_UNIT)/report.log; echo "pnr $(PNR_UNIT): report failed"; exit 1; }
+	    { tail -20 $(PNR_OUT)/$(PNR_UNIT)/flow.log; echo "pnr $(PNR_UNIT): flow failed"; exit 1; }
 
 # figures of the last runs, from their reports, without running them again
 pnr-report:

@@ -435,13 +435,12 @@ with a fifth more pin slots than pins.
 Reported figures
 ----------------
 
-After the flow, ``syn/pnr_report.tcl`` loads the final design and its parasitics and
-writes, into ``umt_pnr.log`` of the run, the cells, area, utilization and RAM macros,
-the routed and unrouted signal nets and, for each corner, the worst slack and the total
-negative slack of setup and hold. It also lists the 20 worst failing endpoints of each
-corner and check with their start points. ``syn/pnr_summary.py`` then prints one line
-per unit from that log, the detailed router's log and DRC report and the logs of every
-step.
+``syn/pnr_summary.py`` prints one line per unit from the flow's own reports: the
+metrics of the detailed route and final report steps (``5_2_route.json`` and
+``6_report.json`` in the run's logs), the worst setup and hold path of the final report
+(``6_finish.rpt``), the clock of the final constraints (``6_final.sdc``) and the time
+line of every step log. The final report times the routed design with its extracted
+parasitics at both corners, and each slack is the worst of the two.
 
 =============== ==================================================================
 Column          Source
@@ -450,19 +449,20 @@ cells           standard cells other than tap, filler and end cells
 area            standard cells and RAM macros, um2
 util            that area over the core area
 macros          RAM macros
-routed          signal nets with two or more pins and a wire
-unrouted        signal nets with two or more pins and no wire
+routed          nets of the detailed router
 drc             violations after the last iteration of the detailed router
-WC setup, tns   worst setup slack and total negative slack at the slow corner, ps
-BC hold         worst hold slack at the fast corner, ps
+setup, tns      worst setup slack and total negative slack, ps
+hold            worst hold slack, ps
 wall            sum of the elapsed times of the steps
 peak GB         largest peak memory of a step
 =============== ==================================================================
 
-A unit passes with no unrouted net, no router DRC violation, the 1,740 ps clock and no
-negative setup or hold slack at either corner. A missing report or section, a line that
-does not parse or a step that did not finish fails the unit. ``make pnr`` fails when
-any unit fails.
+Below its line, the summary names the corner, start point and end point of the worst
+setup and hold path. The detailed route step of the flow stops with an error when a net
+is left unrouted, so a unit with a final report has every net routed. A unit passes
+with no router DRC violation, the 1,740 ps clock and no negative setup or hold slack. A
+missing report, metric or path, a line that does not parse or a step that did not finish
+fails the unit. ``make pnr`` fails when any unit fails.
 
 Results
 -------

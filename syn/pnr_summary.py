@@ -1,11 +1,13 @@
 #!/usr/bin/env python3
 import argparse
 import glob
+import json
 import os
 import re
 import sys
 
 CLOCK_PERIOD_PS = 1740.0
+FINISH = "finish__design__instance__"
 
 
 class ReportError(Exception):
@@ -21,10 +23,7 @@ def read_list(path):
                 continue
             if len(fields) < 9:
                 raise ReportError(f"{path}: short entry '{line.strip()}'")
-            entries[fields[0]] = {"module": fields[1], "blackboxes": fields[2], "params": fields[3],
-                                  "utilization": fields[4], "density": fields[5], "macros": fields[6],
-                                  "pin_tracks": fields[7], "low_layers": fields[8],
-                                  "note": " ".join(fields[9:])}
+            entries[fields[0]] = {"params": fields[3], "note": " ".join(fields[9:])}
     return entries
 
 
@@ -35,55 +34,32 @@ def read_text(path):
         return handle.read()
 
 
-def parse_pnr_log(text, path):
-    figures = {"corners": {}, "paths": []}
-    done = False
-    for line in text.splitlines():
-        if line.startswith("UMT_PNR_PATH "):
-            fields = line.split()
-            if len(fields) != 6:
-                raise ReportError(f"{path}: unparsed line '{line}'")
-            figures["paths"].append((fields[1], fields[2], float(fields[3]), fields[4], fields[5]))
-            continue
-        if not line.startswith("UMT_PNR "):
-            continue
-        fields = line.split()[1:]
-        if fields == ["done"]:
-            done = True
-        elif fields[0] == "corner" and len(fields) == 10:
-            values = dict(zip(fields[2::2], fields[3::2]))
-            figures["corners"][fields[1]] = {key: float(value) for key, value in values.items()}
-        elif fields[0] in ("cells", "routed_nets", "clock_period") and len(fields) % 2 == 0:
-            for key, value in zip(fields[0::2], fields[1::2]):
-                figures[key] = float(value)
-        else:
-            raise ReportError(f"{path}: unparsed line '{line}'")
-    if not done:
-        raise ReportError(f"{path}: no end line, the report stopped early")
-    for key in ("cells", "macros", "area_um2", "utilization_pct", "routed_nets",
-                "unrouted_nets", "clock_period"):
-        if key not in figures:
+def metrics(path, keys):
+    try:
+        values = json.loads(read_text(path))
+    except json.JSONDecodeError as error:
+        raise ReportError(f"{path}: {error}") from None
+    for key in keys:
+        if not isinstance(values.get(key), (int, float)):
             raise ReportError(f"{path}: no {key}")
-    for corner in ("WC", "BC"):
-        if corner not in figures["corners"]:
-            raise ReportError(f"{path}: no timing at corner {corner}")
-    return figures
+    return values
 
 
-def drc_count(log_dir, report_dir):
-    route_log = os.path.join(log_dir, "5_2_route.log")
-    counts = re.findall(r"Number of violations = (\d+)", read_text(route_log))
-    if not counts:
-        raise ReportError(f"{route_log}: no violation count")
-    count = int(counts[-1])
-    report = os.path.join(report_dir, "5_route_drc.rpt")
-    if os.path.isfile(report):
-        listed = len(re.findall(r"^\s*violation type", read_text(report), re.M))
-        if listed != count:
-            raise ReportError(f"{report}: {listed} violations listed, the route log gives {count}")
-    elif count:
-        raise ReportError(f"{report} is missing")
-    return count
+def worst_paths(path):
+    """Worst hold and setup path of the flow's final report."""
+    found = {}
+    for check, section in re.findall(r"^finish report_checks -path_delay (min|max)\n-+\n(.*?)\n=====",
+                                     read_text(path), re.M | re.S):
+        start = re.search(r"^Startpoint: (\S+)", section, re.M)
+        end = re.search(r"^Endpoint: (\S+)", section, re.M)
+        corner = re.search(r"^Corner: (\S+)", section, re.M)
+        slack = re.search(r"^\s+(-?[0-9.]+)\s+slack \((MET|VIOLATED)\)$", section, re.M)
+        if not (start and end and corner and slack):
+            raise ReportError(f"{path}: unparsed {check} path")
+        found[check] = (corner.group(1), float(slack.group(1)), start.group(1), end.group(1))
+    if set(found) != {"min", "max"}:
+        raise ReportError(f"{path}: no worst setup and hold path")
+    return found
 
 
 def time_and_memory(log_dir):
@@ -106,13 +82,42 @@ def time_and_memory(log_dir):
 
 
 def summarize(unit, out, build):
-    base = os.path.join(out, unit)
-    nickname = f"{unit}_{build}"
-    log_dir = os.path.join(base, "logs", "asap7", nickname, "base")
-    report_dir = os.path.join(base, "reports", "asap7", nickname, "base")
-    pnr_log = os.path.join(log_dir, "umt_pnr.log")
-    figures = parse_pnr_log(read_text(pnr_log), pnr_log)
-    figures["drc"] = drc_count(log_dir, report_dir)
+    folder = f"asap7/{unit}_{build}/base"
+    log_dir = os.path.join(out, unit, "logs", folder)
+    report_dir = os.path.join(out, unit, "reports", folder)
+    sdc = os.path.join(out, unit, "results", folder, "6_final.sdc")
+
+    # the detailed route step stops the flow on an unrouted net, so a final report means
+    # every net is routed
+    route = metrics(os.path.join(log_dir, "5_2_route.json"),
+                    ["detailedroute__route__net", "detailedroute__route__drc_errors"])
+    finish = metrics(os.path.join(log_dir, "6_report.json"),
+                     [FINISH + "count__stdcell", FINISH + "count__macros", FINISH + "area",
+                      FINISH + "count__class:tap_cell", FINISH + "area__class:tap_cell",
+                      "finish__design__core__area", "finish__timing__setup__ws",
+                      "finish__timing__setup__tns", "finish__timing__hold__ws"])
+    period = re.findall(r"^create_clock -name clk_i -period ([0-9.]+) ", read_text(sdc), re.M)
+    if len(period) != 1:
+        raise ReportError(f"{sdc}: no single period of clk_i")
+
+    # tap and end cells are left out of the cells and the area
+    physical = ("tap_cell", "endcap_cell")
+    area = finish[FINISH + "area"] - sum(finish.get(f"{FINISH}area__class:{kind}", 0)
+                                          for kind in physical)
+    figures = {
+        "cells": finish[FINISH + "count__stdcell"]
+                 - sum(finish.get(f"{FINISH}count__class:{kind}", 0) for kind in physical),
+        "macros": finish[FINISH + "count__macros"],
+        "area_um2": area,
+        "utilization_pct": 100.0 * area / finish["finish__design__core__area"],
+        "routed_nets": route["detailedroute__route__net"],
+        "drc": route["detailedroute__route__drc_errors"],
+        "setup_ws": finish["finish__timing__setup__ws"],
+        "setup_tns": finish["finish__timing__setup__tns"],
+        "hold_ws": finish["finish__timing__hold__ws"],
+        "clock_period": float(period[0]),
+        "paths": worst_paths(os.path.join(report_dir, "6_finish.rpt")),
+    }
     figures["seconds"], figures["peak_kb"] = time_and_memory(log_dir)
     return figures
 
@@ -121,15 +126,12 @@ def verdict(figures):
     faults = []
     if abs(figures["clock_period"] - CLOCK_PERIOD_PS) > 0.05:
         faults.append(f"clock period {figures['clock_period']:.1f} ps")
-    if figures["unrouted_nets"]:
-        faults.append(f"{figures['unrouted_nets']:.0f} unrouted nets")
     if figures["drc"]:
         faults.append(f"{figures['drc']} router DRC violations")
-    for corner, timing in sorted(figures["corners"].items()):
-        if timing["setup_ws"] < 0:
-            faults.append(f"setup {timing['setup_ws']:.1f} ps at {corner}")
-        if timing["hold_ws"] < 0:
-            faults.append(f"hold {timing['hold_ws']:.1f} ps at {corner}")
+    if figures["setup_ws"] < 0:
+        faults.append(f"setup {figures['setup_ws']:.1f} ps")
+    if figures["hold_ws"] < 0:
+        faults.append(f"hold {figures['hold_ws']:.1f} ps")
     return faults
 
 
@@ -143,37 +145,33 @@ def main():
 
     entries = read_list(args.list)
     failed = False
-    print(f"{'unit':<20} {'cells':>7} {'area um2':>9} {'util':>5} {'macros':>6} {'routed':>7} "
-          f"{'unrouted':>8} {'drc':>4} {'WC setup':>9} {'WC tns':>9} {'BC hold':>8} "
-          f"{'wall':>8} {'peak GB':>7}  verdict")
+    print(f"{'unit':<28} {'cells':>7} {'area um2':>9} {'util':>5} {'macros':>6} {'routed':>7} "
+          f"{'drc':>4} {'setup':>7} {'tns':>9} {'hold':>6} {'wall':>8} {'peak GB':>7}  verdict")
     for unit in args.units:
         if unit not in entries:
-            print(f"{unit:<20} FAIL: not in {args.list}")
+            print(f"{unit:<28} FAIL: not in {args.list}")
             failed = True
             continue
         try:
             figures = summarize(unit, args.out, args.build)
         except (ReportError, ValueError) as error:
-            print(f"{unit:<20} FAIL: {error}")
+            print(f"{unit:<28} FAIL: {error}")
             failed = True
             continue
         faults = verdict(figures)
         failed = failed or bool(faults)
-        wc = figures["corners"]["WC"]
-        bc = figures["corners"]["BC"]
         minutes, seconds = divmod(int(figures["seconds"]), 60)
-        print(f"{unit:<20} {figures['cells']:>7.0f} {figures['area_um2']:>9.1f} "
+        print(f"{unit:<28} {figures['cells']:>7.0f} {figures['area_um2']:>9.1f} "
               f"{figures['utilization_pct']:>4.1f}% {figures['macros']:>6.0f} "
-              f"{figures['routed_nets']:>7.0f} {figures['unrouted_nets']:>8.0f} {figures['drc']:>4} "
-              f"{wc['setup_ws']:>9.1f} {wc['setup_tns']:>9.1f} {bc['hold_ws']:>8.1f} "
+              f"{figures['routed_nets']:>7.0f} {figures['drc']:>4} {figures['setup_ws']:>7.1f} "
+              f"{figures['setup_tns']:>9.1f} {figures['hold_ws']:>6.1f} "
               f"{minutes // 60:>2}:{minutes % 60:02}:{seconds:02} {figures['peak_kb'] / 1048576:>7.1f}  "
               f"{'FAIL: ' + ', '.join(faults) if faults else 'pass'}")
-        for corner, check, slack, start, end in figures["paths"]:
-            kind = "setup" if check == "max" else "hold"
-            print(f"    {kind} {corner} {slack:.1f} ps from {start} to {end}")
-        note = entries[unit]["note"]
+        for check, kind in (("max", "setup"), ("min", "hold")):
+            corner, slack, start, end = figures["paths"][check]
+            print(f"    worst {kind} {slack:.1f} ps at {corner} from {start} to {end}")
         if entries[unit]["params"] != "-":
-            print(f"    parameters {entries[unit]['params']}: {note}")
+            print(f"    parameters {entries[unit]['params']}: {entries[unit]['note']}")
     if failed:
         print("pnr: failed")
         return 1
