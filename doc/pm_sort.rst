@@ -82,11 +82,17 @@ Port                         Direction Description
 ``surv_parent_o[s]``         out       Parent slot of survivor s
 ``surv_rank_o[s]``           out       Rank of survivor s
 ``surv_metric_o[s]``         out       Metric of survivor s minus m0
+``next_parent_o[s]``         out       ``surv_parent_o[s]`` one cycle ahead
+``next_rank_o[s]``           out       ``surv_rank_o[s]`` one cycle ahead
 ``min_metric_o``             out       m0, to be added to the decode offset
 ============================ ========= ===============================================
 
 Survivors leave in ascending key order. The parent, rank and metric of an inactive
-slot are 0. Entries of a path must be sorted by (penalty, rank) with unique ranks;
+slot are 0. ``next_parent_o`` and ``next_rank_o`` are the parent and rank fields that
+the last level of the last merge computes before its register, so they are valid in the
+cycle before ``out_valid_o`` and carry no register. The SCL core reads its proposal
+betas with them (SCL core chapter, section Proposal beta partition). Every merge has
+these outputs, and only those of the last one leave the unit. Entries of a path must be sorted by (penalty, rank) with unique ranks;
 assertions check this, and the list contiguity, on every request.
 
 umt_nodes
@@ -99,7 +105,8 @@ Verification
 ------------
 
 ``make unit UNIT=pm_sort`` compares every selection with a plain sort of all
-proposals by key, and with the selection function of the transaction-level model.
+proposals by key, and with the selection function of the transaction-level model. The
+parents and ranks given a cycle ahead are compared with the same expected survivors.
 It drives directed cases (one path at the start of a decode, fewer than eight
 proposals, no proposal, equal metrics on every path, every metric saturated with
 ranks against the penalty order, the largest penalty on a zero metric, one path
@@ -115,7 +122,8 @@ sizes are covered by the formal proofs and the wrapper simulations at list 2 and
 Assertions in ``umt_pm_sort`` check that the survivors are exactly the smallest
 proposals of the request (against a copy of the request carried beside the
 pipeline in simulation), sorted, contiguous, never a repeated (parent, rank) pair,
-and that survivor 0 is normalized to 0. ``umt_pm_sort_order`` checks that every path
+that survivor 0 is normalized to 0, and that the survivors' parents and ranks equal
+those given a cycle ahead. ``umt_pm_sort_order`` checks that every path
 leaves the reorder stage in ascending key order, and ``umt_pm_sort_merge`` that both
 lists of a merge ascend on entry and the merged list ascends on exit.
 
@@ -143,3 +151,20 @@ The unit holds 7,910 flops. The worst slack is +434 ps, on the path from
 +913 ps, from the add stage through the reorder stage, and every compare-exchange level
 of the merges has at least +1,062 ps. One level per cycle on the 23-bit key therefore
 meets the clock with room for placement.
+
+The figures above were taken before the merges gained ``next_parent_o`` and
+``next_rank_o``. These outputs repeat the compare of the last level from its input
+register, without the load, so they add a path from a register to a port and none
+between two ports. A merge synthesized alone after the change gives:
+
+========================= ===== ===== =========== ===============================================
+Merge                     Cells Flops Worst slack Command
+========================= ===== ===== =========== ===============================================
+plain                     5,391 736   +605.4 ps   ``make synth-unit UNIT=umt_pm_sort_merge
+                                                  BUILD=small``
+normalizing               6,208 800   +479.3 ps   ``make synth-unit UNIT=umt_pm_sort_merge
+                                                  BUILD=small UNIT_PARAMS="NORMALIZE 1"``
+========================= ===== ===== =========== ===============================================
+
+In both the worst path runs from the last level's input register to ``next_parent_o``,
+and the worst register path has +1,121.0 ps (plain) and +1,046.1 ps (normalizing).

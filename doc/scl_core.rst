@@ -209,9 +209,14 @@ survivors, are most of the core's own logic. The store is therefore divided by b
 four lanes of eight bits (layout chapter, section Glue runs). Instance
 ``g_lane[i].u_beta`` of umt_scl_core_beta holds bits 8i to 8i + 7 of every proposal of
 every path. It is written when the pattern unit delivers a path, and it reads for every
-survivor the proposal named by the survivor's parent and rank. The four instances are
-identical and take no parameter. The lanes have no reset, because a survivor only uses
-betas that the pattern unit wrote for the same node.
+survivor the proposal named by the survivor's parent and rank into a register. The sorter
+gives that parent and rank one cycle before its survivors (``next_parent_o`` and
+``next_rank_o``, from the last compare-exchange level of its last merge), so the read
+beta leaves the lane in the cycle of ``out_valid_o``. The four instances are identical
+and take no parameter. The lanes have no reset, because a survivor only uses betas that
+the pattern unit wrote for the same node. No pattern write falls between a selection's
+request and its survivors, which an assertion checks, so the earlier read sees the same
+betas.
 
 ============== ========= ==============================================================
 Port           Direction Meaning
@@ -219,16 +224,39 @@ Port           Direction Meaning
 write_i        in        a path's proposals leave the pattern unit (``pat_out_live``)
 write_path_i   in        path of those proposals
 write_beta_i   in        this lane of its eight proposal betas
-read_parent_i  in        parent of every survivor, from the sorter
-read_rank_i    in        rank of every survivor within its parent's proposals
-read_beta_o    out       this lane of every survivor's beta, not masked
+read_parent_i  in        parent of every survivor, one cycle before the survivors
+read_rank_i    in        rank of every survivor within its parent's proposals, one cycle
+                         before the survivors
+read_beta_o    out       this lane of every survivor's beta, not masked, registered
 ============== ========= ==============================================================
 
 umt_scl_core joins the lanes, masks the beta to the node size and forms the information
 bits. The polar transform mixes the bits of all lanes, so it stays in umt_scl_core with
 the proposal penalties, ranks and valid bits, the survivor registers, the metrics and
 offset, the pending counts of the node units and the sorter, and the step tags. The
-lanes add no register, so the core keeps its cycle timing.
+read starts one cycle early, so its register adds no cycle and the core keeps its cycle
+timing.
+
+The read was combinational before. Its path from ``read_parent_i`` to ``read_beta_o`` ran
+between two ports of the lane's layout run, which leaves it about 540 ps, and failed
+setup there (layout chapter, section Results). Now every path of the lane starts or ends
+at a register. In the SCL core the pins of the sorter drive those of the lanes directly,
+and the lanes' outputs reach the survivor registers through the mask and polar transform
+as before. The figures of ``make synth-unit UNIT=umt_scl_core_beta BUILD=small`` are:
+
+==================== =========== ============ ==========================================
+Worst path           Before      After        Worst path after the change
+==================== =========== ============ ==========================================
+from an input        +201.4 ps   +785.1 ps    ``read_parent_i`` to the read register
+to an output         +201.4 ps   +1,042.0 ps  read register to ``read_beta_o``
+input to output      +201.4 ps   no path
+register to register +1,536.7 ps +1,319.6 ps  beta register to the read register
+==================== =========== ============ ==========================================
+
+Before the change the worst paths from an input and to an output were both the path
+from ``read_parent_i`` to ``read_beta_o``, and the only register paths ran from each
+beta register back to itself. The lane has 8,927 cells and 576 flops after the change
+(8,579 and 512 before).
 
 Schedule
 --------

@@ -1819,7 +1819,7 @@ unit testbench, as listed under Mutants in CI.
      - stream_framing, seed 24
      - killed: assertion umt_tb.dut.u_llr_in.valid_after_grant failed (1 assertion or model errors by cycle 20601)
    * - m08
-     - umt_pm_sort.sv:133
+     - umt_pm_sort.sv:141
      - relation: ``for (int unsigned entry = 1; entry <= LIST_SIZE; entry++) begin``
      - control
      - unit pm_sort
@@ -1855,7 +1855,7 @@ unit testbench, as listed under Mutants in CI.
      - unit ratercv
      - killed: code position 0 is 25, expected 49 (mode RM_REPETITION): D=1 il=0 L=6 R=1 shift=0 cces=48 base16=2 first=40 AL=8 A=57
    * - m14
-     - umt_pm_sort_merge.sv:84
+     - umt_pm_sort_merge.sv:86
      - off_by_one: ``min_metric_q[stage] <= min_metric_q[stage-2];``
      - datapath
      - unit pm_sort

@@ -18,6 +18,8 @@ module umt_pm_sort
     output logic [ PATH_COUNT-1:0][    INDEX_W-1:0]                  surv_parent_o,
     output logic [ PATH_COUNT-1:0][    INDEX_W-1:0]                  surv_rank_o,
     output logic [ PATH_COUNT-1:0][METRIC_BITS-1:0]                  surv_metric_o,
+    output logic [ PATH_COUNT-1:0][    INDEX_W-1:0]                  next_parent_o,
+    output logic [ PATH_COUNT-1:0][    INDEX_W-1:0]                  next_rank_o,
     output logic [METRIC_BITS-1:0]                                   min_metric_o
 );
   `include "umt_assert.svh"
@@ -80,26 +82,32 @@ module umt_pm_sort
     for (genvar list = 0; list < PATH_COUNT; list++) begin : gen_list
       if (list < Merges) begin : gen_merge
         sort_pm_t min_metric;
+        logic [PATH_COUNT-1:0][INDEX_W-1:0] next_parent;
+        logic [PATH_COUNT-1:0][INDEX_W-1:0] next_rank;
 
         umt_pm_sort_merge #(
             .PATH_COUNT (PATH_COUNT),
             .METRIC_BITS(METRIC_BITS),
             .NORMALIZE  (layer == LIST_LOG2 - 1)
         ) u_merge (
-            .clk_i       (clk_i),
-            .rst_ni      (rst_ni),
-            .load_i      (valid_q[1+layer*MERGE_STEPS+:MERGE_STEPS]),
-            .first_i     (layer_key[layer][2*list]),
-            .second_i    (layer_key[layer][2*list+1]),
-            .merged_o    (layer_key[layer+1][list]),
-            .min_metric_o(min_metric)
+            .clk_i        (clk_i),
+            .rst_ni       (rst_ni),
+            .load_i       (valid_q[1+layer*MERGE_STEPS+:MERGE_STEPS]),
+            .first_i      (layer_key[layer][2*list]),
+            .second_i     (layer_key[layer][2*list+1]),
+            .merged_o     (layer_key[layer+1][list]),
+            .next_parent_o(next_parent),
+            .next_rank_o  (next_rank),
+            .min_metric_o (min_metric)
         );
 
         if (layer == LIST_LOG2 - 1) begin : gen_survivors
-          assign min_metric_o = min_metric;
+          assign min_metric_o  = min_metric;
+          assign next_parent_o = next_parent;
+          assign next_rank_o   = next_rank;
         end else begin : gen_inner
-          logic unused_min_metric;
-          assign unused_min_metric = ^min_metric;
+          logic unused_outputs;
+          assign unused_outputs = ^{min_metric, next_parent, next_rank};
         end
       end else begin : gen_unused
         assign layer_key[layer+1][list] = '0;
@@ -186,6 +194,8 @@ module umt_pm_sort
   `UMT_ASSERT(survivors_contiguous, out_valid_o |-> &surv_contiguous)
   `UMT_ASSERT(survivors_sorted, out_valid_o |-> &surv_sorted)
   `UMT_ASSERT(survivors_unique, out_valid_o |-> &surv_unique)
+  `UMT_ASSERT(next_survivors_match, out_valid_o |-> surv_parent_o == $past(next_parent_o)
+                                    && surv_rank_o == $past(next_rank_o))
   `UMT_ASSERT(survivor_zero_normalized, out_valid_o && surv_active_o[0] |-> surv_metric_o[0] == '0)
   `UMT_ASSERT_KNOWN(
       survivors_known,

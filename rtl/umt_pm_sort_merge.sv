@@ -8,13 +8,15 @@ module umt_pm_sort_merge
     localparam int unsigned KEY_W       = 1 + METRIC_BITS + 2 * INDEX_W,
     localparam int unsigned STEPS       = $clog2(PATH_COUNT) + 1
 ) (
-    input  logic                              clk_i,
-    input  logic                              rst_ni,
-    input  logic [      STEPS-1:0]            load_i,
-    input  logic [ PATH_COUNT-1:0][KEY_W-1:0] first_i,
-    input  logic [ PATH_COUNT-1:0][KEY_W-1:0] second_i,
-    output logic [ PATH_COUNT-1:0][KEY_W-1:0] merged_o,
-    output logic [METRIC_BITS-1:0]            min_metric_o
+    input  logic                                clk_i,
+    input  logic                                rst_ni,
+    input  logic [      STEPS-1:0]              load_i,
+    input  logic [ PATH_COUNT-1:0][  KEY_W-1:0] first_i,
+    input  logic [ PATH_COUNT-1:0][  KEY_W-1:0] second_i,
+    output logic [ PATH_COUNT-1:0][  KEY_W-1:0] merged_o,
+    output logic [ PATH_COUNT-1:0][INDEX_W-1:0] next_parent_o,
+    output logic [ PATH_COUNT-1:0][INDEX_W-1:0] next_rank_o,
+    output logic [METRIC_BITS-1:0]              min_metric_o
 );
   `include "umt_assert.svh"
 
@@ -142,6 +144,31 @@ module umt_pm_sort_merge
   end
 
   assign merged_o = level_q[STEPS-1];
+
+  // parent and rank that the merged list takes at the next edge
+  //
+  // They repeat the last level without its load, so that no path runs from load_i to them.
+  key_list_t last_in;
+
+  assign last_in = level_q[STEPS-2];
+
+  always_comb begin
+    logic exchange;
+    int unsigned source;
+
+    for (int unsigned entry = 0; entry < PATH_COUNT; entry += 2) begin
+      exchange = last_in[entry+1] < last_in[entry];
+      for (int unsigned side = 0; side < 2; side++) begin
+        source = exchange ? entry + 1 - side : entry + side;
+        next_parent_o[entry+side] = last_in[source].parent;
+        next_rank_o[entry+side] = last_in[source].rank;
+        if (NORMALIZE && last_in[source].absent) begin
+          next_parent_o[entry+side] = '0;
+          next_rank_o[entry+side]   = '0;
+        end
+      end
+    end
+  end
 
   if (!NORMALIZE) begin : gen_plain
     assign min_metric_o = '0;

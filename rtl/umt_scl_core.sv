@@ -405,6 +405,8 @@ module umt_scl_core
   logic [LIST_SIZE-1:0][RANK_W-1:0] surv_rank;
   pm_t [LIST_SIZE-1:0] surv_metric;
   pm_t min_metric;
+  logic [LIST_SIZE-1:0][PATH_W-1:0] next_parent;
+  logic [LIST_SIZE-1:0][RANK_W-1:0] next_rank;
 
   assign sort_issue = prop_ready_q && rate0_pend_q == '0 && !abort_i;
 
@@ -422,6 +424,8 @@ module umt_scl_core
       .surv_parent_o  (surv_parent),
       .surv_rank_o    (surv_rank),
       .surv_metric_o  (surv_metric),
+      .next_parent_o  (next_parent),
+      .next_rank_o    (next_rank),
       .min_metric_o   (min_metric)
   );
 
@@ -442,8 +446,8 @@ module umt_scl_core
         .write_i      (pat_out_live),
         .write_path_i (pat_path),
         .write_beta_i (write_beta),
-        .read_parent_i(surv_parent),
-        .read_rank_i  (surv_rank),
+        .read_parent_i(next_parent),
+        .read_rank_i  (next_rank),
         .read_beta_o  (read_beta)
     );
 
@@ -637,6 +641,7 @@ module umt_scl_core
   `UMT_ASSERT(pipe_counts_bounded, rate0_pend_q != '1 && sort_stale_q != '1)
   `UMT_ASSERT(sum_chunk_accepted, sum_req |-> sum_ready)
   `UMT_ASSERT(pattern_accepted, pat_req |-> pat_ready)
+  `UMT_ASSERT(betas_held_in_selection, pat_out_live |-> !sort_pend_q)
   `UMT_ASSERT(no_channel_write_busy, ch_we_i |-> !busy_o)
   `UMT_ASSERT(no_start_busy, start_i |-> !busy_o)
   `UMT_ASSERT(info_count_is_k, done_o |-> info_count == k_i)

@@ -35,6 +35,8 @@ module umt_pm_sort_tb;
   logic [LIST_SIZE-1:0][RANK_W-1:0] surv_rank;
   pm_t [LIST_SIZE-1:0] surv_metric;
   pm_t min_metric;
+  logic [LIST_SIZE-1:0][PATH_W-1:0] next_parent, next_parent_q;
+  logic [LIST_SIZE-1:0][RANK_W-1:0] next_rank, next_rank_q;
 
   umt_pm_sort dut (
       .clk_i(clk),
@@ -50,8 +52,16 @@ module umt_pm_sort_tb;
       .surv_parent_o(surv_parent),
       .surv_rank_o(surv_rank),
       .surv_metric_o(surv_metric),
+      .next_parent_o(next_parent),
+      .next_rank_o(next_rank),
       .min_metric_o(min_metric)
   );
+
+  // parent and rank given one cycle ahead of the survivors
+  always @(posedge clk) begin
+    next_parent_q <= next_parent;
+    next_rank_q   <= next_rank;
+  end
 
   always #1 clk = !clk;
 
@@ -392,6 +402,18 @@ module umt_pm_sort_tb;
                  want.parent[slot],
                  want.rank[slot],
                  want.metric[slot]
+                 ));
+          end
+          if (want.active[slot] && (next_parent_q[slot] != want.parent[slot]
+              || next_rank_q[slot] != want.rank[slot])) begin
+            fail($sformatf(
+                 "selection %0d slot %0d: parent %0d rank %0d a cycle ahead, expected %0d %0d",
+                 checked,
+                 slot,
+                 next_parent_q[slot],
+                 next_rank_q[slot],
+                 want.parent[slot],
+                 want.rank[slot]
                  ));
           end
         end
