@@ -122,14 +122,14 @@ count, or a lower utilization where its cells and hold buffers need the room.
 =================== ================================ ====== ======= ===========
 Glue run            Black boxes                      Pins   Cells   Utilization
 =================== ================================ ====== ======= ===========
-umt_pm_sort         order stage, seven merges        8,514  37      0.18%
+umt_pm_sort         order stage, seven merges        8,898  37      0.18%
 umt_engine_verdict  umt_crc, umt_screen              6,015  4,027   30%
 umt_top             regs, llr_in, sched, engine, out 7,645  4,066   7%
 umt_engine          ratercv, codecfg, SCL core,      13,174 18,548  26%
                     verdict
 umt_psum            eight groups                     3,197  32,254  40%
 umt_scl_pe          channel bank, four path slices   11,536 24,845  24%
-umt_scl_core        ctrl, PE array, nodes, sorter,   21,632 12,455  6%
+umt_scl_core        ctrl, PE array, nodes, sorter,   21,680 12,455  6%
                     psum, four beta lanes
 umt_crc             umt_crc_paths                    4,375  16,318  40%
 umt_sched           umt_sched_merge                  2,980  22,050  40%
@@ -147,6 +147,21 @@ of the partial sums contains umt_psum_info (30,694 of its cells), and its cells 
 those of the part umt_psum in ``make synth-unit UNIT=umt_psum UNIT_PARTS=umt_psum_group
 BUILD=small``. The PE array's glue runs with four path slices (below), and its figures
 come from the flow's synthesis step of its entry.
+
+The sorter's figures come from the synthesis step of its part alone, with its order
+stage and merges as black boxes, and its pins are counted as those of the SCL core
+below:
+
+.. code-block:: none
+
+   make BUILD=small SYNTH_WORK=<folder> \
+     SYNTH_PARTS="umt_pm_sort_order umt_pm_sort_merge umt_pm_sort" \
+     <folder>/synth_umt_pm_sort.done
+
+Every merge has 48 output pins for the parent and rank of its next output (sorter
+chapter), and only the last merge's reach the ports of the sorter. These outputs raised
+the glue from 8,514 to 8,898 pins. Its utilization was chosen for the 8,514 pins and has
+not been changed.
 
 The crossbar ports stay in the PE array's glue, because cutting them out as well would
 give it 68,232 pins. A module of one path slice and its crossbar port would leave only
@@ -209,9 +224,13 @@ the clock and reset of the instances. Before the proposal betas were taken out, 
 step gave 48,636 cells and 20,912 pins, and the layout flow's own synthesis of the glue,
 on an earlier revision, 59,554 cells and 20,895 pins, past the run limit. The store and
 read of the betas now form four identical lanes (SCL core chapter, section Proposal beta
-partition). One lane has 8,579 cells and 512 flops (``make synth-unit
+partition). One lane has 8,927 cells and 576 flops (``make synth-unit
 UNIT=umt_scl_core_beta BUILD=small``), and the glue keeps 12,455 cells (1,735 um2) with
-1,995 flops. The four lanes add 720 pins to the glue. The proposal penalties,
+1,995 flops. The four lanes add 720 pins to the glue. The lanes take the parent and rank
+of the survivors a cycle ahead from 48 pins of the sorter, which raised the glue from
+21,632 to 21,680 pins. In the glue's netlist these pins of the sorter drive the read
+pins of the four lanes with no cell between them, and the lanes' registered betas reach
+the survivor registers of the glue as before. The proposal penalties,
 ranks and valid bits stay in the glue, because taking them out as well would add about
 1,800 pins to move 1,280 of its flops.
 
@@ -400,10 +419,13 @@ coverage, CI and other layout runs shared at a load of 4 to 17. The earlier runs
 three cores (``NUM_CORES``), umt_engine_verdict, umt_scl_ctrl, umt_regs_tables,
 umt_psum_group and umt_pm_sort_merge_normalize two, and umt_scl_core_beta three. umt_engine_verdict ran in a working
 tree rather than a clean clone. The RTL of every unit in the table has not changed
-since its run. umt_screen and umt_out placed their pins two tracks apart on M4 and M5,
-and the other runs had the denser pin placement of section Flow settings with the
-default settings of section Settings per run. The figures are the summary line of each
-run (``syn/pnr_summary.py``).
+since its run, except that umt_scl_core_beta now registers its read, and the merges of
+the sorter (umt_pm_sort_merge and umt_pm_sort_merge_normalize) give the parent and rank
+of their merged list a cycle ahead (SCL core chapter, section Proposal beta partition).
+Those three runs were made on the earlier RTL. umt_screen and umt_out placed their pins
+two tracks apart on M4 and M5, and the other runs had the denser pin placement of
+section Flow settings with the default settings of section Settings per run. The
+figures are the summary line of each run (``syn/pnr_summary.py``).
 
 ===========================  ======  ========  =====  ======  ======  ========  ===  ========  ======  =======  =======  =======  =======
 Run                          Cells   Area um2  Util   Macros  Routed  Unrouted  DRC  WC setup  WC TNS  BC hold  Wall     Peak GB  Verdict
@@ -463,7 +485,9 @@ umt_scl_core_beta  Fails setup at WC in its first run, by -1.4 ps (TNS -1.6 ps),
                    between two ports, which the run constrains with 600 ps at each end.
                    ``make synth-unit UNIT=umt_scl_core_beta BUILD=small`` gives that
                    path +201.4 ps before placement. Routed with no DRC violation and hold
-                   met. Not run again.
+                   met. The read has since been registered, so the lane has no path
+                   between two ports, and the same target gives +785.1 ps from
+                   ``read_parent_i`` to the read register. Not run again.
 umt_codecfg        First run, with the earlier pin placement, stopped by hand in detailed
                    route after 2 h 20 min of the flow: 11,709 router violations after the
                    first pass and 1,752 after the second, at 10 GB, with the runs after it

@@ -201,7 +201,11 @@ table, one figure for each modelled part.
 Results
 -------
 
-Both builds were synthesized and timed with the parts flow on the RTL of this revision.
+Both builds were synthesized and timed with the parts flow on the RTL of this revision,
+except that the proposal beta lanes of the SCL core (umt_scl_core_beta) have since
+registered their read and the sorter's merges have gained the parent and rank of their
+next output (SCL core chapter, section Proposal beta partition). The figures of those
+modules and of umt_pm_sort and umt_scl_core come from before that change.
 
 ============================  ==========================  ==========================
 Figure                        ``make synth BUILD=small``  ``make synth BUILD=large``
@@ -500,7 +504,7 @@ second list of the top's timing run, with its ports false (section Reported figu
 Unit               Cells   Flops  Macros  Reg to reg   Input      Output       Input to output  Wall time
 =================  ======  =====  ======  ===========  =========  ===========  ===============  ==========
 umt_scl_ctrl       6,784   34     0       +866.2 ps    +310.8 ps  +310.8 ps    +310.8 ps        49 s
-umt_scl_core_beta  8,579   512    0       +1,536.7 ps  +201.4 ps  +201.4 ps    +201.4 ps        25 s
+umt_scl_core_beta  8,927   576    0       +1,319.6 ps  +785.1 ps  +1,042.0 ps  no path          22 s
 umt_psum_group     10,272  536    0       +1,032.3 ps  +514.4 ps  +1,040.6 ps  no path          45 s
 umt_psum_info      30,419  1,320  0       +1,039.1 ps  +548.0 ps  +635.6 ps    no path          1 min 32 s
 umt_sched          45,723  8,087  12      +504.8 ps    +311.1 ps  +334.0 ps    +334.0 ps        2 min 0 s
@@ -510,8 +514,10 @@ The worst paths are the following:
 
 * umt_scl_ctrl: from ``sel_done_i`` to ``next_stage_o``, and between registers from the
   node register to the class register;
-* umt_scl_core_beta: from ``read_parent_i`` to ``read_beta_o``. Its only register paths
-  run from each beta register back to itself;
+* umt_scl_core_beta: from ``read_parent_i`` into the read register, and to the outputs
+  straight from the read register. Its worst register path runs from a beta register to
+  the read register. Before the read was registered, the worst path ran from
+  ``read_parent_i`` to ``read_beta_o`` with +201.4 ps (8,579 cells, 512 flops);
 * umt_psum_group: from ``upd_parent_i`` into the left-child partial sums, and to the
   outputs straight from the ``rd_beta_o`` register;
 * umt_psum_info: from ``upd_info_len_i`` into the information bits, and from the
