@@ -278,8 +278,22 @@ module umt_coverage (
   endfunction
 
   bit held_found;
+  bit held_this;
   umt_verdict_entry_t held_verdict;
   umt_job_entry_t held_entry;
+  al_e held_al;
+
+  covergroup held_cg;
+    al: coverpoint held_al {
+      bins al1 = {AL1};
+      bins al2 = {AL2};
+      bins al4 = {AL4};
+      bins al8 = {AL8};
+      bins al16 = {AL16};
+    }
+  endgroup
+
+  held_cg held = new;
 
   always @(posedge clk) begin
     held_found = 1'b0;
@@ -288,14 +302,20 @@ module umt_coverage (
     while (held_seen < 32'(umt_job_log::verdicts.size()) &&
            umt_job_log::verdicts[held_seen].done) begin
       held_verdict = umt_job_log::verdicts[held_seen];
+      held_this = 1'b0;
       for (int j = umt_job_log::entries.size() - 1; j >= 0; j--) begin
         held_entry = umt_job_log::entries[j];
         if (held_entry.cycle <= held_verdict.start) break;
         if (held_entry.engine == held_verdict.engine &&
             held_entry.cycle + SETUP_CYCLES <= held_verdict.finish &&
             job_k(held_entry.job) != job_k(held_verdict.job))
-          held_found = 1'b1;
+          held_this = 1'b1;
       end
+      if (rst_n && held_this) begin
+        held_al = held_verdict.job.al;
+        held.sample();
+      end
+      held_found |= held_this;
       held_seen++;
     end
     held_other_k <= rst_n && held_found;

@@ -31,6 +31,7 @@ class umt_edge_tests extends umt_corner_tests;
       "early_close_tick": early_close_tick();
       "slot_boundaries": slot_boundaries();
       "held_verdict": held_verdict();
+      "held_verdict_high": held_verdict_high();
       default: known = 1'b0;
     endcase
     if (known && !failed && ring_errors != 0) fail(ring_first_error);
@@ -1131,24 +1132,37 @@ class umt_edge_tests extends umt_corner_tests;
       (HELD_DECODES + umt_pkg::NUM_CELLS - 2) / (umt_pkg::NUM_CELLS - 1);
   localparam int unsigned HELD_CELL_CCES = ((4 * HELD_PER_CELL + 15) / 16) * 16;
 
+  // AL8 and AL16 rounds: the fill's six candidates at AL16 on cell 0, and the other cells
+  // as large as the bank allows, up to one AL16 candidate per decode
+  localparam int unsigned HIGH_FILL_CCES = umt_pkg::MAX_AL * HELD_FILL_CANDS;
+  localparam int unsigned HIGH_CELL_ROOM =
+      ((umt_pkg::BANK_CCES - HIGH_FILL_CCES) / (umt_pkg::NUM_CELLS - 1) / 16) * 16;
+  localparam int unsigned HIGH_CELL_CCES = (umt_pkg::MAX_AL * HELD_PER_CELL < HIGH_CELL_ROOM) ?
+      umt_pkg::MAX_AL * HELD_PER_CELL : HIGH_CELL_ROOM;
+
   // stimulus of a round, kept in members across the waits
   byte held_llrs[umt_pkg::NUM_CELLS][$];
   umt_dci_tx held_sent[$];
   int unsigned held_dcis;
   umt_pkg::al_e held_levels[$];
   int unsigned held_level;
+  string held_name;
+  // every round must hold a DCI verdict of its own level behind a job of another K
+  bit held_each_round;
 
   static function int unsigned held_k(umt_pkg::job_t job);
     umt_scl_model::code_t code = umt_scl_model::code_params(int'(job.dci_size), job.al);
     return code.k;
   endfunction
 
-  // cell 0 holds the fill: AL8 noise decodes, dispatched first because of their level, whose
-  // DTX records fill the writer and the record FIFOs. The other cells hold one decode per
-  // descriptor at the round's level, each with a DCI and a size that no other decode of the
-  // slot has, so any two of them differ in K.
-  function umt_slot_txn held_tables(umt_pkg::al_e al);
+  // cell 0 holds the fill: noise decodes at AL8, or AL16 in an AL16 round, dispatched first
+  // because of their level, whose DTX records fill the writer and the record FIFOs. The
+  // other cells hold one decode per descriptor at the round's level, each with a size that
+  // no other decode of the slot has, so any two of them differ in K.
+  function umt_slot_txn held_tables(umt_pkg::al_e al, umt_pkg::coreset_t cells[umt_pkg::NUM_CELLS]);
     umt_slot_txn txn = new();
+    umt_pkg::al_e fill_al = (int'(al) > int'(umt_pkg::AL8)) ? al : umt_pkg::AL8;
+    int unsigned places = 0;
     int unsigned sizes[$];
     int unsigned max_size = (al == umt_pkg::AL1) ? 84 : umt_pkg::MAX_A;
     int unsigned fill_desc = (HELD_FILL + 2 * HELD_FILL_CANDS - 1) / (2 * HELD_FILL_CANDS);
@@ -1181,7 +1195,7 @@ class umt_edge_tests extends umt_corner_tests;
       txn.desc[d].cand_first = umt_pkg::CAND_W'(next_cand);
       txn.desc[d].cand_count = umt_pkg::CAND_CNT_W'(HELD_FILL_CANDS);
       for (int unsigned i = 0; i < HELD_FILL_CANDS; i++) begin
-        txn.cand[next_cand] = '{first_cce: umt_pkg::CCE_W'(8 * i), al: umt_pkg::AL8};
+        txn.cand[next_cand] = '{first_cce: umt_pkg::CCE_W'((1 << int'(fill_al)) * i), al: fill_al};
         next_cand++;
       end
     end
@@ -1191,12 +1205,29 @@ class umt_edge_tests extends umt_corner_tests;
       return txn;
     end
 
+    // at AL8 and AL16 the cells have fewer candidates than there are decodes, so the
+    // candidates are dealt over the cells in descriptor order and the decodes past the last
+    // one share a candidate at another size. Only the first decode on a candidate carries a
+    // DCI, so the first decodes after the fill, which are the ones held, carry one.
+    if (int'(al) > int'(umt_pkg::AL4)) begin
+      places = (umt_pkg::NUM_CELLS - 1) * (cells[1].num_cce >> int'(al));
+      if (places == 0) begin
+        fail($sformatf("no AL%0d candidate fits a cell of %0d CCEs", 1 << int'(al), cells[1].num_cce));
+        return txn;
+      end
+    end
+
     held_sent.delete();
     for (int unsigned t = 0; t < HELD_DECODES; t++) begin
       int unsigned d = fill_desc + t;
       int unsigned cell_id = 1 + t / HELD_PER_CELL;
+      int unsigned first_cce = 4 * (t % HELD_PER_CELL);
       int unsigned members[$];
       umt_dci_tx tx = new();
+      if (places != 0) begin
+        cell_id = 1 + (t % places) % (umt_pkg::NUM_CELLS - 1);
+        first_cce = (1 << int'(al)) * ((t % places) / (umt_pkg::NUM_CELLS - 1));
+      end
       txn.desc[d].valid = 1'b1;
       txn.desc[d].cell_id = umt_pkg::CELL_W'(cell_id);
       txn.desc[d].rnti_set = umt_pkg::RNTI_SET_W'(1 + t % (umt_pkg::NUM_RNTI_SETS - 1));
@@ -1204,13 +1235,14 @@ class umt_edge_tests extends umt_corner_tests;
       txn.desc[d].cinit = cell_cinit[cell_id];
       txn.desc[d].cand_first = umt_pkg::CAND_W'(next_cand);
       txn.desc[d].cand_count = 1;
-      txn.cand[next_cand] = '{first_cce: umt_pkg::CCE_W'(4 * (t % HELD_PER_CELL)), al: al};
+      txn.cand[next_cand] = '{first_cce: umt_pkg::CCE_W'(first_cce), al: al};
       next_cand++;
+      if (places != 0 && t >= places) continue;
 
       for (int unsigned r = 0; r < umt_pkg::NUM_RNTI; r++)
         if (txn.rnti_set[txn.desc[d].rnti_set][r]) members.push_back(r);
       tx.cell_id = cell_id;
-      tx.first_cce = 4 * (t % HELD_PER_CELL);
+      tx.first_cce = first_cce;
       tx.al = al;
       tx.dci_size = txn.desc[d].dci_size0;
       tx.rnti = txn.pool[members[$urandom_range(members.size() - 1, 0)]].value;
@@ -1269,19 +1301,20 @@ class umt_edge_tests extends umt_corner_tests;
     int unsigned found_before = env.scoreboard.tx_found;
     int unsigned missed_before = env.scoreboard.tx_reference_missed;
     int unsigned engines_met = 0;
+    int unsigned engines_dci = 0;
     longint unsigned waited = 0;
     longint unsigned quiet = 0;
     longint unsigned released;
     string what = $sformatf("AL%0d round", 1 << int'(al));
 
-    tables = held_tables(al);
+    tables = held_tables(al, cells);
     if (failed) return;
     held_render(cells);
     env.mem.aw_ready_percent = $urandom_range(100, 30);
     env.mem.w_ready_percent = $urandom_range(100, 30);
     env.mem.min_resp_delay = 0;
     env.mem.max_resp_delay = $urandom_range(24, 0);
-    $display("held_verdict: %s, AWREADY %0d%%, WREADY %0d%%, response delay up to %0d", what,
+    $display("%s: %s, AWREADY %0d%%, WREADY %0d%%, response delay up to %0d", held_name, what,
              env.mem.aw_ready_percent, env.mem.w_ready_percent, env.mem.max_resp_delay);
     settle();
 
@@ -1360,14 +1393,19 @@ class umt_edge_tests extends umt_corner_tests;
         end
       end
       if (held_dci_written(slot, verdicts[held].job)) held_dcis++;
-      $display("held_verdict: %s, engine %0d: verdict of A = %0d (K = %0d, %0s) held %0d cycles, %0d jobs in setup during it, %0d of another K, the last %0d cycles before the release",
-               what, e, verdicts[held].job.dci_size, held_k_value,
-               held_dci_written(slot, verdicts[held].job) ? "DCI" : "no DCI",
+      $display("%s: %s, engine %0d: verdict of A = %0d at AL%0d (K = %0d, %0s) held %0d cycles, %0d jobs in setup during it, %0d of another K, the last %0d cycles before the release",
+               held_name, what, e, verdicts[held].job.dci_size, 1 << int'(verdicts[held].job.al),
+               held_k_value, held_dci_written(slot, verdicts[held].job) ? "DCI" : "no DCI",
                verdicts[held].finish - verdicts[held].start, behind, other_k, ahead);
       if (other_k != 0) engines_met++;
+      if (other_k != 0 && verdicts[held].job.al == al && held_dci_written(slot, verdicts[held].job))
+        engines_dci++;
     end
     if (engines_met == 0)
       fail($sformatf("%s: no job of another K passed its setup while a verdict was held", what));
+    else if (held_each_round && engines_dci == 0)
+      fail($sformatf("%s: no DCI verdict at AL%0d was held while a job of another K passed its setup",
+                     what, 1 << int'(al)));
     if (env.scoreboard.tx_reference_missed != missed_before ||
         env.scoreboard.tx_found - found_before != held_sent.size())
       fail($sformatf("%s: %0d of %0d DCIs sent found", what, env.scoreboard.tx_found - found_before,
@@ -1375,16 +1413,7 @@ class umt_edge_tests extends umt_corner_tests;
     check_counters(0, 0, what);
   endtask
 
-  task automatic held_verdict();
-    umt_pkg::coreset_t cells[umt_pkg::NUM_CELLS];
-
-    // the fill's AL8 candidates on cell 0, the rest one cell after another
-    foreach (cells[c]) begin
-      if (c == 0) cells[c] = plain_coreset(0, 8 * HELD_FILL_CANDS);
-      else cells[c] = plain_coreset((8 * HELD_FILL_CANDS) / 16 + (c - 1) * HELD_CELL_CCES / 16,
-                                    HELD_CELL_CCES);
-    end
-    held_levels = '{umt_pkg::AL1, umt_pkg::AL2, umt_pkg::AL4};
+  task automatic held_run(umt_pkg::coreset_t cells[umt_pkg::NUM_CELLS]);
     held_levels.shuffle();
     env.seq.irq_enable = 3'b100;
     env.fw_min_delay = 20;
@@ -1404,6 +1433,35 @@ class umt_edge_tests extends umt_corner_tests;
       held_round(held_levels[held_level], cells);
     if (!failed && held_dcis == 0) fail("no held verdict wrote a DCI record");
     ring_check = 1'b0;
+  endtask
+
+  task automatic held_verdict();
+    umt_pkg::coreset_t cells[umt_pkg::NUM_CELLS];
+
+    // the fill's AL8 candidates on cell 0, the rest one cell after another
+    foreach (cells[c]) begin
+      if (c == 0) cells[c] = plain_coreset(0, 8 * HELD_FILL_CANDS);
+      else cells[c] = plain_coreset((8 * HELD_FILL_CANDS) / 16 + (c - 1) * HELD_CELL_CCES / 16,
+                                    HELD_CELL_CCES);
+    end
+    held_name = "held_verdict";
+    held_each_round = 1'b0;
+    held_levels = '{umt_pkg::AL1, umt_pkg::AL2, umt_pkg::AL4};
+    held_run(cells);
+  endtask
+
+  task automatic held_verdict_high();
+    umt_pkg::coreset_t cells[umt_pkg::NUM_CELLS];
+
+    foreach (cells[c]) begin
+      if (c == 0) cells[c] = plain_coreset(0, HIGH_FILL_CCES);
+      else cells[c] = plain_coreset(HIGH_FILL_CCES / 16 + (c - 1) * HIGH_CELL_CCES / 16,
+                                    HIGH_CELL_CCES);
+    end
+    held_name = "held_verdict_high";
+    held_each_round = 1'b1;
+    held_levels = '{umt_pkg::AL8, umt_pkg::AL16};
+    held_run(cells);
   endtask
 
   static function umt_pkg::rec_t plain_record(umt_pkg::rec_t rec);
