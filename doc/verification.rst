@@ -919,6 +919,7 @@ slot_boundaries    deadlines while decodes run, a slot that closed early held be
                    slot decoding, under random backpressure, see Slot boundaries
 held_verdict       a verdict held by the stalled write port while its engine sets up a
                    decode of another K, see Held verdict
+held_verdict_high  the same with held verdicts at AL8 and AL16, see Held verdict
 ================== ====================================================================
 
 Overrun at the close
@@ -1144,6 +1145,19 @@ and the test reads them with the job monitor's log. It requires:
 * every DCI sent reported with its payload, every record equal to the model's,
   ABORT_COUNT and OVERRUN_COUNT 0 and ERR_STATUS clear.
 
+held_verdict_high runs the same rounds at AL8 and AL16, in random order, on a CORESET
+layout of its own. In the AL16 round the fill is at AL16 as well, because fill decodes at
+AL8 would be dispatched after the round's decodes. Cell 0 takes the fill's six candidates
+at AL16 (96 CCEs), and every other cell gets 16 CCEs in the large build and 112 in the
+small one, which is what the bank leaves, up to one AL16 candidate per decode. The round's
+candidates are dealt over those cells in descriptor order, 14 at AL8 and 7 at AL16 in both
+builds. A decode past the last candidate shares one with an earlier decode at its own
+size, and only the first decode on a candidate carries a DCI. The first decodes after
+the fill, which are the ones whose verdicts wait, therefore all carry a DCI. On top of the
+checks above, every round must have an engine whose held verdict belongs to a decode at
+the round's level and wrote a DCI record, with a job of another K accepted behind it at
+least 512 cycles before the release.
+
 ``make test BUILD=small TEST=held_verdict SEED=54 JOBS=2`` passed, with 3 s of
 simulation after a testbench build of 320 s, and the same testbench passed seeds 1 to 5
 in 5 s to 6 s each. In every round of these six runs the verdict held was a DCI record
@@ -1152,7 +1166,29 @@ another K was accepted 3,008 to 3,023 cycles before the release. Seed 54 checked
 and 36 DTX records against the model and found all 21 DCIs sent. ``make test
 BUILD=large TEST=held_verdict`` passed with seeds 54, 1 and 2, with 18 s of simulation
 each. Each checked 48 DCI and 72 DTX records in 7 slots against the model and found all
-48 DCIs sent.
+48 DCIs sent. On the testbench that adds held_verdict_high, seed 54 of held_verdict gave
+the same figures again in both builds, because the stimulus of its rounds is unchanged.
+
+held_verdict_high passed every run below, each ``make test BUILD=<build>
+TEST=held_verdict_high SEED=<seed> JOBS=2`` on a machine shared with two layout runs and
+other builds. The small testbench took 220 s to build and the large one 705 s. Every
+run checked every record of its 5 slots against the model and found every DCI sent.
+
+===== ============ ====== ===================== ========= ============ ================
+Build Seeds        Run    Records per run       Held      Held for     Other K
+                                                verdicts  (cycles)     accepted before
+                                                with DCI               the release
+===== ============ ====== ===================== ========= ============ ================
+small 1 to 5, 54,  1 s to 14 DCI, 24 DTX        14 of 14  3,052 to     3,008 to 3,022
+      55           3 s                                    3,073        cycles
+large 1, 2, 54, 55 5 s to 21 DCI, 59 DTX        31 of 32  3,065 to     3,008 to 4,466
+                   8 s                                    4,513        cycles
+===== ============ ====== ===================== ========= ============ ================
+
+A held verdict is counted once per engine and round, so a run gives two in the small
+build and eight in the large one. The one held verdict without a DCI was that of engine
+2 in the AL8 round of seed 2, a decode that shares its candidate. The run times are those
+of the simulation alone.
 
 Slot throughput and decode time
 -------------------------------
@@ -2178,6 +2214,8 @@ cover_held_verdict_other_k      a verdict lasts until its engine has taken a job
                                 of another K at least 512 cycles before the
                                 verdict ends, from the job log and the verdict
                                 probe
+held_cg.al                      such a verdict of a decode at AL1, AL2, AL4, AL8  not in
+                                and AL16                                          that run
 cover_ring_full                 records wait with no free space in the ring       hit
 cover_burst_ring_end, _page_end a burst is cut at the ring end and at a 4 KB      2 of 2
                                 boundary
@@ -2191,8 +2229,12 @@ _stream_beat, _slot_closing     answered, with a stream beat offered, and while
                                 a slot closes
 =============================== ================================================= ========
 
-The last column gives the points hit by the run under Results, 117 in all.
-cover_held_verdict_other_k is hit by held_verdict, in the small CI suite. The three
+The last column gives the points hit by the run under Results, 117 in all. held_cg.al
+was added after that run and brings the test plan to 122 points. cover_held_verdict_other_k
+and the bins AL1, AL2 and AL4 of held_cg.al are hit by held_verdict, and the bins AL8 and
+AL16 only by held_verdict_high, so both tests are in the small CI suite. On the
+instrumented small testbench of this revision, held_verdict (seed 54) hit those three
+bins and held_verdict_high (seed 55) the other two, once per round each. The three
 reset points count only a reset after a clock out of reset, so the random state before
 the first reset does not hit them. On an earlier revision of the instrumented small
 testbench, reset_mid_traffic was run alone with seeds 1 to 17, and every seed hit the
