@@ -1152,8 +1152,10 @@ at AL16 (96 CCEs), and every other cell gets 16 CCEs in the large build and 112 
 small one, which is what the bank leaves, up to one AL16 candidate per decode. The round's
 candidates are dealt over those cells in descriptor order, 14 at AL8 and 7 at AL16 in both
 builds. A decode past the last candidate shares one with an earlier decode at its own
-size, and only the first decode on a candidate carries a DCI. The first decodes after
-the fill, which are the ones whose verdicts wait, therefore all carry a DCI. On top of the
+size, and only the first decode on a candidate carries a DCI, so the first decodes after
+the fill all carry one. These are the decodes whose verdicts normally wait, but in the
+large build an engine whose fill records took less of the writer's buffer can hold a later
+one. On top of the
 checks above, every round must have an engine whose held verdict belongs to a decode at
 the round's level and wrote a DCI record, with a job of another K accepted behind it at
 least 512 cycles before the release.
@@ -1180,7 +1182,7 @@ Build Seeds        Run    Records per run       Held      Held for     Other K
                                                 with DCI               the release
 ===== ============ ====== ===================== ========= ============ ================
 small 1 to 5, 54,  1 s to 14 DCI, 24 DTX        14 of 14  3,052 to     3,008 to 3,022
-      55           3 s                                    3,073        cycles
+      55           4 s                                    3,073        cycles
 large 1, 2, 54, 55 5 s to 21 DCI, 59 DTX        31 of 32  3,065 to     3,008 to 4,466
                    8 s                                    4,513        cycles
 ===== ============ ====== ===================== ========= ============ ================
