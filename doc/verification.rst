@@ -1154,8 +1154,8 @@ candidates are dealt over those cells in descriptor order, 14 at AL8 and 7 at AL
 builds. A decode past the last candidate shares one with an earlier decode at its own
 size, and only the first decode on a candidate carries a DCI, so the first decodes after
 the fill all carry one. These are the decodes whose verdicts normally wait, but in the
-large build an engine whose fill records took less of the writer's buffer can hold a later
-one. On top of the
+large build the engines share the writer's buffer unevenly, so an engine can hold the
+verdict of a later decode. On top of the
 checks above, every round must have an engine whose held verdict belongs to a decode at
 the round's level and wrote a DCI record, with a job of another K accepted behind it at
 least 512 cycles before the release.
