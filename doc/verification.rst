@@ -2216,8 +2216,8 @@ cover_held_verdict_other_k      a verdict lasts until its engine has taken a job
                                 of another K at least 512 cycles before the
                                 verdict ends, from the job log and the verdict
                                 probe
-held_cg.al                      such a verdict of a decode at AL1, AL2, AL4, AL8  not in
-                                and AL16                                          that run
+held_cg.al                      such a verdict of a decode at AL1, AL2, AL4, AL8  5 of 5,
+                                and AL16                                          later run
 cover_ring_full                 records wait with no free space in the ring       hit
 cover_burst_ring_end, _page_end a burst is cut at the ring end and at a 4 KB      2 of 2
                                 boundary
@@ -2232,7 +2232,8 @@ _stream_beat, _slot_closing     answered, with a stream beat offered, and while
 =============================== ================================================= ========
 
 The last column gives the points hit by the run under Results, 117 in all. held_cg.al
-was added after that run and brings the test plan to 122 points. cover_held_verdict_other_k
+was added after that run and brings the test plan to 122 points, all hit by the later run
+given there. cover_held_verdict_other_k
 and the bins AL1, AL2 and AL4 of held_cg.al are hit by held_verdict, and the bins AL8 and
 AL16 only by held_verdict_high, so both tests are in the small CI suite. On the
 instrumented small testbench of this revision, held_verdict (seed 54) hit those three
@@ -2274,6 +2275,13 @@ unreachable test plan cover points         8, none hit               none hit
 design cover points (``UMT_COVER``)        22 of 25 hit
 runs judged                                52 passed, 0 failed       all pass
 ========================================== ========================= ==========
+
+``make coverage BUILD=small JOBS=2`` passed again once held_verdict_high had joined the
+small CI suite, with 53 runs passed and none failed, the same line and branch figures and
+122 of 122 test plan cover points, held_cg.al included. It took 1,530 s on the shared
+machine at a load of about 13, with the instrumented top-level testbench already built
+(372 s before it), 843 s of unit testbench builds, 672 s of top-level runs one after
+another and 12 s of unit runs.
 
 An earlier ``make coverage BUILD=small JOBS=2`` on the tree before the module splits,
 the overlapping-cells check and the edge tests passed with lines 98.2%, branches 97.1%
