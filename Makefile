@@ -271,7 +271,10 @@ unit:
 	  BUILD_DIR=$(BUILD_DIR) dv/scripts/run_tests.sh unit $(UNIT) $(SEED)
 
 # the ci suite and the unit testbenches on the instrumented build, judged as make test
-# judges them, then the coverage of those runs; either failing fails the target
+# judges them, then the coverage of those runs; either failing fails the target. The
+# large build also runs its full list, as make test-full does, because some points of
+# the test plan are reached only by tests outside its CI suite.
+COV_FULL := $(if $(filter large,$(BUILD)),1,0)
 ifneq ($(filter large,$(BUILD)),)
 coverage: $(COV_OUT)/bler_frames/.short_done
 endif
@@ -281,8 +284,9 @@ coverage:
 	@mkdir -p $(COV_OUT)/data
 	@status=0; \
 	  BUILD=$(BUILD) OUT=$(COV_OUT) JOBS=$(JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT) MAKE="$(MAKE)" COVERAGE=1 \
-	    BUILD_DIR=$(BUILD_DIR) COV_DIR=$(COV_OUT)/data dv/scripts/run_tests.sh || status=1; \
-	  python3 dv/scripts/coverage.py --build $(BUILD) --data $(COV_OUT)/data --out $(COV_OUT) || status=1; \
+	    BUILD_DIR=$(BUILD_DIR) COV_DIR=$(COV_OUT)/data FULL=$(COV_FULL) dv/scripts/run_tests.sh || status=1; \
+	  python3 dv/scripts/coverage.py --build $(BUILD) --data $(COV_OUT)/data --out $(COV_OUT) \
+	    $(if $(filter 1,$(COV_FULL)),--full) || status=1; \
 	  exit $$status
 
 # planted faults, each on its own copy of the RTL, at most MUTANT_JOBS at a time;

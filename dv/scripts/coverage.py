@@ -34,10 +34,14 @@ def read_list(path, fields):
     return entries
 
 
-def expected_runs(build):
-    runs = [(test, f"{test}_{seed}") for test, seed in read_list(f"dv/tests/suite_{build}.txt", 2)]
-    runs += [(unit, f"unit_{unit}_1") for (unit,) in read_list("dv/unit/units.txt", 1)]
-    return runs
+def expected_runs(build, full):
+    lists = [f"dv/tests/suite_{build}.txt"] + ([f"dv/tests/full_{build}.txt"] if full else [])
+    runs = {}
+    for path in lists:
+        for test, seed in read_list(path, 2):
+            runs[f"{test}_{seed}"] = test
+    runs.update({f"unit_{unit}_1": unit for (unit,) in read_list("dv/unit/units.txt", 1)})
+    return [(test, run) for run, test in runs.items()]
 
 
 def read_unreachable(path):
@@ -147,12 +151,13 @@ def main():
     parser.add_argument("--out", required=True)
     parser.add_argument("--exclusions", default="dv/coverage/exclusions.txt")
     parser.add_argument("--unreachable", default="dv/coverage/unreachable_points.txt")
+    parser.add_argument("--full", action="store_true", help="also expect the runs of the full list")
     args = parser.parse_args()
     errors = []
 
     # every run of the suite must have left its file, a known failure too
     files = []
-    for name, run in expected_runs(args.build):
+    for name, run in expected_runs(args.build, args.full):
         path = os.path.join(args.data, run + ".dat")
         if os.path.isfile(path):
             files.append(path)

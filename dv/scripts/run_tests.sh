@@ -199,7 +199,8 @@ suite=dv/tests/suite_$BUILD.txt
 if [[ ${FULL:-0} -eq 1 ]]; then
   full=dv/tests/full_$BUILD.txt
   if [[ -f $suite && -f $full ]]; then
-    cat "$suite" "$full" >"$log_dir/suite_full.txt"
+    # a run listed in both is run once, since both copies would write one log
+    awk 'NF != 2 || !seen[$1 " " $2]++' "$suite" "$full" >"$log_dir/suite_full.txt"
     suite=$log_dir/suite_full.txt
   elif [[ -f $suite ]]; then
     suite=$full
