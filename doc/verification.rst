@@ -2011,14 +2011,20 @@ Coverage
 
 ``make coverage BUILD=<build>`` builds the top-level testbench and the unit testbenches
 with Verilator's line and user coverage (``--coverage-line --coverage-user``) into
-``build/<build>/cov``, apart from the plain testbench. It runs the build's CI suite and
-the unit testbenches through the test runner with the suite's seeds, judges every run
-exactly as ``make test`` does and prints the same ``N passed, N failed`` line. Every run
-writes its own coverage file. ``dv/scripts/coverage.py`` then merges the files with
-``verilator_coverage``, prints the line and branch figures of every file in ``rtl/`` and
-of the whole RTL, and lists every cover point of the test plan as hit, missed or
-unreachable. The merged database (``merged.dat``), an lcov copy of it (``merged.info``)
-and the missed lines of every file (``missed_lines.txt``) are left in the same folder.
+``build/<build>/cov``, apart from the plain testbench. It runs the build's tests and
+the unit testbenches through the test runner with the listed seeds, judges every run
+exactly as ``make test`` does and prints the same ``N passed, N failed`` line. The small
+build runs its CI suite. The large build runs its CI suite together with its full list
+(``dv/tests/full_large.txt``), as ``make test-full`` does, because the register, stream
+and reset tests that reach some points of the test plan are not in its CI suite. A test
+and seed listed in both lists runs once, so the target covers the union of the two
+whichever list a test is in. The large build also builds the frames of bler_awgn_short
+first, as ``make test`` does. Every run writes its own coverage file.
+``dv/scripts/coverage.py`` then merges the files with ``verilator_coverage``, prints the
+line and branch figures of every file in ``rtl/`` and of the whole RTL, and lists every
+cover point of the test plan as hit, missed or unreachable. The merged database
+(``merged.dat``), an lcov copy of it (``merged.info``) and the missed lines of every
+file (``missed_lines.txt``) are left in the same folder.
 Testbench and model code carries no line points (``dv/coverage/coverage.vlt``).
 
 The target fails when a run fails as in ``make test``, when the line or the branch
