@@ -2310,30 +2310,40 @@ state before the first reset, so a point can be hit once by that alone.
 Large build
 ~~~~~~~~~~~
 
-``make coverage BUILD=large JOBS=2`` ran once, on a clean clone of the revision before
-the last timing changes of the SCL core and the PE array,
-in 2 h 1 min at a load of 10 to 17. The build of the instrumented top-level testbench
-took 1,410 s. The target failed, for the two reasons given under the table.
+``make coverage BUILD=large JOBS=2`` passed on this revision, with no earlier build in
+its folder, in 4,678 s (1 h 18 min) at a load of 9 to 16. It ran the 33 tests of the large
+CI suite, the 12 tests of ``dv/tests/full_large.txt`` and the nine unit testbenches, and
+all 54 runs passed and left their coverage files. bler_awgn_short read the frames that
+the target built for it. The instrumented top-level testbench took 836 s to build, the
+top-level runs 3,082 s one after another (964 s of them for the full list, and
+early_close_tick the longest at 403 s), and the unit testbenches 677 s to build and 16 s
+to run.
 
 ========================================== ========================= ==========
 Figure                                     Large build               Target
 ========================================== ========================= ==========
-lines of ``rtl/``                          3,525 of 3,628 (97.2%)    90%
-branches of ``rtl/``                       1,338 of 1,402 (95.4%)    90%
-test plan cover points                     112 of 116 hit            all
+lines of ``rtl/``                          3,666 of 3,736 (98.1%)    90%
+branches of ``rtl/``                       1,400 of 1,444 (97.0%)    90%
+test plan cover points                     117 of 117 hit            all
 unreachable test plan cover points         8, none hit               none hit
-design cover points (``UMT_COVER``)        20 of 25 hit
-runs judged                                40 passed, 1 failed       all pass
+design cover points (``UMT_COVER``)        23 of 25 hit
+runs judged                                54 passed, 0 failed       all pass
 ========================================== ========================= ==========
 
-bler_awgn_short failed at its start because the coverage target did not build the frames
-that it reads, as ``make test`` does, so its coverage is missing from the figures. The
-target now builds them, and the run was not repeated. The four test plan points not hit
-(``cover_axil_read_error``, ``cover_reset_slot_closing``, ``cover_reset_stream_beat`` and
-``cover_stream_stall``) are hit in the small build, whose CI suite then held ten tests
-that the large suite did not run (eleven with early_close_tick now). The design cover points not hit are ``count_with_clear``
-and ``error_with_clear``, as in the small build, and ``beat_in_tick_cycle``,
-``sob_inside_block`` and ``commit_in_tick_cycle``, which the small build's tests reach.
+The four test plan points that the large CI suite does not reach are hit by tests of the
+full list: ``cover_axil_read_error`` by regs_access (23 times), ``cover_stream_stall`` by
+stream_framing and reset_mid_traffic_regs, and ``cover_reset_stream_beat`` and
+``cover_reset_slot_closing`` by reset_mid_traffic_regs, once each. The points hit exactly
+once are these two reset points, ``cover_error_enum_budget``,
+``cover_slot_end_enum_budget``, the CLASS_BUDGET bin of ``skip_reason`` and the bin of
+one merged pair of ``records_cg.merged``. The design cover points not hit are
+``count_with_clear`` and ``error_with_clear`` in umt_regs_status, as in the small build.
+The 70 lines not hit fall in the files and groups of the small build's list above, with
+the same count in each file.
+
+An earlier run on the revision before the last timing changes of the SCL core and the PE
+array ran the CI suite only and failed. Its bler_awgn_short run found no frames, and the
+four points above were not hit.
 
 Continuous integration
 ----------------------
