@@ -50,13 +50,17 @@ def worst_paths(path):
     found = {}
     for check, section in re.findall(r"^finish report_checks -path_delay (min|max)\n-+\n(.*?)\n=====",
                                      read_text(path), re.M | re.S):
-        start = re.search(r"^Startpoint: (\S+)", section, re.M)
-        end = re.search(r"^Endpoint: (\S+)", section, re.M)
-        corner = re.search(r"^Corner: (\S+)", section, re.M)
-        slack = re.search(r"^\s+(-?[0-9.]+)\s+slack \((MET|VIOLATED)\)$", section, re.M)
-        if not (start and end and corner and slack):
-            raise ReportError(f"{path}: unparsed {check} path")
-        found[check] = (corner.group(1), float(slack.group(1)), start.group(1), end.group(1))
+        # one path per path group and corner, so keep the one with the least slack
+        for text in re.split(r"^(?=Startpoint: )", section, flags=re.M)[1:]:
+            start = re.search(r"^Startpoint: (\S+)", text, re.M)
+            end = re.search(r"^Endpoint: (\S+)", text, re.M)
+            corner = re.search(r"^Corner: (\S+)", text, re.M)
+            slack = re.search(r"^\s+(-?[0-9.]+)\s+slack \((MET|VIOLATED)\)$", text, re.M)
+            if not (start and end and corner and slack):
+                raise ReportError(f"{path}: unparsed {check} path")
+            figures = (corner.group(1), float(slack.group(1)), start.group(1), end.group(1))
+            if check not in found or figures[1] < found[check][1]:
+                found[check] = figures
     if set(found) != {"min", "max"}:
         raise ReportError(f"{path}: no worst setup and hold path")
     return found
@@ -118,6 +122,9 @@ def summarize(unit, out, build):
         "clock_period": float(period[0]),
         "paths": worst_paths(os.path.join(report_dir, "6_finish.rpt")),
     }
+    for check, key in (("max", "setup_ws"), ("min", "hold_ws")):
+        if abs(figures["paths"][check][1] - figures[key]) > 0.05:
+            raise ReportError(f"{report_dir}: worst {check} path disagrees with {key}")
     figures["seconds"], figures["peak_kb"] = time_and_memory(log_dir)
     return figures
 
