@@ -31,11 +31,15 @@ export TMPDIR := /tmp
 # the generated model is compiled at SIM_OPT; -O2 on the model simulates about a quarter
 # faster but triples its compile time, so it pays only for the long accuracy runs. The
 # top-level testbench also compiles the Verilator runtime at -O2, which the short unit
-# runs would not repay.
+# runs would not repay. Unit testbenches on rtl build their model at UNIT_OPT, -O0,
+# because their runs are far shorter than their builds.
 SIM_OPT ?= -O1
-VERILATOR_OPTIONS := verilator --binary --timing --assert -Wno-fatal -x-assign unique -x-initial unique \
-  -j $(JOBS) --build-jobs $(JOBS) -MAKEFLAGS OPT_FAST=$(SIM_OPT)
+UNIT_OPT ?= $(if $(GATE_NETLIST),$(SIM_OPT),-O0)
+VERILATOR_BASE := verilator --binary --timing --assert -Wno-fatal -x-assign unique -x-initial unique \
+  -j $(JOBS) --build-jobs $(JOBS)
+VERILATOR_OPTIONS := $(VERILATOR_BASE) -MAKEFLAGS OPT_FAST=$(SIM_OPT)
 VERILATOR_SIM := $(VERILATOR_OPTIONS) --timescale 1ns/1ps -Irtl
+VERILATOR_UNIT := $(VERILATOR_BASE) -MAKEFLAGS OPT_FAST=$(UNIT_OPT) --timescale 1ns/1ps -Irtl
 VERILATOR_TB := $(VERILATOR_OPTIONS) -MAKEFLAGS OPT_GLOBAL=-O2 --timescale 1ns/1ps -Irtl
 
 # coverage build: its own folder, line and branch points in the rtl, and the test plan's
@@ -46,6 +50,7 @@ TB_EXTRA :=
 ifeq ($(COVERAGE),1)
 OUT := $(COV_OUT)
 VERILATOR_SIM += --coverage-line --coverage-user +define+UMT_COVERAGE dv/coverage/coverage.vlt
+VERILATOR_UNIT += --coverage-line --coverage-user +define+UMT_COVERAGE dv/coverage/coverage.vlt
 VERILATOR_TB += --coverage-line --coverage-user +define+UMT_COVERAGE dv/coverage/coverage.vlt
 TB_EXTRA := dv/tb/umt_coverage.svh dv/coverage/umt_coverage_exit.cpp
 endif
@@ -222,7 +227,7 @@ unit-build:
 	@test -f dv/unit/$(UNIT)/unit.f || { echo "unit: dv/unit/$(UNIT)/unit.f is missing"; exit 1; }
 	@mkdir -p $(OUT)/unit/$(UNIT)
 	$(if $(GATE_NETLIST),$(gate_libs))
-	$(VERILATOR_SIM) $(addprefix +define+,$(BUILD_DEFINES)) $(UNIT_DUT) \
+	$(VERILATOR_UNIT) $(addprefix +define+,$(BUILD_DEFINES)) $(UNIT_DUT) \
 	  --top-module umt_$(UNIT)_tb --Mdir $(OUT)/unit/$(UNIT) -o Vumt_$(UNIT)_tb
 
 # the accuracy tests read frames rebuilt from the committed summaries; SHARDS splits a
