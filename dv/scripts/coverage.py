@@ -34,9 +34,22 @@ def read_list(path, fields):
     return entries
 
 
+def read_units(path):
+    entries = []
+    with open(path) as handle:
+        for line in handle:
+            words = line.split()
+            if not words or words[0].startswith("#"):
+                continue
+            if len(words) < 2 or not set(words[1:]) <= {"large", "small"}:
+                raise Failure(f"{path}: unparsed line '{line.rstrip()}'")
+            entries.append(words)
+    return entries
+
+
 def expected_runs(build):
     runs = [(test, f"{test}_{seed}") for test, seed in read_list(f"dv/tests/suite_{build}.txt", 2)]
-    runs += [(unit, f"unit_{unit}_1") for (unit,) in read_list("dv/unit/units.txt", 1)]
+    runs += [(unit, f"unit_{unit}_1") for unit, *builds in read_units("dv/unit/units.txt") if build in builds]
     return runs
 
 

@@ -255,13 +255,15 @@ run_unit_item() {
 if [[ ! -f $units ]]; then
   record "units" "units" "$units is missing"
 else
-  while read -r unit extra; do
+  # each line names the builds whose CI suite runs the unit, and the full run takes all
+  while read -r unit builds; do
     [[ -z $unit || $unit == \#* ]] && continue
     index=${#items[@]}
-    items+=("$unit|unit $unit")
-    if [[ -n $extra ]]; then
-      echo "unparsed unit line '$unit $extra'" >"$result_dir/$index"
-    else
+    if [[ -z $builds || -n $(tr ' ' '\n' <<<"$builds" | grep -vxE 'large|small') ]]; then
+      items+=("$unit|unit $unit")
+      echo "unparsed unit line '$unit $builds'" >"$result_dir/$index"
+    elif [[ ${FULL:-0} -eq 1 || " $builds " == *" $BUILD "* ]]; then
+      items+=("$unit|unit $unit")
       launch "$index" run_unit_item "$unit"
     fi
   done <"$units"
