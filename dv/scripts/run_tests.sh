@@ -206,7 +206,7 @@ if [[ ${FULL:-0} -eq 1 ]]; then
   fi
 fi
 units=dv/unit/units.txt
-slots=$(( JOBS > 3 ? JOBS / 3 : 1 ))
+slots=${TEST_SLOTS:-$(( JOBS > 3 ? JOBS / 3 : 1 ))}
 result_dir=$log_dir/results
 rm -rf "$result_dir"
 mkdir -p "$result_dir"
