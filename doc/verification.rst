@@ -12,8 +12,8 @@ sorter and scheduler are described in their own chapter.
 
 Every test prints one line, ``TEST <name> PASSED`` or ``TEST <name> FAILED: <reason>``.
 ``make test BUILD=<build>`` runs the suite of the build (``dv/tests/suite_<build>.txt``
-and the unit testbenches of ``dv/unit/units.txt``) and ends with the line
-``N passed, N failed``. Tests listed in ``dv/tests/known_failures.txt`` still run, and
+and the unit testbenches that ``dv/unit/units.txt`` names for the build) and ends with
+the line ``N passed, N failed``. Tests listed in ``dv/tests/known_failures.txt`` still run, and
 their failures are counted apart. Each of them stands in the known-issues list.
 
 All simulations start from a random state (``+verilator+rand+reset+2``) with assertions
@@ -735,8 +735,11 @@ list_full              a decode list filled exactly, then 2 x NUM_CAND - 1 pairs
 enum_budget            exactly 2 x NUM_CAND pairs, then one pair more
 ====================== ================================================================
 
-Every test of the table is in the CI suite of both builds and passed there with its
-suite seed in the CI run of this revision.
+Every test of the table is in the CI suite of the small build. punct_sizes and
+repetition_al16 are in the full list of the large build, because rate recovery and the
+frozen sets do not depend on the build, and the others are in the CI suite of both
+builds. Each passed with its suite seed in both builds on this revision (section
+Continuous integration).
 
 Rate-matching boundaries
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2333,21 +2336,23 @@ Continuous integration
 ----------------------
 
 ``.ci/run`` installs the apt packages and the Python environment it needs, runs
-``make lint`` for both builds, and then runs these steps in two lanes that share the
-machine's cores (four lanes from eight cores up). A lane takes the next step in the
-order of the table when its step ends.
+``make lint`` for both builds, and then runs these steps in lanes that share the
+machine's cores: two lanes of one job each on two cores, four lanes of two jobs from
+eight cores up. A lane takes the next step in the order of the table when its step ends,
+so the longest steps start first. A suite step runs as many simulations at a time as its
+lane has jobs (``TEST_SLOTS``), because each simulation is single-threaded.
 
 ================ ===================================================================
 Step             Command
 ================ ===================================================================
-test_large       ``make test BUILD=large``
 test_small       ``make coverage BUILD=small``, the small CI suite and the unit
                  testbenches on the instrumented testbenches, with their coverage
+mutants          ``make mutants MUTANT_SET=ci``
+test_large       ``make test BUILD=large``
+elab_large       ``make elab BUILD=large``
+formal           ``make formal-ci``
 readme           ``make test BUILD=small SEED=11 TEST=blind_slot``, the README command,
                  which builds the plain small testbench
-mutants          ``make mutants MUTANT_SET=ci``
-formal           ``make formal-ci``
-elab_large       ``make elab BUILD=large``
 elab_small       ``make elab BUILD=small``
 ================ ===================================================================
 
@@ -2357,18 +2362,54 @@ coverage file, a failing coverage tool, a line or branch figure below 90% or a c
 point of the test plan that was not hit (section Coverage). CI also fails when the log
 of test_small holds no ``coverage: passed`` line.
 
-CI must finish within 90 minutes on two cores and 45 minutes on eight. The whole suite
-of both builds took 28 minutes on eight cores, so the CI suites were cut. Both builds
-run the same fixed-point algorithm and the same register, stream and ring logic, so
-the large build's CI suite keeps the tests whose outcome depends on four engines
-(decoding, merging, record order, deadlines, ring and reset under traffic) and the five
-corner cases of the requirements, and the small build runs every test. blind_slot seed 11 of the small build is run by the README
-command. The tests that left a CI suite are listed in ``dv/tests/full_<build>.txt``,
-and ``make test-full BUILD=<build>`` runs them together with the CI suite.
+Suites
+~~~~~~
 
-Every test of those lists ran on this revision with its listed seed, one
-``make test BUILD=<build> TEST=<name> SEED=<seed> JOBS=2`` at a time, at a load average
-of 9 to 12. All passed. ``make test-full`` itself was not run.
+CI must finish within 90 minutes on two cores and 45 minutes on eight. Both builds run
+the same fixed-point algorithm and the same register, stream and ring logic, and the
+large build simulates several times slower than the small one, so the small build runs
+every test and the large build's CI suite keeps only the tests whose outcome depends on
+four engines or on the large build's sizes. These are the random and case slots,
+decode time and slot throughput (the large build's targets), merging, deadlines,
+record order, the ring and reset under traffic, the candidate and descriptor budgets,
+overlapping cells, slot boundaries, and the short noise and accuracy runs that guard
+the long runs of the large build. The tests that left a CI suite are listed in
+``dv/tests/full_<build>.txt``, and ``make test-full BUILD=<build>`` runs them together
+with the CI suite. blind_slot seed 11 of the small build is run by the README command.
+
+These tests left the large build's CI suite on this revision. Each stays in the small
+build's CI suite.
+
+====================== ==== ====== =========================================================
+Test                   Seed CPU    Reason
+====================== ==== ====== =========================================================
+blind_slot             11   56 s   a second seed of the random slots, which seed 12 and the
+                                   case slots still run on four engines
+encoder_check          1    0 s    checks the testbench transmitter, the block is not driven
+punct_sizes            3    47 s   rate recovery and frozen sets are the same in both builds
+repetition_al16        4    29 s   as punct_sizes
+css_uss                6    25 s   scrambling and the merge key are the same in both builds
+reset_alone            8    23 s   reset with the block idle, reset_mid_traffic stays
+overrun_at_close       48   42 s   ring and slot counter rules, the same in both builds
+coreset_duration0      50   22 s   a CORESET register rule, the same in both builds
+====================== ==== ====== =========================================================
+
+The CPU time is that of the large build in the measurement under Step times.
+
+``dv/unit/units.txt`` names for each unit testbench the builds whose CI suite runs it.
+Only the sched, nodes and scl_core testbenches depend on the build's sizes (engines,
+cells, candidates and PEs), so the large build's CI suite runs those three and the
+small build runs all nine. ``make test-full`` runs every unit testbench in both builds.
+The unit testbenches on rtl are compiled at ``-O0`` (``UNIT_OPT``), because their builds
+take far longer than their runs. The instrumented nodes testbench of the small build,
+the slowest to build, took 199 s to build and 44 s to run at ``-O0`` against 331 s and
+3 s at ``-O1`` (two jobs on two cores at a load of about 14).
+
+Every test of the full lists ran on this revision with its listed seed. The tests that
+were there before this revision ran one ``make test BUILD=<build> TEST=<name>
+SEED=<seed> JOBS=2`` at a time, at a load average of 9 to 12, and all passed. The
+eight that moved on this revision passed in the measurement under Step times.
+``make test-full`` itself was not run.
 
 ===== ====================== ==== ====== ===========================================
 Build Test                   Seed Wall   Decode records
@@ -2397,46 +2438,111 @@ first killed row of each unit whose test is a unit testbench (``MUTANT_SET=ci``,
 each of ratercv, pm_sort, screen, sched, codecfg, nodes and crc). ``make mutants`` runs
 the whole table outside CI.
 
-The runner prints the wall time of every build and test run at the end of its output
-(``time run <test>_<seed>: N s``). With the testbench as it stood before the merge and
-corner tests, the small build's top-level tests took 436 s of wall time in all, run two
-at a time on a shared machine, the longest being blind_slot seed 12 (127 s),
-punct_sizes (64 s), decode_time (60 s) and coreset_shapes (52 s), so builds dominate
-the small suite. The split above was chosen from these figures, the structure of the
-tests and the eight-core figure.
+Step times
+~~~~~~~~~~
 
-Two clean-clone runs of ``.ci/run`` with an empty HOME, restricted to two cores
-(``taskset -c 0,1``) while every other process was kept on the machine's other four
-cores, passed on an earlier tree, before the coverage and formal steps were added. The first, before the guard of the unit
-testbenches and the changed reset_mid_traffic and deadline_in_enum tests, took 3,311 s
-(55 minutes) with 83 tests passed and none failed, while other builds and proofs ran on
-the other cores. The second, on the tree with those changes, took 4,064 s (68 minutes),
-83 passed and none failed, while a second ``.ci/run`` occupied the other four cores.
-Every build and test step of the second run took 20% to 50% longer than in the first,
-and the large testbench build at one job (972 s and 1,063 s) was the longest step in
-both. The large build's suite, in one lane with one job, is the critical path. A third
-clean-clone run on four cores (``taskset -c 2-5``), beside the second, passed in 3,275 s
-(55 minutes).
+Each step was measured alone on this revision from an empty build folder, with
+``taskset`` on two cores and ``JOBS=2`` (``MUTANT_JOBS=2`` and ``FORMAL_JOBS=2`` for
+mutants and formal), while the eight-core machine also ran two layout runs and other
+builds and simulations at a load average of 13 to 17. Other processes were not kept off
+the two cores, so every figure holds their share. test_small was measured with the unit
+list, the unit build level and the suites of this revision, test_large in parts.
 
-A clean clone of this revision with an empty HOME passed ``.ci/run`` on eight cores in
-4,104 s (68 minutes, 95 tests), while the machine also ran two layout runs, ``make
-coverage BUILD=large`` and other builds. The run before it, on the revision before the
-held_verdict test, took 4,940 s (82 minutes, 94 tests) beside ``make synth`` of both
-builds, two layout runs and the gate-level reset check. This misses the 45 minutes aimed for on
-eight cores (known issues). Two cores have not been measured on this revision.
+================ ================================================== ==========
+Step             Target                                             Wall time
+================ ================================================== ==========
+lint, large      ``make lint BUILD=large``                          124 s
+lint, small      ``make lint BUILD=small``                          26 s
+test_small       ``make coverage BUILD=small``                      2,314 s
+mutants          ``make mutants MUTANT_SET=ci``                     1,061 s
+test_large       ``make test BUILD=large``, sum of its parts        2,632 s
+elab_large       ``make elab BUILD=large``                          608 s
+formal           ``make formal-ci``                                 292 s
+readme           ``make test BUILD=small SEED=11 TEST=blind_slot``  289 s
+elab_small       ``make elab BUILD=small``                          118 s
+================ ================================================== ==========
 
-The two-core runs above took the small suite on the plain testbench. Against those
-steps, CI now builds the instrumented top-level testbench in addition, runs the small tests on
-it, builds the unit testbenches instrumented and merges the coverage files. The README
-command, which used to rebuild the testbench that test_small had just built, now builds
-the plain one itself, which makes up for the plain build that test_small no longer
-makes. ``make coverage BUILD=small JOBS=2`` took 3,701 s (section Coverage), of which
-2,835 s were builds at two jobs and 861 s runs. CI gives a step one job on two cores,
-and builds take longer with one job than with two, so test_small will take more than
-that. An estimate taken from these figures, an earlier ``make coverage BUILD=small``
-before the last testbench changes (2,832 s at a load of 3 to 10) and the 1.77 ratio of
-instrumented to plain CPU time of decode_time, adds about 35 minutes of step time to the
-two lanes, about 17 to 20 minutes to a balanced two-core run. That puts CI near 75 to 85 minutes on two cores, against
-the 90 minutes that CI must meet, and the load of the machine decides the rest. On
-eight cores test_small gets two jobs, as in the measured run, so that step alone takes
-about 50 to 60 minutes and CI does not finish within 45 minutes there (known issues).
+test_large was measured in parts, because its simulations got only about half of a
+core on the first pair of cores. The step built the frames of the short accuracy run
+(67 s) and the large testbench and ran its first eight tests. It was stopped for
+memory for 109 s during the build, which is left out, and the build took 1,368 s. A
+second build of the large testbench on two other cores took 864 s of wall time and
+809 s of CPU time. The other 25 tests ran one at a time from the testbench that the
+step had built, with the arguments that ``run_tests.sh`` gives them, on single cores
+of another pair. ``make unit BUILD=large`` took 55 s for sched, 96 s for nodes and
+228 s for scl_core, build and run. The table gives every test of the large build's
+suite as it stood, with the list it is in now. The CPU time is the one the simulator
+reports.
+
+====================== ==== ====== ====== ====
+Test                   Seed Wall   CPU    List
+====================== ==== ====== ====== ====
+blind_slot             11   121 s  56 s   full
+blind_slot             12   123 s  53 s   CI
+blind_slot_cases       13   148 s  87 s   CI
+encoder_check          1    0 s    0 s    full
+decode_time            1    151 s  74 s   CI
+punct_sizes            3    59 s   47 s   full
+repetition_al16        4    41 s   29 s   full
+css_uss                6    48 s   25 s   full
+reset_alone            8    27 s   23 s   full
+reset_mid_traffic      9    33 s   29 s   CI
+ring_full              25   12 s   11 s   CI
+write_error            26   3 s    3 s    CI
+shared_candidate       41   18 s   16 s   CI
+merge_cinit            42   6 s    5 s    CI
+merge_sizes            43   7 s    6 s    CI
+merge_deadline         44   6 s    5 s    CI
+merge_list_full        45   48 s   40 s   CI
+deadline_mid_decode    41   41 s   32 s   CI
+tables_rewrite_drain   42   11 s   9 s    CI
+error_codes            43   22 s   19 s   CI
+skip_reasons           44   13 s   12 s   CI
+list_full              45   28 s   26 s   CI
+enum_budget            46   10 s   9 s    CI
+deadline_in_enum       47   17 s   17 s   CI
+slot_throughput        31   24 s   23 s   CI
+noise_only_short       32   25 s   18 s   CI
+bler_awgn_short        33   13 s   11 s   CI
+ring_read_ahead        35   3 s    3 s    CI
+overrun_at_close       48   48 s   42 s   full
+skip_store_full        49   23 s   22 s   CI
+coreset_duration0      50   23 s   22 s   full
+cell_overlap           51   17 s   16 s   CI
+slot_boundaries        53   17 s   16 s   CI
+====================== ==== ====== ====== ====
+
+The 25 tests that stay in the large build's CI suite took 818 s of wall time and 564 s
+of CPU time, and the eight that moved 366 s and 243 s. The sum of test_large in the
+step table is that of the frames, the step's build, the 25 tests and the three unit
+testbenches. The six unit testbenches that left the large build's CI suite took 298 s
+to build and run in test_small, so the large step saves about as much again.
+
+test_small ran the 43 tests of the small suite and the nine unit testbenches, and all
+52 passed. Coverage passed with the figures of section Coverage: 3,666 of 3,736 lines
+(98.1%) and 1,405 of 1,444 branches (97.3%) of ``rtl/``, and 117 of 117 test plan cover
+points. It was stopped for memory for about 150 s during the testbench build, which is
+left out. The instrumented testbench took 705 s to build, the unit testbenches 595 s
+(22 s to 176 s, scl_core the longest), the top-level runs 871 s (599 s of CPU time) and
+the unit runs 141 s. A second build of the instrumented testbench took 445 s of wall
+time and 414 s of CPU time, and a build of the plain small testbench, as the README
+command makes it, 297 s and 305 s.
+
+Two-core estimate
+~~~~~~~~~~~~~~~~~
+
+On two cores each step gets one job, and a lane's time is about the CPU time of its
+steps, because the builds gain little from a second job. The large testbench build
+took 809 s of CPU time against 864 s of wall time with two jobs. With the CPU times
+above, and the wall times where no CPU time was measured, the steps come to about
+1,760 s for test_small, 1,790 s for test_large, 2,050 s for mutants (the sum of its
+builds and runs, which ran two at a time), 610 s for elab_large, 580 s for formal
+(twice its two-job time), 330 s for readme and 120 s for elab_small. The lanes start
+test_small and mutants. The first lane then takes test_large, and the second elab_large,
+formal, readme and elab_small, which gives lanes of about 3,550 s and 3,690 s. With
+lint before them, CI is estimated at about 64 minutes on two cores that nothing else
+shares, against the 90 minutes that CI must meet. Under the load of these measurements
+the steps took up to about twice their CPU time, so a shared machine can take it past
+90 minutes. On eight cores, with two jobs and two simulations at a time per lane, the
+four lanes come to about 18 to 23 minutes each by the two-job figures, about 26 minutes
+with lint. The whole ``.ci/run`` has not been run on this revision.
