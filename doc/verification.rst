@@ -2528,6 +2528,12 @@ the unit runs 141 s. A second build of the instrumented testbench took 445 s of 
 time and 414 s of CPU time, and a build of the plain small testbench, as the README
 command makes it, 297 s and 305 s.
 
+After the change, ``make test BUILD=large JOBS=2`` with ``TEST_SLOTS=2``, as a lane of
+the eight-core run takes it, ran on two cores at a load of about 10 and passed all 28
+runs (25 tests and three unit testbenches) in 906 s. The frames took 53 s and the
+testbench build 455 s. The unit testbenches were left from the earlier ``make unit``
+runs, so their builds took no time, and from an empty folder they add about 250 s.
+
 Two-core estimate
 ~~~~~~~~~~~~~~~~~
 
