@@ -34,13 +34,28 @@ def read_list(path, fields):
     return entries
 
 
+def read_units(path):
+    entries = []
+    with open(path) as handle:
+        for line in handle:
+            words = line.split()
+            if not words or words[0].startswith("#"):
+                continue
+            if len(words) < 2 or not set(words[1:]) <= {"large", "small"}:
+                raise Failure(f"{path}: unparsed line '{line.rstrip()}'")
+            entries.append(words)
+    return entries
+
+
 def expected_runs(build, full):
     lists = [f"dv/tests/suite_{build}.txt"] + ([f"dv/tests/full_{build}.txt"] if full else [])
     runs = {}
     for path in lists:
         for test, seed in read_list(path, 2):
             runs[f"{test}_{seed}"] = test
-    runs.update({f"unit_{unit}_1": unit for (unit,) in read_list("dv/unit/units.txt", 1)})
+    for unit, *builds in read_units("dv/unit/units.txt"):
+        if full or build in builds:
+            runs[f"unit_{unit}_1"] = unit
     return [(test, run) for run, test in runs.items()]
 
 
