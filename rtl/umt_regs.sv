@@ -136,8 +136,8 @@ module umt_regs
   logic wr_strb_full;
   logic wr_error;
   logic [AXIL_ADDR_W-1:0] rd_addr;
-  logic [AXIL_DATA_W-1:0] rd_data;
-  logic rd_error;
+  logic [AXIL_DATA_W-1:0] rd_word;
+  logic rd_error_q;
 
   umt_regs_axil u_axil (
       .clk_i(clk_i),
@@ -165,8 +165,8 @@ module umt_regs
       .wr_strb_full_o(wr_strb_full),
       .wr_error_i(wr_error),
       .rd_addr_o(rd_addr),
-      .rd_data_i(rd_data),
-      .rd_error_i(rd_error)
+      .rd_data_i(rd_word),
+      .rd_error_i(rd_error_q)
   );
 
   // registers
@@ -188,6 +188,7 @@ module umt_regs
   coreset_t [NUM_CELLS-1:0] cs_shadow_d, cs_shadow_q;
   coreset_t [NUM_CELLS-1:0] cs_work_d, cs_work_q;
   logic cs_armed_d, cs_armed_q;
+  logic cs_due_d, cs_due_q;
   slot_t cs_target_d, cs_target_q;
   logic [THRESH_W-1:0] thresh_d, thresh_q;
   logic [7:0] min_mean_d, min_mean_q;
@@ -246,7 +247,10 @@ module umt_regs
   end
 
   // coreset working set at the tick
-  assign cs_apply = slot_tick_i && cs_armed_q && (slot_post == cs_target_q);
+  // The armed CORESET commit is compared with the next counter value a cycle ahead
+  // (cs_due_q), so the tick reaches the working set and coreset_next_o through one gate
+  // and the multiplexer only.
+  assign cs_apply = slot_tick_i && cs_due_q;
   assign cs_armed_post = cs_armed_q && !cs_apply;
 
   // the shadow's overlap flags lag its ranges by a cycle, which is safe because the shadow
@@ -489,6 +493,8 @@ module umt_regs
 
   end
 
+  assign cs_due_d = cs_armed_d && (cs_target_d == slot_d + 1'b1);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       enable_q <= 1'b0;
@@ -509,6 +515,7 @@ module umt_regs
       cs_shadow_q <= '0;
       cs_work_q <= '0;
       cs_armed_q <= 1'b0;
+      cs_due_q <= 1'b0;
       cs_target_q <= '0;
       thresh_q <= THRESH_RESET;
       min_mean_q <= MIN_MEAN_RESET;
@@ -533,6 +540,7 @@ module umt_regs
       cs_shadow_q <= cs_shadow_d;
       cs_work_q <= cs_work_d;
       cs_armed_q <= cs_armed_d;
+      cs_due_q <= cs_due_d;
       cs_target_q <= cs_target_d;
       thresh_q <= thresh_d;
       min_mean_q <= min_mean_d;
@@ -576,6 +584,9 @@ module umt_regs
   );
 
   // read mux
+  logic [AXIL_DATA_W-1:0] rd_data;
+  logic rd_error;
+  logic rd_table;
   coreset_t rd_coreset;
 
   assign rd_coreset = cs_shadow_q[rd_win.index[CELL_IDX_W-1:0]];
@@ -587,6 +598,7 @@ module umt_regs
   always_comb begin
     rd_data  = '0;
     rd_error = 1'b0;
+    rd_table = 1'b0;
     case (rd_addr)
       REG_ID: rd_data = ID_VALUE;
       REG_BUILD: rd_data = BUILD_VALUE;
@@ -623,7 +635,7 @@ module umt_regs
             rd_data[24:16] = rd_coreset.shift_index;
           end
         end else if (rd_win.desc || rd_win.cand || rd_win.rnti || rd_win.rnti_set) begin
-          rd_data = table_rd_data;
+          rd_table = 1'b1;
         end else if (status_rd_hit) begin
           rd_data = status_rd_data;
         end else begin
@@ -632,6 +644,24 @@ module umt_regs
       end
     endcase
   end
+
+  // read word, a cycle after the handshake like the table word
+  logic [AXIL_DATA_W-1:0] rd_data_q;
+  logic rd_table_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_data_q  <= '0;
+      rd_error_q <= 1'b0;
+      rd_table_q <= 1'b0;
+    end else begin
+      rd_data_q  <= rd_data;
+      rd_error_q <= rd_error;
+      rd_table_q <= rd_table;
+    end
+  end
+
+  assign rd_word = rd_table_q ? table_rd_data : rd_data_q;
 
   // outputs
   assign enable_o = enable_q;
@@ -673,6 +703,7 @@ module umt_regs
               commit_armed_q |-> (commit_target_q == (commit_late_q ? slot_q : slot_q + 1'b1)))
   `UMT_ASSERT(coreset_target_ahead, cs_armed_q |-> (cs_lead_q != '0) && !cs_lead_q[SLOT_W-1])
   `UMT_ASSERT(overlap_settled_when_armed, cs_armed_q |-> (shadow_overlap == cs_overlap))
+  `UMT_ASSERT(coreset_due_next_slot, cs_due_q == (cs_armed_q && (cs_target_q == slot_q + 1'b1)))
   `UMT_ASSERT(table_we_not_armed, table_we |-> !armed_post)
   // protection bits are ignored, and only checked for unknown values
   `UMT_ASSERT(awprot_known, s_axil_awvalid_i |-> !$isunknown(s_axil_awprot_i))

@@ -45,6 +45,7 @@ module umt_regs_axil
   logic [AXIL_ADDR_W-1:0] ar_addr_q;
   logic bvalid_q;
   logic [1:0] bresp_q;
+  logic rd_wait_q;
   logic rvalid_q;
   logic [1:0] rresp_q;
   logic [AXIL_DATA_W-1:0] rdata_q;
@@ -52,7 +53,7 @@ module umt_regs_axil
   logic rd_fire;
 
   assign wr_fire = aw_held_q && w_held_q && !bvalid_q;
-  assign rd_fire = ar_held_q && !rvalid_q;
+  assign rd_fire = ar_held_q && !rd_wait_q && !rvalid_q;
 
   // write channel
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -94,9 +95,12 @@ module umt_regs_axil
   end
 
   // read channel
+  // The read word and its error come from the state of the AR handshake cycle and arrive one
+  // cycle later, because the tables register their read entries.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ar_held_q <= 1'b0;
+      rd_wait_q <= 1'b0;
       rvalid_q  <= 1'b0;
       rresp_q   <= AXI_RESP_OKAY;
       rdata_q   <= '0;
@@ -107,7 +111,9 @@ module umt_regs_axil
         ar_held_q <= 1'b1;
       end
 
-      if (rd_fire) begin
+      rd_wait_q <= rd_fire;
+
+      if (rd_wait_q) begin
         rvalid_q <= 1'b1;
         rresp_q  <= rd_error_i ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
         rdata_q  <= rd_error_i ? '0 : rd_data_i;
@@ -152,7 +158,8 @@ module umt_regs_axil
                       (rresp_q))
   `UMT_ASSERT(aw_w_together, s_axil_awready_o == s_axil_wready_o)
   `UMT_ASSERT(one_write_outstanding, wr_fire |-> !bvalid_q)
-  `UMT_ASSERT(one_read_outstanding, rd_fire |-> !rvalid_q)
+  `UMT_ASSERT(one_read_outstanding, rd_fire |-> !rd_wait_q && !rvalid_q)
+  `UMT_ASSERT(read_word_follows, rd_wait_q |=> rvalid_q)
   `UMT_ASSERT_KNOWN(bvalid_known, s_axil_bvalid_o)
   `UMT_ASSERT_KNOWN(rvalid_known, s_axil_rvalid_o)
 

@@ -28,7 +28,18 @@ module umt_regs_cand
     end
   end
 
-  assign rd_cand_o  = cand_q[rd_index_i];
+  // register port read
+  cand_t rd_cand_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_cand_q <= '0;
+    end else begin
+      rd_cand_q <= cand_q[rd_index_i];
+    end
+  end
+
+  assign rd_cand_o  = rd_cand_q;
   assign act_cand_o = cand_q[act_index_i];
 
   `UMT_ASSERT_INIT(cand_copy_flops, DATA_W * NUM_CAND <= 4096)

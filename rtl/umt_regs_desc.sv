@@ -54,7 +54,18 @@ module umt_regs_desc
     end
   end
 
-  assign rd_desc_o  = desc_q[rd_index_i];
+  // register port read
+  desc_t rd_desc_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_desc_q <= '0;
+    end else begin
+      rd_desc_q <= desc_q[rd_index_i];
+    end
+  end
+
+  assign rd_desc_o  = rd_desc_q;
   assign act_desc_o = desc_q[act_index_i];
 
   `UMT_ASSERT_INIT(desc_copy_flops, DESC_BITS * NUM_DESC <= 4096)

@@ -36,8 +36,22 @@ module umt_regs_rnti
     end
   end
 
-  assign rd_pool_o = pool_q[rd_index_i];
-  assign rd_set_o  = set_q[rd_index_i];
+  // register port read
+  rnti_entry_t rd_pool_q;
+  logic [NUM_RNTI-1:0] rd_set_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_pool_q <= '0;
+      rd_set_q  <= '0;
+    end else begin
+      rd_pool_q <= pool_q[rd_index_i];
+      rd_set_q  <= set_q[rd_index_i];
+    end
+  end
+
+  assign rd_pool_o = rd_pool_q;
+  assign rd_set_o  = rd_set_q;
   assign pool_o    = pool_q;
   assign set_o     = set_q;
 

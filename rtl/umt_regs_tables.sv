@@ -110,21 +110,49 @@ module umt_regs_tables
     );
   end
 
+  // Every copy registers its read entry, so the read selects are registered beside it and
+  // rd_data_o follows rd_index_i by one cycle. Neither port then reaches the other within
+  // the cycle.
+  logic [COPY_W-1:0] read_copy_q;
+  logic desc_read_q;
+  logic cand_read_q;
+  logic rnti_read_q;
+  logic set_read_q;
+  logic [WORD_W-1:0] rd_word_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_copy_q <= '0;
+      desc_read_q <= 1'b0;
+      cand_read_q <= 1'b0;
+      rnti_read_q <= 1'b0;
+      set_read_q  <= 1'b0;
+      rd_word_q   <= '0;
+    end else begin
+      read_copy_q <= read_copy_i;
+      desc_read_q <= desc_sel_i && rd_desc_in_range;
+      cand_read_q <= cand_sel_i && rd_cand_in_range;
+      rnti_read_q <= rnti_sel_i;
+      set_read_q  <= set_sel_i;
+      rd_word_q   <= rd_word_i;
+    end
+  end
+
   // shadow read for the register port
   desc_t rd_desc;
   cand_t rd_cand;
   rnti_entry_t rd_pool;
   logic [NUM_RNTI-1:0] rd_set;
 
-  assign rd_desc = rd_desc_copy[read_copy_i];
-  assign rd_cand = rd_cand_copy[read_copy_i];
-  assign rd_pool = rd_pool_copy[read_copy_i];
-  assign rd_set  = rd_set_copy[read_copy_i];
+  assign rd_desc = rd_desc_copy[read_copy_q];
+  assign rd_cand = rd_cand_copy[read_copy_q];
+  assign rd_pool = rd_pool_copy[read_copy_q];
+  assign rd_set  = rd_set_copy[read_copy_q];
 
   always_comb begin
     rd_data_o = '0;
-    if (desc_sel_i && rd_desc_in_range) begin
-      case (rd_word_i)
+    if (desc_read_q) begin
+      case (rd_word_q)
         DESC_WORD_FLAGS: begin
           rd_data_o[0] = rd_desc.valid;
           rd_data_o[1] = rd_desc.two_sizes;
@@ -143,15 +171,15 @@ module umt_regs_tables
         default: ;
       endcase
     end
-    if (cand_sel_i && rd_cand_in_range) begin
+    if (cand_read_q) begin
       rd_data_o[7:0]  = rd_cand.first_cce;
       rd_data_o[10:8] = rd_cand.al;
     end
-    if (rnti_sel_i) begin
+    if (rnti_read_q) begin
       rd_data_o[15:0] = rd_pool.value;
       rd_data_o[16]   = rd_pool.valid;
     end
-    if (set_sel_i) begin
+    if (set_read_q) begin
       rd_data_o[NUM_RNTI-1:0] = rd_set;
     end
   end
@@ -174,5 +202,6 @@ module umt_regs_tables
       copies_in_range,
       (write_copy_i < COPY_W'(NUM_COPIES)) && (read_copy_i < COPY_W'(NUM_COPIES)) && (active_copy_i < COPY_W'(NUM_COPIES)))
   `UMT_ASSERT(one_table_written, $onehot0({desc_we_i, cand_we_i, rnti_we_i, set_we_i}))
+  `UMT_ASSERT(one_table_read, $onehot0({desc_sel_i, cand_sel_i, rnti_sel_i, set_sel_i}))
 
 endmodule

@@ -688,6 +688,7 @@ class umt_dir_tests;
     logic [15:0] rw_address[$];
     logic [31:0] rw_mask[$];
     bit same_seen;
+    logic [15:0] same_address[$];
     logic [15:0] read_only[$];
 
     reset_first_access($urandom_range(30, 2), "first access after reset");
@@ -809,25 +810,32 @@ class umt_dir_tests;
     if (w_resp !== umt_pkg::AXI_RESP_OKAY) fail("write with W before AW answered SLVERR");
     rd_expect(umt_pkg::REG_SCREEN_THRESH, 32'h2AA, '1, "W before AW");
 
-    // a read and a write of one register around the same cycle
-    same_seen = 1'b0;
-    for (int offset = -2; offset <= 3; offset++) begin
-      logic [31:0] old_value = 32'(100 + offset + 10);
-      logic [31:0] new_value = 32'(200 + offset + 10);
-      longint unsigned accepted;
-      wr_expect(umt_pkg::REG_SCREEN_THRESH, old_value, 0, "SCREEN_THRESH");
-      wait_cycles(2);
-      raw_access(1, umt_pkg::REG_SCREEN_THRESH, new_value, 4'hF, (offset < 0) ? -offset : 0,
-                 (offset < 0) ? -offset : 0, 1, umt_pkg::REG_SCREEN_THRESH,
-                 (offset > 0) ? offset : 0, w_resp, value, r_resp);
-      accepted = (aw_cycle > w_cycle) ? aw_cycle : w_cycle;
-      if (ar_cycle == accepted) same_seen = 1'b1;
-      if (ar_cycle <= accepted && value !== old_value)
-        fail($sformatf("read in cycle %0d of a write accepted in cycle %0d returned %0d, not the old %0d",
-                       ar_cycle, accepted, value, old_value));
-      rd_expect(umt_pkg::REG_SCREEN_THRESH, new_value, '1, "after a read and write together");
+    // a read and a write of one register or table entry around the same cycle
+    same_address = '{umt_pkg::REG_SCREEN_THRESH, 16'(umt_pkg::CAND_BASE + 4),
+                     16'(umt_pkg::DESC_BASE + 16 + 8)};
+    foreach (same_address[a]) begin
+      same_seen = 1'b0;
+      for (int offset = -2; offset <= 3; offset++) begin
+        logic [31:0] old_value = 32'(100 + offset + 10);
+        logic [31:0] new_value = 32'(200 + offset + 10);
+        longint unsigned accepted;
+        wr_expect(same_address[a], old_value, 0, "before a read and write together");
+        wait_cycles(2);
+        raw_access(1, same_address[a], new_value, 4'hF, (offset < 0) ? -offset : 0,
+                   (offset < 0) ? -offset : 0, 1, same_address[a], (offset > 0) ? offset : 0,
+                   w_resp, value, r_resp);
+        accepted = (aw_cycle > w_cycle) ? aw_cycle : w_cycle;
+        if (ar_cycle == accepted) same_seen = 1'b1;
+        if (ar_cycle <= accepted && value !== old_value)
+          fail($sformatf("read of %04h in cycle %0d of a write accepted in cycle %0d returned %0d, not the old %0d",
+                         same_address[a], ar_cycle, accepted, value, old_value));
+        if (ar_cycle > accepted && value !== new_value)
+          fail($sformatf("read of %04h in cycle %0d after a write accepted in cycle %0d returned %0d, not the new %0d",
+                         same_address[a], ar_cycle, accepted, value, new_value));
+        rd_expect(same_address[a], new_value, '1, "after a read and write together");
+      end
+      if (!same_seen) fail($sformatf("no read of %04h was accepted in the cycle of a write", same_address[a]));
     end
-    if (!same_seen) fail("no read was accepted in the cycle of a write");
     wr_expect(umt_pkg::REG_SCREEN_THRESH, 48, 0, "SCREEN_THRESH");
 
     // read index masked to the ring size; the kept bits stay 0 so the ring stays empty
