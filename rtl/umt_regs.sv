@@ -294,7 +294,8 @@ module umt_regs
   logic wr_read_only;
   logic [NUM_ERR-1:0] err_local;
   slot_t wr_slot;
-  slot_t cs_lead;
+  slot_t wr_lead;
+  slot_t wr_lead_next;
   logic commit_early_ok;
   logic commit_late_ok;
   logic cs_commit_ok;
@@ -304,11 +305,19 @@ module umt_regs
   assign wr_slot = wr_data[SLOT_W-1:0];
   assign wr_table = wr_win.desc || wr_win.cand || wr_win.rnti || wr_win.rnti_set;
   assign cs_cell = wr_win.index[CELL_IDX_W-1:0];
-  assign cs_lead = wr_slot - slot_post;
 
-  assign commit_early_ok = !armed_post && (wr_slot == slot_post + 1'b1);
-  assign commit_late_ok = !armed_post && (wr_slot == slot_post) && !pend_valid_post;
-  assign cs_commit_ok = !cs_armed_post && (cs_lead != '0) && !cs_lead[SLOT_W-1];
+  // A commit target is judged against the counter after the tick. The target's lead over
+  // the counter is compared both with and without the tick, and the tick only picks the
+  // result, so it stays off the compares on its way to the error registers.
+  assign wr_lead = wr_slot - slot_q;
+  assign wr_lead_next = wr_slot - slot_q - 1'b1;
+
+  assign commit_early_ok = !armed_post &&
+      (slot_tick_i ? (wr_lead_next == SLOT_W'(1)) : (wr_lead == SLOT_W'(1)));
+  assign commit_late_ok = !armed_post && !pend_valid_post &&
+      (slot_tick_i ? (wr_lead_next == '0) : (wr_lead == '0));
+  assign cs_commit_ok = !cs_armed_post && (slot_tick_i ?
+      ((wr_lead_next != '0) && !wr_lead_next[SLOT_W-1]) : ((wr_lead != '0) && !wr_lead[SLOT_W-1]));
 
   always_comb begin
     wr_ctrl = 1'b0;
@@ -682,9 +691,11 @@ module umt_regs
 
   // table roles and commit state
   slot_t cs_lead_q;
+  slot_t lead_post;
   logic [NUM_CELLS-1:0] shadow_overlap;
 
   assign cs_lead_q = cs_target_q - slot_q;
+  assign lead_post = wr_slot - slot_post;
 
   always_comb begin
     for (int unsigned cell_index = 0; cell_index < NUM_CELLS; cell_index++) begin
@@ -703,6 +714,12 @@ module umt_regs
               commit_armed_q |-> (commit_target_q == (commit_late_q ? slot_q : slot_q + 1'b1)))
   `UMT_ASSERT(coreset_target_ahead, cs_armed_q |-> (cs_lead_q != '0) && !cs_lead_q[SLOT_W-1])
   `UMT_ASSERT(overlap_settled_when_armed, cs_armed_q |-> (shadow_overlap == cs_overlap))
+  `UMT_ASSERT(early_commit_judged,
+              commit_early_ok == (!armed_post && (wr_slot == slot_post + 1'b1)))
+  `UMT_ASSERT(late_commit_judged,
+              commit_late_ok == (!armed_post && (wr_slot == slot_post) && !pend_valid_post))
+  `UMT_ASSERT(coreset_commit_judged,
+              cs_commit_ok == (!cs_armed_post && (lead_post != '0) && !lead_post[SLOT_W-1]))
   `UMT_ASSERT(coreset_due_next_slot, cs_due_q == (cs_armed_q && (cs_target_q == slot_q + 1'b1)))
   `UMT_ASSERT(table_we_not_armed, table_we |-> !armed_post)
   // protection bits are ignored, and only checked for unknown values
