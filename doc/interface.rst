@@ -148,7 +148,8 @@ the old value to the read. When a W1C write or a counter clear meets a hardware 
 on the same bit in the same cycle, the event wins: the bit stays set, or the count
 becomes 1. The AXI4-Lite slave accepts one read and one write at a time, and takes a
 request the cycle after its valid signals are seen, so the first access after reset is
-accepted in the second cycle.
+accepted in the second cycle. BVALID is asserted in the cycle after the AW and W
+handshakes, and RVALID in the second cycle after the AR handshake.
 
 =========== ================= ====== ======================================================
 Offset      Name              Access Fields

@@ -95,6 +95,19 @@ descriptor tables therefore get runs of their own. The three RNTI tables (3,064 
 each) stay in the glue of umt_regs_tables, since cutting them out would add 1,764 pins
 to it.
 
+The register port reads a table in two cycles (register unit chapter, section Table
+copies). Every copy registers the entry that ``rd_index_i`` selects, and the glue registers
+the copy pointer and the read selects beside it, so in the runs of umt_regs_cand,
+umt_regs_desc and umt_regs_tables the read index ends at a register and ``rd_data_o``
+starts from one. Between two ports of the glue only the shadow copy's multiplexer and the
+word format remain, from the read entries of the cut-out copies to ``rd_data_o``. The
+scheduler's read of the active copy (``act_index_i`` to ``act_desc_o`` and
+``act_cand_o``) still runs between two ports of umt_regs_cand and umt_regs_desc through
+the entry multiplexer, because in the block both ends are registers of the enumerator.
+These registers add 11 flops to umt_regs_cand, 73 to umt_regs_desc, 33 to each RNTI copy
+and 8 to the rest of the glue of umt_regs_tables. The cells in the table above were
+counted before they were added.
+
 umt_nodes_pattern keeps umt_nodes_least inside it. umt_nodes_sum stays in the glue of
 umt_nodes, because it takes the same LLR ports as umt_nodes, and cutting it out would
 raise the glue from 6,547 to 9,402 pins.
@@ -147,6 +160,16 @@ of the partial sums contains umt_psum_info (30,694 of its cells), and its cells 
 those of the part umt_psum in ``make synth-unit UNIT=umt_psum UNIT_PARTS=umt_psum_group
 BUILD=small``. The PE array's glue runs with four path slices (below), and its figures
 come from the flow's synthesis step of its entry.
+
+The glue of umt_regs_tables takes the registered read entries of its cut-out copies, so
+between two of its ports it has only the shadow copy's multiplexer and the word format
+in front of ``rd_data_o``, and the active copy's multiplexer in front of ``desc_o`` and
+``cand_o``. In the glue of umt_regs, the read address decode runs from the address
+register of the AXI4-Lite slave to the read ports of umt_regs_tables, and the table word
+from those ports to the read data register one cycle later. Between two ports of that
+glue the tick reaches the write ports of umt_regs_tables and ``coreset_next_o`` through
+a few gates (register unit chapter, section Synthesis). No port of either run changed
+with the registered read, so their pins are as listed.
 
 The crossbar ports stay in the PE array's glue, because cutting them out as well would
 give it 68,232 pins. A module of one path slice and its crossbar port would leave only

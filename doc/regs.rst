@@ -10,8 +10,8 @@ Module           Contents
 umt_regs         CTRL, SLOT, the commit logic and role pointers, the CORESET shadow and
                  working set, screen settings, write checks and the read multiplexer
 umt_regs_axil    AXI4-Lite slave
-umt_regs_tables  copy selection, range checks and the table read word for the register
-                 port, around three instances of each table module
+umt_regs_tables  copy selection, range checks and the registered read selects of the
+                 register port, around three instances of each table module
 umt_regs_desc    one copy of the descriptor table
 umt_regs_cand    one copy of the candidate table
 umt_regs_rnti    one copy of the RNTI pool and the RNTI set masks
@@ -35,7 +35,10 @@ it is sampled.
 A write takes effect at the clock edge that ends its AW and W handshake cycle, and its
 response is valid from the next cycle. A read samples the register state in its AR
 handshake cycle, so a read and a write of one register handshaken in the same cycle return
-the old value to the read.
+the old value to the read. The sampled word is registered at the end of that cycle (the
+table entries in their copies, the other registers in umt_regs), and the slave loads the
+read data register from it one cycle later. The register port of a table therefore never
+runs from the address register to the read data register within one cycle.
 
 =========================== ============================================================
 Event                       Cycle
@@ -45,7 +48,7 @@ AWREADY, WREADY             n + 1, write applied at the end of this cycle
 BVALID                      n + 2
 ARVALID high                m
 ARREADY, state sampled      m + 1
-RVALID                      m + 2
+RVALID                      m + 3
 =========================== ============================================================
 
 While reset is asserted every ready and valid output is low. After reset a transfer
@@ -80,6 +83,13 @@ the tick.
 The active copy is read combinationally. ``desc_o`` and ``cand_o`` select the entry within
 each copy first and then the active copy, and read 0 for an index at or above the build's
 table size. ``rnti_set_o`` and ``rnti_pool_o`` present the whole active copy.
+
+The register port reads the shadow copy in two steps. In the AR handshake cycle every copy
+registers the entry at ``rd_index_i``, and umt_regs_tables registers the shadow pointer,
+the table select with its range check and the descriptor word number. In the next cycle it picks
+the shadow copy's entry and forms ``rd_data_o``, which umt_regs passes to the read data
+register. A tick or a write at the end of the handshake cycle changes neither the entry
+nor the pointer that the read uses.
 
 CORESET overlap
 ---------------
@@ -119,6 +129,12 @@ ring_reset_o     one-cycle pulse in the cycle after a ring configuration write, 
                  new base and size are already visible
 irq_o            registered, one cycle after the status bit that raises it
 ================ ======================================================================
+
+Whether the armed CORESET commit names the next counter value is registered one cycle
+ahead, so at a tick ``slot_tick_i`` reaches the working set and ``coreset_next_o`` through
+one gate and the multiplexer, without the slot compare. The COMMIT and CORESET_COMMIT
+checks compare the target with the counter both with and without the tick, and the tick
+only selects the result.
 
 Status details
 --------------
@@ -169,3 +185,39 @@ run was -37.7 ps from ``desc_idx_i`` to ``desc_o``, a path with no register in t
 and 600 ps of port delay at each end. In the block both ends are scheduler registers. The
 worst paths into the overlap flags of the CORESET shadow had +1,127 ps, and into the
 CELL_OVERLAP bit of ERR_STATUS +1,045 ps from a port.
+
+The register port's table read was once one path from the address register of the slave
+through the entry multiplexers of the copies to its read data register, and in
+umt_regs_tables it ran between two ports. ``make synth-unit UNIT=umt_regs_tables
+UNIT_PARTS="umt_regs_cand umt_regs_desc"`` gave that path -89.8 ps in the large build
+and +8.2 ps in the small one, and the layout run of umt_regs_tables failed on it (layout
+chapter, section Results). In umt_regs the tick reached ``coreset_next_o`` through the
+slot compare (-23.1 ps large, +4.8 ps small) and ERR_FIRST through the commit checks
+(+13.3 ps large, +69.2 ps small). With the read registered in the copies and the tick
+kept off the compares, the runs give the worst setup slacks below, at the slow corner.
+
+=============== ===== ========== ========== ===========
+Unit run        Build Between    From a     Register to
+                      two ports  port       register
+=============== ===== ========== ========== ===========
+umt_regs_tables small +79.4 ps   +674.9 ps  +1,347.0 ps
+umt_regs_tables large -0.5 ps    +617.1 ps  +1,274.1 ps
+umt_regs_cand   small +208.3 ps  +779.8 ps  +1,347.0 ps
+umt_regs_cand   large +93.2 ps   +663.9 ps  +1,274.1 ps
+umt_regs_desc   small +291.9 ps  +832.5 ps  +1,495.6 ps
+umt_regs_desc   large +200.4 ps  +751.9 ps  +1,409.0 ps
+umt_regs        small +57.8 ps   +460.8 ps  +696.6 ps
+umt_regs        large -6.3 ps    +278.7 ps  +525.0 ps
+=============== ===== ========== ========== ===========
+
+Each row is ``make synth-unit UNIT=<unit run> BUILD=<build>``, umt_regs_tables with
+``UNIT_PARTS="umt_regs_cand umt_regs_desc"`` and umt_regs with
+``UNIT_PARTS=umt_regs_tables``. A part's own register paths count in its parent's row.
+
+The worst path between two ports of every run is now the scheduler's read of the active
+copy (``cand_idx_i`` to ``cand_o``, and ``act_index_i`` to ``act_cand_o`` or
+``act_desc_o`` in the copies). Through the 256 candidates of the large build it takes 12
+to 15 levels. No path of the register port runs between two ports. The table read takes
++719.1 ps (small) and +560.6 ps (large) from the address register to the registered
+entries of the copies, and +1,241.0 ps and +1,243.6 ps from there to the read data
+register. The tick reaches ``coreset_next_o`` with +284.3 ps and +256.8 ps.

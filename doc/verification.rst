@@ -643,8 +643,9 @@ regs_access            reset value of every register and table entry, read-back 
                        field, read-only registers, unmapped offsets (SLVERR, read 0, no
                        change), partial write strobes (SLVERR, no change), ERR_STATUS
                        write-one-to-clear and ERR_FIRST, AW before W and W before AW, a read
-                       and a write of one register accepted in the same cycle, an access
-                       in the first cycle after reset
+                       and a write of one register, candidate entry or descriptor word
+                       accepted in the same cycle or a few cycles apart, an access in the
+                       first cycle after reset
 commit_races           late and early commits, a commit for a slot with pending tables, a
                        table write and a second commit while armed, commits refused at
                        once with the tables still writable, a commit accepted before, in
@@ -1898,7 +1899,7 @@ unit testbench, as listed under Mutants in CI.
      - unit ratercv
      - killed: assertion umt_ratercv_tb.dut.no_extra_regs failed (1 assertion or model errors)
    * - m21
-     - umt_regs_axil.sv:121
+     - umt_regs_axil.sv:127
      - invert_cond: ``if (!(!ar_held_q)) begin``
      - control
      - regs_access, seed 21
@@ -1910,13 +1911,13 @@ unit testbench, as listed under Mutants in CI.
      - unit sched
      - killed: assertion umt_sched_tb.dut.dispatch_once failed (1 assertion or model errors)
    * - m27
-     - umt_regs.sv:468
+     - umt_regs.sv:481
      - stuck_1: ``cs_shadow_d[cs_cell].duration = '1;``
      - datapath
      - regs_access, seed 21
      - killed: table read-back: 0804 reads 000b2703, expected 000b2701
    * - m28
-     - umt_regs.sv:622
+     - umt_regs.sv:643
      - stuck_1: ``rd_data[14:12] = '1;``
      - datapath
      - regs_access, seed 21
@@ -1964,7 +1965,7 @@ unit testbench, as listed under Mutants in CI.
      - unit codecfg
      - killed: 18305 mismatches
    * - m38
-     - umt_regs.sv:407
+     - umt_regs.sv:420
      - invert_cond: ``if (!(!wr_fire)) begin``
      - control
      - regs_access, seed 21
