@@ -1726,6 +1726,10 @@ Later the survivors' datapath of umt_crc moved into umt_crc_paths, which moved t
 of m41 to m44 within umt_crc.sv, again with their text unchanged. ``make mutants
 MUTANTS="m41 m42 m43 m44"`` killed m41, m43 and m44 on the moved lines, m42 survived,
 and ``mutants.py prove --jobs 1 m42`` proved it equivalent again (eqy, 2,025 s).
+The two-cycle register read of umt_regs then moved the lines of m21, m27, m28 and m38,
+with their text unchanged. ``make mutants MUTANTS="m21 m27 m28 m38"`` killed all four on
+the moved lines, with the messages of the table (743 s, after a reference run of
+regs_access that passed).
 
 ======================== ====== =========== ===================================================
 Run                      Rows   Wall time   Result
@@ -1969,7 +1973,7 @@ unit testbench, as listed under Mutants in CI.
      - invert_cond: ``if (!(!wr_fire)) begin``
      - control
      - regs_access, seed 21
-     - killed: assertion umt_tb.dut.u_regs.armed_target_reachable failed (1 assertion or model errors by cycle 2791)
+     - killed: assertion umt_tb.dut.u_regs.armed_target_reachable failed (1 assertion or model errors by cycle 2884)
    * - m39
      - umt_codecfg.sv:124
      - relation: ``assign pass2 = (walk_q > rows);``
