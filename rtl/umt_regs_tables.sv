@@ -110,9 +110,8 @@ module umt_regs_tables
     );
   end
 
-  // Every copy registers its read entry, so the read selects are registered beside it and
-  // rd_data_o follows rd_index_i by one cycle. Neither port then reaches the other within
-  // the cycle.
+  // Every copy registers its read entry, so the read selects are registered beside it, and
+  // rd_data_o follows rd_index_i by one cycle.
   logic [COPY_W-1:0] read_copy_q;
   logic desc_read_q;
   logic cand_read_q;
