@@ -96,17 +96,18 @@ each) stay in the glue of umt_regs_tables, since cutting them out would add 1,76
 to it.
 
 The register port reads a table in two cycles (register unit chapter, section Table
-copies). Every copy registers the entry that ``rd_index_i`` selects, and the glue registers
-the copy pointer and the read selects beside it, so in the runs of umt_regs_cand,
-umt_regs_desc and umt_regs_tables the read index ends at a register and ``rd_data_o``
-starts from one. Between two ports of the glue only the shadow copy's multiplexer and the
-word format remain, from the read entries of the cut-out copies to ``rd_data_o``. The
-scheduler's read of the active copy (``act_index_i`` to ``act_desc_o`` and
-``act_cand_o``) still runs between two ports of umt_regs_cand and umt_regs_desc through
-the entry multiplexer, because in the block both ends are registers of the enumerator.
-These registers add 11 flops to umt_regs_cand, 73 to umt_regs_desc, 33 to each RNTI copy
-and 8 to the rest of the glue of umt_regs_tables. The cells in the table above were
-counted before they were added.
+copies). Every copy registers the entry that ``rd_index_i`` selects, and the glue of
+umt_regs_tables registers the copy pointer and the read selects beside it. In the runs of
+umt_regs_cand and umt_regs_desc the read index therefore ends at a register and the read
+entry starts from one, and in the glue the read index goes only to registers and to the
+pins of the cut-out copies. Between two ports of the glue only the shadow copy's
+multiplexer and the word format remain, from the read entries of the cut-out copies to
+``rd_data_o``. The scheduler's read of the active copy (``act_index_i`` to
+``act_desc_o`` and ``act_cand_o``) still runs between two ports of umt_regs_cand and
+umt_regs_desc through the entry multiplexer. In the block the enumerator forms the index
+from its registers and loads the entry into its own. The read registers add 11 flops to
+umt_regs_cand, 73 to umt_regs_desc, 33 to each RNTI copy and 8 to the rest of the glue of
+umt_regs_tables. The cells in the table above were counted before they were added.
 
 umt_nodes_pattern keeps umt_nodes_least inside it. umt_nodes_sum stays in the glue of
 umt_nodes, because it takes the same LLR ports as umt_nodes, and cutting it out would
