@@ -648,8 +648,9 @@ regs_access            reset value of every register and table entry, read-back 
                        field, read-only registers, unmapped offsets (SLVERR, read 0, no
                        change), partial write strobes (SLVERR, no change), ERR_STATUS
                        write-one-to-clear and ERR_FIRST, AW before W and W before AW, a read
-                       and a write of one register accepted in the same cycle, an access
-                       in the first cycle after reset
+                       and a write of one register, candidate entry or descriptor word
+                       accepted in the same cycle or a few cycles apart, an access in the
+                       first cycle after reset
 commit_races           late and early commits, a commit for a slot with pending tables, a
                        table write and a second commit while armed, commits refused at
                        once with the tables still writable, a commit accepted before, in
@@ -1771,6 +1772,10 @@ Later the survivors' datapath of umt_crc moved into umt_crc_paths, which moved t
 of m41 to m44 within umt_crc.sv, again with their text unchanged. ``make mutants
 MUTANTS="m41 m42 m43 m44"`` killed m41, m43 and m44 on the moved lines, m42 survived,
 and ``mutants.py prove --jobs 1 m42`` proved it equivalent again (eqy, 2,025 s).
+The two-cycle register read of umt_regs then moved the lines of m21, m27, m28 and m38,
+with their text unchanged. ``make mutants MUTANTS="m21 m27 m28 m38"`` killed all four on
+the moved lines, with the messages of the table (743 s, after a reference run of
+regs_access that passed).
 
 ======================== ====== =========== ===================================================
 Run                      Rows   Wall time   Result
@@ -1944,7 +1949,7 @@ unit testbench, as listed under Mutants in CI.
      - unit ratercv
      - killed: assertion umt_ratercv_tb.dut.no_extra_regs failed (1 assertion or model errors)
    * - m21
-     - umt_regs_axil.sv:121
+     - umt_regs_axil.sv:127
      - invert_cond: ``if (!(!ar_held_q)) begin``
      - control
      - regs_access, seed 21
@@ -1956,13 +1961,13 @@ unit testbench, as listed under Mutants in CI.
      - unit sched
      - killed: assertion umt_sched_tb.dut.dispatch_once failed (1 assertion or model errors)
    * - m27
-     - umt_regs.sv:468
+     - umt_regs.sv:481
      - stuck_1: ``cs_shadow_d[cs_cell].duration = '1;``
      - datapath
      - regs_access, seed 21
      - killed: table read-back: 0804 reads 000b2703, expected 000b2701
    * - m28
-     - umt_regs.sv:622
+     - umt_regs.sv:643
      - stuck_1: ``rd_data[14:12] = '1;``
      - datapath
      - regs_access, seed 21
@@ -2010,11 +2015,11 @@ unit testbench, as listed under Mutants in CI.
      - unit codecfg
      - killed: 18305 mismatches
    * - m38
-     - umt_regs.sv:407
+     - umt_regs.sv:420
      - invert_cond: ``if (!(!wr_fire)) begin``
      - control
      - regs_access, seed 21
-     - killed: assertion umt_tb.dut.u_regs.armed_target_reachable failed (1 assertion or model errors by cycle 2791)
+     - killed: assertion umt_tb.dut.u_regs.armed_target_reachable failed (1 assertion or model errors by cycle 2884)
    * - m39
      - umt_codecfg.sv:124
      - relation: ``assign pass2 = (walk_q > rows);``
