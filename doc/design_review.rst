@@ -120,8 +120,9 @@ Plan review
        survivors at ``start_i``, walks the constant pattern and CRC column tables in the
        verdict stage, and holds its results until the next ``start_i``.
      - ``crc`` unit testbench (another K and new survivors driven while the results are
-       held and the payloads read); ``held_verdict`` (a verdict held by the record writer
-       while its engine takes a decode of another K through setup, at AL1, AL2 and AL4)
+       held and the payloads read); ``held_verdict`` and ``held_verdict_high`` (a
+       verdict held by the record writer while its engine takes a decode of another K
+       through setup, at AL1, AL2 and AL4 and at AL8 and AL16)
    * - 12
      - A merged decode reported only the descriptor that created it.
      - medium
@@ -197,30 +198,36 @@ Where the tests run
    * - Where it runs
      - Tests and runs named above
    * - CI suites of both builds
-     - blind_slot, css_uss, merge_cinit, punct_sizes, tables_rewrite_drain,
-       deadline_mid_decode, merge_deadline, merge_sizes, merge_list_full,
-       shared_candidate, ring_full, ring_read_ahead, write_error, overrun_at_close,
-       reset_mid_traffic, decode_time, slot_throughput and noise_only_short
+     - blind_slot, merge_cinit, tables_rewrite_drain, deadline_mid_decode,
+       merge_deadline, merge_sizes, merge_list_full, shared_candidate, ring_full,
+       ring_read_ahead, write_error, reset_mid_traffic, decode_time, slot_throughput and
+       noise_only_short
    * - CI suite of the large build
      - bler_awgn_short
    * - CI suite of the small build, and the large build's full list (``make test-full
        BUILD=large``)
-     - coreset_shapes, clipped, commit_races, coreset_commit, stream_framing, overrun,
-       reset_mid_traffic_regs and held_verdict
-   * - Unit testbenches, in the CI runs of both builds
-     - ratercv, codecfg, sched, scl_core and crc
+     - css_uss, punct_sizes, overrun_at_close, coreset_shapes, clipped, commit_races,
+       coreset_commit, stream_framing, overrun, reset_mid_traffic_regs, held_verdict and
+       held_verdict_high
+   * - Unit testbenches in the CI runs of both builds
+     - sched and scl_core
+   * - Unit testbenches in the small build's CI run, and in ``make test-full`` of both
+       builds
+     - ratercv, codecfg and crc
    * - Long runs outside CI
      - ``make test BUILD=large TEST=noise_only SHARDS=3`` and ``make test BUILD=large
        TEST=bler_awgn SHARDS=5``
    * - Other runs outside CI
      - ``make formal``, ``make synth`` of both builds and ``make synth-unit``
 
-Every test of the CI suites and unit testbenches named above passed in the clean-clone CI
-run (``.ci/run``) of the pre-release RTL, before the layout fixes of umt_scl_core_beta and
-umt_regs_tables. That run takes the small build's CI suite and the unit testbenches through
-``make coverage BUILD=small``, and the large build's CI suite and unit testbenches through
-``make test BUILD=large``. The tests of the large build's full list passed on the same RTL,
-each run alone with ``make test`` and its listed seed, and ``make test-full`` was not run as
-one command. ``make formal``, ``make synth`` of both builds and the two long runs also
-passed on the pre-release RTL. None of these runs has been made on the release revision.
-The runs of ``make synth-unit`` were made on earlier trees, as the rows say.
+Every test of the CI suites and unit testbenches named above passed on this revision in
+the clean-clone CI run (``.ci/run``), which takes the small build's CI suite and its unit
+testbenches through ``make coverage BUILD=small`` and the large build's through ``make
+test BUILD=large``. The tests of the large build's full list passed on the pre-release
+RTL, before the layout fixes of umt_scl_core_beta and the register tables, in ``make
+coverage BUILD=large``, which runs them with the large CI suite, except
+held_verdict_high, which was added later and passed there alone with ``make test``.
+``make test-full`` was not run as one command. ``make formal``, ``make synth`` of both
+builds and the two long runs passed on the pre-release RTL. None of these runs has been
+made on the release revision. The runs of ``make synth-unit`` were made on earlier trees,
+as the rows say.

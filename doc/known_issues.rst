@@ -6,9 +6,10 @@ weakness found by reasoning, with its reason. Tests listed here still run, and t
 failure is reported apart from the others. A release carries no known data corruption or
 hang, so every entry also says why it is neither.
 
-The figures below were measured on the pre-release RTL, before the layout fixes of
-umt_scl_core_beta and umt_regs_tables, or on the earlier trees that the entries name. None
-was measured on the release revision.
+The figures below name the revision they were measured on. "This revision" is the one
+that this chapter ships with. "Pre-release" is the RTL before the layout fixes of
+umt_scl_core_beta and the register tables, which also changed the sorter's merges and
+the register unit. None of the release runs has been made yet.
 
 Features not yet built
 ----------------------
@@ -20,31 +21,36 @@ Features not yet built
    * - Item
      - Reason
    * - Layout
-     - ``make pnr BUILD=small`` has laid out eleven units of its list (layout chapter,
-       section Results), so ``make pnr`` over the whole list still fails. Nine pass,
-       routed with no DRC violation and no negative slack at either corner: umt_screen,
-       umt_out, umt_scl_ctrl, umt_engine_verdict, umt_pm_sort_merge,
-       umt_pm_sort_merge_normalize, umt_psum_group, umt_regs_desc and umt_regs_cand.
-       umt_scl_ctrl passes in its fourth run, after the controller registered the node
-       class. umt_regs_tables fails setup at WC by -15.5 ps in its first run (below),
-       and umt_scl_core_beta by -1.4 ps (TNS -1.6 ps) in its first run, on two paths
-       from ``read_parent_i`` to ``read_beta_o`` between two ports, which have +201.4 ps
-       in its synthesis alone. umt_codecfg was stopped in detailed route after 2 h 20 min
-       with 1,752 router violations left at 10 GB, and umt_llr_in was killed for memory
-       in detailed route at 10.5 GB, both in their first runs with the earlier pin
-       placement. umt_codecfg's entry now carries the settings of the layout chapter's
-       section Settings per run, tried up to global route only. umt_llr_in misses after
-       two runs (below). The glue of umt_pm_sort was killed for memory in detailed route
-       at 13.7 GB in its first run (37 cells and 8,514 pins at 0.18% utilization). The
-       glue of the PE array runs at four path slices (layout chapter, section Glue
-       runs). umt_scl_pe_chan, which has not run, has +102 ps from ``n_log2_i`` to
-       ``read_b_o`` between two ports in ``make synth-unit UNIT=umt_scl_pe_chan
-       BUILD=small`` (SCL core chapter), less than the 150 ps margin. The other entries
-       have no run with figures, for lack of machine time. The misses are in the timing
-       and routing of unit runs, whose ports are constrained with 600 ps at each end,
-       while whole-block synthesis has no register path under 150 ps. They change no
-       logic, so they are neither a data corruption nor a hang of the design, and the
-       release needs ``make pnr`` to pass before a layout is handed over.
+     - ``make pnr BUILD=small`` still fails over the whole list, because most entries
+       have not run (layout chapter, section Results). On this revision's RTL, fourteen
+       entries have a run and twelve of them pass, routed with no DRC violation and no
+       negative slack at either corner: umt_screen, umt_out, umt_scl_ctrl,
+       umt_engine_verdict and umt_psum_group from earlier runs, and umt_scl_pe_xbar,
+       umt_ratercv, umt_scl_pe_lanes, umt_crc, umt_scl_core_beta (after its read was
+       registered), umt_pm_sort (the whole sorter at list 4) and REGS_PLACEHOLDER from
+       runs of this revision. umt_regs_tables misses after two runs (below), and
+       umt_llr_in after two runs (below). The passing runs of umt_pm_sort_merge,
+       umt_pm_sort_merge_normalize, umt_regs_cand and umt_regs_desc were made on the
+       pre-release RTL, whose merges and table copies have since changed, and need a
+       run again. umt_codecfg was stopped in detailed route after 2 h 20 min with 1,752
+       router violations left at 10 GB in its first run, and its second attempt, with the
+       settings of the layout chapter's section Settings per run, has not run.
+       NOTRUN_PLACEHOLDER have no run, for lack of machine time. umt_scl_pe_chan has
+       +102 ps from ``n_log2_i`` to ``read_b_o`` between two ports in ``make synth-unit
+       UNIT=umt_scl_pe_chan BUILD=small`` (SCL core chapter), less than the 150 ps
+       margin. The misses are in the timing and routing of unit runs, whose ports are
+       constrained with 600 ps at each end, while whole-block synthesis has no register
+       path under 150 ps. They change no logic, so they are neither a data corruption nor
+       a hang of the design, and the release needs ``make pnr`` to pass before a layout
+       is handed over.
+   * - Layout of umt_top
+     - Not laid out, and it has no entry in the list. Its own logic is 18 cells (the slot
+       tick register, the OR of the error flags and a tie cell), and the flow's synthesis
+       of its glue adds 4,056 buffers on the nets between its units behind 7,662 pins,
+       like the sorter's glue at list 8, which ran out of memory at 13.7 GB. The block
+       takes no parameter that brings it under the run limit. Its paths are timed in
+       ``make synth BUILD=small``, in which umt_top is the top part. It is a sign-off gap
+       of 18 cells and changes no logic, so it is neither a data corruption nor a hang.
    * - Layout of umt_llr_in
      - Misses after two runs. The first was killed for memory in detailed route at
        10.5 GB. The second, on a die of 65% utilization with the eight RAM macros in
@@ -56,17 +62,31 @@ Features not yet built
        unit run (weakness Hold at unit ports). Like the other layout entries, this is a
        physical sign-off item and neither a data corruption nor a hang.
    * - Layout of umt_regs_tables
-     - Routed with no DRC violation and hold met, but setup at WC fails by -15.5 ps (TNS
-       -137.1 ps) on paths from ``rd_index_i`` to ``rd_data_o``, which run between two
-       ports of the glue run and get about 540 ps between the port delays. ``make
-       synth-unit UNIT=umt_regs_tables BUILD=large`` gives the same path -91.7 ps. In the
-       block they run from the address register of the AXI4-Lite slave to its read data
-       register, and whole-block synthesis passes. A fix would register the decoded read
-       window inside umt_regs_tables, loaded with the address register. The decode of the
-       AR address would then sit between a port of umt_regs and the pins of the cut-out
-       tables, which the umt_regs glue run would have to meet in its turn. Not run again.
-       The path is a register read of firmware, and the miss is one of unit-run timing,
-       so it is neither a data corruption nor a hang of the design.
+     - Misses after two runs. The first, on the pre-release RTL, failed setup at WC by
+       -15.5 ps (TNS -137.1 ps) on paths from ``rd_index_i`` to ``rd_data_o`` between two
+       ports. The register port now reads the tables in two cycles (register unit
+       chapter), so that path starts at a register. The second run, on this revision
+       (``make pnr BUILD=small UNIT=umt_regs_tables``, 14,692 cells, 24 min 53 s, 4.8 GB),
+       routed with no DRC violation and met hold (+19.1 ps at BC), but failed setup at WC
+       by -9.1 ps (TNS -53.9 ps) on the scheduler's read of the active table, from
+       ``active_copy_i`` through the copy multiplexer to ``rnti_set_o``, again between two
+       ports of the run. Best figure: -9.1 ps. In the block this path runs from the copy
+       pointer register of umt_regs into the scheduler's registers, and whole-block
+       synthesis passes. A fix would keep a registered copy of the active tables'
+       outputs inside umt_regs_tables, or have the scheduler register the read before it
+       uses it, either of which changes when a table commit is seen. The path carries
+       table reads, and the miss is one of unit-run timing, so it is neither a data
+       corruption nor a hang of the design.
+   * - Scheduler read of the tables between two ports
+     - ``cand_idx_i`` to ``cand_o`` (``act_index_i`` to ``act_cand_o`` in umt_regs_cand)
+       runs between two ports of the register unit's runs through the 256-entry candidate
+       multiplexer of the large build: -0.5 ps in ``make synth-unit UNIT=umt_regs_tables
+       UNIT_PARTS="umt_regs_cand umt_regs_desc" BUILD=large`` and -6.3 ps in ``make
+       synth-unit UNIT=umt_regs UNIT_PARTS=umt_regs_tables BUILD=large``, +93.2 ps in
+       umt_regs_cand alone. The small build passes these (+79.4 ps and +57.8 ps). Only the
+       small build is laid out. A fix would have the enumerator present its index a
+       cycle ahead, so that the copies can register the active read. It is unit-run timing
+       of the large build, so it is neither a data corruption nor a hang.
 
 Targets not met or not measured in full
 ---------------------------------------
@@ -78,33 +98,24 @@ Targets not met or not measured in full
    * - Target
      - Status
    * - Coverage of the large build
-     - Measured once, not met in full. ``make coverage BUILD=large`` ran on the revision
-       before the last SCL core and scheduler timing changes (which moved no coverage
-       exclusion) in 2 h 1 min with two jobs: lines 97.2% (3,525 of 3,628), branches
-       95.4% (1,338 of 1,402), 112 of 116 test plan cover points and 20 of 25 design
-       cover points, with 40 of its 41 runs passing. bler_awgn_short failed because the
-       target did not build the frames of that test, so its coverage is not in the
-       figures. The target now builds them, which was not run again. The four test plan
-       points that were not hit (cover_axil_read_error, cover_reset_slot_closing,
-       cover_reset_stream_beat and cover_stream_stall) are hit in the small build, whose
-       CI suite then held ten tests that the large suite did not run (regs_access,
-       reset_mid_traffic_regs and stream_framing among them, eleven with
-       early_close_tick now), so the target fails on them. The small build meets its
-       target in CI (verification chapter, section Coverage). This is a gap in the
-       measurement, not a fault: bler_awgn_short passes in the large build's CI suite,
-       and the logic behind the four points is the same in both builds, so it is neither
-       a data corruption nor a hang.
+     - Met on the pre-release RTL, not yet repeated on this revision. ``make coverage
+       BUILD=large JOBS=2`` now runs the large CI suite together with the large build's
+       full list, and passed in 4,678 s: lines 98.1% (3,666 of 3,736), branches 97.0%
+       (1,400 of 1,444), 117 of 117 test plan cover points, 54 runs passed (verification
+       chapter, section Coverage). This revision adds held_verdict_high and its two cover
+       points, which the full list runs, and changes the sorter, the SCL core and the
+       register unit. The small build's coverage step passed on this revision in CI. It
+       is a measurement still to make, so it is neither a data corruption nor a hang.
    * - CI time
-     - Missed. The requirements aim CI at half an hour once every unit runs at the top
-       level. A clean clone of the pre-release RTL and testbench with an empty HOME passed
-       ``.ci/run`` on eight cores in 4,104 s (68 minutes, 95 tests), while the machine
-       also ran two layout runs, ``make coverage BUILD=large`` and other builds, which
-       also misses the 45 minutes that the verification chapter gives for eight cores.
-       Two cores were not measured on that tree. The last two-core measurement, 4,064 s,
-       was made before the coverage and formal steps were added. From the step times of
-       an earlier tree the two-core run is estimated at 75 to 85 minutes, which has not
-       been checked. The time of the checks changes nothing in the design, so it is
-       neither a data corruption nor a hang.
+     - Met on two cores, not measured on eight on this revision. ``.ci/run`` on a clean
+       clone of this revision with an empty HOME, pinned to two cores (``taskset -c
+       0,1``), passed in 2,726 s (45 minutes, 82 tests) against the 90 minutes that CI
+       must meet on two cores, while two layout runs used the other six cores of the
+       machine (verification chapter, section Continuous integration). That is still
+       above the half hour at which the requirements aim CI once every unit runs at the
+       top level. From the step times the run on eight cores is estimated at about 26
+       minutes, which has not been measured. The time of the checks changes nothing in the
+       design, so it is neither a data corruption nor a hang.
 
 Formal
 ------
@@ -157,9 +168,9 @@ Formal
    * - make formal run time
      - ``make formal FORMAL_JOBS=2 JOBS=2`` passed with every task, the three hold tasks
        included, in 1,124 s from an empty build folder at a load of about 11 from other
-       builds (formal chapter, section Run time). It stays outside CI, whose time is
-       already missed, and CI runs ``make formal-ci``. This concerns when the proofs run,
-       not what they find, so it is neither a data corruption nor a hang.
+       builds, on the pre-release RTL (formal chapter, section Run time). It stays
+       outside CI, which runs ``make formal-ci``. This concerns when the proofs run, not
+       what they find, so it is neither a data corruption nor a hang.
    * - stall_cover time limit
      - stall_cover took 407 s of its 600 s time limit in that run, the least margin of any
        task (hold_cover 379 s of 900 s, safety 432 s of 2,700 s). On a busier machine it
@@ -170,18 +181,20 @@ Formal
 Failing tests
 -------------
 
-No test is known to fail, so ``dv/tests/known_failures.txt`` is empty. cell_overlap
-was listed there while the overlapping-cells rule had a model and test but no RTL, and
-passes in both builds with it. Every test outside the CI suites
-(``dv/tests/full_<build>.txt``) passed on the pre-release RTL with its listed seed, each
-run alone with ``make test``: blind_slot in the small build, and coreset_shapes, clipped,
-regs_access, commit_races, coreset_commit, stream_framing, overrun, reset_alone_regs,
-reset_mid_traffic_regs, irq and early_close_tick in the large build (verification
-chapter, section Continuous integration), and held_verdict in the large build with seeds
-54, 1 and 2 (verification chapter, section Held verdict). ``make test-full`` was not run
-as one command. The long runs ``make test BUILD=large TEST=noise_only SHARDS=3`` and
-``make test BUILD=large TEST=bler_awgn SHARDS=5`` also passed on the pre-release RTL
-(verification chapter, section Accuracy and false-alarm tests).
+No test is known to fail, so ``dv/tests/known_failures.txt`` is empty. Every test of
+the two CI suites and every unit testbench of CI passed on this revision in the two-core
+``.ci/run`` (82 runs). The tests of the full lists (``dv/tests/full_<build>.txt``) last
+ran on the pre-release RTL: every one of the large build's, with the large CI suite, in
+``make coverage BUILD=large``, and blind_slot seed 11 of the small build in the README
+command. held_verdict_high, added on this revision, passed in the large build with seeds
+1, 2, 54 and 55 on the pre-release RTL (verification chapter, section Held verdict).
+The register tests of the small build (regs_access, commit_races, coreset_commit,
+reset_alone_regs, reset_mid_traffic_regs, irq, tables_rewrite_drain and error_codes) and
+regs_access in the large build passed after the register port's read was registered.
+``make test-full`` has not been run as one command. The long runs ``make test
+BUILD=large TEST=noise_only SHARDS=3`` and ``make test BUILD=large TEST=bler_awgn
+SHARDS=5`` passed on the pre-release RTL (verification chapter, section Accuracy and
+false-alarm tests).
 
 Weaknesses
 ----------
@@ -230,15 +243,3 @@ Weaknesses
        unit runs. The port delays were not changed. The cost is area and, at umt_llr_in,
        setup slack, which the layout entries above carry. It changes no logic, so it is
        neither a data corruption nor a hang.
-   * - CRC tables of a held verdict
-     - held_verdict stalls the write port until a verdict waits for the writer while its
-       engine takes a decode of another K through setup, in one slot each at AL1, AL2
-       and AL4, and cover_held_verdict_other_k records it (verification chapter, section
-       Held verdict). Its held verdicts are those of decodes at AL1 to AL4, so a held
-       verdict at AL8 or AL16 is still met only at random. The test passes in the small
-       build with seeds 1 to 5 and 54, and in the large build, where it is in the full
-       list, with seeds 54, 1 and 2. CI's coverage step hit its cover point. umt_crc
-       samples K and the survivors at ``start_i`` and holds its results until the next
-       ``start_i`` whatever the aggregation level, and the crc unit testbench drives
-       another K while the results are held, so a held verdict at AL8 or AL16 takes the
-       same path as at AL1 to AL4 and is not a known data corruption or hang.

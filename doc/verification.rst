@@ -2631,6 +2631,35 @@ the steps took up to about twice their CPU time, so a shared machine can take it
 four lanes come to about 18 to 23 minutes each by the two-job figures, about 26 minutes
 with lint. The whole ``.ci/run`` has not been run on this revision.
 
+Whole run on two cores
+~~~~~~~~~~~~~~~~~~~~~~
+
+``.ci/run`` ran on a clean clone of this revision with an empty HOME, pinned to two
+cores with ``taskset -c 0,1``, and passed in 2,726 s (45 minutes) with 82 runs passed and
+none failed (28 of the large build, 53 of the small build's coverage step and the README
+command). Two layout runs used the other six cores of the machine at the same time,
+pinned there, so the two cores were not shared but memory and caches were. The step
+times are taken from the step logs.
+
+============================ ========== ===============================================
+Step                         Wall time  Lane
+============================ ========== ===============================================
+python environment and lint  163 s      before the lanes
+test_small                   1,696 s    first, then elab_large, formal, readme and
+                                        elab_small
+mutants                      694 s      second, then test_large
+test_large                   1,869 s    second
+elab_large                   222 s      first
+formal                       99 s       first
+readme                       322 s      first
+elab_small                   59 s       first
+============================ ========== ===============================================
+
+The second lane ended last, 2,563 s after the lanes started. The two-core figure meets
+the 90 minutes that CI must meet, and is above the half hour at which the requirements
+aim CI once every unit runs at the top level (known issues). A whole run on eight cores
+has not been made on this revision.
+
 Simulation speed
 ----------------
 

@@ -87,16 +87,24 @@ make gate-test BUILD=small                 # one top-level test on the synthesiz
 `SHARDS=N` splits the two long accuracy runs over N simulations and judges their merged
 counts. `make pnr` lays out the small build unit by unit, because the block has about a
 million cells, from one configuration and one constraint file. A unit too large for one
-run (about 45,000 cells) is divided into its submodules and a glue run, and the glue of the
-PE array runs at four path slices instead of eight (layout chapter, sections Run size and
-Glue runs).
+run (about 45,000 cells) is divided into its submodules and a glue run. Two entries run at
+a reduced size: the glue of the PE array with four path slices instead of eight, and the
+whole sorter at list 4 in place of its glue at list 8, which is 37 cells behind 8,514 pins.
+The glue of umt_top is not laid out, because it is 18 cells of logic and about 4,000
+buffers between its units behind 7,662 pins, and no parameter brings the block under the
+run limit. Its paths are timed in `make synth` (layout chapter, sections Run size and Glue
+runs).
 
 `.ci/run` installs what the checks need, apt packages included, and passes with an empty
 HOME. It runs lint of both builds, elab of both builds, the CI suite of the large build,
 `make coverage BUILD=small` (the small build's CI suite, judged as `make test` judges it,
 and failing below 90% of lines or branches of `rtl/` or on an unhit cover point), the
-blind_slot command above, `make formal-ci` and `make mutants MUTANT_SET=ci`. The tests kept
-out of the CI suites are listed in `dv/tests/full_<build>.txt`. The whole mutant table,
+blind_slot command above, `make formal-ci` and `make mutants MUTANT_SET=ci`. The large
+build's CI suite keeps the tests that depend on four engines or on the large build's sizes,
+with the sched, nodes and scl_core unit testbenches, and the small build runs every test
+but bler_awgn_short and all nine unit testbenches. The tests kept out of the CI suites are
+listed in `dv/tests/full_<build>.txt`, and `make coverage BUILD=large` runs them with the
+large CI suite. The whole mutant table,
 `make coverage BUILD=large`, the rest of `make formal`, synthesis, layout, the gate-level
 checks and the long accuracy runs are outside CI (verification chapter, section Continuous
 integration).
