@@ -502,7 +502,8 @@ peak GB         largest peak memory of a step
 =============== ==================================================================
 
 Below its line, the summary names the corner, start point and end point of the worst
-setup and hold path. The detailed route step of the flow stops with an error when a net
+setup and hold path, taken over every path group and corner of the final report, and a
+path whose slack differs from the metric's fails the unit. The detailed route step of the flow stops with an error when a net
 is left unrouted, so a unit with a final report has every net routed. A unit passes
 with no router DRC violation, the 1,740 ps clock and no negative setup or hold slack. A
 missing report, metric or path, a line that does not parse or a step that did not finish
