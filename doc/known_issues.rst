@@ -22,27 +22,28 @@ Features not yet built
      - Reason
    * - Layout
      - ``make pnr BUILD=small`` still fails over the whole list, because most entries
-       have not run (layout chapter, section Results). On this revision's RTL, fourteen
-       entries have a run and twelve of them pass, routed with no DRC violation and no
-       negative slack at either corner: umt_screen, umt_out, umt_scl_ctrl,
+       have not run (layout chapter, section Results). On this revision's RTL, seventeen
+       entries have a complete run and sixteen of them pass, routed with no DRC violation
+       and no negative slack at either corner: umt_screen, umt_out, umt_scl_ctrl,
        umt_engine_verdict and umt_psum_group from earlier runs, and umt_scl_pe_xbar,
        umt_ratercv, umt_scl_pe_lanes, umt_crc, umt_scl_core_beta (after its read was
-       registered), umt_pm_sort (the whole sorter at list 4) and REGS_PLACEHOLDER from
+       registered), umt_pm_sort (the whole sorter at list 4), umt_regs_cand,
+       umt_regs_desc, umt_regs, umt_pm_sort_merge and umt_pm_sort_merge_normalize from
        runs of this revision. umt_regs_tables misses after two runs (below), and
-       umt_llr_in after two runs (below). The passing runs of umt_pm_sort_merge,
-       umt_pm_sort_merge_normalize, umt_regs_cand and umt_regs_desc were made on the
-       pre-release RTL, whose merges and table copies have since changed, and need a
-       run again. umt_codecfg was stopped in detailed route after 2 h 20 min with 1,752
-       router violations left at 10 GB in its first run, and its second attempt, with the
-       settings of the layout chapter's section Settings per run, has not run.
-       NOTRUN_PLACEHOLDER have no run, for lack of machine time. umt_scl_pe_chan has
-       +102 ps from ``n_log2_i`` to ``read_b_o`` between two ports in ``make synth-unit
-       UNIT=umt_scl_pe_chan BUILD=small`` (SCL core chapter), less than the 150 ps
-       margin. The misses are in the timing and routing of unit runs, whose ports are
-       constrained with 600 ps at each end, while whole-block synthesis has no register
-       path under 150 ps. They change no logic, so they are neither a data corruption nor
-       a hang of the design, and the release needs ``make pnr`` to pass before a layout
-       is handed over.
+       umt_llr_in after two runs (below). umt_codecfg was stopped in detailed route after
+       2 h 20 min with 1,752 router violations left at 10 GB in its first run, and its
+       second attempt, with the settings of the layout chapter's section Settings per
+       run, has not run. umt_crc_paths, umt_sched, umt_ratercv_ybuf, umt_nodes_pattern,
+       umt_nodes, umt_pm_sort_order, umt_psum, umt_scl_pe_mem, umt_scl_pe_chan,
+       umt_scl_pe, umt_scl_core and umt_engine have no run, for lack of machine time.
+       umt_sched_merge was started on this revision and had not finished when these
+       figures were written. umt_scl_pe_chan has +102 ps from ``n_log2_i`` to
+       ``read_b_o`` between two ports in ``make synth-unit UNIT=umt_scl_pe_chan
+       BUILD=small`` (SCL core chapter), less than the 150 ps margin. The misses are in
+       the timing and routing of unit runs, whose ports are constrained with 600 ps at
+       each end, while whole-block synthesis has no register path under 150 ps. They
+       change no logic, so they are neither a data corruption nor a hang of the design,
+       and the release needs ``make pnr`` to pass before a layout is handed over.
    * - Layout of umt_top
      - Not laid out, and it has no entry in the list. Its own logic is 18 cells (the slot
        tick register, the OR of the error flags and a tie cell), and the flow's synthesis

@@ -512,43 +512,61 @@ fails the unit. ``make pnr`` fails when any unit fails.
 Results
 -------
 
-The runs below were made one unit at a time with ``make pnr BUILD=small UNIT=<run>``,
-each on a clean clone of the tree of its day, on an eight-core machine that synthesis,
-coverage, CI and other layout runs shared at a load of 4 to 17. The earlier runs had
-three cores (``NUM_CORES``), umt_engine_verdict, umt_scl_ctrl, umt_regs_tables,
-umt_psum_group and umt_pm_sort_merge_normalize two, and umt_scl_core_beta three. umt_engine_verdict ran in a working
-tree rather than a clean clone. The RTL of every unit in the table has not changed
-since its run, except that umt_scl_core_beta now registers its read, and the merges of
-the sorter (umt_pm_sort_merge and umt_pm_sort_merge_normalize) give the parent and rank
-of their merged list a cycle ahead (SCL core chapter, section Proposal beta partition).
-Those three runs were made on the earlier RTL. umt_screen and umt_out placed their pins
-two tracks apart on M4 and M5, and the other runs had the denser pin placement of
-section Flow settings with the default settings of section Settings per run. The
-figures are the summary line of each run (``syn/pnr_summary.py``).
+The runs below were made one unit at a time with ``make pnr BUILD=small UNIT=<run>`` on
+an eight-core machine that other work shared. The first table holds every run whose
+unit has the RTL of this revision. The runs of this revision were made on a clean clone
+of it, two at a time with three cores each (``NUM_CORES``), pinned to six cores for the
+later ones while ``.ci/run`` used the other two, and were judged by the present summary
+(section Reported figures), whose setup and hold columns are the worst of both corners.
+The earlier runs of the same table were made on clean clones of earlier trees, at a load
+of 4 to 17, with two or three cores, and judged by the summary of that time, whose setup
+column was WC and hold column BC. The RTL of their units is the same as in this revision.
+umt_screen and umt_out placed their pins two tracks apart on M4 and M5, and the other
+runs had the denser pin placement of section Flow settings with the settings of section
+Settings per run.
 
-===========================  ======  ========  =====  ======  ======  ========  ===  ========  ======  =======  =======  =======  =======
-Run                          Cells   Area um2  Util   Macros  Routed  Unrouted  DRC  WC setup  WC TNS  BC hold  Wall     Peak GB  Verdict
-===========================  ======  ========  =====  ======  ======  ========  ===  ========  ======  =======  =======  =======  =======
-umt_screen                   14,645  1,735.1   49.1%  0       15,637  0         0    +549.4    0.0     +23.3    0:53:11  4.4      pass
-umt_out                      17,353  2,256.7   43.7%  0       17,791  0         0    +103.2    0.0     +21.6    1:02:42  5.5      pass
-umt_scl_ctrl                 9,313   811.7     52.6%  0       12,392  0         0    +158.3    0.0     +28.3    2:45:59  6.1      pass
-umt_engine_verdict           11,926  1,438.3   35.6%  0       14,685  0         0    +204.1    0.0     +21.6    1:24:08  4.2      pass
-umt_pm_sort_merge            6,317   821.1     43.4%  0       6,651   0         0    +503.5    0.0     +22.4    0:44:53  3.3      pass
-umt_regs_desc                4,480   552.9     43.3%  0       4,493   0         0    +124.6    0.0     +21.5    0:23:45  2.3      pass
-umt_regs_cand                5,611   684.9     42.3%  0       5,605   0         0    +31.7     0.0     +25.8    0:25:29  3.1      pass
-umt_pm_sort_merge_normalize  7,163   925.5     44.8%  0       7,493   0         0    +540.2    0.0     +23.1    0:52:55  2.6      pass
-umt_psum_group               9,384   1,119.9   39.0%  0       9,457   0         0    +293.7    0.0     +18.3    1:50:31  3.7      pass
-umt_regs_tables              14,566  1,728.4   44.7%  0       15,071  0         0    -15.5     -137.1  +22.8    1:51:58  4.5      fail
-umt_scl_core_beta            8,167   945.6     39.9%  0       8,254   0         0    -1.4      -1.6    +20.9    0:50:38  3.3      fail
-===========================  ======  ========  =====  ======  ======  ========  ===  ========  ======  =======  =======  =======  =======
+===========================  ======  ========  =====  ======  ======  ===  ======  ======  =====  =======  =====  =======  =============
+Run                          Cells   Area um2  Util   Macros  Routed  DRC  Setup   TNS     Hold   Wall     Peak   Verdict  Made
+                                                                                                            GB
+===========================  ======  ========  =====  ======  ======  ===  ======  ======  =====  =======  =====  =======  =============
+umt_screen                   14,645  1,735.1   49.1%  0       15,637  0    +549.4  0.0     +23.3  0:53:11  4.4    pass     earlier tree
+umt_out                      17,353  2,256.7   43.7%  0       17,791  0    +103.2  0.0     +21.6  1:02:42  5.5    pass     earlier tree
+umt_scl_ctrl                 9,313   811.7     52.6%  0       12,392  0    +158.3  0.0     +28.3  2:45:59  6.1    pass     earlier tree
+umt_engine_verdict           11,926  1,438.3   35.6%  0       14,685  0    +204.1  0.0     +21.6  1:24:08  4.2    pass     earlier tree
+umt_psum_group               9,384   1,119.9   39.0%  0       9,457   0    +293.7  0.0     +18.3  1:50:31  3.7    pass     earlier tree
+umt_scl_pe_xbar              13,696  1,138.8   32.8%  0       18,821  0    +14.1   0.0     +79.0  0:35:20  2.5    pass     this revision
+umt_ratercv                  16,943  2,254.4   43.9%  0       17,237  0    +255.2  0.0     +29.6  0:52:44  5.4    pass     this revision
+umt_scl_pe_lanes             22,996  2,534.5   47.3%  0       24,266  0    +53.3   0.0     +19.7  0:56:29  6.4    pass     this revision
+umt_crc                      19,143  2,424.8   42.6%  0       21,159  0    +400.3  0.0     +26.3  0:43:56  6.5    pass     this revision
+umt_scl_core_beta            8,362   973.7     39.2%  0       8,450   0    +548.7  0.0     +17.4  0:19:12  3.4    pass     this revision
+umt_pm_sort (list 4)         12,151  1,687.3   42.5%  0       12,450  0    +244.5  0.0     +24.9  0:23:00  4.4    pass     this revision
+umt_regs_cand                5,630   689.3     42.4%  0       5,624   0    +24.0   0.0     +7.7   0:11:01  2.7    pass     this revision
+umt_regs_desc                4,749   593.3     43.7%  0       4,760   0    +125.0  0.0     +12.5  0:10:01  3.6    pass     this revision
+umt_regs                     4,914   596.9     43.4%  0       5,690   0    +113.6  0.0     +11.2  0:09:25  3.4    pass     this revision
+umt_pm_sort_merge            6,122   803.6     44.4%  0       6,458   0    +341.6  0.0     +15.0  0:11:15  2.6    pass     this revision
+umt_pm_sort_merge_normalize  7,195   922.8     44.7%  0       7,532   0    +166.8  0.0     +16.1  0:11:39  3.0    pass     this revision
+umt_regs_tables              14,692  1,746.2   44.0%  0       15,186  0    -9.1    -53.9   +19.1  0:24:53  4.8    fail     this revision
+===========================  ======  ========  =====  ======  ======  ===  ======  ======  =====  =======  =====  =======  =============
 
-Slacks are in ps. The eleven units are routed with no unrouted net and no DRC violation
-and meet hold at the fast corner. Every one but umt_regs_tables and umt_scl_core_beta
-also meets setup at the slow corner at 1.74 ns, with the block's port delays on every
-port, and those two fail it on paths between two of their ports (below). The worst setup path of umt_out
-runs between two of its ports, which a unit run constrains with 600 ps at each end
-(section Constraints). The cells include the hold buffers that the unit ports need
-(weaknesses in the known issues).
+Slacks are in ps. Every run of the table is routed with no DRC violation, and every one
+but umt_regs_tables meets setup and hold at both corners at 1.74 ns with the block's
+port delays on every port. umt_regs_tables misses after two runs (below). The worst
+setup path of umt_out, umt_scl_pe_xbar, umt_regs_cand, umt_regs_desc and umt_regs runs
+between two of their ports, which a unit run constrains with 600 ps at each end (section
+Constraints). The cells include the hold buffers that the unit ports need (weaknesses in
+the known issues).
+
+These runs were made on the pre-release RTL, whose units have changed since, so they do
+not count for this revision:
+
+============================ ====== ======== ======== ======= ======= =======================================
+Run                          Cells  WC setup BC hold  Wall    Peak GB Change since
+============================ ====== ======== ======== ======= ======= =======================================
+umt_regs_cand                5,611  +31.7    +25.8    0:25:29 3.1     registered read of the register port
+umt_regs_desc                4,480  +124.6   +21.5    0:23:45 2.3     registered read of the register port
+umt_regs_tables              14,566 -15.5    +22.8    1:51:58 4.5     registered read, first of two runs
+umt_scl_core_beta            8,167  -1.4     +20.9    0:50:38 3.3     registered read
+============================ ====== ======== ======== ======= ======= =======================================
 
 ================== ============================================================================
 Run                State
@@ -572,21 +590,21 @@ umt_scl_ctrl       Passes in its fourth run, the second after the controller reg
                    second run, before the change, failed setup at WC with -347.2 ps on
                    paths from ``node_class_i`` to ``next_root_o``, and the first failed in
                    pin placement.
-umt_regs_tables    Fails setup at WC in its first run, by -15.5 ps (TNS -137.1 ps), on
-                   paths from ``rd_index_i`` through the range checks and the table select
-                   to ``rd_data_o``, between two ports, which the run constrains with 600 ps
-                   at each end. In the block they run from the address register of the
-                   AXI4-Lite slave to its read data register. Routed with no DRC violation
-                   and hold met. Not run again, since the RTL has not been changed for it.
-umt_scl_core_beta  Fails setup at WC in its first run, by -1.4 ps (TNS -1.6 ps), on two
-                   paths from ``read_parent_i[19]`` to ``read_beta_o[53]`` and
-                   ``read_beta_o[54]``, the parent select of a lane's proposal betas,
-                   between two ports, which the run constrains with 600 ps at each end.
-                   ``make synth-unit UNIT=umt_scl_core_beta BUILD=small`` gives that
-                   path +201.4 ps before placement. Routed with no DRC violation and hold
-                   met. The read has since been registered, so the lane has no path
-                   between two ports, and the same target gives +785.1 ps from
-                   ``read_parent_i`` to the read register. Not run again.
+umt_regs_tables    Misses after two runs. The first, on the pre-release RTL, failed setup at
+                   WC by -15.5 ps (TNS -137.1 ps) on paths from ``rd_index_i`` through the
+                   range checks and the table select to ``rd_data_o``, between two ports.
+                   The register port's read of the tables was then registered (register
+                   unit chapter). The second run, on this revision, failed setup at WC by
+                   -9.1 ps (TNS -53.9 ps) on the scheduler's read of the active tables,
+                   from ``active_copy_i`` through the copy multiplexer to ``rnti_set_o``,
+                   again between two ports. Both routed with no DRC violation and met
+                   hold. In the block these paths run between registers of umt_regs and
+                   umt_sched, and whole-block synthesis passes. Best figure -9.1 ps.
+umt_scl_core_beta  Passes in its second run, after the lane registered its read and the
+                   sorter began to give the survivors' parent and rank a cycle ahead (SCL
+                   core chapter, section Proposal beta partition). The first run failed
+                   setup at WC by -1.4 ps (TNS -1.6 ps) on two paths from
+                   ``read_parent_i`` to ``read_beta_o`` between two ports.
 umt_codecfg        First run, with the earlier pin placement, stopped by hand in detailed
                    route after 2 h 20 min of the flow: 11,709 router violations after the
                    first pass and 1,752 after the second, at 10 GB, with the runs after it
@@ -604,16 +622,16 @@ umt_llr_in         Misses after two runs. The first, with the earlier pin placem
                    the second pass after 1 h 35 min of the flow, with no figures from the
                    report step. Best figures: routed to the first pass with 5,203 router
                    violations, -32.8 ps after global route.
-umt_pm_sort        First run killed by the kernel for memory in detailed route, 6 minutes
-                   into the first pass at 13.7 GB. The glue has 37 cells and 8,514 pins,
-                   and its utilization of 0.18% gives a die that the router cannot hold in
-                   memory. Not run again.
-every other entry  No run with figures, for lack of machine time. umt_crc was started
-                   after umt_pm_sort and stopped in its first minutes.
+umt_pm_sort        The glue at list 8 was killed by the kernel for memory in detailed route,
+                   6 minutes into the first pass at 13.7 GB (37 cells and 8,514 pins at a
+                   utilization of 0.18%). Its entry now lays out the whole sorter at list
+                   4, which passes in the table above.
+umt_crc            Passes in its second start. The first, on this revision, was killed by
+                   the kernel for memory in detailed route at 6.7 GB, while test builds
+                   ran beside the two layout runs.
+umt_top            No entry (section Glue runs).
+every other entry  No run with figures, for lack of machine time.
 ================== ============================================================================
-
-The runs of umt_screen and umt_out above placed their pins two tracks apart on M4 and
-M5, before the pin settings changed, and were not repeated.
 
 The first run of umt_screen on an earlier tree stopped in the clock tree step, where hold
 repair reached the flow's limit of 20% of the instances (2,490 buffers, worst hold slack
