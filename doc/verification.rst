@@ -2629,8 +2629,7 @@ shares, against the 90 minutes that CI must meet. Under the load of these measur
 the steps took up to about twice their CPU time, so a shared machine can take it past
 90 minutes. On eight cores, with two jobs and two simulations at a time per lane, the
 four lanes come to about 18 to 23 minutes each by the two-job figures, about 26 minutes
-with lint. The whole run below took 45 minutes on two cores, less than this estimate,
-because the machine was quieter than during the step measurements.
+with lint. The whole run below took 45 minutes on two cores.
 
 Whole run on two cores
 ~~~~~~~~~~~~~~~~~~~~~~
