@@ -21,39 +21,34 @@ class Failure(Exception):
     pass
 
 
-def read_list(path, fields):
+def read_list(path, valid):
     entries = []
     with open(path) as handle:
         for line in handle:
             words = line.split()
             if not words or words[0].startswith("#"):
                 continue
-            if len(words) != fields:
+            if not valid(words):
                 raise Failure(f"{path}: unparsed line '{line.rstrip()}'")
             entries.append(words)
     return entries
 
 
-def read_units(path):
-    entries = []
-    with open(path) as handle:
-        for line in handle:
-            words = line.split()
-            if not words or words[0].startswith("#"):
-                continue
-            if len(words) < 2 or not set(words[1:]) <= {"large", "small"}:
-                raise Failure(f"{path}: unparsed line '{line.rstrip()}'")
-            entries.append(words)
-    return entries
+def test_line(words):
+    return len(words) == 2
+
+
+def unit_line(words):
+    return len(words) >= 2 and set(words[1:]) <= {"large", "small"}
 
 
 def expected_runs(build, full):
     lists = [f"dv/tests/suite_{build}.txt"] + ([f"dv/tests/full_{build}.txt"] if full else [])
     runs = {}
     for path in lists:
-        for test, seed in read_list(path, 2):
+        for test, seed in read_list(path, test_line):
             runs[f"{test}_{seed}"] = test
-    for unit, *builds in read_units("dv/unit/units.txt"):
+    for unit, *builds in read_list("dv/unit/units.txt", unit_line):
         if full or build in builds:
             runs[f"unit_{unit}_1"] = unit
     return [(test, run) for run, test in runs.items()]
