@@ -21,29 +21,25 @@ Features not yet built
    * - Item
      - Reason
    * - Layout
-     - ``make pnr BUILD=small`` still fails over the whole list, because most entries
-       have not run (layout chapter, section Results). On this revision's RTL, seventeen
-       entries have a complete run and sixteen of them pass, routed with no DRC violation
-       and no negative slack at either corner: umt_screen, umt_out, umt_scl_ctrl,
-       umt_engine_verdict and umt_psum_group from earlier runs, and umt_scl_pe_xbar,
-       umt_ratercv, umt_scl_pe_lanes, umt_crc, umt_scl_core_beta (after its read was
-       registered), umt_pm_sort (the whole sorter at list 4), umt_regs_cand,
-       umt_regs_desc, umt_regs, umt_pm_sort_merge and umt_pm_sort_merge_normalize from
-       runs of this revision. umt_regs_tables misses after two runs (below), and
-       umt_llr_in after two runs (below). umt_codecfg was stopped in detailed route after
-       2 h 20 min with 1,752 router violations left at 10 GB in its first run, and its
-       second attempt, with the settings of the layout chapter's section Settings per
-       run, has not run. umt_crc_paths, umt_sched, umt_ratercv_ybuf, umt_nodes_pattern,
-       umt_nodes, umt_pm_sort_order, umt_psum, umt_scl_pe_mem, umt_scl_pe_chan,
-       umt_scl_pe, umt_scl_core and umt_engine have no run, for lack of machine time.
-       umt_sched_merge was started on this revision and had not finished when these
-       figures were written. umt_scl_pe_chan has +102 ps from ``n_log2_i`` to
-       ``read_b_o`` between two ports in ``make synth-unit UNIT=umt_scl_pe_chan
-       BUILD=small`` (SCL core chapter), less than the 150 ps margin. The misses are in
-       the timing and routing of unit runs, whose ports are constrained with 600 ps at
-       each end, while whole-block synthesis has no register path under 150 ps. They
-       change no logic, so they are neither a data corruption nor a hang of the design,
-       and the release needs ``make pnr`` to pass before a layout is handed over.
+     - ``make pnr BUILD=small`` fails over the whole list (layout chapter, section
+       Results). On this revision's RTL, every one of the 32 entries has a run and 23 of
+       them pass, routed with no DRC violation and no negative slack at either corner. These
+       miss: umt_regs_tables and umt_llr_in after two runs (below), umt_crc_paths and
+       umt_sched after two runs (global route ended with congestion at the pins of their
+       widest buses, with the pins one and then two tracks apart), umt_scl_pe_chan
+       (-10.7 ps at WC from ``read_chunk_i`` to ``read_b_o``, between two ports) and
+       umt_sched_merge (-27.3 ps at WC from ``dec_rdata_i`` to ``dec_wdata_o``, between
+       two ports) after one run each. umt_engine stopped in the clock tree step after one
+       run, when hold repair reached its buffer limit with 26,805 buffers on the inputs
+       of its 4,798 registers. umt_scl_pe (four path slices) was killed for memory in
+       detailed route at 12.3 GB with 58 violations left, beside another run, and
+       umt_scl_core was killed for memory in detailed route at 23.2 GB with 11,651
+       violations left, alone on the machine.
+       The misses are in the timing and routing of unit runs, whose ports are
+       constrained with 600 ps at each end, while whole-block synthesis has no register
+       path under 150 ps. They change no logic, so they are neither a data corruption nor
+       a hang of the design, and the release needs ``make pnr`` to pass before a layout is
+       handed over.
    * - Layout of umt_top
      - Not laid out, and it has no entry in the list. Its own logic is 18 cells (the slot
        tick register, the OR of the error flags and a tie cell), and the flow's synthesis

@@ -545,12 +545,25 @@ umt_regs_desc                4,749   593.3     43.7%  0       4,760   0    +125.
 umt_regs                     4,914   596.9     43.4%  0       5,690   0    +113.6  0.0     +11.2  0:09:25  3.4    pass     this revision
 umt_pm_sort_merge            6,122   803.6     44.4%  0       6,458   0    +341.6  0.0     +15.0  0:11:15  2.6    pass     this revision
 umt_pm_sort_merge_normalize  7,195   922.8     44.7%  0       7,532   0    +166.8  0.0     +16.1  0:11:39  3.0    pass     this revision
+umt_codecfg                  31,802  3,868.1   44.5%  0       31,634  0    +38.9   0.0     +24.7  0:39:23  9.7    pass     this revision
+umt_pm_sort_order            37,808  4,594.2   50.0%  0       39,086  0    +162.3  0.0     +43.6  1:02:08  10.3   pass     this revision
+umt_nodes                    27,415  3,019.2   48.4%  0       32,913  0    +113.5  0.0     +26.5  0:57:42  9.2    pass     this revision
+umt_nodes_pattern            36,598  4,608.0   43.9%  0       36,763  0    +28.3   0.0     +28.2  0:36:19  10.1   pass     this revision
+umt_scl_pe_mem               26,925  3,953.3   43.9%  0       27,001  0    +79.6   0.0     +40.0  0:45:14  8.8    pass     this revision
+umt_psum                     32,967  3,545.5   40.8%  0       33,701  0    +6.6    0.0     +30.0  1:06:21  10.1   pass     this revision
+umt_ratercv_ybuf             37,504  5,444.7   42.5%  0       37,373  0    +32.7   0.0     +47.9  0:56:55  11.9   pass     this revision
 umt_regs_tables              14,692  1,746.2   44.0%  0       15,186  0    -9.1    -53.9   +19.1  0:24:53  4.8    fail     this revision
+umt_scl_pe_chan              26,824  3,773.5   42.2%  0       26,763  0    -10.7   -32.0   +41.9  0:56:18  9.3    fail     this revision
+umt_sched_merge              31,826  5,614.7   44.8%  4       32,150  0    -27.3   -123.4  +33.3  0:56:56  10.5   fail     this revision
 ===========================  ======  ========  =====  ======  ======  ===  ======  ======  =====  =======  =====  =======  =============
 
 Slacks are in ps. Every run of the table is routed with no DRC violation, and every one
-but umt_regs_tables meets setup and hold at both corners at 1.74 ns with the block's
-port delays on every port. umt_regs_tables misses after two runs (below). The worst
+but the last three meets setup and hold at both corners at 1.74 ns with the block's
+port delays on every port. umt_regs_tables misses after two runs (below), and
+umt_scl_pe_chan and umt_sched_merge after one run each, on paths between two ports
+(``read_chunk_i`` to ``read_b_o`` and ``dec_rdata_i`` to ``dec_wdata_o``). The seven
+runs after umt_regs_desc in list order above were made two at a time with three cores
+each on six cores of an eight-core machine. The worst
 setup path of umt_out, umt_scl_pe_xbar, umt_regs_cand, umt_regs_desc and umt_regs runs
 between two of their ports, which a unit run constrains with 600 ps at each end (section
 Constraints). The cells include the hold buffers that the unit ports need (weaknesses in
@@ -605,11 +618,33 @@ umt_scl_core_beta  Passes in its second run, after the lane registered its read 
                    core chapter, section Proposal beta partition). The first run failed
                    setup at WC by -1.4 ps (TNS -1.6 ps) on two paths from
                    ``read_parent_i`` to ``read_beta_o`` between two ports.
-umt_codecfg        First run, with the earlier pin placement, stopped by hand in detailed
-                   route after 2 h 20 min of the flow: 11,709 router violations after the
-                   first pass and 1,752 after the second, at 10 GB, with the runs after it
-                   waiting for memory. Not run again. Its entry now has the settings of
-                   section Settings per run, tried up to global route only.
+umt_codecfg        Passes in its second run, with the settings of section Settings per run.
+                   The first, with the earlier pin placement, was stopped by hand in
+                   detailed route after 2 h 20 min with 1,752 router violations at 10 GB.
+umt_crc_paths      Misses after two runs. Both stopped in global route with congestion
+                   (GRT-0116), at the pins of ``surv_bits_i`` on the left die edge: 3,832
+                   overflowed edges with the pins one track apart and 1,970 with them two
+                   tracks apart. Best figure: 1,970 overflowed edges in global route.
+umt_sched          Misses after two runs. The first stopped in global route with
+                   congestion (GRT-0116) at the pins of ``job_o`` and ``rnti_pool_i`` on
+                   the top die edge, and the second, with the pins two tracks apart,
+                   stopped in global route after 1 h 42 min with congestion too high to
+                   finish (GRT-0232).
+umt_engine         One run, stopped in the clock tree step. Hold repair reached its limit of
+                   100% of the instances (26,805 buffers) with 4,366 endpoints still
+                   violating hold, nearly all of them registers whose inputs come from the
+                   pins of the cut-out units, which the block constrains with a minimum
+                   input delay of 50 ps while the clock tree of the 106 um die reaches the
+                   registers much later. Not run again.
+umt_scl_pe         One run (four path slices), killed by the kernel for memory in detailed
+                   route at 12.3 GB with 58 violations left, while the run of
+                   umt_ratercv_ybuf took 11.9 GB beside it. Not run again.
+umt_scl_core       One run, killed by the kernel for memory in detailed route at 23.2 GB
+                   with 11,651 violations after the first pass, on a core of 41,676 um2
+                   (6% utilization for its 21,680 pins), alone on the machine. Not run
+                   again.
+umt_scl_pe_chan,   One run each, routed with no DRC violation, failing setup at WC between
+umt_sched_merge    two ports (table above). Not run again.
 umt_llr_in         Misses after two runs. The first, with the earlier pin placement, was
                    killed by the kernel for memory in detailed route at 10.5 GB, 20% into
                    the first pass, on a die of 271 um a side (72,332 um2 of core for
@@ -630,7 +665,6 @@ umt_crc            Passes in its second start. The first, on this revision, was 
                    the kernel for memory in detailed route at 6.7 GB, while test builds
                    ran beside the two layout runs.
 umt_top            No entry (section Glue runs).
-every other entry  No run with figures, for lack of machine time.
 ================== ============================================================================
 
 The first run of umt_screen on an earlier tree stopped in the clock tree step, where hold

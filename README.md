@@ -134,7 +134,7 @@ the last timing changes of the pre-release RTL.
 | BLER at 1%, QPSK over AWGN, 2,000 frames per point, large | -0.92, -2.97 and -4.29 dB at AL2, AL4 and AL8 against the reference's -0.88, -3.02 and -4.28 dB, 42,000 frames, every record matching the model, no wrong payload and no ABORT, 1,273 s in 5 shards | within 0.25 dB of the reference | `make test BUILD=large TEST=bler_awgn SHARDS=5` | pre-release |
 | Synthesis, small, slow corner, 1.74 ns, before placement | 998,423 cells, 158,371 um2, 117,536 flops, 20 RAM macros; worst setup slack +249.5 ps, no failing endpoint, no register path under 150 ps; 52 min 39 s, 3.2 GB | met with 150 ps to spare | `make synth BUILD=small` | pre-release |
 | Synthesis, large, same | 4,618,589 cells, 609,885 um2, 465,186 flops, 40 RAM macros; worst setup slack +224.1 ps, no failing endpoint, no register path under 150 ps; 55 min 38 s, 4.0 GB | met with 150 ps to spare | `make synth BUILD=large` | pre-release |
-| Layout, small, unit by unit | 17 of the 32 entries have a complete run on this revision's RTL, and 16 pass (routed, no DRC violation, no negative setup or hold slack at either corner); umt_regs_tables misses after two runs (-9.1 ps at WC between two ports), umt_llr_in after two runs (-32.8 ps after global route, 5,203 router violations after one pass), umt_codecfg did not finish its first run, and 13 entries have not run; umt_top is not laid out | every unit routed, no DRC violation, no negative slack at either corner | `make pnr BUILD=small UNIT=<run>` (layout chapter, section Results) | this revision |
+| Layout, small, unit by unit | every one of the 32 entries has a run on this revision's RTL, and 23 pass (routed, no DRC violation, no negative setup or hold slack at either corner); umt_regs_tables, umt_llr_in, umt_crc_paths and umt_sched miss after two runs, umt_scl_pe_chan (-10.7 ps) and umt_sched_merge (-27.3 ps) fail setup between two ports after one run, umt_engine stopped in hold repair, umt_scl_pe and umt_scl_core were killed for memory in detailed route; umt_top is not laid out | every unit routed, no DRC violation, no negative slack at either corner | `make pnr BUILD=small UNIT=<run>` (layout chapter, section Results) | this revision |
 | Gate-level checks, whole small netlist (998,423 cells) | every control output known in reset and for 200 cycles after it (441 s, 10.1 GB); merge_sizes passed (4,831 s from nothing, 3.5 GB) | known; pass | `make gate-reset BUILD=small`, `make gate-test BUILD=small` | pre-release |
 | Coverage, small, CI suite and nine unit testbenches | lines 98.2% (3,727 of 3,797), branches 97.3% (1,421 of 1,460) of `rtl/`, 122 of 122 test plan cover points, 53 runs passed | 90%, 90%, all | `make coverage BUILD=small` (CI step) | this revision |
 | Coverage, large, CI suite, full list and nine unit testbenches | lines 98.1% (3,666 of 3,736), branches 97.0% (1,400 of 1,444) of `rtl/`, 117 of 117 test plan cover points, 54 runs passed, 4,678 s with two jobs | 90%, 90%, all | `make coverage BUILD=large JOBS=2` | pre-release |
