@@ -432,9 +432,12 @@ OpenROAD on the clock-tree database of that run, with M2 and M3 derated to 0.45,
 24% of the M2 demand and 20% of the M3 demand to M4 to M7, with no overflow and 0.4%
 more wire (0.55 moved 37% and 29%, with 0.7% more wire). A floorplan made with the
 derating carries it into the database of the later steps (48% less M2 capacity instead
-of 28%). The second attempt has the same cells as the first, so its detailed router is
-expected to need about the same memory, near 10 GB with three cores, and to converge in
-fewer and shorter passes.
+of 28%). The second run, with these settings, passed in 39 minutes at a peak of 9.7 GB
+(section Results).
+
+umt_crc_paths and umt_sched spread their pins two tracks apart. In their first runs,
+with the default settings, global route ended with congestion at the pins of their
+widest buses (``surv_bits_i``, and ``job_o`` with ``rnti_pool_i``).
 
 umt_llr_in runs at a utilization of 65% with its macros placed by
 ``syn/pnr_macro_pairs.tcl``. Its eight macros (fakeram7_2048x39, 20.3 um by 166.6 um)
@@ -561,9 +564,7 @@ Slacks are in ps. Every run of the table is routed with no DRC violation, and ev
 but the last three meets setup and hold at both corners at 1.74 ns with the block's
 port delays on every port. umt_regs_tables misses after two runs (below), and
 umt_scl_pe_chan and umt_sched_merge after one run each, on paths between two ports
-(``read_chunk_i`` to ``read_b_o`` and ``dec_rdata_i`` to ``dec_wdata_o``). The seven
-runs after umt_regs_desc in list order above were made two at a time with three cores
-each on six cores of an eight-core machine. The worst
+(``read_chunk_i`` to ``read_b_o`` and ``dec_rdata_i`` to ``dec_wdata_o``). The worst
 setup path of umt_out, umt_scl_pe_xbar, umt_regs_cand, umt_regs_desc and umt_regs runs
 between two of their ports, which a unit run constrains with 600 ps at each end (section
 Constraints). The cells include the hold buffers that the unit ports need (weaknesses in
@@ -628,8 +629,8 @@ umt_crc_paths      Misses after two runs. Both stopped in global route with cong
 umt_sched          Misses after two runs. The first stopped in global route with
                    congestion (GRT-0116) at the pins of ``job_o`` and ``rnti_pool_i`` on
                    the top die edge, and the second, with the pins two tracks apart,
-                   stopped in global route after 1 h 42 min with congestion too high to
-                   finish (GRT-0232).
+                   stopped in global route with congestion too high to finish
+                   (GRT-0232), 1 h 42 min into the run.
 umt_engine         One run, stopped in the clock tree step. Hold repair reached its limit of
                    100% of the instances (26,805 buffers) with 4,366 endpoints still
                    violating hold, nearly all of them registers whose inputs come from the
