@@ -439,6 +439,13 @@ umt_crc_paths and umt_sched spread their pins two tracks apart. In their first r
 with the default settings, global route ended with congestion at the pins of their
 widest buses (``surv_bits_i``, and ``job_o`` with ``rnti_pool_i``).
 
+umt_scl_pe_chan and umt_sched_merge run at a utilization of 55% and a placement density
+of 0.65. Their first runs, at the defaults, routed with no violation and failed setup at
+WC only on paths between two of their ports (``read_chunk_i`` to ``read_b_o``, and
+``dec_rdata_i`` to ``dec_wdata_o``), whose wire runs from one die edge across the
+placed logic to another. A smaller die shortens that wire, and the denser placement
+keeps the cells of those paths closer together.
+
 umt_llr_in runs at a utilization of 65% with its macros placed by
 ``syn/pnr_macro_pairs.tcl``. Its eight macros (fakeram7_2048x39, 20.3 um by 166.6 um)
 have their 92 signal pins on one long edge on M4, block M1 to M4 over their whole area
