@@ -132,7 +132,8 @@ Formal
        simulation and the pm_sort unit test. This is a gap in the proof and not a known
        fault. Both pass, and a wrong survivor would change a decoded payload or metric,
        which every top-level test compares with the model, so no data corruption or hang
-       is known.
+       is known. The sorter has no stall and gives its survivors a fixed number of cycles
+       after each request (path-metric sorter chapter), so it cannot hold up a decode.
    * - Scheduler safety
      - Five properties are proved by abc pdr (no dispatch at a tick, one offer, dispatch
        in range, record type, record order). The other six are bounded at depth 28 on
@@ -147,7 +148,11 @@ Formal
        comes by step 17, after their first dispatch. Longer slots rest on the simulation.
        The scheduler wrapper simulation runs 400,000 cycles with end_in_time and passes,
        and the cycle watchdog of every test fails a run that stops making progress, so no
-       hang is known.
+       hang is known. The bound assumes that records are accepted, and a ring that
+       firmware leaves full or with an invalid read index stalls the engines and the
+       closing of the slot until space is freed, because backpressure never drops a record
+       (interface specification, section Ring). The property bounds when a slot closes and
+       not what its records hold, so it bears on no data.
    * - Scheduler merging over a whole slot
      - Undecided after two attempts. abc bmc3 and smtbmc with bitwuzla at depth 32 were
        each stopped in step 19, where solver time grew about fourfold per step. The best
@@ -155,13 +160,20 @@ Formal
        next slot rest on the merge simulation and the merge stage task (bounded at depth
        8). A duplicate or missing report would differ from the model's records, which
        every top-level test compares, and the scheduler unit testbench checks merges of
-       random shared tables, so no data corruption is known.
+       random shared tables, so no data corruption is known. Merging never stalls the
+       enumeration, and dispatch waits for it only until the last pair has left its three
+       stages (scheduler chapter), so it cannot keep a slot from closing.
    * - CRC match
      - Whether a DCI record is written only on a CRC match is decided in the engine,
        which the scheduler wrapper models, so the scheduler proofs do not check it. It
        rests on the simulation against the model, which compares every record, and on
        ``make test BUILD=large TEST=noise_only SHARDS=3``, which gave no false DCI and no
-       CRC match in 20,028 decodes, so no data corruption is known.
+       CRC match in 20,028 decodes, so no data corruption is known. umt_crc ends every job
+       28 cycles after its start whatever it matches (code configuration, CRC and screen
+       chapter), so a match changes which records a decode writes and not when the check
+       ends. A DCI record can still come from noise when a path's CRC matches an RNTI of
+       the decode by chance and its metric passes the screen, which is the false-alarm
+       rate that the targets bound.
    * - make formal run time
      - ``make formal FORMAL_JOBS=2 JOBS=2`` passed with every task, the three hold tasks
        included, in 1,124 s from an empty build folder at a load of about 11 from other
