@@ -26,7 +26,8 @@ Plan review
      - CORESET registers per cell copied with the bank, REG-word banks, REG gather in
        mapping order, Gold descrambling from the descriptor's c_init, c_init in the merge
        key.
-     - ``ratercv`` unit testbench over every CORESET shape; ``coreset_shapes`` and
+     - ``ratercv`` unit testbench (directed 1, 2 and 3-symbol CORESETs, interleaved and
+       not, then random shapes, each with a random c_init); ``coreset_shapes`` and
        ``css_uss``, which require every DCI sent to be reported with its payload;
        ``merge_cinit`` (same pair and size, different c_init, never merged)
    * - 2
@@ -56,8 +57,9 @@ Plan review
        the oldest open one.
      - ``sched`` unit testbench (deadline mid-decode, two closing slots, record
        backpressure); ``deadline_mid_decode`` (deadline under output stall with the next
-       slot's SKIP records and decodes waiting) and ``merge_deadline``; end_order in the
-       scheduler safety task of ``make formal`` (bounded at depth 28, formal chapter);
+       slot's SKIP records and decodes waiting) and ``merge_deadline``; end_order and
+       end_after_reports in the scheduler safety task of ``make formal`` (bounded at
+       depth 28, formal chapter);
        ordering checker on every top-level test
    * - 5
      - The ring-full test used the write index, so a record in flight could overwrite an
@@ -134,7 +136,11 @@ Plan review
      - A reset or disable in mid-block left llr_in unable to find the next block.
      - medium
      - Start-of-block bit in tuser. Beats are discarded until the next start-of-block.
-     - ``stream_framing``, ``reset_mid_traffic`` and ``reset_mid_traffic_regs``
+     - ``stream_framing`` (disable in mid-block, then a block in the first cycle after
+       enable) and ``reset_mid_traffic_regs`` (reset with a block open, then a block in the
+       first cycle after enable). ``reset_mid_traffic`` aims its reset at a stream beat
+       only with a seed of 1 modulo 3, and both suites run it with seed 9, which aims at a
+       record burst in flight.
    * - 14
      - Overrun slots under a full ring each needed a SLOT_END record, so records grew
        without bound.
