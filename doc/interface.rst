@@ -166,8 +166,9 @@ Offset      Name              Access Fields
                                      armed, [3] active valid, [4] busy, [31:16] pending slot
 0x020       ERR_STATUS        W1C    one sticky bit per error, see Errors
 0x024       ERR_FIRST         RO     [3:0] first error code, [8] valid, [31:16] slot
-0x028       ABORT_COUNT       RW     ABORT records queued, saturating, any write clears
-0x02C       OVERRUN_COUNT     RW     slots not decoded, saturating, any write clears
+0x028       ABORT_COUNT       RW     [15:0] ABORT records queued, saturating, any write
+                                     clears
+0x02C       OVERRUN_COUNT     RW     [15:0] overrun slots, saturating, any write clears
 0x030       IRQ_STATUS        W1C    [0] SLOT_END written (sticky), [1] ring fill at or above
                                      RING_IRQ_FILL (level), [2] any error (level)
 0x034       IRQ_ENABLE        RW     [2:0] enables of IRQ_STATUS
@@ -214,7 +215,11 @@ pending slot number. RING_ERR_IDX is cleared when ERR_STATUS.AXI_WRITE is cleare
 CTRL.ENABLE gates the stream port and the start of new slots. When it is 0,
 ``s_axis_tready_o`` is low, an open stream block is dropped, and ticks advance the slot
 counter without starting a slot. A slot already being decoded is closed normally. The busy
-bit stays set until the scheduler and the writer are idle.
+bit stays set until the scheduler and the writer are idle. Commits, pending tables and
+CORESET commits are applied at these ticks as at any other, so tables that become active
+for a slot that is not started are discarded. A slot that is not started because ENABLE is
+0 raises no OVERRUN error and is counted neither in OVERRUN_COUNT nor in the overrun field
+of a SLOT_END record.
 
 Interrupt
 ---------
@@ -228,8 +233,9 @@ Errors
 
 ERR_STATUS has one sticky bit per code. ERR_FIRST captures the code, and the slot counter
 of the cycle in which the error was raised, for the first error set while ERR_STATUS was
-0 (the lowest code when several are set in one cycle). It is cleared when a write to
-ERR_STATUS leaves it 0.
+0 (the lowest code when several are set in one cycle). An error raised in the tick's cycle
+records the counter value before the tick, also for a refused commit, which is judged
+against the new value. ERR_FIRST is cleared when a write to ERR_STATUS leaves it 0.
 
 ==== ==================== ============================================================
 Code Name                 Set by
@@ -458,7 +464,7 @@ SLOT_END     69:60     DTXS, DTX records
 SLOT_END     79:70     SKIPS, SKIP records
 SLOT_END     89:80     ABORTS, ABORT records
 SLOT_END     99:90     PAIRS, (candidate, size) pairs enumerated
-SLOT_END     107:100   slots not decoded since the previous SLOT_END was written, saturating
+SLOT_END     107:100   overrun slots since the previous SLOT_END was written, saturating
 SLOT_END     115:108   flags: [0] NO_TABLES, [1] LATE_COMMIT, [2] ENUM_DEADLINE,
                        [3] ENUM_BUDGET, [4] DEADLINE
 SLOT_END     125:116   MERGED, pairs merged into an earlier decode of the slot
@@ -477,8 +483,8 @@ slot n is written before any record of slot n + 1. Within a slot the engines' DC
 DTX records come first, then the SKIP records in enumeration order, then the ABORT
 records, then SLOT_END. The order among the engines' records within a slot is free.
 Slots that are not decoded (ENABLE low, or overrun) produce no records, and the next
-SLOT_END counts the overruns. The overrun field counts the slots not decoded since the previous
-SLOT_END was queued, which need not lie between the two slot numbers. An overrun counted
+SLOT_END counts the overruns among them. The overrun field counts the overrun slots since
+the previous SLOT_END was queued, which need not lie between the two slot numbers. An overrun counted
 in the cycle in which a SLOT_END record is queued goes into the following SLOT_END. A slot is overrun when a tick arrives while
 a slot whose deadline has already passed is still closing. A slot that closed early and
 is still writing its records at its own deadline does not cause an overrun. The SLOT_END DEADLINE flag is set when the slot's
