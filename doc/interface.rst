@@ -353,7 +353,8 @@ SKIP reason:
 10  CELL_OVERLAP   the cell is dropped from the decode bank's CORESET set because it
                    overlaps a cell of lower index (section Overlapping cells)
 9   AL_INVALID     AL code above 4
-1   CCE_RANGE      cell at or above NUM_CELLS, NUM_CCE is 0, or FIRST_CCE + AL > NUM_CCE
+1   CCE_RANGE      cell at or above NUM_CELLS, NUM_CCE is 0, FIRST_CCE + AL > NUM_CCE, or
+                   16 BASE16 + FIRST_CCE + AL > 256 (past the end of the bank)
 2   ALIGN          FIRST_CCE is not a multiple of AL
 4   A_RANGE        A is 0 or above 140
 5   K_GT_E         K > E
