@@ -124,7 +124,7 @@ class umt_model;
   endfunction
 
   static function int unsigned global_cce(umt_pkg::coreset_t coreset, int unsigned cce);
-    return (16 * int'(coreset.base16) + cce) % umt_pkg::BANK_CCES;
+    return 16 * int'(coreset.base16) + cce;
   endfunction
 
   // cells dropped for the bank: the higher cell of every pair of configured cells whose
@@ -257,7 +257,8 @@ class umt_model;
             reason = umt_pkg::skip_e'(UMT_SKIP_CELL_OVERLAP);
           else if (int'(cand.al) > 4) reason = umt_pkg::SKIP_AL_INVALID;
           else if (desc.cell_id >= umt_pkg::NUM_CELLS || coreset.num_cce == 0 ||
-                   cand.first_cce + cces > coreset.num_cce)
+                   cand.first_cce + cces > coreset.num_cce ||
+                   global_cce(coreset, int'(cand.first_cce)) + cces > umt_pkg::BANK_CCES)
             reason = umt_pkg::SKIP_CCE_RANGE;
           else if (cand.first_cce % cces != 0) reason = umt_pkg::SKIP_ALIGN;
           else if (size == 0 || size > umt_pkg::MAX_A) reason = umt_pkg::SKIP_A_RANGE;

@@ -228,7 +228,7 @@ class umt_scl_model;
         int unsigned b = bundle_of(coreset, j * per_cce + x);
         for (int unsigned r = b * bundle; r < (b + 1) * bundle; r++) begin
           reg_index.push_back(r);
-          address.push_back(((16 * coreset.base16 + j) % umt_pkg::BANK_CCES) * 6 + slot);
+          address.push_back((16 * coreset.base16 + j) * 6 + slot);
           slot++;
         end
       end

@@ -13,6 +13,7 @@
 `include "umt_edge_tests.svh"
 `include "umt_acc_tests.svh"
 `include "umt_merge_tests.svh"
+`include "umt_bank_end_tests.svh"
 `include "umt_encoder.svh"
 `include "umt_rand_slot.svh"
 `include "umt_tests.svh"
