@@ -203,6 +203,9 @@ coreset_shapes      two and three-symbol and interleaved CORESETs
 css_uss             CSS and USS descriptors on the same CCEs and size with different
                     scrambling init
 clipped             DCIs at 25 dB whose LLRs saturate
+bank_end            a cell whose CCEs run past global CCE 255: its beats there raise
+                    STREAM_RANGE, its candidates past the bank are skipped with
+                    CCE_RANGE, one ending at CCE 255 decodes, and no overlap is counted
 reset_alone         a slot, a reset with the block idle, a read and a write in the first
                     cycle after the reset ends, register values after reset, then a
                     slot that must match the model again
