@@ -1760,50 +1760,26 @@ core removed its line, and m23 and m36 because they do not build (an enum assign
 ``'1`` or ``'0``). The control-only draws replaced the control rows that had left, so 19
 of the 38 rows are control.
 
-The whole table ran as one ``make mutants MUTANT_JOBS=3`` (``MUTANT_BUILD_JOBS=1``) on a
-clean clone, in 1 h 44 min of wall time, on an eight-core machine at a load of 10 to 17
-that it shared with synthesis, layout and coverage runs. Every row applied its old text
-on its recorded line. The run first built and ran the unchanged RTL against each of the
-eleven testbenches of the table (unit testbenches 47 s to 117 s to build, the small
-top-level testbench 249 s), and every reference run passed. A unit testbench row then took
-118 s to 513 s and a top-level row 478 s to 1,293 s to build and run.
-
-That run was made before the scheduler's context state moved into a next-state block,
-which moved m25's line from 400 to 427 with its text unchanged. ``make mutants
-MUTANTS=m25`` on the moved line killed it again (assertion ``dispatch_once``, 28 s).
-Later the survivors' datapath of umt_crc moved into umt_crc_paths, which moved the lines
-of m41 to m44 within umt_crc.sv, again with their text unchanged. ``make mutants
-MUTANTS="m41 m42 m43 m44"`` killed m41, m43 and m44 on the moved lines, m42 survived,
-and ``mutants.py prove --jobs 1 m42`` proved it equivalent again (eqy, 2,025 s).
-The two-cycle register read of umt_regs then moved the lines of m21, m27, m28 and m38,
-with their text unchanged. ``make mutants MUTANTS="m21 m27 m28 m38"`` killed all four on
-the moved lines, with the messages of the table (743 s, after a reference run of
-regs_access that passed).
+The whole table ran as one ``make mutants MUTANT_JOBS=2`` (``MUTANT_BUILD_JOBS=1``) on a
+clean clone of the release revision, in 48 minutes (2,867 s) of wall time, on an
+eight-core machine that it shared with synthesis, formal, coverage and layout runs, at a
+peak of 2.1 GB for its largest process. Every row applied its old text on its recorded
+line. The run first built and ran the unchanged RTL against each of the eleven
+testbenches of the table (unit testbenches 37 s to 115 s to build, the small top-level
+testbench 271 s), and every reference run passed. A unit testbench row then took 39 s to
+127 s and a top-level row 185 s to 324 s to build and run.
 
 ======================== ====== =========== ===================================================
 Run                      Rows   Wall time   Result
 ======================== ====== =========== ===================================================
-``make mutants``         38     1 h 44 min  35 killed, m42 survived and is proved equivalent,
+``make mutants``         38     48 min      35 killed, m42 survived and is proved equivalent,
                                             m01 and m32 survived (waived), passed
-``MUTANT_SET=ci``        7      23 min      7 killed, passed (the mutant step of the final
+``MUTANT_SET=ci``        7      23 min      7 killed, passed (the mutant step of an earlier
                                             CI run, sharing its lane)
 ======================== ====== =========== ===================================================
 
-No row was gone, timed out, crashed or failed to build. The eight top-level rows that had
-last run with an older top-level testbench (m02, m11, m15, m16, m19, m27, m28 and m40) were
-killed again by the present one, m27 and m28 by a register read-back, m02 by the error
-index after write errors, m11 by the AXI write port check and m15 and m19 by the ring
-fill checks, and m16 and m40 by the
-stream framing checks (table below).
-
-The run used the revision before the last timing changes of this release. Those changes
-registered the slot tick in every engine, gave the path slices their own copies of the
-controller's read stage and let the SCL core register a landing selection. They touch
-umt_top, umt_engine, umt_scl_ctrl, umt_scl_core and the PE array files, which hold no row, and leave every port of the block the same in every
-cycle. The top-level testbench changes made after the run (every sent DCI required in the
-case tests, the special inputs of the short noise run, message texts) touch none of the
-tests of the table. Apart from the seven rows of ``MUTANT_SET=ci``, which the CI run of
-this revision killed again, the rows were not run again on the later revision.
+No row was gone, timed out, crashed or failed to build, and every kill message in the
+table below is the one that run printed.
 
 Both waived survivors are equivalent, each with its reason in the table. m01 extends a loop
 by one iteration that writes only past the ends of its arrays, which SystemVerilog and
