@@ -367,29 +367,29 @@ to four SKIP records (the pair budget of the instance) and two ABORT records, ea
 by ``READY_BOUND`` 1, and the closing pipeline.
 
 The results below come from one run of ``make formal FORMAL_JOBS=2 JOBS=2`` from an empty
-build folder, on the present wrappers and RTL, on an eight-core machine at a load of about
-10 to 12 from other builds. Every time is a wall time. The scheduler simulations also
+build folder, on a clean clone of the release revision, on an eight-core machine shared
+with synthesis, layout and the mutant table (section Run time). Every time is a wall time. The scheduler simulations also
 check walker_not_held and its six invariants.
 
 =================== =====================================================================
 Run                 Result
 =================== =====================================================================
-safety_prove        PASS in 25 s, all five properties proved, record_order last
-safety              PASS, bounded at depth 28, in 432 s, within its limit of 2,700 s
-progress            PASS, bounded at depth 44, in 60 s
-merge               PASS, bounded at depth 19, in 49 s
-cover               PASS in 250 s, within its limit of 1,200 s: end_with_skip at step
+safety_prove        PASS in 13 s, all five properties proved, record_order last
+safety              PASS, bounded at depth 28, in 434 s, within its limit of 2,700 s
+progress            PASS, bounded at depth 44, in 65 s
+merge               PASS, bounded at depth 19, in 68 s
+cover               PASS in 243 s, within its limit of 1,200 s: end_with_skip at step
                     14, merged_end at step 16, two_slots at step 19, end_with_abort at
                     step 25
-slot_cover          PASS in 57 s, next_after_abort at step 27
-merge_cover         PASS in 20 s, merged_job at step 17
-merge_stage         PASS, bounded at depth 8, in 85 s
-merge_stage_cover   PASS in 9 s, index forward at step 4, decode forward at step 5,
+slot_cover          PASS in 50 s, next_after_abort at step 27
+merge_cover         PASS in 14 s, merged_job at step 17
+merge_stage         PASS, bounded at depth 8, in 92 s
+merge_stage_cover   PASS in 7 s, index forward at step 4, decode forward at step 5,
                     three descriptors at step 6
-hold_prove          PASS in 13 s, base case and induction step of length 12 both pass
-hold_cover          FAIL as expected in 379 s, within its limit of 900 s, walker_held
+hold_prove          PASS in 10 s, base case and induction step of length 12 both pass
+hold_cover          FAIL as expected in 336 s, within its limit of 900 s, walker_held
                     unreached at every step up to 27, the last of depth 28
-stall_cover         PASS in 407 s, within its limit of 600 s: store_stalled at step 26
+stall_cover         PASS in 361 s, within its limit of 600 s: store_stalled at step 26
                     and store_near_stall at step 28
 simulation,         PASS, 400,000 cycles, 397 SLOT_END records
 scheduler
@@ -494,20 +494,15 @@ Run time
 --------
 
 ``make formal FORMAL_JOBS=2 JOBS=2`` ran the twelve scheduler tasks, the three sorter
-tasks and the six wrapper simulations from an empty build folder in 1,124 s (19 minutes)
-and passed, on an eight-core machine at a load of about 10 to 12 from other builds. Under
-``/usr/bin/time -v`` it used 2,131 s of user time, and its largest process peaked at
-0.4 GB of resident memory. The sum over the processes that ran at once was not measured.
-The scheduler safety task took 432 s of it, stall_cover 407 s, hold_cover 379 s and cover
-250 s, and the other tasks ran beside them two at a time. The simulations, which start
-after the tasks, took about the last three minutes.
-
-Before the hold tasks were added, the same target passed in 1,386 s from a clean clone
-on a machine that also ran CI, two synthesis runs and the mutant table, with the safety
-task at 1,097 s. An earlier run on the tree before the module splits took 1,969 s at a
-load of about 20. The times follow the load of the machine far more than the task list.
-stall_cover, at 407 s of its 600 s limit, has the least margin, and a time-out fails the
-target (known issues).
+tasks and the six wrapper simulations from an empty build folder on a clean clone of the
+release revision in 1,061 s (18 minutes) and passed, on an eight-core machine that it
+shared with synthesis, layout and the mutant table. Its largest process peaked at 0.4 GB
+of resident memory. The scheduler safety task took 434 s, stall_cover 361 s, hold_cover
+336 s (it fails as expected, section Enumeration hold) and cover 243 s, and the other tasks
+ran beside them two at a time. stall_cover, at 361 s of its 600 s limit, has the least
+margin, and a time-out fails the target (known issues). On the pre-release RTL the same
+target took 1,124 s at a load of about 10 to 12, and an earlier tree 1,969 s at a load of
+about 20, so the times follow the load of the machine far more than the task list.
 
 ``make formal-ci`` runs the sorter's list2 and cover tasks, the scheduler's
 merge_stage, safety_prove and merge_stage_cover tasks and the pm_sort_list2 and
