@@ -16,6 +16,7 @@
 `include "umt_bank_end_tests.svh"
 `include "umt_encoder.svh"
 `include "umt_rand_slot.svh"
+`include "umt_gap_tests.svh"
 `include "umt_tests.svh"
 
 // engine instance of the decode-time probe
@@ -234,6 +235,53 @@ module umt_tb;
     end
   end
 
+  // the stream port must be ready in every cycle with ENABLE set, from the cycle after the
+  // CTRL write, because the demodulator shares the clock and a low cycle would lose LLRs. A
+  // write that clears ENABLE may drop tready in its own cycle.
+  logic ctrl_aw_seen;
+  logic ctrl_w_seen;
+  logic [AXIL_ADDR_W-1:0] ctrl_address;
+  logic [AXIL_DATA_W-1:0] ctrl_data;
+  logic [AXIL_DATA_W/8-1:0] ctrl_strobe;
+  logic ctrl_write_done;
+  logic stream_enabled;
+  longint unsigned enabled_cycles;
+  int unsigned stall_cycles;
+  longint unsigned first_stall;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ctrl_aw_seen = 1'b0;
+      ctrl_w_seen = 1'b0;
+      stream_enabled = 1'b0;
+    end else begin
+      if (axil_bus.awvalid && axil_bus.awready) begin
+        ctrl_aw_seen = 1'b1;
+        ctrl_address = axil_bus.awaddr;
+      end
+      if (axil_bus.wvalid && axil_bus.wready) begin
+        ctrl_w_seen = 1'b1;
+        ctrl_data = axil_bus.wdata;
+        ctrl_strobe = axil_bus.wstrb;
+      end
+      ctrl_write_done = ctrl_aw_seen && ctrl_w_seen && ctrl_address == REG_CTRL;
+      if (stream_enabled && !ctrl_write_done) enabled_cycles++;
+      if (stream_enabled && !ctrl_write_done && axis_bus.tready !== 1'b1) begin
+        if (stall_cycles == 0) begin
+          first_stall = cycle;
+          $display("error: s_axis_tready_o is %b at cycle %0d with ENABLE set", axis_bus.tready,
+                   cycle);
+        end
+        stall_cycles++;
+      end
+      if (ctrl_write_done && ctrl_strobe == 4'hF) stream_enabled = ctrl_data[0];
+      if (ctrl_aw_seen && ctrl_w_seen) begin
+        ctrl_aw_seen = 1'b0;
+        ctrl_w_seen  = 1'b0;
+      end
+    end
+  end
+
   // decode-time and verdict probes of every engine
   umt_decode_times decode_times = new();
   for (genvar e = 0; e < NUM_ENGINES; e++) begin : g_probe
@@ -292,6 +340,11 @@ module umt_tb;
       end
     join_any
     if (umt_error_count() != 0) tests.fail(assertion_failure());
+    $display("stream port: %0d cycles with ENABLE set, tready low in %0d", enabled_cycles,
+             stall_cycles);
+    if (stall_cycles != 0)
+      tests.fail($sformatf("s_axis_tready_o low in %0d cycles with ENABLE set, the first at cycle %0d",
+                           stall_cycles, first_stall));
     tests.report(reset_violations);
     if (watchdog_process != null) watchdog_process.kill();
     env.stop();
