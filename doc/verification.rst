@@ -206,6 +206,18 @@ clipped             DCIs at 25 dB whose LLRs saturate
 bank_end            a cell whose CCEs run past global CCE 255: its beats there raise
                     STREAM_RANGE, its candidates past the bank are skipped with
                     CCE_RANGE, one ending at CCE 255 decodes, and no overlap is counted
+stream_ready        a beat offered in every cycle over six slots, some blocks starting in
+                    the tick's cycle and the CORESET set changing at every tick, while
+                    the engines decode. In every test the testbench fails a run in which
+                    ``s_axis_tready_o`` is low in a cycle with ENABLE set
+clear_meets_event   writes that clear ERR_STATUS, ABORT_COUNT, OVERRUN_COUNT and
+                    IRQ_STATUS bit 0 swept over the cycles around the hardware event
+                    that sets them, which must win
+rnti_duplicates     RNTI pools with repeated values, invalid copies and the values
+                    0xFFFF, 0xFFFE and 0x0000: one DCI record per matching RNTI index,
+                    in index order
+overrun_saturation  about 300 overrun slots under a full ring: the next SLOT_END carries
+                    255 and OVERRUN_COUNT the full count
 reset_alone         a slot, a reset with the block idle, a read and a write in the first
                     cycle after the reset ends, register values after reset, then a
                     slot that must match the model again
