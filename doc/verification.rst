@@ -1437,14 +1437,16 @@ bler_awgn_short reads frames that ``make test`` regenerates for those three poin
 Results
 ~~~~~~~
 
-Both full-length runs below were made on this revision with ``JOBS=2``, one after the
-other, on the shared machine at a load average of 9 to 14.
+Both full-length runs below were made on a clean clone of the release revision with
+``JOBS=3``, one after the other, on an eight-core machine shared with layout, coverage
+and test runs at a load average of 6 to 11.
 
 ``make test BUILD=large TEST=noise_only SHARDS=3`` ran 20,028 noise-only decodes through
-the block in 481 s of wall time (shards of 481 s, 437 s and 442 s). No decode gave a
+the block in 765 s of wall time, 408 s of it building the testbench (shards of 349 s to
+356 s). No decode gave a
 false DCI or a CRC match that the screen rejected, none was aborted, every decode ended
 in a DTX record, and every record matched the model. The counts per input are the same
-as those of the earlier tree's run, because each shard plans its decodes from its seed.
+as those of the earlier runs, because each shard plans its decodes from its seed.
 
 =========================== ======= ===========
 Input                       Decodes False DCIs
@@ -1464,10 +1466,10 @@ All -127                    1,858   0
 =========================== ======= ===========
 
 ``make test BUILD=large TEST=bler_awgn SHARDS=5`` ran 2,000 frames per Es/N0 point, seven
-points per level, 42,000 frames in all, through the block in 1,273 s of wall time
-(shards of 1,190 s to 1,273 s), after about nine minutes in which ``make`` built the
-frames. Every record matched the model, no frame passed the CRC with a wrong payload and
-none was aborted. The 1% points are those of the earlier tree's run. The Makefile gives
+points per level, 42,000 frames in all, through the block in 767 s of wall time
+(shards of 710 s to 767 s), after about five minutes in which ``make`` built the frames
+(1,057 s in all). Every record matched the model, no frame passed the CRC with a wrong
+payload and none was aborted. The 1% points are those of the pre-release run. The Makefile gives
 both tests a longer ``TEST_TIMEOUT`` and ``+UMT_MAX_CYCLES`` than the defaults.
 
 ============ ========= ============== ============== ===========
