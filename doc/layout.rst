@@ -178,7 +178,7 @@ count, or a lower utilization where its cells and hold buffers need the room.
 Glue run            Black boxes                      Pins   Cells   Utilization
 =================== ================================ ====== ======= ===========
 umt_engine_verdict  umt_crc, umt_screen              6,015  4,027   30%
-umt_engine          ratercv, codecfg, SCL core,      13,178 18,559  26%
+umt_engine          ratercv, codecfg, SCL core,      13,178 18,559  28%
                     verdict
 umt_psum            eight groups                     3,197  32,254  40%
 umt_scl_pe          channel bank, four path slices   11,536 24,845  24%
@@ -445,6 +445,12 @@ WC only on paths between two of their ports (``read_chunk_i`` to ``read_b_o``, a
 ``dec_rdata_i`` to ``dec_wdata_o``), whose wire runs from one die edge across the
 placed logic to another. A smaller die shortens that wire, and the denser placement
 keeps the cells of those paths closer together.
+
+umt_engine runs at a utilization of 28% for its second run, against 26% in its first,
+which stopped in the clock tree step when hold repair reached its buffer limit on the
+registers fed from the pins of its cut-out units. The smaller die (about 102 um a side
+instead of 106 um, still with about a tenth more pin slots than pins) shortens the clock
+tree that those registers sit behind.
 
 umt_llr_in runs at a utilization of 65% with its macros placed by
 ``syn/pnr_macro_pairs.tcl``. Its eight macros (fakeram7_2048x39, 20.3 um by 166.6 um)
