@@ -218,6 +218,14 @@ rnti_duplicates     RNTI pools with repeated values, invalid copies and the valu
                     in index order
 overrun_saturation  about 300 overrun slots under a full ring: the next SLOT_END carries
                     255 and OVERRUN_COUNT the full count
+ring_config         ring registers written while enabled, while busy and with sizes 0
+                    and 17 to 31 (SLVERR, nothing changes), a reconfigured ring whose
+                    indices restart at 0 while SEQ continues, rings across a 4 KB
+                    boundary and into address bit 32, and a read index more than one
+                    ring behind the issue index
+axil_timing         AXI4-Lite response timing and the one-request-at-a-time rule with
+                    BREADY and RREADY held, resets while a response waits, and a random
+                    run of 300 accesses
 reset_alone         a slot, a reset with the block idle, a read and a write in the first
                     cycle after the reset ends, register values after reset, then a
                     slot that must match the model again
