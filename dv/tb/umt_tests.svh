@@ -70,6 +70,7 @@ class umt_tests;
     umt_bank_end_tests bank_end = new(env);
     umt_gap_tests gaps = new(env);
     umt_gap3_tests more_gaps = new(env);
+    umt_gap2_tests gaps2 = new(env);
     bit known;
     bit test_failed;
     string test_reason;
@@ -81,6 +82,7 @@ class umt_tests;
     if (!known) bank_end.run(name, known, test_failed, test_reason);
     if (!known) gaps.run(name, known, test_failed, test_reason);
     if (!known) more_gaps.run(name, known, test_failed, test_reason);
+    if (!known) gaps2.run(name, known, test_failed, test_reason);
     if (!known) fail($sformatf("unknown test '%s'", name));
     else if (test_failed) fail(test_reason);
   endtask
