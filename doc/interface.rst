@@ -391,7 +391,9 @@ enumeration was cut short.
 Pairs past 2 x NUM_CAND in one slot are not enumerated. The slot's SLOT_END then has the
 ENUM_BUDGET flag. Decodes are dispatched once enumeration ends, from the highest
 aggregation level down, in enumeration order within a level, each to the lowest-numbered
-engine whose setup stage is free. Screen settings are sampled per decode at dispatch.
+engine whose setup stage is free. Screen settings are sampled per decode at dispatch,
+in the cycle in which the engine accepts the job, and a register write that completes
+in that same cycle applies from the next decode.
 
 Enumeration of a slot ends in cycle T + W + 3, where T is the tick's cycle of the tick
 that started the slot and W is the number of walk cycles. The walk cycles run from

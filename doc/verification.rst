@@ -226,6 +226,14 @@ ring_config         ring registers written while enabled, while busy and with si
 axil_timing         AXI4-Lite response timing and the one-request-at-a-time rule with
                     BREADY and RREADY held, resets while a response waits, and a random
                     run of 300 accesses
+screen_settings     40 slots of case and built DCIs, each with its own SCREEN_THRESH,
+                    SCREEN_QUALITY and DTX_EN (0, the largest value or random), so that
+                    each screen test alone rejects a true CRC match, then settings
+                    rewritten while decodes wait, each decode judged with the settings
+                    in force when its job was accepted
+cand_window_end     descriptor windows that run past the candidate table's end or are
+                    empty: pairs only for the candidates inside it, and deadlines at
+                    every cycle of the walk at 2 + n cycles per descriptor
 reset_alone         a slot, a reset with the block idle, a read and a write in the first
                     cycle after the reset ends, register values after reset, then a
                     slot that must match the model again
