@@ -216,20 +216,18 @@ Weaknesses
      - Reason
    * - Interface behaviour without a top-level test
      - A review of the Interface specification against the tests found these behaviours
-       that no top-level test checks against the model: screen settings (SCREEN_THRESH,
-       SCREEN_QUALITY, DTX_EN) changed away from their reset values in a decoded slot, and
-       a reported metric saturating at 0xFFFF; the slot counter wrapping from 0xFFFF to 0
-       under commits; SEQ and the ring indices wrapping (the long tests write about 20,000
-       records); ticks with ENABLE low, with commits armed; ring configuration writes
-       refused while enabled or busy, RING_SIZE values out of range, a reconfigured ring
-       and a nonzero RING_BASE_HI; two blocks for the same cell in one slot, where the
-       second overwrites part of the first (the model keeps one LLR array per cell); two
-       errors raised in one cycle, and ERR_FIRST's slot in the tick's cycle; register reads
-       and stream beats in the cycles around a tick; AXI4-Lite response latencies and a
-       second request held while the first waits; descriptors whose candidate window runs
-       past the table's end. The scheduler unit testbench's own model still takes global
-       CCEs modulo 256, so it has no candidate past the end of the bank. No fault is known
-       in any of these, but none is excluded by a test either.
+       that no top-level test checks against the model: the slot counter wrapping from
+       0xFFFF to 0 under commits; SEQ and the ring indices wrapping (the long tests write
+       about 20,000 records); ticks with ENABLE low, with commits armed; two blocks for the
+       same cell in one slot, where the second overwrites part of the first (the model
+       keeps one LLR array per cell); two errors raised in one cycle, and ERR_FIRST's slot
+       in the tick's cycle; register reads and stream beats in the cycles around a tick.
+       The scheduler unit testbench's own model still takes global CCEs modulo 256, so
+       it has no candidate past the end of the bank. The review's other findings became
+       the tests bank_end, stream_ready, clear_meets_event, rnti_duplicates,
+       overrun_saturation, ring_config, axil_timing, screen_settings and
+       cand_window_end, which pass. No fault is known in the behaviours above, but none
+       is excluded by a test either.
    * - Hold of the enumeration walker
      - The hold arms of the walker and of its two stages are unreachable, so no test can
        cover them. The formal task hold_prove proves by k-induction, on a reduced
