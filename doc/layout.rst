@@ -650,9 +650,19 @@ umt_engine         One run, stopped in the clock tree step. Hold repair reached 
                    pins of the cut-out units, which the block constrains with a minimum
                    input delay of 50 ps while the clock tree of the 106 um die reaches the
                    registers much later. Not run again.
-umt_scl_pe         One run (four path slices), killed by the kernel for memory in detailed
-                   route at 12.3 GB with 58 violations left, while the run of
-                   umt_ratercv_ybuf took 11.9 GB beside it. Not run again.
+umt_scl_pe         Misses after two runs (four path slices). The first was killed by the
+                   kernel for memory in detailed route at 12.3 GB with 58 violations left,
+                   while the run of umt_ratercv_ybuf took 11.9 GB beside it. The second,
+                   beside one other layout run, had -78.5 ps of setup slack at WC after the
+                   repair that follows global route, between two ports (``step_stage_i``
+                   to the crossbar output ``g_slice_0__u_path__xbar_b_i``). Its detailed
+                   router came down to 58 violations in six passes, all at the die edge
+                   between neighbouring pins one track apart (shorts and end-of-line
+                   spacing on M4 and M6 between port bits of the cut-out units), then
+                   took about ten minutes for each tenth of a pass without clearing one.
+                   It was stopped in the ninth pass, 2 h 29 min into the run, at a peak of
+                   8.9 GB in detailed route. Best figures: 58 router violations, -78.5 ps
+                   at WC after global route.
 umt_scl_core       One run, killed by the kernel for memory in detailed route at 23.2 GB
                    with 11,651 violations after the first pass, on a core of 41,676 um2
                    (6% utilization for its 21,680 pins), alone on the machine. Not run
