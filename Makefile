@@ -266,6 +266,10 @@ test:
 endif
 
 # the CI suite and the tests that were moved out of it for time
+ifneq ($(filter large,$(BUILD)),)
+test-full: $(BLER_FRAMES)/.short_done
+endif
+
 test-full:
 	BUILD=$(BUILD) OUT=$(OUT) JOBS=$(JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT) MAKE="$(MAKE)" \
 	  BUILD_DIR=$(BUILD_DIR) FULL=1 dv/scripts/run_tests.sh
