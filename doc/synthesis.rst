@@ -201,39 +201,28 @@ table, one figure for each modelled part.
 Results
 -------
 
-Both builds were synthesized and timed with the parts flow on the RTL of this revision,
-except that the proposal beta lanes of the SCL core (umt_scl_core_beta) have since
-registered their read and the sorter's merges have gained the parent and rank of their
-next output (SCL core chapter, section Proposal beta partition). The figures of those
-modules and of umt_pm_sort and umt_scl_core come from before that change.
+Both builds were synthesized and timed with the parts flow on a clean clone of the
+release revision, one after the other, on an eight-core machine shared with layout,
+coverage and test runs, so the wall times are upper bounds. The peak memory is that of
+the largest single process. Up to three part runs (small) or two (large) and their
+timing runs go at once.
 
 ============================  ==========================  ==========================
 Figure                        ``make synth BUILD=small``  ``make synth BUILD=large``
 ============================  ==========================  ==========================
-Cells                         998,423                     4,618,589
-Area                          158,371 um2                 609,885 um2
-Flops                         117,536                     465,186
+Cells                         997,641                     4,614,855
+Area                          158,391 um2                 609,665 um2
+Flops                         118,187                     466,605
 RAM macros                    20                          40
-Worst setup slack             +249.5 ps                   +224.1 ps
+Worst setup slack             +235.2 ps                   +291.9 ps
 Total negative slack          0 ps                        0 ps
 Failing endpoints             0                           0
 Register paths under 150 ps   0                           0
-Worst input port path         +641.3 ps                   +598.2 ps
-Worst output port path        +663.6 ps                   +663.6 ps
-Wall time, SYNTH_JOBS 3       52 min 39 s                 55 min 38 s
+Worst input port path         +681.2 ps                   +600.1 ps
+Worst output port path        +691.6 ps                   +663.6 ps
+Wall time                     26 min 38 s (SYNTH_JOBS 3)  35 min 8 s (SYNTH_JOBS 2)
 Peak memory, largest process  3.2 GB                      4.0 GB
 ============================  ==========================  ==========================
-
-The two runs were made at the same time, beside each other, two layout runs and a CI run
-on the eight-core machine, so the wall times are upper bounds. The peak memory is that of
-the largest single process. Up to three part runs and their timing run go at once.
-
-Both runs were made before the top's timing run listed its register paths a second time
-with its ports false, so their register path tables come from the lists of worst
-endpoints alone. The timing step of the top (``syn/sta.tcl``, as ``make synth`` calls it)
-was run again by hand on the netlists of the small run. Every figure came out the same,
-apart from the time of that step, and OpenSTA found no path from an input port to an
-output port. The large build was not timed again.
 
 Parts
 ~~~~~
@@ -247,8 +236,8 @@ umt_scl_pe_path  8, 42,208                32, 58,112               +791.5 ps    
 umt_scl_pe       1, 103,125               4, 176,075               +791.5 ps           +824.2 ps
 umt_psum_group   8, 10,272                32, 10,599               +1,032.3 ps         +1,039.2 ps
 umt_psum         1, 31,634                4, 31,572                +766.3 ps           +800.7 ps
-umt_engine       1, 327,466               4, 331,803               +299.6 ps           +291.9 ps
-umt_top          1, 116,358               1, 262,037               +249.5 ps           +224.1 ps
+umt_engine       1, 325,884               4, 331,004               +299.6 ps           +291.9 ps
+umt_top          1, 117,158               1, 261,499               +235.2 ps           +302.8 ps
 ===============  =======================  =======================  ==================  ==================
 
 Units
@@ -260,25 +249,26 @@ Cells, area and flops of engine 0, and the cells of all engines of the large bui
 Unit             Small    Small area  Small   Small   Large    Large area  Large   Large cells,
                  cells    (um2)       flops   macros  cells    (um2)       flops   all engines
 ===============  =======  ==========  ======  ======  =======  ==========  ======  ============
-scl pe           440,789  56,361      52,881  0       640,971  78,223      60,552  2,563,884
-scl ctrl         6,608    594         34      0       6,606    614         33      26,424
-scl nodes        52,767   6,738       4,302   0       58,319   7,328       4,339   233,276
-scl pm_sort      68,410   9,255       7,910   0       67,770   9,197       7,910   271,080
+scl pe           440,789  56,361      52,881  0       640,971  78,224      60,552  2,563,884
+scl ctrl         6,608    594         34      0       6,606    615         33      26,424
+scl nodes        52,767   6,738       4,302   0       58,319   7,329       4,339   233,276
+scl pm_sort      66,599   9,041       7,910   0       65,959   8,984       7,910   263,836
 scl psum         113,810  12,682      5,664   0       116,364  12,908      5,920   465,456
-scl core, other  47,129   5,557       4,043   0       47,293   5,579       4,043   189,172
+scl core, other  47,401   5,642       4,299   0       47,710   5,678       4,299   190,840
 crc              39,525   5,162       4,653   0       39,447   5,150       4,653   157,788
-screen           10,722   1,415       1,383   0       10,570   1,397       1,383   42,280
-ratercv          50,852   7,185       8,234   0       50,940   7,121       8,234   203,760
-codecfg          27,812   3,520       3,365   0       27,217   3,487       3,365   108,868
-engine, other    23,641   3,838       6,361   0       23,641   3,838       6,361   94,564
-sched            45,767   9,780       8,087   12      102,967  22,888      15,213  102,967
-regs             41,750   5,513       5,995   0       127,052  16,518      17,971  127,052
-llr_in           13,521   28,708      2,132   8       14,927   28,862      2,334   14,927
-out              15,302   2,056       2,491   0       17,073   2,220       2,495   17,073
+screen           10,722   1,415       1,383   0       10,570   1,398       1,383   42,280
+ratercv          50,852   7,185       8,234   0       50,940   7,122       8,234   203,760
+codecfg          27,769   3,527       3,365   0       27,812   3,520       3,365   111,248
+engine, other    23,641   3,839       6,361   0       23,641   3,839       6,361   94,564
+sched            45,637   9,780       8,087   12      102,520  22,869      15,213  102,520
+regs             42,705   5,677       6,390   0       127,540  16,708      18,366  127,540
+llr_in           13,496   28,690      2,132   8       14,453   28,809      2,334   14,453
+out              15,302   2,055       2,491   0       16,968   2,211       2,495   16,968
+top, other       18       2           1       0       18       2           1       18
 ===============  =======  ==========  ======  ======  =======  ==========  ======  ============
 
 The row "scl core, other" holds umt_scl_core and its four proposal beta lanes
-(umt_scl_core_beta).
+(umt_scl_core_beta), and "top, other" the logic of umt_top outside its units.
 
 Modules
 ~~~~~~~
@@ -288,63 +278,63 @@ submodules, and the worst setup slack into it (section Module table), from the s
 runs. No kept module has more than 36,000 cells. The largest are umt_scl_pe_lanes
 (35,805 large) and umt_ratercv_ybuf (35,578 large).
 
-===================  ======  ==============  ======================  ======  ==============  ======================
-Module               Small   Small cells     Small worst slack       Large   Large cells     Large worst slack
-===================  ======  ==============  ======================  ======  ==============  ======================
-umt_arb_rr           2       1               no register             2       40              at least +760.6 ps
-umt_codecfg          1       27,812          +673.4 ps               4       27,217          +687.4 ps
-umt_crc              1       16,447          at least +864.7 ps      4       16,347          at least +775.5 ps
-umt_crc_paths        1       23,078          at least +864.7 ps      4       23,100          at least +775.5 ps
-umt_engine           1       16,597          at least +864.7 ps      4       16,597          at least +775.5 ps
-umt_engine_verdict   1       1,719           at least +864.7 ps      4       1,719           at least +775.5 ps
-umt_fifo             5       209 to 10,922   +249.5 ps               8       209 to 10,922   +224.1 ps
-umt_llr_in           1       13,510          +355.7 ps               1       14,877          +467.4 ps
-umt_nodes            1       3,434           at least +864.7 ps      4       3,434           at least +775.5 ps
-umt_nodes_least      1       18,963          +490.0 ps               4       18,963          +490.0 ps
-umt_nodes_pattern    1       13,258          +299.6 ps               4       13,383          +291.9 ps
-umt_nodes_sum        1       17,112          +406.3 ps               4       22,539          +404.4 ps
-umt_out              1       3,198           +412.0 ps               1       4,930           +269.8 ps
-umt_pm_sort          1       37              at least +864.7 ps      4       37              at least +775.5 ps
-umt_pm_sort_merge    7       5,671 to 6,331  at least +864.7 ps      28      5,671 to 6,331  at least +775.5 ps
-umt_pm_sort_order    1       28,016          +832.0 ps               4       27,376          at least +775.5 ps
-umt_psum             1       1,571           +767.4 ps               4       1,509           +678.9 ps
-umt_psum_group       8       10,272          +412.2 ps               32      10,599          +413.7 ps
-umt_psum_info        1       30,063          +681.3 ps               4       30,063          +690.6 ps
-umt_ram_1p           2       1               no register             2       1               no register
-umt_ram_1r1w         4       1 to 450        +1,364.4 ps             4       480 to 695      +756.0 ps
-umt_ram_macro_1p     8       1               +319.9 ps               8       1               at least +760.6 ps
-umt_ram_macro_2p     12      2               +798.2 ps               32      2               +639.7 ps
-umt_ratercv          1       6,531           +849.1 ps               4       6,396           at least +775.5 ps
-umt_ratercv_order    1       8,244           +741.6 ps               4       8,418           +760.7 ps
-umt_ratercv_scram    1       548             +741.2 ps               4       548             +772.8 ps
-umt_ratercv_ybuf     1       35,529          +647.2 ps               4       35,578          +606.2 ps
-umt_regs             1       2,136           +822.8 ps               1       4,420           +713.2 ps
-umt_regs_axil        1       425             +390.1 ps               1       425             +314.3 ps
-umt_regs_cand        3       4,846           +870.3 ps               3       20,215          +613.7 ps
-umt_regs_desc        3       3,816           +863.9 ps               3       16,160          +691.7 ps
-umt_regs_rnti        3       3,064           +870.8 ps               3       3,064           +740.5 ps
-umt_regs_status      1       1,201           +451.0 ps               1       1,201           +448.4 ps
-umt_regs_tables      1       2,810           no register             1       2,689           no register
-umt_sched            1       5,197           +681.7 ps               1       27,418          +640.5 ps
-umt_sched_close      1       1,744           +570.0 ps               1       5,052           +479.3 ps
-umt_sched_dispatch   1       7,665           +652.3 ps               1       26,024          +501.1 ps
-umt_sched_enum       1       5,020           +576.8 ps               1       5,684           +551.4 ps
-umt_sched_merge      1       23,307          +813.9 ps               1       34,276          +715.5 ps
-umt_scl_core         1       11,821          +766.5 ps               4       11,985          +743.8 ps
-umt_scl_core_beta    4       8,827           at least +864.7 ps      16      8,827           at least +775.5 ps
-umt_scl_ctrl         1       6,608           +597.7 ps               4       6,606           +684.1 ps
-umt_scl_pe           1       3,320           at least +864.7 ps      4       3,338           at least +775.5 ps
-umt_scl_pe_chan      1       26,397          at least +864.7 ps      4       25,929          at least +775.5 ps
-umt_scl_pe_lanes     8       18,131          +394.6 ps               32      35,805          +503.3 ps
-umt_scl_pe_mem       8       24,077          +512.2 ps               32      22,307          +591.0 ps
-umt_scl_pe_path      8       0               no register             32      0               no register
-umt_scl_pe_xbar      8       9,176           no register             32      18,351          no register
-umt_screen           1       10,722          at least +864.7 ps      4       10,570          at least +775.5 ps
-umt_top              1       18              +1,110.0 ps             1       18              at least +760.6 ps
-===================  ======  ==============  ======================  ======  ==============  ======================
+===================  ======  ==============  ======================  ======  ================  ======================
+Module               Small   Small cells     Small worst slack       Large   Large cells       Large worst slack
+===================  ======  ==============  ======================  ======  ================  ======================
+umt_arb_rr           2       1               no register             2       40                at least +868.0 ps
+umt_codecfg          1       27,769          +676.8 ps               4       27,812            +673.4 ps
+umt_crc              1       16,447          at least +861.9 ps      4       16,347            at least +791.3 ps
+umt_crc_paths        1       23,078          at least +861.9 ps      4       23,100            at least +791.3 ps
+umt_engine           1       16,597          +812.0 ps               4       16,597            at least +791.3 ps
+umt_engine_verdict   1       1,719           at least +861.9 ps      4       1,719             at least +791.3 ps
+umt_fifo             5       209 to 10,922   +235.2 ps               8       209 to 10,922     +328.0 ps
+umt_llr_in           1       13,485          +816.2 ps               1       14,403            +717.1 ps
+umt_nodes            1       3,434           at least +861.9 ps      4       3,434             at least +791.3 ps
+umt_nodes_least      1       18,963          +490.0 ps               4       18,963            +490.0 ps
+umt_nodes_pattern    1       13,258          +299.6 ps               4       13,383            +291.9 ps
+umt_nodes_sum        1       17,112          +406.3 ps               4       22,539            +391.1 ps
+umt_out              1       3,198           +402.9 ps               1       4,825             +302.8 ps
+umt_pm_sort          1       37              at least +861.9 ps      4       37                at least +791.3 ps
+umt_pm_sort_merge    7       5,381 to 6,260  at least +861.9 ps      28      5,381 to 6,260    at least +791.3 ps
+umt_pm_sort_order    1       28,016          +832.0 ps               4       27,376            at least +791.3 ps
+umt_psum             1       1,571           +767.4 ps               4       1,509             +678.9 ps
+umt_psum_group       8       10,272          +412.2 ps               32      10,599            +428.9 ps
+umt_psum_info        1       30,063          +681.3 ps               4       30,063            +743.0 ps
+umt_ram_1p           2       1               no register             2       1                 no register
+umt_ram_1r1w         4       1 to 450        at least +1,282.2 ps    4       480 to 695        +777.2 ps
+umt_ram_macro_1p     8       1               +1,017.2 ps             8       1                 at least +868.0 ps
+umt_ram_macro_2p     12      2               +773.1 ps               32      2                 +658.0 ps
+umt_ratercv          1       6,531           +849.1 ps               4       6,396             at least +791.3 ps
+umt_ratercv_order    1       8,244           +741.6 ps               4       8,418             +729.3 ps
+umt_ratercv_scram    1       548             +741.2 ps               4       548               +741.2 ps
+umt_ratercv_ybuf     1       35,529          +647.2 ps               4       35,578            +606.2 ps
+umt_regs             1       2,022           +798.4 ps               1       4,308             +774.7 ps
+umt_regs_axil        1       359             +925.5 ps               1       359               at least +868.0 ps
+umt_regs_cand        3       4,997           +740.9 ps               3       20,282            +632.6 ps
+umt_regs_desc        3       3,972 to 3,977  +812.4 ps               3                         16,127 to 16,468 +753.9 ps
+umt_regs_rnti        3       3,130 to 3,131  +820.1 ps               3       3,130             +853.8 ps
+umt_regs_status      1       1,214           +730.0 ps               1       1,201             +581.8 ps
+umt_regs_tables      1       2,802           +1,278.2 ps             1       2,714             at least +868.0 ps
+umt_sched            1       5,202           +659.7 ps               1       27,292            +636.8 ps
+umt_sched_close      1       1,750           +549.8 ps               1       4,988             +488.9 ps
+umt_sched_dispatch   1       7,631           +617.6 ps               1       25,954            +573.9 ps
+umt_sched_enum       1       5,020           +624.0 ps               1       5,684             +615.2 ps
+umt_sched_merge      1       23,200          +799.9 ps               1       34,089            +687.4 ps
+umt_scl_core         1       11,821          +805.7 ps               4       12,130            at least +791.3 ps
+umt_scl_core_beta    4       8,895           +705.4 ps               16      8,895             +705.4 ps
+umt_scl_ctrl         1       6,608           +597.7 ps               4       6,606             +684.1 ps
+umt_scl_pe           1       3,320           at least +861.9 ps      4       3,338             at least +791.3 ps
+umt_scl_pe_chan      1       26,397          at least +861.9 ps      4       25,929            at least +791.3 ps
+umt_scl_pe_lanes     8       18,131          +394.6 ps               32      35,805            +503.3 ps
+umt_scl_pe_mem       8       24,077          +512.2 ps               32      22,307            +591.0 ps
+umt_scl_pe_path      8       0               no register             32      0                 no register
+umt_scl_pe_xbar      8       9,176           no register             32      18,351            no register
+umt_screen           1       10,722          at least +861.9 ps      4       10,570            at least +791.3 ps
+umt_top              1       18              +1,110.0 ps             1       18                at least +868.0 ps
+===================  ======  ==============  ======================  ======  ================  ======================
 
 The paths from outside umt_engine end at its timing model's inputs and are not counted
-in the modules inside it. Their worst slack is +526.8 ps (small) and +474.7 ps (large).
+in the modules inside it. Their worst slack is +532.2 ps (small) and +486.7 ps (large).
 
 Worst paths
 ~~~~~~~~~~~
@@ -355,38 +345,39 @@ as ``syn/synth_summary.py`` lists them. Slacks are at the slow corner at 1.74 ns
 =====  =========  =====  ==========================================================================
 Build  Slack      Depth  Path
 =====  =========  =====  ==========================================================================
-small  +249.5 ps  27     umt_out ring size to the write FIFO ready
+small  +235.2 ps  29     umt_out issue index to the write FIFO ready
 small  +299.6 ps  30     umt_nodes pattern keys to the pattern penalty
-small  +319.9 ps  23     ``slot_tick_q`` to the bank RAM enables of umt_llr_in
-small  +390.1 ps  28     umt_regs_axil read address to the read data
 small  +394.6 ps  23     umt_scl_ctrl node stage to the PE operand registers
 small  +406.3 ps  24     engine abort register to the umt_nodes pair sums
 small  +412.2 ps  21     engine abort register to the umt_psum groups
-small  +450.8 ps  20     engine record output (model) to the umt_out DTX count
-small  +451.0 ps  25     ``slot_tick_q`` to the first error slot of umt_regs_status
 small  +496.3 ps  22     umt_scl_ctrl node register to the umt_psum groups
-large  +224.1 ps  27     umt_out issue index to the write FIFO ready
-large  +269.8 ps  25     engine record output (model) to the umt_out DTX count
+small  +512.3 ps  24     SCL core selection landing (``sel_done``) to the umt_psum groups
+small  +532.2 ps  2      engine model ``job_ready_o`` to its ``job_valid_i``
+small  +549.8 ps  22     umt_sched enumeration buffer to the skip write pointer of umt_sched_close
+small  +554.2 ps  17     engine record output (model) to the umt_out sequence number
 large  +291.9 ps  30     umt_nodes pattern keys to the pattern penalty
-large  +314.3 ps  32     umt_regs_axil read address to the read data
-large  +404.4 ps  26     engine abort register to the umt_nodes pair sums
-large  +413.7 ps  24     SCL core selection landing (``sel_done``) to the umt_psum groups
-large  +448.4 ps  24     ``slot_tick_q`` to the first error slot of umt_regs_status
-large  +467.4 ps  26     ``slot_tick_q`` to the carry count of umt_llr_in
-large  +474.7 ps  16     engine record output (model) to another engine's ``rec_ready_i``
-large  +479.3 ps  25     umt_sched enumeration context to the skip count of umt_sched_close
+large  +302.8 ps  25     engine record output (model) to the umt_out DCI count
+large  +328.0 ps  28     umt_out ring size to the write FIFO ready
+large  +391.1 ps  26     engine abort register to the umt_nodes pair sums
+large  +428.9 ps  24     SCL core selection landing (``sel_done``) to the umt_psum groups
+large  +484.7 ps  19     umt_scl_ctrl node stage to the umt_psum groups
+large  +486.7 ps  15     engine record output (model) to another engine's ``rec_ready_i``
+large  +488.9 ps  24     umt_sched enumeration buffer to the skip write pointer of umt_sched_close
+large  +503.3 ps  20     umt_scl_ctrl node stage to the PE operand registers
+large  +516.7 ps  20     engine abort register to the umt_psum groups
 =====  =========  =====  ==========================================================================
 
-No register path of either build has less than 150 ps. The worst port paths are +641.3
-ps (small) and +598.2 ps (large) from ``m_axi_wready_i`` into umt_out, and +663.6 ps in
-both builds from the write FIFO's read pointer to ``m_axi_wlast_o``.
+No register path of either build has less than 150 ps. The worst port paths are +681.2
+ps (small) and +600.1 ps (large) from ``m_axi_wready_i`` into umt_out, and +691.6 ps
+(small) and +663.6 ps (large) from the write FIFO's read pointer to ``m_axi_wlast_o``.
+OpenSTA found no path from an input port to an output port in either build.
 
 ===================  ===================  ===================
 Named group          Small                Large
 ===================  ===================  ===================
 scl_read_stage       +394.6 ps, depth 23  +503.3 ps, depth 20
 scl_calc_stage       +791.5 ps, depth 18  +824.2 ps, depth 18
-slot_tick_to_tables  +898.9 ps, depth 15  +797.3 ps, depth 16
+slot_tick_to_tables  +893.0 ps, depth 15  +867.2 ps, depth 17
 ===================  ===================  ===================
 
 The read stage is the step from umt_scl_ctrl's node stage into the PE operand
