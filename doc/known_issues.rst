@@ -6,10 +6,10 @@ weakness found by reasoning, with its reason. Tests listed here still run, and t
 failure is reported apart from the others. A release carries no known data corruption or
 hang, so every entry also says why it is neither.
 
-The figures below name the revision they were measured on. "This revision" is the one
-that this chapter ships with. "Pre-release" is the RTL before the layout fixes of
-umt_scl_core_beta and the register tables, which also changed the sorter's merges and
-the register unit. None of the release runs has been made yet.
+The figures below name the revision they were measured on. "Release revision" is the
+RTL of release 1.0, on which the release runs were made from a clean clone. The release
+adds to that clone only documents, tests and a make rule, and no RTL. "Pre-release" is the
+RTL before the layout fixes of umt_scl_core_beta and the register tables.
 
 Features not yet built
 ----------------------
@@ -190,20 +190,18 @@ Formal
 Failing tests
 -------------
 
-No test is known to fail, so ``dv/tests/known_failures.txt`` is empty. Every test of
-the two CI suites and every unit testbench of CI passed on this revision in the two-core
-``.ci/run`` (82 runs). The tests of the full lists (``dv/tests/full_<build>.txt``) last
-ran on the pre-release RTL: every one of the large build's, with the large CI suite, in
-``make coverage BUILD=large``, and blind_slot seed 11 of the small build in the README
-command. held_verdict_high, added on this revision, passed in the large build with seeds
-1, 2, 54 and 55 on the pre-release RTL (verification chapter, section Held verdict).
-The register tests of the small build (regs_access, commit_races, coreset_commit,
-reset_alone_regs, reset_mid_traffic_regs, irq, tables_rewrite_drain and error_codes) and
-regs_access in the large build passed after the register port's read was registered.
-``make test-full`` has not been run as one command. The long runs ``make test
-BUILD=large TEST=noise_only SHARDS=3`` and ``make test BUILD=large TEST=bler_awgn
-SHARDS=5`` passed on the pre-release RTL (verification chapter, section Accuracy and
-false-alarm tests).
+No test is known to fail, so ``dv/tests/known_failures.txt`` is empty. On the release
+revision ``make test-full BUILD=small`` passed all 54 runs (45 tests and nine unit
+testbenches, 1,000 s with two jobs), and ``make test-full BUILD=large`` passed 54 of its
+55 runs (2,957 s with two jobs). The one failure, bler_awgn_short, could not open its
+frames, because ``make test-full`` did not build them first in an empty build folder. The
+make file now builds them, and ``make test BUILD=large TEST=bler_awgn_short SEED=33`` in
+the same folder then passed. The tests bank_end, stream_ready, clear_meets_event,
+rnti_duplicates, overrun_saturation, ring_config, axil_timing, screen_settings and
+cand_window_end were added after those runs with the check that ``s_axis_tready_o`` stays
+high while enabled, and run in the small CI suite. The long runs ``make test BUILD=large
+TEST=noise_only SHARDS=3`` and ``make test BUILD=large TEST=bler_awgn SHARDS=5`` passed
+on the release revision (verification chapter, section Accuracy and false-alarm tests).
 
 Weaknesses
 ----------
