@@ -2492,11 +2492,15 @@ take far longer than their runs. The instrumented nodes testbench of the small b
 the slowest to build, took 199 s to build and 44 s to run at ``-O0`` against 331 s and
 3 s at ``-O1`` (two jobs on two cores at a load of about 14).
 
-Every test of the full lists ran on this revision with its listed seed. The tests that
-were there before this revision ran one ``make test BUILD=<build> TEST=<name>
-SEED=<seed> JOBS=2`` at a time, at a load average of 9 to 12, and all passed. The
-eight that moved on this revision passed in the measurement under Step times.
-``make test-full`` itself was not run.
+On the release revision ``make test-full BUILD=small JOBS=2`` passed all 54 runs in
+1,000 s, and ``make test-full BUILD=large JOBS=2`` passed 54 of its 55 runs in 2,957 s,
+each from an empty build folder on a clean clone, on an eight-core machine shared with
+the other release runs. bler_awgn_short failed there because it could not open its
+frames, which ``make test-full`` did not build in an empty folder. The make file now
+builds them first, and ``make test BUILD=large TEST=bler_awgn_short SEED=33`` in the same
+folder then passed in 160 s with the frames. The table below gives the tests of the full
+lists from an earlier measurement, one ``make test BUILD=<build> TEST=<name>
+SEED=<seed> JOBS=2`` at a time, at a load average of 9 to 12.
 
 ===== ====================== ==== ====== ===========================================
 Build Test                   Seed Wall   Decode records
