@@ -242,8 +242,8 @@ Weaknesses
        hang.
    * - Reach of the gate-level checks
      - ``make gate-test BUILD=small`` (merge_sizes, seed 1) and ``make gate-reset
-       BUILD=small`` passed on the whole netlist of the pre-release ``make synth
-       BUILD=small`` (998,423 cells). The reset check needs about 10 GB. Only merge_sizes
+       BUILD=small`` passed on the whole netlist of ``make synth BUILD=small`` of the
+       release revision (997,641 cells). The reset check needs about 10 GB. Only merge_sizes
        has run on a netlist. Tests that judge decode times or verdict timing cannot run
        there, because those probes read zero in the gate build. The SCL core testbench
        (``GATE_BENCH=scl_core``) has run only on an earlier netlist of the SCL core, where

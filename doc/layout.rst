@@ -2,7 +2,7 @@ Layout
 ======
 
 The small build is laid out unit by unit with the OpenROAD flow for ASAP7, because the
-whole block (998,423 cells after ``make synth BUILD=small``) is far past what the flow
+whole block (997,641 cells after ``make synth BUILD=small``) is far past what the flow
 places and routes in the memory and time of one run. Every unit is its own run of the
 stock flow with the module as ``DESIGN_NAME``, the project's one configuration
 (``syn/config_small.mk``) and one constraint file (``syn/constraint.sdc``). A run
@@ -321,7 +321,7 @@ umt_scl_core 21,632 22,989 12,078  1,995 glue run
 umt_top is not laid out. Its own logic is 18 cells (the slot tick register with its
 output inverter, the OR of the error flags and a tie cell), and the rest of its glue is
 the buffers between its five units, behind nearly as many pins as the sorter's glue had.
-It takes no parameter, and the small build has 998,423 cells, so no reduced size fits a
+It takes no parameter, and the small build has 997,641 cells, so no reduced size fits a
 run. Its paths are timed in ``make synth BUILD=small``, in which umt_top is the top part
 (synthesis chapter).
 
@@ -867,27 +867,27 @@ matched in every cycle: 300 jobs (266 done, 34 aborted, 18,703 cycles, 8 minutes
 Measured runs
 ~~~~~~~~~~~~~
 
-Both checks ran on the netlist of ``make synth BUILD=small`` of this revision (998,423
-cells), beside layout runs and other builds, the test with ``JOBS=2``.
+Both checks ran on the netlist of ``make synth BUILD=small`` of the release revision
+(997,641 cells), on a clean clone, beside layout runs and other release runs, the test
+with ``JOBS=2``.
 
 =============================== ================================== ========== =============
 Command                         Result                             Wall time  Peak memory
 =============================== ================================== ========== =============
-``make gate-test BUILD=small``  merge_sizes (seed 1) passed: two   4,831 s    3.5 GB
+``make gate-test BUILD=small``  merge_sizes (seed 1) passed: two   3,632 s    3.5 GB
                                 slots, 5 DCI and 6 DTX records and
                                 11 jobs as the model predicts, 5
                                 of 5 sent DCIs found
-``make gate-reset BUILD=small`` passed: all ten control outputs    441 s      10.1 GB
+``make gate-reset BUILD=small`` passed: all ten control outputs    360 s      10.1 GB
                                 unknown before reset, known in
                                 reset and for 200 cycles after it
 =============================== ================================== ========== =============
 
-The 4,831 s of ``make gate-test`` are the build of the part libraries and the testbench
-from nothing (4,621 s) and the run (210 s). Its peak memory is that of the largest
-process, as ``/usr/bin/time`` gives it. Two earlier runs of ``make gate-reset`` were
-stopped while Icarus compiled, once after 504 s at 6.7 GB because the machine had no
-free memory left for its other runs, and once after 151 s above 9 GB. The check needs
-about 10 GB, which it had once the other runs had ended.
+The 3,632 s of ``make gate-test`` are the build of the part libraries and the testbench
+from nothing (3,467 s) and the run (165 s). Its peak memory is that of the largest
+process, as ``/usr/bin/time`` gives it. On the pre-release netlist (998,423 cells) the
+same checks passed in 4,831 s and 441 s. ``make gate-reset`` needs about 10 GB, so it
+was started when the layout runs beside it were in their early steps.
 
 An earlier netlist (1,014,475 cells, before the last timing change of the SCL core and
 before the partial sums were divided by bit position) also passed merge_sizes, in 932 s
