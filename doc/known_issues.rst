@@ -94,15 +94,6 @@ Targets not met or not measured in full
 
    * - Target
      - Status
-   * - Coverage of the large build
-     - Met on the pre-release RTL, not yet repeated on this revision. ``make coverage
-       BUILD=large JOBS=2`` now runs the large CI suite together with the large build's
-       full list, and passed in 4,678 s: lines 98.1% (3,666 of 3,736), branches 97.0%
-       (1,400 of 1,444), 117 of 117 test plan cover points, 54 runs passed (verification
-       chapter, section Coverage). This revision adds held_verdict_high and its two cover
-       points, which the full list runs, and changes the sorter, the SCL core and the
-       register unit. The small build's coverage step passed on this revision in CI. It
-       is a measurement still to make, so it is neither a data corruption nor a hang.
    * - CI time
      - Met on two cores, not measured on eight on this revision. ``.ci/run`` on a clean
        clone of this revision with an empty HOME, pinned to two cores (``taskset -c

@@ -2384,24 +2384,25 @@ state before the first reset, so a point can be hit once by that alone.
 Large build
 ~~~~~~~~~~~
 
-``make coverage BUILD=large JOBS=2`` passed on this revision, with no earlier build in
-its folder, in 4,678 s (1 h 18 min) at a load of 9 to 16. It ran the 33 tests of the large
-CI suite, the 12 tests of ``dv/tests/full_large.txt`` and the nine unit testbenches, and
-all 54 runs passed and left their coverage files. bler_awgn_short read the frames that
-the target built for it. The instrumented top-level testbench took 836 s to build, the
-top-level runs 3,082 s one after another (964 s of them for the full list, and
-early_close_tick the longest at 403 s), and the unit testbenches 677 s to build and 16 s
-to run.
+``make coverage BUILD=large JOBS=2`` passed on a clean clone of the release revision, with
+no earlier build in its folder, in 10,452 s (2 h 54 min) on an eight-core machine shared
+with the other release runs and layout runs, which also held most of the memory. It ran
+the tests of the large CI suite, those of ``dv/tests/full_large.txt`` and the nine unit
+testbenches, and all 55 runs passed and left their coverage files. bler_awgn_short read
+the frames that the target built for it. The instrumented top-level testbench took 959 s
+to build, the top-level runs 8,549 s one after another (early_close_tick the longest at
+1,179 s), and the unit testbenches 529 s to build and 304 s to run. On the pre-release
+RTL the same target took 4,678 s on a less loaded machine.
 
 ========================================== ========================= ==========
 Figure                                     Large build               Target
 ========================================== ========================= ==========
-lines of ``rtl/``                          3,666 of 3,736 (98.1%)    90%
-branches of ``rtl/``                       1,400 of 1,444 (97.0%)    90%
-test plan cover points                     117 of 117 hit            all
+lines of ``rtl/``                          3,727 of 3,797 (98.2%)    90%
+branches of ``rtl/``                       1,416 of 1,460 (97.0%)    90%
+test plan cover points                     122 of 122 hit            all
 unreachable test plan cover points         8, none hit               none hit
 design cover points (``UMT_COVER``)        23 of 25 hit
-runs judged                                54 passed, 0 failed       all pass
+runs judged                                55 passed, 0 failed       all pass
 ========================================== ========================= ==========
 
 The four test plan points that the large CI suite does not reach are hit by tests of the
