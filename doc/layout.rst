@@ -644,12 +644,16 @@ umt_sched          Misses after two runs. The first stopped in global route with
                    the top die edge, and the second, with the pins two tracks apart,
                    stopped in global route with congestion too high to finish
                    (GRT-0232), 1 h 42 min into the run.
-umt_engine         One run, stopped in the clock tree step. Hold repair reached its limit of
-                   100% of the instances (26,805 buffers) with 4,366 endpoints still
-                   violating hold, nearly all of them registers whose inputs come from the
-                   pins of the cut-out units, which the block constrains with a minimum
-                   input delay of 50 ps while the clock tree of the 106 um die reaches the
-                   registers much later. Not run again.
+umt_engine         Misses after two runs, both stopped in the clock tree step when hold
+                   repair reached its limit of 100% of the instances, nearly all on
+                   registers whose inputs come from the pins of the cut-out units, which
+                   the block constrains with a minimum input delay of 50 ps while the
+                   clock tree reaches the registers much later. The first, at 26%
+                   utilization on a 106 um die, left 4,366 endpoints violating after 26,805
+                   buffers. The second, at 28% on a 104.4 um die, started hold repair at
+                   -220.9 ps on 4,335 endpoints and stopped at -75.1 ps (TNS -121.3 ns)
+                   after 26,743 buffers (54.1% more area), 35 minutes into the run at a
+                   peak of 0.8 GB. Best figure: -75.1 ps of hold slack after the clock tree.
 umt_scl_pe         Misses after two runs (four path slices). The first was killed by the
                    kernel for memory in detailed route at 12.3 GB with 58 violations left,
                    while the run of umt_ratercv_ybuf took 11.9 GB beside it. The second,
