@@ -667,10 +667,12 @@ umt_scl_pe         Misses after two runs (four path slices). The first was kille
                    It was stopped in the ninth pass, 2 h 29 min into the run, at a peak of
                    8.9 GB in detailed route. Best figures: 58 router violations, -78.5 ps
                    at WC after global route.
-umt_scl_core       One run, killed by the kernel for memory in detailed route at 23.2 GB
-                   with 11,651 violations after the first pass, on a core of 41,676 um2
-                   (6% utilization for its 21,680 pins), alone on the machine. Not run
-                   again.
+umt_scl_core       Misses after one run, killed by the kernel for memory in detailed route
+                   at 23.2 GB with 11,651 violations after the first pass, on a core of
+                   41,676 um2 (6% utilization for its 21,680 pins), alone on the machine.
+                   No second run was made: the machine has 24 GB, the entry takes no
+                   parameter that sizes it, and its pins fix the die. Best figure: 11,651
+                   router violations after the first pass.
 umt_scl_pe_chan,   One run each, routed with no DRC violation, failing setup at WC between
 umt_sched_merge    two ports (table above). Not run again.
 umt_llr_in         Misses after two runs. The first, with the earlier pin placement, was
