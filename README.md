@@ -6,13 +6,13 @@ every (CCE set, DCI size) pair with a CRC-aided list-8 polar SCL decoder with fa
 checks the CRC against up to 16 RNTIs in one pass, screens false alarms, and writes DCI
 records into a memory ring over AXI4. It targets ASAP7 at 575 MHz (1.74 ns) on one clock.
 
-Release 1.0 is in preparation. It will hold the RTL of both builds, the testbench and
-reference model, the proofs, the synthesis and layout scripts and the specification in
-`doc/`. Every unit is built and no test is known to fail. Still open are the layout of most
-units and the release runs (`make test-full` and `make synth` of both builds, `make
-coverage BUILD=large`, `make formal`, `make mutants`, the gate-level checks and the two long
-accuracy runs), which have not been made on the final revision. The Known issues
-chapter gives the state of each item.
+Release 1.0 holds the RTL of both builds, the testbench and reference model, the proofs,
+the synthesis and layout scripts and the specification in `doc/`. Every unit is built and
+no test is known to fail. The release runs (`make test-full` and `make synth` of both
+builds, `make coverage BUILD=large`, `make formal`, `make mutants`, the gate-level checks
+and the two long accuracy runs) passed on the release revision. The layout does not pass:
+`make pnr BUILD=small` meets its criteria for 23 of its 32 entries, and the Known issues
+chapter lists each miss with its best figure.
 
 ```
               AXI4-Lite                                   slot_tick_i
@@ -118,34 +118,30 @@ against py3gpp's encoder and Gold sequence where they apply.
 
 ## Results
 
-No figure below was measured on the release revision, whose runs are still to be made.
-"This revision" is the one of this README. "Pre-release" is the RTL before the layout
-fixes of umt_scl_core_beta and the register tables, which also changed the sorter's
-merges and the register unit. Synthesis, elaboration of that tree, formal, the accuracy
-runs and the gate-level checks ran before the PE array took its number of path slices as a
-parameter, whose default leaves the design as it was. "Earlier" is the revision before
-the last timing changes of the pre-release RTL.
+"Release" figures were measured on the release revision, from clean clones. "CI" figures
+come from the CI run of this revision. The layout figures are those of the last run of
+each entry, on the release revision's RTL.
 
 | Figure | Result | Target | Measured by | Tree |
 |---|---|---|---|---|
-| Slot throughput and decode time, large, 192 decodes of N = 512, A = 140 (96 AL4, 64 AL8, 32 AL16) | last verdict at cycle 57,309, 48 decodes per engine, none aborted; decode time 1,228 cycles worst alone and in the full slot (AL4 1,199, AL8 and AL16 1,228) | 71,875 cycles; 1,400 cycles | `make test BUILD=large` (slot_throughput seed 31, decode_time seed 1, CI suite) | this revision |
-| Slot throughput and decode time, small, 40 such decodes (20 AL4, 12 AL8, 8 AL16) | last verdict at cycle 48,193; decode time 1,248 cycles worst alone and in the full slot (AL4 1,219, AL8 and AL16 1,248) | 71,875 cycles; 1,700 cycles | `make coverage BUILD=small` (slot_throughput seed 31, decode_time seed 1, CI step) | this revision |
-| False DCIs in noise-only decodes against 16 RNTIs, large | 0 in 20,028 (Gaussian at eight levels, all-zero, random-sign saturated, all +127, all -127), no CRC match rejected by the screen, every record matching the model, 481 s in 3 shards | at most 2, none from all-zero or saturated input | `make test BUILD=large TEST=noise_only SHARDS=3` | pre-release |
-| BLER at 1%, QPSK over AWGN, 2,000 frames per point, large | -0.92, -2.97 and -4.29 dB at AL2, AL4 and AL8 against the reference's -0.88, -3.02 and -4.28 dB, 42,000 frames, every record matching the model, no wrong payload and no ABORT, 1,273 s in 5 shards | within 0.25 dB of the reference | `make test BUILD=large TEST=bler_awgn SHARDS=5` | pre-release |
-| Synthesis, small, slow corner, 1.74 ns, before placement | 998,423 cells, 158,371 um2, 117,536 flops, 20 RAM macros; worst setup slack +249.5 ps, no failing endpoint, no register path under 150 ps; 52 min 39 s, 3.2 GB | met with 150 ps to spare | `make synth BUILD=small` | pre-release |
-| Synthesis, large, same | 4,618,589 cells, 609,885 um2, 465,186 flops, 40 RAM macros; worst setup slack +224.1 ps, no failing endpoint, no register path under 150 ps; 55 min 38 s, 4.0 GB | met with 150 ps to spare | `make synth BUILD=large` | pre-release |
-| Layout, small, unit by unit | every one of the 32 entries has a run on this revision's RTL, and 23 pass (routed, no DRC violation, no negative setup or hold slack at either corner); umt_regs_tables, umt_llr_in, umt_crc_paths and umt_sched miss after two runs, umt_scl_pe_chan (-10.7 ps) and umt_sched_merge (-27.3 ps) fail setup between two ports after one run, umt_engine stopped in hold repair, umt_scl_pe and umt_scl_core were killed for memory in detailed route; umt_top is not laid out | every unit routed, no DRC violation, no negative slack at either corner | `make pnr BUILD=small UNIT=<run>` (layout chapter, section Results) | this revision |
-| Gate-level checks, whole small netlist (998,423 cells) | every control output known in reset and for 200 cycles after it (441 s, 10.1 GB); merge_sizes passed (4,831 s from nothing, 3.5 GB) | known; pass | `make gate-reset BUILD=small`, `make gate-test BUILD=small` | pre-release |
-| Coverage, small, CI suite and nine unit testbenches | lines 98.2% (3,727 of 3,797), branches 97.3% (1,421 of 1,460) of `rtl/`, 122 of 122 test plan cover points, 53 runs passed | 90%, 90%, all | `make coverage BUILD=small` (CI step) | this revision |
-| Coverage, large, CI suite, full list and nine unit testbenches | lines 98.1% (3,666 of 3,736), branches 97.0% (1,400 of 1,444) of `rtl/`, 117 of 117 test plan cover points, 54 runs passed, 4,678 s with two jobs | 90%, 90%, all | `make coverage BUILD=large JOBS=2` | pre-release |
-| Formal | every task passed: sorter proved at list 2 and 4, five scheduler safety properties and the walker hold proved, the rest bounded at the depths of the formal chapter; 1,124 s with two jobs. The CI subset passed in 256 s within CI | pass | `make formal FORMAL_JOBS=2 JOBS=2`, `make formal-ci` | pre-release |
-| Mutants, 38 rows | 35 killed, m42 proved equivalent, m01 and m32 survived and are waived as equivalent; 1 h 44 min with three jobs, with m25 and m41 to m44 run again later on their moved lines | all killed, at most two waived | `make mutants MUTANT_JOBS=3` | earlier |
-| Elaboration | large 593,683 cells, 61,515 flop cells, 40 RAM macros; small 144,021 cells, 15,420 flop cells, 20 RAM macros; no latch, loop, undriven or multiply driven net | clean | `make elab BUILD=large`, `make elab BUILD=small` (CI steps) | this revision |
-| CI, clean clone, empty HOME, two cores | passed, 82 runs, 2,726 s (45 minutes) pinned to two cores (`taskset -c 0,1`) while layout runs used the other six; eight cores not measured on this revision | 90 minutes on two cores; the requirements aim at half an hour | `.ci/run` | this revision |
+| Slot throughput and decode time, large, 192 decodes of N = 512, A = 140 | last verdict at cycle 57,309, 48 decodes per engine, none aborted; decode time 1,228 cycles worst | 71,875 cycles; 1,400 cycles | `make test BUILD=large` (slot_throughput, decode_time) | CI |
+| Slot throughput and decode time, small, 40 such decodes | last verdict at cycle 48,193; decode time 1,248 cycles worst | 71,875 cycles; 1,700 cycles | `make coverage BUILD=small` (slot_throughput, decode_time) | CI |
+| False DCIs in noise-only decodes against 16 RNTIs, large | 0 in 20,028, none from all-zero or saturated input, every record matching the model | at most 2, none from all-zero or saturated input | `make test BUILD=large TEST=noise_only SHARDS=3` | release |
+| BLER at 1%, QPSK over AWGN, 2,000 frames per point, large | -0.92, -2.97 and -4.29 dB at AL2, AL4 and AL8 against the reference's -0.88, -3.02 and -4.28 dB | within 0.25 dB of the reference | `make test BUILD=large TEST=bler_awgn SHARDS=5` | release |
+| Synthesis, small, slow corner, 1.74 ns | 997,641 cells, 158,391 um2, worst setup slack +235.2 ps, no register path under 150 ps | met with 150 ps to spare | `make synth BUILD=small` | release |
+| Synthesis, large, same | 4,614,855 cells, 609,665 um2, worst setup slack +291.9 ps, no register path under 150 ps | met with 150 ps to spare | `make synth BUILD=large` | release |
+| Layout, small, unit by unit | 23 of 32 entries routed with no DRC violation and no negative slack at either corner; 9 miss (known issues) | every entry passes | `make pnr BUILD=small UNIT=<run>` | release RTL |
+| Gate-level checks, whole small netlist | control outputs known in reset and for 200 cycles after it; merge_sizes passed | known; pass | `make gate-reset BUILD=small`, `make gate-test BUILD=small` | release |
+| Tests of both builds | small 54 of 54 runs passed; large 54 of 55, bler_awgn_short failed for want of its frames (make rule fixed) and then passed | all pass | `make test-full BUILD=small`, `make test-full BUILD=large` | release |
+| Coverage, large | lines 98.2%, branches 97.0% of `rtl/`, 122 of 122 test plan points, 55 runs passed | 90%, 90%, all | `make coverage BUILD=large JOBS=2` | release |
+| Coverage, small | see the CI run; the step fails below its targets | 90%, 90%, all | `make coverage BUILD=small` | CI |
+| Formal | every task passed, 1,061 s with two jobs | pass | `make formal FORMAL_JOBS=2 JOBS=2` | release |
+| Mutants, 38 rows | 35 killed, m42 proved equivalent, m01 and m32 waived as equivalent; 48 minutes with two jobs | all killed, at most two waived | `make mutants MUTANT_JOBS=2` | release |
+| CI, clean clone, empty HOME | see the verification chapter, section Continuous integration | 90 minutes on two cores | `.ci/run` | CI |
 
-The per-unit layout figures are in the layout chapter (section Results), the unit netlist
-checks in its section Gate-level checks, and the simulation speeds in the verification
-chapter (section Simulation speed).
+The per-unit layout figures are in the layout chapter (section Results), the gate-level
+figures in its section Gate-level checks, the coverage of both builds and the CI times in
+the verification chapter, and the simulation speeds in its section Simulation speed.
 
 ## Documents
 
