@@ -575,9 +575,9 @@ umt_sched_merge              31,826  5,614.7   44.8%  4       32,150  0    -27.3
 
 Slacks are in ps. Every run of the table is routed with no DRC violation, and every one
 but the last three meets setup and hold at both corners at 1.74 ns with the block's
-port delays on every port. umt_regs_tables misses after two runs (below), and
-umt_scl_pe_chan and umt_sched_merge after one run each, on paths between two ports
-(``read_chunk_i`` to ``read_b_o`` and ``dec_rdata_i`` to ``dec_wdata_o``). The worst
+port delays on every port. The last three fail setup at WC on paths between two ports
+(``active_copy_i`` to ``rnti_set_o``, ``read_chunk_i`` to ``read_b_o`` and ``dec_rdata_i``
+to ``dec_wdata_o``), and their second runs are in the state table below. The worst
 setup path of umt_out, umt_scl_pe_xbar, umt_regs_cand, umt_regs_desc and umt_regs runs
 between two of their ports, which a unit run constrains with 600 ps at each end (section
 Constraints). The cells include the hold buffers that the unit ports need (weaknesses in
@@ -673,8 +673,20 @@ umt_scl_core       Misses after one run, killed by the kernel for memory in deta
                    No second run was made: the machine has 24 GB, the entry takes no
                    parameter that sizes it, and its pins fix the die. Best figure: 11,651
                    router violations after the first pass.
-umt_scl_pe_chan,   One run each, routed with no DRC violation, failing setup at WC between
-umt_sched_merge    two ports (table above). Not run again.
+umt_scl_pe_chan    Misses after two runs. The first, at the default settings, routed with
+                   no DRC violation and failed setup at WC by -10.7 ps (TNS -32.0 ps) from
+                   ``read_chunk_i`` to ``read_b_o``, between two ports. The second, at 55%
+                   utilization and density 0.65 on an 82.7 um die, had -18.9 ps at WC on
+                   the same path after the repair that follows global route, so a smaller
+                   die did not shorten it. The run was stopped in the first pass of
+                   detailed route (8,328 violations at 20% of the pass, 7.6 GB) to give
+                   the machine's memory to the CI run, since it could no longer meet
+                   setup. Best figure: -10.7 ps (first run).
+umt_sched_merge    Second run at 55% utilization and density 0.65, on a 97.6 um die: +1.0
+                   ps of setup slack at WC after the repair that follows global route
+                   (the path ``dec_rdata_i`` to ``dec_wdata_o`` no longer the worst). The
+                   first run, at the default settings, routed with no DRC violation and
+                   failed setup at WC by -27.3 ps (TNS -123.4 ps) on that path.
 umt_llr_in         Misses after two runs. The first, with the earlier pin placement, was
                    killed by the kernel for memory in detailed route at 10.5 GB, 20% into
                    the first pass, on a die of 271 um a side (72,332 um2 of core for
