@@ -22,24 +22,27 @@ Features not yet built
      - Reason
    * - Layout
      - ``make pnr BUILD=small`` fails over the whole list (layout chapter, section
-       Results). On this revision's RTL, every one of the 32 entries has a run and 23 of
-       them pass, routed with no DRC violation and no negative slack at either corner. These
-       miss: umt_regs_tables and umt_llr_in after two runs (below), umt_crc_paths and
-       umt_sched after two runs (global route ended with congestion at the pins of their
-       widest buses, with the pins one and then two tracks apart), umt_scl_pe_chan
-       (-10.7 ps at WC from ``read_chunk_i`` to ``read_b_o``, between two ports) and
-       umt_sched_merge (-27.3 ps at WC from ``dec_rdata_i`` to ``dec_wdata_o``, between
-       two ports) after one run each. umt_engine stopped in the clock tree step after one
-       run, when hold repair reached its buffer limit with 26,805 buffers on the inputs
-       of its 4,798 registers. umt_scl_pe (four path slices) was killed for memory in
-       detailed route at 12.3 GB with 58 violations left, beside another run, and
-       umt_scl_core was killed for memory in detailed route at 23.2 GB with 11,651
-       violations left, alone on the machine.
-       The misses are in the timing and routing of unit runs, whose ports are
-       constrained with 600 ps at each end, while whole-block synthesis has no register
-       path under 150 ps. They change no logic, so they are neither a data corruption nor
-       a hang of the design, and the release needs ``make pnr`` to pass before a layout is
-       handed over.
+       Results). On the release revision's RTL every one of the 32 entries has a run, and
+       23 of them pass, routed with no DRC violation and no negative slack at either
+       corner. These miss after two runs, each with its best figure: umt_regs_tables
+       (-9.1 ps at WC between two ports) and umt_llr_in (5,203 router violations after
+       one pass, -32.8 ps after global route), below; umt_crc_paths (1,970 overflowed
+       edges in global route) and umt_sched (global route congestion, GRT-0232), at the
+       pins of their widest buses; umt_scl_pe_chan (-10.7 ps at WC from ``read_chunk_i``
+       to ``read_b_o``, between two ports, and -18.9 ps after global route in the second
+       run on a smaller die); umt_scl_pe at four path slices (58 router violations at the
+       die edge between pins one track apart, and -78.5 ps at WC between two ports after
+       global route); umt_engine (hold repair at its buffer limit in the clock tree step,
+       -75.1 ps of hold slack left). umt_scl_core misses after one run, killed for memory
+       in detailed route at 23.2 GB with 11,651 violations after the first pass, alone on
+       the machine; a second run cannot fit the machine's 24 GB, because its 21,680 pins
+       fix its die and it takes no parameter that sizes it. umt_sched_merge failed setup by
+       -27.3 ps between two ports in its first run; its second run is given in the layout
+       chapter. The misses are in the timing and routing of unit runs, whose ports are
+       constrained with 600 ps at each end and a minimum input delay of 50 ps, while
+       whole-block synthesis has no register path under 150 ps. They change no logic, so
+       they are neither a data corruption nor a hang of the design, and the release needs
+       ``make pnr`` to pass before a layout is handed over.
    * - Layout of umt_top
      - Not laid out, and it has no entry in the list. Its own logic is 18 cells (the slot
        tick register, the OR of the error flags and a tie cell), and the flow's synthesis
