@@ -36,9 +36,9 @@ Features not yet built
        -75.1 ps of hold slack left). umt_scl_core misses after one run, killed for memory
        in detailed route at 23.2 GB with 11,651 violations after the first pass, alone on
        the machine; a second run cannot fit the machine's 24 GB, because its 21,680 pins
-       fix its die and it takes no parameter that sizes it. umt_sched_merge failed setup by
-       -27.3 ps between two ports in its first run; its second run is given in the layout
-       chapter. The misses are in the timing and routing of unit runs, whose ports are
+       fix its die and it takes no parameter that sizes it. umt_sched_merge also misses after
+       two runs (-14.2 ps at WC from ``dec_rdata_i`` to ``dec_wdata_o``, between two
+       ports, routed with no DRC violation). The misses are in the timing and routing of unit runs, whose ports are
        constrained with 600 ps at each end and a minimum input delay of 50 ps, while
        whole-block synthesis has no register path under 150 ps. They change no logic, so
        they are neither a data corruption nor a hang of the design, and the release needs

@@ -682,11 +682,14 @@ umt_scl_pe_chan    Misses after two runs. The first, at the default settings, ro
                    detailed route (8,328 violations at 20% of the pass, 7.6 GB) to give
                    the machine's memory to the CI run, since it could no longer meet
                    setup. Best figure: -10.7 ps (first run).
-umt_sched_merge    Second run at 55% utilization and density 0.65, on a 97.6 um die: +1.0
-                   ps of setup slack at WC after the repair that follows global route
-                   (the path ``dec_rdata_i`` to ``dec_wdata_o`` no longer the worst). The
-                   first run, at the default settings, routed with no DRC violation and
-                   failed setup at WC by -27.3 ps (TNS -123.4 ps) on that path.
+umt_sched_merge    Misses after two runs. The first, at the default settings, routed with
+                   no DRC violation and failed setup at WC by -27.3 ps (TNS -123.4 ps) from
+                   ``dec_rdata_i`` to ``dec_wdata_o``, between two ports. The second, at
+                   55% utilization and density 0.65 on a 97.6 um die (31,192 cells, 61.1%
+                   utilization after layout), had +1.0 ps at WC after global route, routed
+                   with no DRC violation and met hold (+1.5 ps at BC), but failed setup at
+                   WC by -14.2 ps (TNS -74.1 ps) on the same path after extraction, in
+                   2 h 13 min at a peak of 9.2 GB beside other runs. Best figure: -14.2 ps.
 umt_llr_in         Misses after two runs. The first, with the earlier pin placement, was
                    killed by the kernel for memory in detailed route at 10.5 GB, 20% into
                    the first pass, on a die of 271 um a side (72,332 um2 of core for
