@@ -98,15 +98,12 @@ Targets not met or not measured in full
    * - Target
      - Status
    * - CI time
-     - Met on two cores, not measured on eight on this revision. ``.ci/run`` on a clean
-       clone of this revision with an empty HOME, pinned to two cores (``taskset -c
-       0,1``), passed in 2,726 s (45 minutes, 82 tests) against the 90 minutes that CI
-       must meet on two cores, while two layout runs used the other six cores of the
-       machine (verification chapter, section Continuous integration). That is still
-       above the half hour at which the requirements aim CI once every unit runs at the
-       top level. From the step times the run on eight cores is estimated at about 26
-       minutes, which has not been measured. The time of the checks changes nothing in the
-       design, so it is neither a data corruption nor a hang.
+     - ``.ci/run`` on a clean clone of the release revision with an empty HOME passed on
+       eight cores in 1,841 s (31 minutes, 91 runs), while one layout run shared the
+       machine. On two cores it passed in 2,726 s (45 minutes, 82 runs) on the pre-release
+       tests, before nine tests joined the small CI suite, and has not been measured
+       since. The requirements aim CI at half an hour. The time of the checks changes
+       nothing in the design, so it is neither a data corruption nor a hang.
 
 Formal
 ------

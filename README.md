@@ -119,7 +119,8 @@ against py3gpp's encoder and Gold sequence where they apply.
 ## Results
 
 "Release" figures were measured on the release revision, from clean clones. "CI" figures
-come from the CI run of this revision. The layout figures are those of the last run of
+come from `.ci/run` on a clean clone of the release revision with the tests of this
+README, made with an empty HOME. The layout figures are those of the last run of
 each entry, on the release revision's RTL.
 
 | Figure | Result | Target | Measured by | Tree |
@@ -130,14 +131,14 @@ each entry, on the release revision's RTL.
 | BLER at 1%, QPSK over AWGN, 2,000 frames per point, large | -0.92, -2.97 and -4.29 dB at AL2, AL4 and AL8 against the reference's -0.88, -3.02 and -4.28 dB | within 0.25 dB of the reference | `make test BUILD=large TEST=bler_awgn SHARDS=5` | release |
 | Synthesis, small, slow corner, 1.74 ns | 997,641 cells, 158,391 um2, worst setup slack +235.2 ps, no register path under 150 ps | met with 150 ps to spare | `make synth BUILD=small` | release |
 | Synthesis, large, same | 4,614,855 cells, 609,665 um2, worst setup slack +291.9 ps, no register path under 150 ps | met with 150 ps to spare | `make synth BUILD=large` | release |
-| Layout, small, unit by unit | 23 of 32 entries routed with no DRC violation and no negative slack at either corner; 9 miss (known issues) | every entry passes | `make pnr BUILD=small UNIT=<run>` | release RTL |
+| Layout, small, unit by unit | 23 of 32 entries routed with no DRC violation and no negative slack at either corner; 9 miss after their runs, listed with their best figures (known issues) | every entry passes | `make pnr BUILD=small UNIT=<run>` | release RTL |
 | Gate-level checks, whole small netlist | control outputs known in reset and for 200 cycles after it; merge_sizes passed | known; pass | `make gate-reset BUILD=small`, `make gate-test BUILD=small` | release |
 | Tests of both builds | small 54 of 54 runs passed; large 54 of 55, bler_awgn_short failed for want of its frames (make rule fixed) and then passed | all pass | `make test-full BUILD=small`, `make test-full BUILD=large` | release |
 | Coverage, large | lines 98.2%, branches 97.0% of `rtl/`, 122 of 122 test plan points, 55 runs passed | 90%, 90%, all | `make coverage BUILD=large JOBS=2` | release |
-| Coverage, small | see the CI run; the step fails below its targets | 90%, 90%, all | `make coverage BUILD=small` | CI |
+| Coverage, small | lines 98.2% (3,727 of 3,797), branches 97.3% (1,421 of 1,460) of `rtl/`, 122 of 122 test plan points | 90%, 90%, all | `make coverage BUILD=small` | CI |
 | Formal | every task passed, 1,061 s with two jobs | pass | `make formal FORMAL_JOBS=2 JOBS=2` | release |
 | Mutants, 38 rows | 35 killed, m42 proved equivalent, m01 and m32 waived as equivalent; 48 minutes with two jobs | all killed, at most two waived | `make mutants MUTANT_JOBS=2` | release |
-| CI, clean clone, empty HOME | see the verification chapter, section Continuous integration | 90 minutes on two cores | `.ci/run` | CI |
+| CI, clean clone, empty HOME | passed, 91 runs, 1,841 s on eight cores shared with one layout run; two cores not measured since the small suite grew | 90 minutes on two cores; the requirements aim at half an hour | `.ci/run` | CI |
 
 The per-unit layout figures are in the layout chapter (section Results), the gate-level
 figures in its section Gate-level checks, the coverage of both builds and the CI times in
