@@ -1,9 +1,33 @@
-# every registered input of a unit is launched 50 ps after the ideal clock edge at its
-# port and captured behind the clock tree, so hold repair needs more buffers than the
-# flow's limit of 20% of the instances; the limit is raised, the port delays stay
+# the port delays refer to the virtual clock clk_port, whose latency is zero until the clock
+# tree exists. Before each repair after the tree is built, its source latency is set to the
+# smallest clock arrival at a register of this run, because in the block the register on the
+# far side of a unit port hangs on the same tree. Inputs and outputs move together, so only
+# the hold reference of the ports changes.
+proc umt_set_port_latency {} {
+  if {[llength [get_clocks -quiet clk_port]] == 0} {
+    return
+  }
+  set latency ""
+  foreach pin [all_registers -clock_pins] {
+    set arrival [get_property $pin arrival_min_rise]
+    if {![string is double -strict $arrival]} {
+      continue
+    }
+    if {$latency eq "" || $arrival < $latency} {
+      set latency $arrival
+    }
+  }
+  if {$latency eq ""} {
+    error "umt: no register clock arrival to set the port clock latency from"
+  }
+  set_clock_latency -source $latency [get_clocks clk_port]
+  puts [format "umt: port clock latency %.1f ps" $latency]
+}
+
 if {[info commands ::umt_flow_repair_timing] eq ""} {
   rename ::repair_timing ::umt_flow_repair_timing
   proc ::repair_timing {args} {
-    ::umt_flow_repair_timing {*}$args -max_buffer_percent 100
+    umt_set_port_latency
+    ::umt_flow_repair_timing {*}$args
   }
 }

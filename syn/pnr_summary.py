@@ -100,9 +100,16 @@ def summarize(unit, out, build):
                       FINISH + "count__class:tap_cell", FINISH + "area__class:tap_cell",
                       "finish__design__core__area", "finish__timing__setup__ws",
                       "finish__timing__setup__tns", "finish__timing__hold__ws"])
-    period = re.findall(r"^create_clock -name clk_i -period ([0-9.]+) ", read_text(sdc), re.M)
+    sdc_text = read_text(sdc)
+    period = re.findall(r"^create_clock -name clk_i -period ([0-9.]+) ", sdc_text, re.M)
     if len(period) != 1:
         raise ReportError(f"{sdc}: no single period of clk_i")
+
+    # the ports refer to clk_port, whose latency the run sets from its own clock tree
+    latency = re.findall(r"^set_clock_latency -source (-?[0-9.]+) \[get_clocks \{clk_port\}\]",
+                         sdc_text, re.M)
+    if len(latency) != 1:
+        raise ReportError(f"{sdc}: no single source latency of clk_port")
 
     # tap and end cells are left out of the cells and the area
     physical = ("tap_cell", "endcap_cell")
@@ -120,6 +127,7 @@ def summarize(unit, out, build):
         "setup_tns": finish["finish__timing__setup__tns"],
         "hold_ws": finish["finish__timing__hold__ws"],
         "clock_period": float(period[0]),
+        "port_latency": float(latency[0]),
         "paths": worst_paths(os.path.join(report_dir, "6_finish.rpt")),
     }
     for check, key in (("max", "setup_ws"), ("min", "hold_ws")):
@@ -177,6 +185,7 @@ def main():
         for check, kind in (("max", "setup"), ("min", "hold")):
             corner, slack, start, end = figures["paths"][check]
             print(f"    worst {kind} {slack:.1f} ps at {corner} from {start} to {end}")
+        print(f"    port clock latency {figures['port_latency']:.1f} ps")
         if entries[unit]["params"] != "-":
             print(f"    parameters {entries[unit]['params']}: {entries[unit]['note']}")
     if failed:
