@@ -337,10 +337,31 @@ Constraints
 
 Every port of a run carries the block's port constraints from ``syn/constraint.sdc``:
 1,740 ps clock, 600 ps maximum and 50 ps minimum input delay, 600 ps maximum and -20 ps
-minimum output delay. Inside the block most unit ports face a register of the
-neighbouring unit, so a unit's port paths are timed with less time than they have in
-the block, and its register-to-register paths do not depend on them. The constraint file
-has no timing exception.
+minimum output delay, each port with its own minimum and maximum. Inside the block most
+unit ports face a register of the neighbouring unit, so a unit's port paths are timed
+with less time than they have in the block, and its register-to-register paths do not
+depend on them. The constraint file has no timing exception.
+
+The port delays refer to ``clk_port``, a virtual clock with the period of ``clk_i``. In
+the block, the register on the far side of a unit port hangs on the same clock tree as
+the unit's own registers, so the ports are timed against a clock that arrives as late as
+the tree does. The latency of ``clk_port`` is zero through synthesis and placement, where
+``clk_i`` is ideal too. Once the clock tree is built, ``syn/pnr_repair.tcl`` sets its
+source latency, before each timing repair of the clock tree and global route steps, to
+the smallest clock arrival at a register or macro of the run (the run's insertion delay
+to its earliest sink). Inputs and outputs take the same figure, so a path between two
+ports keeps its budget and a path between a port and a register changes only by the
+run's own skew. The figure is measured in every run and never set by hand. It reaches
+the run's later constraint files, and the summary reports it (``port clock latency``)
+and fails a run whose final constraints lack it.
+
+Before this change the ports were timed against the ideal edge of ``clk_i`` while the
+registers saw it after the insertion delay, so every registered input needed hold
+buffers for the whole delay (umt_screen 2,872 buffers, umt_llr_in 5,755) and umt_engine
+stopped at a raised buffer limit of 100% of its instances. Hold repair now has the
+flow's own limit. With the new reference, the clock tree step of umt_llr_in measured
+265.0 ps and inserted 1,903 hold buffers, and that of umt_engine measured 161.9 ps and
+inserted 3,040 (``make pnr BUILD=small UNIT=umt_llr_in``, ``UNIT=umt_engine``).
 
 Flow settings
 -------------
@@ -358,8 +379,8 @@ Clock tree                  the flow's CTS, then setup and hold repair at both c
 Pins                        M4 and M6 horizontally, M5 and M7 vertically, one track
                             apart unless the list gives more (``IO_PLACER_H``,
                             ``IO_PLACER_V``, ``PLACE_PINS_ARGS``)
-Hold repair                 up to as many buffers as the design has instances
-                            (``syn/pnr_repair.tcl``)
+Hold repair                 the flow's limit of 20% of the instances, against the
+                            port clock latency (section Constraints)
 Route                       the flow's global and detailed router, global route with
                             the platform's capacity adjustment of 0.25 on M2 to M7,
                             or a larger one on M2 and M3 that the list gives
@@ -368,14 +389,10 @@ Corners                     WC (slow) for setup and BC (fast) for hold, NLDM
 Parasitics                  OpenRCX extraction of the routed design
 =========================== ==========================================================
 
-Every registered input of a unit is launched 50 ps after the clock edge at its port and
-captured behind the clock tree. The hold repair after the clock tree therefore needs more
-buffers than the flow's limit of 20% of the instances. On umt_screen, 808 endpoints
-failed hold by up to 131 ps after the clock tree, and 2,872 buffers (13.6% more area)
-fixed them. ``syn/pnr_repair.tcl`` raises the limit for the repair after the clock tree
-and after global route, and leaves the port delays as they are.
+The figures of the next paragraphs come from earlier runs, in which the ports were timed
+against the ideal clock edge (section Constraints).
 
-A glue run needs far more. Its registers are placed next to their pins on every side of
+A glue run needed far more hold repair. Its registers are placed next to their pins on every side of
 a die that the pins size, so the clock tree spans the whole die, and on ASAP7 wires its
 insertion delay grows quickly with the die. The first run of umt_engine_verdict placed
 its 6,016 pins two tracks apart on M4 and M5, on a die of 176.7 um. Its clock tree
