@@ -246,12 +246,12 @@ ifneq ($(filter bler_awgn_short,$(TEST))$(if $(TEST),,$(filter large,$(BUILD))),
 test: $(BLER_FRAMES)/.short_done
 endif
 
-$(BLER_FRAMES)/.done: dv/scripts/gen_vectors.py $(wildcard dv/tests/cases/bler_esn0_*.ref)
+$(BLER_FRAMES)/.done: dv/scripts/gen_vectors.py dv/scripts/gen_tables.py $(wildcard dv/tests/cases/bler_esn0_*.ref)
 	python3 dv/scripts/gen_vectors.py bler --frames-only --frames-dir $(BLER_FRAMES)
 	touch $@
 
 # the short run's frames, in the build folder of make test or of make coverage
-%/bler_frames/.short_done: dv/scripts/gen_vectors.py $(wildcard dv/tests/cases/bler_esn0_*.ref)
+%/bler_frames/.short_done: dv/scripts/gen_vectors.py dv/scripts/gen_tables.py $(wildcard dv/tests/cases/bler_esn0_*.ref)
 	python3 dv/scripts/gen_vectors.py bler --frames-only --frames-dir $*/bler_frames --esn0 $(BLER_SHORT_ESN0)
 	touch $@
 

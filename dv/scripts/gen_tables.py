@@ -97,16 +97,19 @@ def code_params(a_bits, al):
     return k, e, n_log2, mode
 
 
+def prefreeze_limit(e, n):
+    """Positions below this are frozen when puncturing."""
+    if 4 * e >= 3 * n:
+        return int(np.ceil(3 * n / 4 - e / 2))
+    return int(np.ceil(9 * n / 16 - e / 4))
+
+
 def frozen_mask(k, e, n, mode):
     pattern = subblock_pattern(n)
     excluded = set()
     if mode == "puncturing":
         excluded.update(pattern[:n - e])
-        if 4 * e >= 3 * n:
-            limit = int(np.ceil(3 * n / 4 - e / 2))
-        else:
-            limit = int(np.ceil(9 * n / 16 - e / 4))
-        excluded.update(range(limit))
+        excluded.update(range(prefreeze_limit(e, n)))
     elif mode == "shortening":
         excluded.update(pattern[e:])
     order, _ = generate_5g_ranking(0, n, sort=False)

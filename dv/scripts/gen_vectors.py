@@ -11,13 +11,13 @@ import numpy as np
 import py3gpp
 from py3gpp.helper import generate_5g_ranking, polar_precode_interleave
 
-LLRS_PER_CCE = 108
+import gen_tables as tables
+from gen_tables import LLRS_PER_CCE
+
 BANK_CCES = 256
 LLR_SCALE = 8.0
 LIST_SIZE = 8
 DATA_SC = (0, 2, 3, 4, 6, 7, 8, 10, 11)
-SUBBLOCK_PERM = (0, 1, 2, 4, 3, 5, 6, 7, 8, 16, 9, 17, 10, 18, 11, 19,
-                 12, 20, 13, 21, 14, 22, 15, 23, 24, 25, 26, 28, 27, 29, 30, 31)
 BUILDS = {
     "large": {"cells": 8, "desc": 32, "cand": 256},
     "small": {"cells": 2, "desc": 8, "cand": 64},
@@ -28,44 +28,26 @@ CLASSES_PER_CELL = 8
 # code parameters, TS 38.212 clauses 5.3.1, 5.4.1 and 7.3
 
 def code_params(a_bits, al):
-    e = LLRS_PER_CCE * al
-    k = max(a_bits, 12) + 24
-    log_e = int(np.ceil(np.log2(e)))
-    if e <= 9 / 8 * 2 ** (log_e - 1) and k / e < 9 / 16:
-        n1 = log_e - 1
-    else:
-        n1 = log_e
-    n2 = int(np.ceil(np.log2(8 * k)))
-    n = 2 ** max(min(n1, n2, 9), 5)
-    if e >= n:
-        mode = "repetition"
-    elif k * 16 <= 7 * e:
-        mode = "puncturing"
-    else:
-        mode = "shortening"
-    return k, e, n, mode
+    k, e, n_log2, mode = tables.code_params(a_bits, al)
+    return k, e, 1 << n_log2, mode
+
+
+@functools.lru_cache(maxsize=8)
+def subblock_cached(n):
+    return tuple(tables.subblock_pattern(n))
 
 
 def subblock_pattern(n):
-    size = n // 32
-    return np.array([SUBBLOCK_PERM[i // size] * size + i % size for i in range(n)])
+    return np.array(subblock_cached(n))
+
+
+@functools.lru_cache(maxsize=1024)
+def info_cached(k, e, n, mode):
+    return tuple(q for q, frozen in enumerate(tables.frozen_mask(k, e, n, mode)) if not frozen)
 
 
 def info_positions(k, e, n, mode):
-    pattern = subblock_pattern(n)
-    rm_frozen = set()
-    if mode == "puncturing":
-        rm_frozen.update(pattern[: n - e].tolist())
-        if e >= 3 * n / 4:
-            limit = int(np.ceil(3 * n / 4 - e / 2))
-        else:
-            limit = int(np.ceil(9 * n / 16 - e / 4))
-        rm_frozen.update(range(limit))
-    elif mode == "shortening":
-        rm_frozen.update(pattern[e:].tolist())
-    order, _ = generate_5g_ranking(0, n, sort=False)
-    usable = [int(i) for i in order if int(i) not in rm_frozen]
-    return np.sort(np.array(usable[len(usable) - k:]))
+    return np.array(info_cached(k, e, n, mode))
 
 
 def polar_transform(u):
@@ -794,11 +776,7 @@ def make_merge_cases(out_dir, command):
 # rate-matching boundaries, TS 38.212 clauses 5.3.1 and 5.4.1.1
 
 def prefreeze_limit(e, n, mode):
-    if mode != "puncturing":
-        return 0
-    if e >= 3 * n / 4:
-        return int(np.ceil(3 * n / 4 - e / 2))
-    return int(np.ceil(9 * n / 16 - e / 4))
+    return tables.prefreeze_limit(e, n) if mode == "puncturing" else 0
 
 
 def prefreeze_binds(k, e, n, mode):
