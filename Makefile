@@ -255,6 +255,27 @@ $(BLER_FRAMES)/.done: dv/scripts/gen_vectors.py dv/scripts/gen_tables.py $(wildc
 	python3 dv/scripts/gen_vectors.py bler --frames-only --frames-dir $*/bler_frames --esn0 $(BLER_SHORT_ESN0)
 	touch $@
 
+# the PBCH accuracy and noise tests read frames of the build rebuilt from their committed
+# summaries
+PBCH_FRAMES := $(OUT)/pbch_frames
+ifeq ($(TEST),bler_pbch)
+TEST_TIMEOUT := 64800
+test: $(PBCH_FRAMES)/.bler_done
+endif
+ifeq ($(TEST),pbch_noise)
+TEST_TIMEOUT := 14400
+test: $(PBCH_FRAMES)/.noise_done
+endif
+
+$(PBCH_FRAMES)/.bler_done: dv/scripts/gen_vectors.py dv/scripts/gen_tables.py \
+  $(wildcard dv/tests/cases/pbch_bler_esn0_*.ref)
+	python3 dv/scripts/gen_vectors.py pbch-bler --frames-only --frames-dir $(PBCH_FRAMES) --build $(BUILD)
+	touch $@
+
+$(PBCH_FRAMES)/.noise_done: dv/scripts/gen_vectors.py dv/scripts/gen_tables.py dv/tests/cases/pbch_noise.ref
+	python3 dv/scripts/gen_vectors.py pbch-noise --frames-only --frames-dir $(PBCH_FRAMES) --build $(BUILD)
+	touch $@
+
 ifeq ($(TEST),)
 test:
 	BUILD=$(BUILD) OUT=$(OUT) JOBS=$(JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT) MAKE="$(MAKE)" \

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""PDCCH slot vectors and the floating-point list-8 reference for Umtata-SCL."""
+"""PDCCH and PBCH vectors and the floating-point list-8 reference for Umtata-SCL."""
 
 import argparse
 import functools
@@ -105,6 +105,42 @@ def pdcch_cinit(n_rnti, n_id):
     return (n_rnti * 65536 + n_id) % (1 << 31)
 
 
+# pbch, TS 38.212 clauses 7.1.3 to 7.1.5 and TS 38.211 clause 7.3.3.1
+
+PBCH_A = 32
+PBCH_AL = 8
+PBCH_E = LLRS_PER_CCE * PBCH_AL
+PBCH_RES = PBCH_E // 2
+PBCH_HYPOTHESES = 8
+MAX_N_ID = 1007
+
+
+def pbch_code():
+    return code_params(PBCH_A, PBCH_AL)
+
+
+def pbch_crc_block(payload):
+    """a' and its CRC-24C parity, with no leading ones and no RNTI."""
+    value = 0
+    for bit in payload:
+        value = (value << 1) | int(bit)
+    parity = tables.poly_mod(value << tables.CRC_W)
+    bits = [(parity >> (tables.CRC_W - 1 - i)) & 1 for i in range(tables.CRC_W)]
+    return np.concatenate([np.array(payload, int), bits])
+
+
+def pbch_encode(payload):
+    """Returns the 864 rate-matched bits of one PBCH, before scrambling."""
+    k, e, n, mode = pbch_code()
+    y = polar_codeword(pbch_crc_block(payload), k, e, n, mode)[subblock_pattern(n)]
+    return y[np.arange(e) % n]
+
+
+def pbch_gold(n_id, v):
+    """c(i + 864 v) for i below 864, with c_init = N_ID."""
+    return gold(n_id, PBCH_E * (v + 1))[PBCH_E * v:]
+
+
 # floating-point list decoder
 
 def rate_recover(llr, k, e, n, mode):
@@ -177,26 +213,46 @@ def scl_decode(channel, info_pos, list_size=LIST_SIZE):
     return decided[:, :, info_pos], metric
 
 
-def reference_decode(llrs, a_bits, al, rntis):
-    """Returns, per frame, {rnti: payload} for the best CRC-passing path of each RNTI."""
+def list_paths(llrs, a_bits, al):
+    """Returns, per frame, the block c of every live path, smallest metric first."""
     k, e, n, mode = code_params(a_bits, al)
     info_pos = info_positions(k, e, n, mode)
     channel = np.array([rate_recover(llr, k, e, n, mode) for llr in llrs])
     bits, metric = scl_decode(channel, info_pos)
     interleave = polar_precode_interleave(k)
-    results = []
+    paths = []
     for frame in range(len(llrs)):
-        found = {}
+        blocks = []
         for path in np.argsort(metric[frame], kind="stable"):
-            if not np.isfinite(metric[frame, path]):
-                continue
-            c = np.zeros(k, int)
-            c[interleave] = bits[frame, path]
+            if np.isfinite(metric[frame, path]):
+                c = np.zeros(k, int)
+                c[interleave] = bits[frame, path]
+                blocks.append(c)
+        paths.append(blocks)
+    return paths
+
+
+def reference_decode(llrs, a_bits, al, rntis):
+    """Returns, per frame, {rnti: payload} for the best CRC-passing path of each RNTI."""
+    k = code_params(a_bits, al)[0]
+    results = []
+    for blocks in list_paths(llrs, a_bits, al):
+        found = {}
+        for c in blocks:
             unmasked = dci_crc_block(c[: k - 24], 0)[k - 24:]
             syndrome = int("".join(map(str, unmasked ^ c[k - 24:])), 2)
             if syndrome >> 16 == 0 and syndrome in rntis and syndrome not in found:
                 found[syndrome] = c[:a_bits].copy()
         results.append(found)
+    return results
+
+
+def pbch_reference_decode(llrs):
+    """Returns, per frame, the payload of the smallest-metric path whose CRC is zero, or None."""
+    results = []
+    for blocks in list_paths(llrs, PBCH_A, PBCH_AL):
+        passed = [c[:PBCH_A] for c in blocks if np.array_equal(pbch_crc_block(c[:PBCH_A]), c)]
+        results.append(passed[0].copy() if passed else None)
     return results
 
 
@@ -284,6 +340,11 @@ class Slot:
         self.zero_cces = {}
         self.llr_scale = LLR_SCALE
         self.reference = True
+        self.pbch_cells = set()
+        self.v_masks = {}
+        self.pbch_tx = []
+        self.noiseless = set()
+        self.fixed = {}
 
     def add_cell(self, cell, coreset, esn0_db, cces_sent=None):
         self.coresets[cell] = coreset
@@ -296,12 +357,44 @@ class Slot:
             top = max(top, cs.base16 * 16 + cs.num_cce)
         return (top + 15) // 16
 
+    def add_pbch_cell(self, cell, base16, pbchs, esn0_db, coreset=None):
+        """A PBCH cell of one or more PBCHs back to back, PBCH j on CCEs 8j to 8j + 7."""
+        if coreset is None:
+            coreset = Coreset(base16, PBCH_AL * pbchs, 1, False, 6, 2, 0)
+        assert coreset.num_cce == PBCH_AL * pbchs
+        self.add_cell(cell, coreset, esn0_db)
+        self.pbch_cells.add(cell)
+
     def add_desc(self, cell, rnti_set, sizes, cinit, cands):
         first = len(self.cand)
         self.cand.extend(cands)
         self.desc.append((cell, rnti_set, list(sizes), cinit, first, len(cands)))
         assert len(self.desc) <= self.limits["desc"] and len(self.cand) <= self.limits["cand"]
         return len(self.desc) - 1
+
+    def add_pbch_desc(self, cell, n_id, v_mask, first_cces, ignored=False):
+        """One candidate per first CCE. With ignored set, RNTI_SET, TWO_SIZES, the sizes
+        and the candidates' AL are drawn at random, because a PBCH descriptor ignores them."""
+        if ignored:
+            sizes = [int(a) for a in self.rng.integers(0, 256, int(self.rng.integers(1, 3)))]
+            rnti_set = int(self.rng.integers(0, 16))
+            cands = [(cce, 1 << int(self.rng.integers(0, 5))) for cce in first_cces]
+        else:
+            sizes = [0]
+            rnti_set = 0
+            cands = [(cce, PBCH_AL) for cce in first_cces]
+        index = self.add_desc(cell, rnti_set, sizes, n_id, cands)
+        self.v_masks[index] = v_mask
+        return index
+
+    def transmit_pbch(self, cell, first_cce, n_id, v, payload=None):
+        assert cell in self.pbch_cells and first_cce % PBCH_AL == 0
+        assert first_cce + PBCH_AL <= self.coresets[cell].num_cce
+        assert all(t["cell"] != cell or t["cce"] != first_cce for t in self.pbch_tx)
+        if payload is None:
+            payload = self.rng.integers(0, 2, PBCH_A)
+        self.pbch_tx.append({"cell": cell, "cce": first_cce, "n_id": n_id, "v": v,
+                             "payload": np.array(payload, int)})
 
     def used_cces(self, cell):
         used = set()
@@ -326,8 +419,19 @@ class Slot:
         for cell, cs in self.coresets.items():
             n0 = 10 ** (-self.cell_esn0[cell] / 10)
             num_res = 6 * cs.num_cce * len(DATA_SC)
-            noise = self.rng.normal(0, np.sqrt(n0 / 2), (num_res, 2))
+            if cell in self.noiseless:
+                noise = np.zeros((num_res, 2))
+            else:
+                noise = self.rng.normal(0, np.sqrt(n0 / 2), (num_res, 2))
             symbols = np.zeros((num_res, 2))
+            for t in self.pbch_tx:
+                if t["cell"] != cell:
+                    continue
+                bits = pbch_encode(t["payload"]) ^ pbch_gold(t["n_id"], t["v"])
+                qpsk = np.array(py3gpp.nrSymbolModulate(bits, "qpsk"))
+                start = t["cce"] * PBCH_RES // PBCH_AL
+                symbols[start:start + PBCH_RES, 0] = qpsk.real
+                symbols[start:start + PBCH_RES, 1] = qpsk.imag
             for t in self.tx:
                 if t["cell"] != cell:
                     continue
@@ -343,6 +447,9 @@ class Slot:
             self.float_llr[cell] = llr
             stream = []
             for cce in range(self.cces_sent[cell]):
+                if cell in self.pbch_cells:
+                    stream.append(llr[cce * LLRS_PER_CCE // 2:(cce + 1) * LLRS_PER_CCE // 2].reshape(-1))
+                    continue
                 for reg in cs.cce_regs(cce):
                     stream.append(llr[reg * len(DATA_SC):(reg + 1) * len(DATA_SC)].reshape(-1))
             values = np.concatenate(stream) if stream else np.zeros(0)
@@ -350,6 +457,9 @@ class Slot:
             for cce in self.zero_cces.get(cell, []):
                 if cce < self.cces_sent[cell]:
                     quant[cce * LLRS_PER_CCE:(cce + 1) * LLRS_PER_CCE] = 0
+            if cell in self.fixed:
+                quant = np.array(self.fixed[cell], int)
+                assert len(quant) == self.cces_sent[cell] * LLRS_PER_CCE
             self.quant[cell] = quant
 
     def candidate_llr(self, t):
@@ -358,6 +468,21 @@ class Slot:
         llr = self.float_llr[t["cell"]]
         values = np.concatenate([llr[reg * len(DATA_SC) + re] for reg, re in res])
         return values * (1 - 2 * gold(t["cinit"], len(values)))
+
+    def pbch_llr(self, t, v=None):
+        """The float LLRs of a PBCH descrambled under hypothesis v, its own by default."""
+        start = t["cce"] * PBCH_RES // PBCH_AL
+        values = self.float_llr[t["cell"]][start:start + PBCH_RES].reshape(-1)
+        return values * (1 - 2 * pbch_gold(t["n_id"], t["v"] if v is None else v))
+
+    def pbch_decisions(self):
+        """1 for every PBCH that the reference decodes to its payload under its own v."""
+        if not self.reference:
+            return [t.get("ok", 1) for t in self.pbch_tx]
+        if not self.pbch_tx:
+            return []
+        found = pbch_reference_decode([self.pbch_llr(t) for t in self.pbch_tx])
+        return [int(f is not None and np.array_equal(f, t["payload"])) for f, t in zip(found, self.pbch_tx)]
 
     def write(self, path, command, mode="w"):
         if not hasattr(self, "quant"):
@@ -368,10 +493,16 @@ class Slot:
                  f"seed {self.seed}", f"scale {self.llr_scale:g}"]
         for cell in sorted(self.coresets):
             lines.append(self.coresets[cell].line(cell))
+            if cell in self.pbch_cells:
+                lines.append(f"pbch_cell {cell}")
         for index, (cell, rnti_set, sizes, cinit, first, count) in enumerate(self.desc):
             size1 = sizes[1] if len(sizes) > 1 else 0
-            lines.append(f"desc {index} {cell} {rnti_set} {len(sizes) - 1} {sizes[0]} {size1} "
-                         f"{cinit:08x} {first} {count}")
+            fields = (f"{index} {cell} {rnti_set} {len(sizes) - 1} {sizes[0]} {size1} {cinit:08x} "
+                      f"{first} {count}")
+            if index in self.v_masks:
+                lines.append(f"pbch_desc {fields} {self.v_masks[index]:02x}")
+            else:
+                lines.append(f"desc {fields}")
         for index, (cce, al) in enumerate(self.cand):
             lines.append(f"cand {index} {cce} {int(np.log2(al))}")
         for index, entry in enumerate(self.pool):
@@ -387,6 +518,9 @@ class Slot:
             payload = "".join(str(b) for b in t["payload"])
             lines.append(f"tx {t['cell']} {t['cce']} {int(np.log2(t['al']))} {t['size']} "
                          f"{t['rnti']:04x} {t['cinit']:08x} {ok} {payload}")
+        for t, ok in zip(self.pbch_tx, self.pbch_decisions()):
+            payload = "".join(str(b) for b in t["payload"])
+            lines.append(f"pbch_tx {t['cell']} {t['cce']} {t['n_id']} {t['v']} {ok} {payload}")
         for cell in sorted(self.coresets):
             quant = self.quant[cell]
             lines.append(f"block {cell} {len(quant)} {self.cell_esn0[cell]:g}")
@@ -916,6 +1050,248 @@ def bler_point(frames_dir, out_dir, esn0_db, frames, command, frames_only=False,
     return same
 
 
+# pbch cases, frames and noise
+
+PBCH_PER_SLOT = BANK_CCES // PBCH_AL
+PBCH_AWGN_ESN0 = -5.0
+PBCH_BLER_ESN0 = (-9.5, -9.0, -8.5, -8.0, -7.5, -7.0, -6.5)
+
+
+def pbch_basic(build, seed):
+    """v 0 to 7 on PBCHs 0 to 7 of a cell, each PBCH its own descriptor of one hypothesis,
+    at N_ID 0, 1007 and a random one, noiseless and at PBCH_AWGN_ESN0."""
+    slots = []
+    rng = np.random.default_rng(seed)
+    n_ids = (0, MAX_N_ID, int(rng.integers(1, MAX_N_ID)))
+    for noiseless in (True, False):
+        kind = "noiseless" if noiseless else "awgn"
+        esn0 = 0.0 if noiseless else PBCH_AWGN_ESN0
+        groups = [n_ids] if build == "large" else [(n_id,) for n_id in n_ids]
+        for part, group in enumerate(groups):
+            name = f"pbch_basic_{build}_{kind}" + ("" if build == "large" else f"_{part}")
+            n_id_text = ", ".join(str(n_id) for n_id in group)
+            slot = Slot(name, build, seed + len(slots), f"pbch hypotheses 0 to 7, {kind}, n_id {n_id_text}")
+            slot.rng = rng
+            for cell, n_id in enumerate(group):
+                slot.add_pbch_cell(cell, slot.next_base16(), PBCH_HYPOTHESES, esn0)
+                if noiseless:
+                    slot.noiseless.add(cell)
+                order = rng.permutation(PBCH_HYPOTHESES)
+                for j, v in enumerate(order):
+                    slot.add_pbch_desc(cell, n_id, 1 << int(v), [PBCH_AL * j])
+                    slot.transmit_pbch(cell, PBCH_AL * j, n_id, int(v))
+            slots.append(slot)
+    return slots
+
+
+def pbch_two_ssb(build, seed):
+    """Two PBCHs of consecutive SSB indices in one 16-CCE block, then a second block for
+    the same cell with new payloads."""
+    rng = np.random.default_rng(seed)
+    n_id = int(rng.integers(0, MAX_N_ID + 1))
+    first_v = 2 * int(rng.integers(0, PBCH_HYPOTHESES // 2))
+    slots = []
+    for name in ("first", "second"):
+        slot = Slot(f"pbch_two_ssb_{build}_{name}", build, seed, f"two pbchs in one block, {name} block")
+        slot.rng = rng
+        slot.add_pbch_cell(0, 0, 2, PBCH_AWGN_ESN0, Coreset(0, 16, 2, True, 2, 2, 5))
+        if slots:
+            slot.desc, slot.cand, slot.v_masks = slots[0].desc, slots[0].cand, slots[0].v_masks
+        else:
+            for j in range(2):
+                slot.add_pbch_desc(0, n_id, 1 << (first_v + j), [PBCH_AL * j], ignored=True)
+        for j in range(2):
+            slot.transmit_pbch(0, PBCH_AL * j, n_id, first_v + j)
+        slots.append(slot)
+    return slots
+
+
+def pbch_hypotheses(build, seed):
+    """One PBCH under every hypothesis from two descriptors, and some of them from a third."""
+    slot = Slot(f"pbch_hypotheses_{build}", build, seed, "every hypothesis, merged across descriptors")
+    n_id = int(slot.rng.integers(0, MAX_N_ID + 1))
+    v = int(slot.rng.integers(0, PBCH_HYPOTHESES))
+    slot.add_pbch_cell(0, 0, 1, PBCH_AWGN_ESN0)
+    slot.add_pbch_desc(0, n_id, 0xFF, [0])
+    slot.add_pbch_desc(0, n_id, 0xFF, [0])
+    slot.add_pbch_desc(0, n_id, (1 << v) | 0x0F, [0])
+    slot.transmit_pbch(0, 0, n_id, v)
+    return [slot]
+
+
+def make_pbch_cases(out_dir, command):
+    os.makedirs(out_dir, exist_ok=True)
+    for build in ("large", "small"):
+        for prefix, maker, seed in (("pbch_basic", pbch_basic, 1100), ("pbch_two_ssb", pbch_two_ssb, 1110),
+                                    ("pbch_hypotheses", pbch_hypotheses, 1120)):
+            path = os.path.join(out_dir, f"{prefix}_{build}.case")
+            for index, slot in enumerate(maker(build, seed)):
+                slot.write(path, command, "w" if index == 0 else "a")
+                decided = sum(slot.pbch_decisions())
+                print(f"{slot.name}: {len(slot.desc)} descriptors, {len(slot.pbch_tx)} pbchs, "
+                      f"{decided} decoded by the reference")
+
+
+def pbch_bler_slots(esn0_db, frames, build, seed):
+    """One cell of up to 32 PBCHs per slot, one descriptor of one hypothesis, v cycling by slot."""
+    rng = np.random.default_rng(seed)
+    slots = []
+    for start in range(0, frames, PBCH_PER_SLOT):
+        index = start // PBCH_PER_SLOT
+        slot = Slot(f"pbch_bler_{index}", build, seed, "pbch bler frames")
+        slot.rng = rng
+        slot.reference = False
+        count = min(PBCH_PER_SLOT, frames - start)
+        n_id = int(rng.integers(0, MAX_N_ID + 1))
+        v = index % PBCH_HYPOTHESES
+        slot.add_pbch_cell(0, 0, count, esn0_db)
+        slot.add_pbch_desc(0, n_id, 1 << v, [PBCH_AL * j for j in range(count)])
+        for j in range(count):
+            slot.transmit_pbch(0, PBCH_AL * j, n_id, v)
+        slot.render()
+        slots.append(slot)
+    return slots
+
+
+def bits_from_hex(text, count):
+    return [(int(text[i // 4], 16) >> (3 - i % 4)) & 1 for i in range(count)]
+
+
+def pbch_bler_point(frames_dir, out_dir, esn0_db, frames, command, frames_only=False, build="large",
+                    seed=9000):
+    """Writes the PBCH frames of one Es/N0 point and the reference summary, whose decoded
+    line holds the reference's decision on every frame. With frames_only the frames are
+    checked against the committed summary and take their decisions from it."""
+    point_seed = seed + int(round(esn0_db * 10)) * 16
+    summary = os.path.join(out_dir, f"pbch_bler_esn0_{esn0_db:g}.ref")
+    slots = pbch_bler_slots(esn0_db, frames, build, point_seed)
+    digest = hashlib.sha256()
+    for slot in slots:
+        digest.update(slot.quant[0].astype(np.int8).tobytes())
+    if frames_only:
+        if not os.path.exists(summary):
+            print(f"esn0 {esn0_db:g}: no pbch summary {summary}")
+            return False
+        with open(summary) as handle:
+            kept = [line.split() for line in handle if line.split()[0] in ("point", "decoded")]
+        point = [k for k in kept if k[0] == "point"]
+        decoded = [k for k in kept if k[0] == "decoded"]
+        same = (len(point) == 1 and len(decoded) == 1 and
+                point[0][1:4] + point[0][6:] == [str(PBCH_AL), str(PBCH_A), str(frames),
+                                                 str(point_seed), digest.hexdigest()[:16]])
+        print(f"esn0 {esn0_db:g}: pbch frames {'match' if same else 'DIFFER FROM'} {summary}")
+        if not same:
+            return False
+        decisions = bits_from_hex(decoded[0][1], frames)
+    else:
+        decisions = []
+        for slot in slots:
+            found = pbch_reference_decode([slot.pbch_llr(t) for t in slot.pbch_tx])
+            decisions += [int(f is not None and np.array_equal(f, t["payload"]))
+                          for f, t in zip(found, slot.pbch_tx)]
+        errors = frames - sum(decisions)
+        lines = [f"# generated by {command}", f"esn0 {esn0_db:g}", f"frames {frames}",
+                 f"scale {LLR_SCALE:g}",
+                 f"point {PBCH_AL} {PBCH_A} {frames} {errors} {errors / frames:.5f} {point_seed} "
+                 f"{digest.hexdigest()[:16]}", f"decoded {hex_bits(decisions)}"]
+        with open(summary, "w") as handle:
+            handle.write("\n".join(lines) + "\n")
+        print(f"esn0 {esn0_db:g} pbch: {errors}/{frames} reference errors")
+    if frames_dir:
+        os.makedirs(frames_dir, exist_ok=True)
+        path = os.path.join(frames_dir, f"pbch_bler_esn0_{esn0_db:g}.case")
+        for index, slot in enumerate(slots):
+            for j, t in enumerate(slot.pbch_tx):
+                t["ok"] = decisions[index * PBCH_PER_SLOT + j]
+            slot.write(path, command, "w" if index == 0 else "a")
+    return True
+
+
+PBCH_NOISE_PBCHS = 250
+PBCH_NOISE_GROUP = 4
+PBCH_NOISE_ESN0 = (-14.0, -9.0, -4.0, 0.0, 4.0, 8.0, 14.0, 20.0)
+PBCH_NOISE_FIXED = {"zero": (0,), "saturated": (127, -127, -128), "plus": (127,), "minus": (-127,),
+                    "min": (-128,)}
+PBCH_NOISE_GROUPS_PER_SLOT = {"large": 4, "small": 1}
+
+
+def pbch_noise_groups(seed):
+    """Groups of up to four noise-only PBCHs, each group one cell under one N_ID: Gaussian
+    noise at the levels in turn (the Es/N0 at which a unit-energy signal would have been
+    received), then one group of each fixed kind."""
+    rng = np.random.default_rng(seed)
+    groups = []
+    for start in range(0, PBCH_NOISE_PBCHS, PBCH_NOISE_GROUP):
+        pbchs = min(PBCH_NOISE_GROUP, PBCH_NOISE_PBCHS - start)
+        esn0 = PBCH_NOISE_ESN0[len(groups) % len(PBCH_NOISE_ESN0)]
+        n0 = 10 ** (-esn0 / 10)
+        llr = 2 * np.sqrt(2) * rng.normal(0, np.sqrt(n0 / 2), pbchs * PBCH_E) / n0
+        quant = np.clip(np.round(llr * LLR_SCALE), -128, 127).astype(int)
+        groups.append({"kind": "gauss", "esn0": esn0, "llr": llr.reshape(pbchs, PBCH_E), "quant": quant,
+                       "n_id": int(rng.integers(0, MAX_N_ID + 1))})
+    for kind, values in PBCH_NOISE_FIXED.items():
+        quant = rng.choice(values, PBCH_NOISE_GROUP * PBCH_E)
+        groups.append({"kind": kind, "esn0": 0.0, "llr": quant.reshape(PBCH_NOISE_GROUP, PBCH_E) / LLR_SCALE,
+                       "quant": quant, "n_id": int(rng.integers(0, MAX_N_ID + 1))})
+    return groups
+
+
+def pbch_noise(frames_dir, out_dir, command, frames_only=False, build="large", seed=8000):
+    """Writes the noise-only PBCH slots, every PBCH under all eight hypotheses, and the
+    summary with the reference's CRC passes per group, which should be none."""
+    summary = os.path.join(out_dir, "pbch_noise.ref")
+    groups = pbch_noise_groups(seed)
+    digest = hashlib.sha256()
+    lines = [f"# generated by {command}", f"seed {seed}", f"scale {LLR_SCALE:g}"]
+    false_total = 0
+    for index, group in enumerate(groups):
+        digest.update(group["quant"].astype(np.int8).tobytes())
+        passed = 0
+        if not frames_only:
+            llrs = [llr * (1 - 2 * pbch_gold(group["n_id"], v)) for llr in group["llr"]
+                    for v in range(PBCH_HYPOTHESES)]
+            passed = sum(f is not None for f in pbch_reference_decode(llrs))
+        false_total += passed
+        lines.append(f"group {index} {group['kind']} {group['esn0']:g} {len(group['llr'])} "
+                     f"{group['n_id']} {passed}")
+    pbchs = sum(len(group["llr"]) for group in groups)
+    lines.append(f"noise {pbchs} {pbchs * PBCH_HYPOTHESES} {false_total} {digest.hexdigest()[:16]}")
+    if frames_only:
+        if not os.path.exists(summary):
+            print(f"pbch noise: no summary {summary}")
+            return False
+        with open(summary) as handle:
+            kept = [line.split() for line in handle if line.split()[0] in ("group", "noise")]
+        made = [line.split() for line in lines if line.split()[0] in ("group", "noise")]
+        same = len(kept) == len(made) and all(
+            k[:6] == m[:6] if k[0] == "group" else k[1:3] + k[4:] == m[1:3] + m[4:]
+            for k, m in zip(kept, made))
+        print(f"pbch noise: frames {'match' if same else 'DIFFER FROM'} {summary}")
+        if not same:
+            return False
+    else:
+        with open(summary, "w") as handle:
+            handle.write("\n".join(lines) + "\n")
+        print(f"pbch noise: {pbchs} pbchs, {pbchs * PBCH_HYPOTHESES} decodes, "
+              f"{false_total} reference crc passes")
+    if not frames_dir:
+        return True
+    os.makedirs(frames_dir, exist_ok=True)
+    path = os.path.join(frames_dir, "pbch_noise.case")
+    per_slot = PBCH_NOISE_GROUPS_PER_SLOT[build]
+    for start in range(0, len(groups), per_slot):
+        part = groups[start:start + per_slot]
+        cells = ", ".join(f"{cell}: {group['kind']} {group['esn0']:g}" for cell, group in enumerate(part))
+        slot = Slot(f"pbch_noise_{start // per_slot}", build, seed, f"noise-only pbchs, cells {cells}")
+        slot.reference = False
+        for cell, group in enumerate(part):
+            slot.add_pbch_cell(cell, 2 * cell, len(group["llr"]), group["esn0"])
+            slot.fixed[cell] = group["quant"]
+            slot.add_pbch_desc(cell, group["n_id"], 0xFF, [PBCH_AL * j for j in range(len(group["llr"]))])
+        slot.write(path, command, "w" if start == 0 else "a")
+    return True
+
+
 def self_test():
     rng = np.random.default_rng(1)
     ok = True
@@ -937,8 +1313,67 @@ def self_test():
             if 0xBEEF not in found or not np.array_equal(found[0xBEEF], payload) or 0x1234 in found:
                 print(f"self test failed: al {al} size {size} {mode}")
                 ok = False
+    ok &= pbch_self_test(rng)
     print("self test " + ("passed" if ok else "failed"))
     return ok
+
+
+def pbch_self_test(rng):
+    """Every PBCH step against py3gpp where it has one, and noiseless decodes."""
+    failures = []
+    k, e, n, mode = pbch_code()
+    if (k, e, n, mode) != (56, 864, 512, "repetition"):
+        failures.append(f"code parameters {k} {e} {n} {mode}")
+    payloads = [np.zeros(PBCH_A, int), np.ones(PBCH_A, int)] + [rng.integers(0, 2, PBCH_A) for _ in range(6)]
+    cases = []
+    for index, payload in enumerate(payloads):
+        n_id = (0, MAX_N_ID, int(rng.integers(1, MAX_N_ID)))[index % 3]
+        c = pbch_crc_block(payload)
+        if not np.array_equal(c, py3gpp.nrCRCEncode(payload, "24C")[:, 0]):
+            failures.append(f"crc differs from nrCRCEncode for payload {index}")
+        coded = py3gpp.nrPolarEncode(c, e, nmax=int(np.log2(n)), iil=True)
+        if not np.array_equal(polar_codeword(c, k, e, n, mode), coded):
+            failures.append(f"encoder differs from nrPolarEncode for payload {index}")
+        bits = pbch_encode(payload)
+        if not np.array_equal(bits, py3gpp.nrRateMatchPolar(np.array(coded, int), k, e)):
+            failures.append(f"rate matching differs from nrRateMatchPolar for payload {index}")
+        for v in range(PBCH_HYPOTHESES):
+            sequence = pbch_gold(n_id, v)
+            if not np.array_equal(sequence, np.array(py3gpp.nrPBCHPRBS(n_id, v, e), int)):
+                failures.append(f"gold sequence differs from nrPBCHPRBS for n_id {n_id} v {v}")
+            symbols = py3gpp.nrSymbolModulate(bits ^ sequence, "qpsk")
+            if not np.allclose(symbols, py3gpp.nrPBCH(n_id, v, bits)):
+                failures.append(f"scrambled symbols differ from nrPBCH for n_id {n_id} v {v}")
+        cases.append((payload, n_id, index % PBCH_HYPOTHESES, bits))
+
+    # noiseless frames under their own and under the next hypothesis
+    llrs = []
+    for payload, n_id, v, bits in cases:
+        received = 8.0 * (1 - 2 * (bits ^ pbch_gold(n_id, v)))
+        llrs.append(received * (1 - 2 * pbch_gold(n_id, v)))
+        llrs.append(received * (1 - 2 * pbch_gold(n_id, (v + 1) % PBCH_HYPOTHESES)))
+        scrambled, crc = py3gpp.nrBCHDecode(1 - 2 * bits, 8)
+        if crc != 0 or not np.array_equal(scrambled, payload):
+            failures.append(f"nrBCHDecode does not return payload of n_id {n_id}")
+    found = pbch_reference_decode(llrs)
+    for index, (payload, n_id, v, _) in enumerate(cases):
+        if found[2 * index] is None or not np.array_equal(found[2 * index], payload):
+            failures.append(f"reference does not decode n_id {n_id} v {v}")
+        if found[2 * index + 1] is not None:
+            failures.append(f"reference passes the crc of n_id {n_id} under v {v + 1}")
+
+    # the whole py3gpp chain from the MIB, its a' taken back by nrBCHDecode
+    for trial in range(4):
+        mib = rng.integers(0, 2, 24)
+        sfn = int(rng.integers(0, 1024))
+        n_id = int(rng.integers(0, MAX_N_ID + 1))
+        coded = np.array(py3gpp.nrBCH(mib, sfn, trial % 2, 8, 0, n_id), int)
+        scrambled, crc = py3gpp.nrBCHDecode(1 - 2 * coded, 8)
+        if crc != 0 or not np.array_equal(pbch_encode(scrambled), coded):
+            failures.append(f"encoder differs from nrBCH for sfn {sfn} n_id {n_id}")
+    for failure in failures:
+        print(f"self test failed: pbch {failure}")
+    return not failures
 
 
 # encoder vectors for the testbench transmitter
@@ -1018,6 +1453,17 @@ def main():
         "--out", default="dv/tests/cases")
     encoder = sub.add_parser("encoder", help="vectors for the testbench transmitter")
     encoder.add_argument("--out", default="dv/tests/cases/encoder_vectors.txt")
+    sub.add_parser("pbch", help="directed pbch cases").add_argument("--out", default="dv/tests/cases")
+    pbch_bler = sub.add_parser("pbch-bler", help="pbch bler frames and floating-point reference summaries")
+    pbch_noise_parser = sub.add_parser("pbch-noise", help="noise-only pbch frames and their summary")
+    for frames_parser in (pbch_bler, pbch_noise_parser):
+        frames_parser.add_argument("--out", default="dv/tests/cases")
+        frames_parser.add_argument("--frames-dir", default="")
+        frames_parser.add_argument("--frames-only", action="store_true",
+                                   help="write frames and check them against the committed summaries")
+        frames_parser.add_argument("--build", choices=sorted(BUILDS), default="large")
+    pbch_bler.add_argument("--frames", type=int, default=2000)
+    pbch_bler.add_argument("--esn0", type=float, nargs="+", default=PBCH_BLER_ESN0)
     args = parser.parse_args()
     kept = []
     skip = False
@@ -1043,6 +1489,19 @@ def main():
         encoder_vectors(args.out, command)
     elif args.command == "throughput":
         make_throughput(args.out, command)
+    elif args.command == "pbch":
+        make_pbch_cases(args.out, command)
+    elif args.command in ("pbch-bler", "pbch-noise"):
+        if args.frames_only and not args.frames_dir:
+            print("--frames-only needs --frames-dir")
+            return 1
+        if args.command == "pbch-noise":
+            return 0 if pbch_noise(args.frames_dir, args.out, command, args.frames_only, args.build) else 1
+        ok = True
+        for esn0 in args.esn0:
+            ok &= pbch_bler_point(args.frames_dir, args.out, esn0, args.frames, command, args.frames_only,
+                                  args.build)
+        return 0 if ok else 1
     else:
         if args.frames_only and not args.frames_dir:
             print("--frames-only needs --frames-dir")

@@ -95,6 +95,7 @@ run_test() {
   case $test in
     noise_only | bler_awgn) extra=(+UMT_MAX_CYCLES=80000000 "+UMT_FRAMES=$OUT/bler_frames") ;;
     bler_awgn_short) extra=("+UMT_FRAMES=$OUT/bler_frames") ;;
+    pbch_noise | bler_pbch) extra=(+UMT_MAX_CYCLES=80000000 "+UMT_FRAMES=$OUT/pbch_frames") ;;
   esac
   run_binary "$test" "$seed" "$log" "$OUT/tb/Vumt_tb" "+UMT_TEST=$test" "${extra[@]}" "$@"
 }
