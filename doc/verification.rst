@@ -440,7 +440,9 @@ mask on the last 16 bits). For repetition it encodes with ``nrPolarEncode`` and 
 matches with ``nrRateMatchPolar``. py3gpp 0.6.0 does not implement puncturing or
 shortening, and its encoder does not freeze the rate-matching positions, so for those
 modes the generator builds the information set itself from the py3gpp reliability
-sequence and interleaver pattern. A self test runs before every invocation. It checks
+sequence and interleaver pattern. The code parameters, frozen sets and sub-block
+interleaver pattern are those of ``gen_tables.py``, whose functions the generator
+imports. A self test runs before every invocation. It checks
 the Gold sequence against ``nrPRBS``, the generator's encoder against ``nrPolarEncode``
 in repetition, and a noiseless decode of every mode at sizes on both sides of
 K/E = 7/16.
@@ -471,6 +473,10 @@ Command                                                Output
 ``gen_vectors.py corners``                             the punct_bound and
                                                        repetition_al16_edges cases
 ``gen_vectors.py encoder``                             ``encoder_vectors.txt`` for encoder_check
+``gen_vectors.py pbch``                                the directed PBCH cases
+``gen_vectors.py pbch-bler``                           one PBCH BLER summary per Es/N0
+                                                       point
+``gen_vectors.py pbch-noise``                          the noise-only PBCH summary
 ``gen_vectors.py selftest``                            self test only
 ====================================================== ==================================
 
@@ -568,6 +574,127 @@ Es/N0 steps of 0.5 dB that bracket each 1% point. The frame files are not commit
 ``--frames-only`` regenerates them, one multi-case file per point and AL in which every
 case fills one cell with AL-aligned candidates of one descriptor, and fails when a
 digest differs from the summary.
+
+PBCH vectors
+~~~~~~~~~~~~
+
+A PBCH is built from its 32-bit payload a' (TS 38.212 clause 7.1.3). The generator
+attaches CRC-24C with no leading ones and no RNTI, encodes with the input-bit interleaver
+at K = 56 and N = 512 on the frozen set of a PDCCH pair of A = 32 at AL8, repeats the
+sub-block interleaved codeword to E = 864 bits, and scrambles them with the Gold sequence
+of c_init = N_ID from bit 864 v (TS 38.211 clause 7.3.3.1). The 432 QPSK symbols go
+through AWGN, and their LLRs are computed and quantized as for a PDCCH. In the block of a
+PBCH cell, PBCH j takes LLRs 864j to 864j + 863 in the order of the scrambled bits, which
+are CCEs 8j to 8j + 7. The reference descrambles the float LLRs of a PBCH under its own v,
+decodes them with the list-8 decoder of the PDCCH frames and keeps the smallest-metric
+path whose whole 24-bit CRC is zero.
+
+The self test checks each PBCH step against py3gpp: the CRC against ``nrCRCEncode``, the
+encoder against ``nrPolarEncode``, the rate matching against ``nrRateMatchPolar``, the
+scrambling sequence of every v against ``nrPBCHPRBS`` and the scrambled symbols against
+``nrPBCH``, at N_ID 0, 1007 and random values. It also re-encodes the a' that
+``nrBCHDecode`` takes out of four ``nrBCH`` codewords and compares the result with those
+codewords. Noiseless PBCHs must decode in ``nrBCHDecode`` and in the reference, and must
+fail the reference's CRC under the next hypothesis.
+
+The PBCH lines below extend the case file format. A PDCCH case has none of them, and a
+reader that does not know them stops on them.
+
+====================================================== ================================
+Line                                                   Fields
+====================================================== ================================
+``pbch_cell C``                                        cell C is a PBCH cell (the PBCH
+                                                       bit of CORESET_CFG1), given
+                                                       after its ``coreset`` line, whose
+                                                       NUM_CCE is 8 per PBCH
+``pbch_desc I C SET TWO SIZE0 SIZE1 N_ID F N V_MASK``  PBCH descriptor I, the fields of
+                                                       ``desc`` with N_ID as CINIT in
+                                                       hex, and V_MASK in hex
+``pbch_tx C CCE N_ID V OK BITS``                       PBCH sent on CCEs CCE to CCE + 7
+                                                       of cell C with hypothesis V, OK
+                                                       1 when the reference decoded it
+                                                       under V, BITS a'_0 first as 0
+                                                       and 1
+====================================================== ================================
+
+A PBCH candidate's ``cand`` line gives AL8 (code 3) unless the case says otherwise. The
+block of a noiseless cell carries the Es/N0 that sets its LLR scale, 0 dB, which gives
+LLRs of +16 and -16.
+
+``gen_vectors.py pbch`` writes the directed cases for both builds. pbch_basic_large holds
+two cases and pbch_basic_small six.
+
+=============== =======================================================================
+Case            Content
+=============== =======================================================================
+pbch_basic      PBCH cells of eight PBCHs at N_ID 0, 1007 and a random one, three cells
+                in one case (large) or one cell per case (small). The eight PBCHs of a
+                cell carry v = 0 to 7 in a random order, and each PBCH has a descriptor
+                of its own with the one V_MASK bit of its v. Every cell is noiseless in
+                one case and at -5 dB in the other.
+pbch_two_ssb    two cases with the same tables. Cell 0 is a PBCH cell of 16 CCEs with
+                PBCHs at CCEs 0 and 8, v = 2m and 2m + 1, each found by its own
+                descriptor of one hypothesis, at -5 dB. The descriptors carry random
+                RNTI_SET, TWO_SIZES, SIZE0 and SIZE1, the candidates a random AL, and the
+                CORESET line an interleaved mapping, all of which a PBCH ignores. The
+                second case holds new payloads and noise, the block that overwrites the
+                first.
+pbch_hypotheses one PBCH at -5 dB searched by descriptors 0 and 1 with V_MASK FF on the
+                same FIRST_CCE and by descriptor 2 with V_MASK 0F and the bit of the
+                right v
+=============== =======================================================================
+
+The BLER and noise frames are built at make time from committed summaries, as the PDCCH
+frames are. ``make test TEST=bler_pbch`` and ``make test TEST=pbch_noise`` first run
+``gen_vectors.py pbch-bler`` or ``pbch-noise`` with ``--frames-only --frames-dir
+build/<build>/pbch_frames --build <build>``, which regenerates the frames of the build,
+fails when a digest differs from the summary, and gives the frames the reference's
+decisions. ``run_tests.sh`` passes that folder in ``+UMT_FRAMES``.
+
+``pbch_bler_esn0_X.ref`` holds a ``point`` line with the fields of the PDCCH summaries
+(AL 8, A 32) and a ``decoded`` line with the reference's decision on every frame, one bit
+per frame in frame order, 1 when decoded, written as hex with frame 0 in the top bit of
+the first digit. The points run from -9.5 dB to -6.5 dB in 0.5 dB steps with 2,000
+frames each. The frame file ``pbch_bler_esn0_X.case`` holds one case per 32 frames (the
+last one 16): one PBCH cell at base 0 holding one PBCH per frame, a random N_ID, one
+descriptor with one candidate per PBCH, and v equal to the case index modulo 8, the
+only bit of V_MASK.
+
+The committed summaries hold these reference results. Interpolated on a log scale
+between -8.0 dB and -7.5 dB, as bler_awgn interpolates, the reference BLER reaches 1% at
+-8.0 dB.
+
+============ ============================ ======
+Es/N0 (dB)   Frames in error (of 2,000)   BLER
+============ ============================ ======
+-9.5         518                          25.9%
+-9.0         240                          12.0%
+-8.5         95                           4.75%
+-8.0         20                           1.00%
+-7.5         5                            0.25%
+-7.0         0                            0
+-6.5         0                            0
+============ ============================ ======
+
+``pbch_noise.ref`` describes 68 groups of noise-only PBCHs, one ``group I KIND ESN0
+PBCHS N_ID FALSE`` line each, and ends with ``noise PBCHS DECODES FALSE DIGEST``, whose
+digest is taken over the LLRs of every group in order as in the BLER summaries. The
+first 63 groups hold 250 PBCHs of Gaussian noise, four per group and two in the last, at
+the Es/N0 of -14, -9, -4, 0, 4, 8, 14 and 20 dB in turn, which is the level at which a
+unit-energy signal would have been received (LLR standard deviations of 3.2 to 160
+LSBs). They
+give the 2,000 decodes of all eight hypotheses. Five groups of four PBCHs follow with
+fixed values: zero, saturated (127, -127 and -128 at random), plus (127), minus (-127)
+and min (-128), whose ESN0 field is 0. FALSE counts the reference's CRC passes over the
+eight hypotheses of the group's PBCHs. The frame file ``pbch_noise.case`` gives every
+group a PBCH cell of its own, four cells per case at base16 0, 2, 4 and 6 in the large
+build and one in the small build, with one descriptor of V_MASK FF and one candidate
+per PBCH.
+
+Note that the reference passes the CRC of the all-zero group under every hypothesis. With
+no leading ones and no RNTI, the all-zero block is a codeword whose CRC is zero, and an
+LLR of zero decides a 0 bit under any scrambling. The screen alone can then keep
+all-zero PBCH input from giving a decoded record.
 
 Testbench classes
 ~~~~~~~~~~~~~~~~~

@@ -116,6 +116,14 @@ encoder ignores the rate-matching frozen positions, so the script implements the
 and shortening encoder and the floating-point list-8 reference decoder itself, checked
 against py3gpp's encoder and Gold sequence where they apply.
 
+PBCH frames start from a random 32-bit a' of TS 38.212 clause 7.1.3. py3gpp covers the
+PBCH's CRC attachment, polar encoding, rate matching by repetition, its scrambling
+sequence from bit 864 v and the scrambled QPSK symbols, and the script checks its own
+version of each of these steps against py3gpp. py3gpp does not cover the list-8
+reference decoding of the PBCH (its `nrBCHDecode` is a successive-cancellation decoder),
+the AWGN channel, the LLRs and their quantization, or the placement of the PBCHs in the
+stream of a PBCH cell, which the script does itself in NumPy.
+
 ## Results
 
 "Release" figures were measured on the release revision, from clean clones. "CI" figures
