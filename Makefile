@@ -246,13 +246,34 @@ ifneq ($(filter bler_awgn_short,$(TEST))$(if $(TEST),,$(filter large,$(BUILD))),
 test: $(BLER_FRAMES)/.short_done
 endif
 
-$(BLER_FRAMES)/.done: dv/scripts/gen_vectors.py $(wildcard dv/tests/cases/bler_esn0_*.ref)
+$(BLER_FRAMES)/.done: dv/scripts/gen_vectors.py dv/scripts/gen_tables.py $(wildcard dv/tests/cases/bler_esn0_*.ref)
 	python3 dv/scripts/gen_vectors.py bler --frames-only --frames-dir $(BLER_FRAMES)
 	touch $@
 
 # the short run's frames, in the build folder of make test or of make coverage
-%/bler_frames/.short_done: dv/scripts/gen_vectors.py $(wildcard dv/tests/cases/bler_esn0_*.ref)
+%/bler_frames/.short_done: dv/scripts/gen_vectors.py dv/scripts/gen_tables.py $(wildcard dv/tests/cases/bler_esn0_*.ref)
 	python3 dv/scripts/gen_vectors.py bler --frames-only --frames-dir $*/bler_frames --esn0 $(BLER_SHORT_ESN0)
+	touch $@
+
+# the PBCH accuracy and noise tests read frames of the build rebuilt from their committed
+# summaries
+PBCH_FRAMES := $(OUT)/pbch_frames
+ifeq ($(TEST),bler_pbch)
+TEST_TIMEOUT := 64800
+test: $(PBCH_FRAMES)/.bler_done
+endif
+ifeq ($(TEST),pbch_noise)
+TEST_TIMEOUT := 14400
+test: $(PBCH_FRAMES)/.noise_done
+endif
+
+$(PBCH_FRAMES)/.bler_done: dv/scripts/gen_vectors.py dv/scripts/gen_tables.py \
+  $(wildcard dv/tests/cases/pbch_bler_esn0_*.ref)
+	python3 dv/scripts/gen_vectors.py pbch-bler --frames-only --frames-dir $(PBCH_FRAMES) --build $(BUILD)
+	touch $@
+
+$(PBCH_FRAMES)/.noise_done: dv/scripts/gen_vectors.py dv/scripts/gen_tables.py dv/tests/cases/pbch_noise.ref
+	python3 dv/scripts/gen_vectors.py pbch-noise --frames-only --frames-dir $(PBCH_FRAMES) --build $(BUILD)
 	touch $@
 
 ifeq ($(TEST),)
