@@ -379,8 +379,9 @@ Clock tree                  the flow's CTS, then setup and hold repair at both c
 Pins                        M4 and M6 horizontally, M5 and M7 vertically, one track
                             apart unless the list gives more (``IO_PLACER_H``,
                             ``IO_PLACER_V``, ``PLACE_PINS_ARGS``)
-Hold repair                 the flow's limit of 20% of the instances, against the
-                            port clock latency (section Constraints)
+Hold repair                 to 20 ps beyond zero (``HOLD_SLACK_MARGIN``), within the
+                            flow's limit of 20% of the instances, against the port
+                            clock latency (section Constraints)
 Route                       the flow's global and detailed router, global route with
                             the platform's capacity adjustment of 0.25 on M2 to M7,
                             or a larger one on M2 and M3 that the list gives

@@ -24,6 +24,8 @@ export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
 export PLACE_PINS_ARGS = -min_distance $(or $(UMT_PIN_TRACKS),1) -min_distance_in_tracks
 
-# layout
+# layout. Hold is repaired to 20 ps beyond zero, because detailed route changes the
+# parasitics after the last repair and left umt_llr_in at -10.6 ps into a RAM macro.
+export HOLD_SLACK_MARGIN = 20
 export PRE_CTS_TCL = $(UMT_ROOT)/syn/pnr_repair.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(UMT_ROOT)/syn/pnr_repair.tcl
