@@ -2079,8 +2079,9 @@ build runs its CI suite. The large build runs its CI suite together with its ful
 and reset tests that reach some points of the test plan are not in its CI suite. A test
 and seed listed in both lists runs once, so the target covers the union of the two
 whichever list a test is in. The large build also builds the frames of bler_awgn_short
-first, as ``make test`` does. Every run writes its own coverage file.
-``dv/scripts/coverage.py`` then merges the files with ``verilator_coverage``, prints the
+first, as ``make test`` does. Every run writes its own coverage file, named after its
+log. ``dv/scripts/coverage.py`` takes the names of the runs to expect from the test
+runner (``run_tests.sh list``), merges the files with ``verilator_coverage``, prints the
 line and branch figures of every file in ``rtl/`` and of the whole RTL, and lists every
 cover point of the test plan as hit, missed or unreachable. The merged database
 (``merged.dat``), an lcov copy of it (``merged.info``) and the missed lines of every

@@ -21,37 +21,14 @@ class Failure(Exception):
     pass
 
 
-def read_list(path, valid):
-    entries = []
-    with open(path) as handle:
-        for line in handle:
-            words = line.split()
-            if not words or words[0].startswith("#"):
-                continue
-            if not valid(words):
-                raise Failure(f"{path}: unparsed line '{line.rstrip()}'")
-            entries.append(words)
-    return entries
-
-
-def test_line(words):
-    return len(words) == 2
-
-
-def unit_line(words):
-    return len(words) >= 2 and set(words[1:]) <= {"large", "small"}
-
-
 def expected_runs(build, full):
-    lists = [f"dv/tests/suite_{build}.txt"] + ([f"dv/tests/full_{build}.txt"] if full else [])
-    runs = {}
-    for path in lists:
-        for test, seed in read_list(path, test_line):
-            runs[f"{test}_{seed}"] = test
-    for unit, *builds in read_list("dv/unit/units.txt", unit_line):
-        if full or build in builds:
-            runs[f"unit_{unit}_1"] = unit
-    return [(test, run) for run, test in runs.items()]
+    """Names of the suite's runs, as the test runner lists them."""
+    environment = dict(os.environ, BUILD=build, FULL="1" if full else "0")
+    listed = subprocess.run(["dv/scripts/run_tests.sh", "list"], env=environment,
+                            capture_output=True, text=True)
+    if listed.returncode != 0:
+        raise Failure(listed.stderr.strip() or "the test runner listed no runs")
+    return listed.stdout.split()
 
 
 def read_unreachable(path):
@@ -167,7 +144,7 @@ def main():
 
     # every run of the suite must have left its file, a known failure too
     files = []
-    for name, run in expected_runs(args.build, args.full):
+    for run in expected_runs(args.build, args.full):
         path = os.path.join(args.data, run + ".dat")
         if os.path.isfile(path):
             files.append(path)

@@ -1,8 +1,56 @@
 #!/usr/bin/env bash
 set -u
 
-: "${BUILD:?}" "${OUT:?}" "${MAKE:=make}" "${TEST_TIMEOUT:=1800}"
+: "${BUILD:?}"
 known_file=dv/tests/known_failures.txt
+
+# the suite's runs, one a line: "test NAME SEED", "unit NAME", or "error KEY TEXT" for a
+# missing list or an unparsed line; a run listed in both lists is run once
+runs() {
+  local suite=dv/tests/suite_$BUILD.txt full=dv/tests/full_$BUILD.txt units=dv/unit/units.txt
+  local lists=("$suite") test seed extra unit builds
+  [[ ${FULL:-0} -eq 1 ]] && lists+=("$full")
+  for list in "${lists[@]}"; do
+    [[ -f $list ]] || { echo "error $(basename "$list" .txt) $list is missing"; break; }
+  done
+  if [[ -f $suite ]] && [[ ${FULL:-0} -ne 1 || -f $full ]]; then
+    cat "${lists[@]}" | while read -r test seed extra; do
+      [[ -z $test || $test == \#* ]] && continue
+      if [[ -z $seed || -n $extra ]]; then
+        echo "error $test unparsed suite line '$test $seed $extra'"
+      else
+        echo "test $test $seed"
+      fi
+    done | awk '$1 != "test" || !seen[$2 " " $3]++'
+  fi
+  if [[ ! -f $units ]]; then
+    echo "error units $units is missing"
+    return
+  fi
+  while read -r unit builds; do
+    [[ -z $unit || $unit == \#* ]] && continue
+    if [[ -z $builds || -n $(tr ' ' '\n' <<<"$builds" | grep -vxE 'large|small') ]]; then
+      echo "error $unit unparsed unit line '$unit $builds'"
+    elif [[ ${FULL:-0} -eq 1 || " $builds " == *" $BUILD "* ]]; then
+      echo "unit $unit"
+    fi
+  done <"$units"
+}
+
+# the log names of the suite's runs, which also name their coverage files
+if [[ ${1:-} == list ]]; then
+  status=0
+  while read -r kind name rest; do
+    case $kind in
+      test) echo "${name}_$rest" ;;
+      unit) echo "unit_${name}_1" ;;
+      *) echo "$rest" >&2; status=1 ;;
+    esac
+  done < <(runs)
+  exit $status
+fi
+
+: "${OUT:?}" "${MAKE:=make}" "${TEST_TIMEOUT:=1800}"
 log_dir=$OUT/logs
 mkdir -p "$log_dir"
 
@@ -195,18 +243,6 @@ if [[ -f $known_file ]]; then
   done <"$known_file"
 fi
 
-suite=dv/tests/suite_$BUILD.txt
-if [[ ${FULL:-0} -eq 1 ]]; then
-  full=dv/tests/full_$BUILD.txt
-  if [[ -f $suite && -f $full ]]; then
-    # a run listed in both is run once, since both copies would write one log
-    awk 'NF != 2 || !seen[$1 " " $2]++' "$suite" "$full" >"$log_dir/suite_full.txt"
-    suite=$log_dir/suite_full.txt
-  elif [[ -f $suite ]]; then
-    suite=$full
-  fi
-fi
-units=dv/unit/units.txt
 slots=${TEST_SLOTS:-$(( JOBS > 3 ? JOBS / 3 : 1 ))}
 result_dir=$log_dir/results
 rm -rf "$result_dir"
@@ -223,28 +259,6 @@ launch() {
   ("$@" >"$result_dir/$index") &
 }
 
-tb_ok=1
-if [[ -f $suite ]]; then
-  build_tb || tb_ok=0
-fi
-
-if [[ ! -f $suite ]]; then
-  record "suite_$BUILD" "suite_$BUILD" "$suite is missing"
-else
-  while read -r test seed extra; do
-    [[ -z $test || $test == \#* ]] && continue
-    index=${#items[@]}
-    items+=("$test|$test $seed")
-    if [[ -z $seed || -n $extra ]]; then
-      echo "unparsed suite line '$test $seed $extra'" >"$result_dir/$index"
-    elif [[ $tb_ok -eq 0 ]]; then
-      echo "testbench build failed, see $log_dir/tb_build.log" >"$result_dir/$index"
-    else
-      launch "$index" run_test "$test" "$seed"
-    fi
-  done <"$suite"
-fi
-
 run_unit_item() {
   if build_unit "$1"; then
     run_unit "$1" 1
@@ -253,22 +267,34 @@ run_unit_item() {
   fi
 }
 
-if [[ ! -f $units ]]; then
-  record "units" "units" "$units is missing"
-else
-  # each line names the builds whose CI suite runs the unit, and the full run takes all
-  while read -r unit builds; do
-    [[ -z $unit || $unit == \#* ]] && continue
-    index=${#items[@]}
-    if [[ -z $builds || -n $(tr ' ' '\n' <<<"$builds" | grep -vxE 'large|small') ]]; then
-      items+=("$unit|unit $unit")
-      echo "unparsed unit line '$unit $builds'" >"$result_dir/$index"
-    elif [[ ${FULL:-0} -eq 1 || " $builds " == *" $BUILD "* ]]; then
-      items+=("$unit|unit $unit")
-      launch "$index" run_unit_item "$unit"
-    fi
-  done <"$units"
+mapfile -t plan < <(runs)
+tb_ok=1
+if grep -q '^test ' <(printf '%s\n' "${plan[@]}"); then
+  build_tb || tb_ok=0
 fi
+
+for line in "${plan[@]}"; do
+  read -r kind name rest <<<"$line"
+  index=${#items[@]}
+  case $kind in
+    test)
+      items+=("$name|$name $rest")
+      if [[ $tb_ok -eq 0 ]]; then
+        echo "testbench build failed, see $log_dir/tb_build.log" >"$result_dir/$index"
+      else
+        launch "$index" run_test "$name" "$rest"
+      fi
+      ;;
+    unit)
+      items+=("$name|unit $name")
+      launch "$index" run_unit_item "$name"
+      ;;
+    *)
+      items+=("$name|$name")
+      echo "$rest" >"$result_dir/$index"
+      ;;
+  esac
+done
 
 wait
 for index in "${!items[@]}"; do
