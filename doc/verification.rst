@@ -1724,10 +1724,10 @@ result is a kill.
 Each named test first runs on the unchanged RTL and must pass. A row is then applied to
 its own copy of ``rtl/`` in ``build/mutants/work``. Its old text must stand on its line,
 or on exactly one line of the file after an edit, otherwise the row is reported as gone.
-The test's testbench is built against the copy and the test is run with the plusargs
-and seed of the test runner. The reference and mutant testbenches are built with
-``SIM_OPT=-O0`` instead of the suite's default, because their builds take far longer
-than their tests. A reference workspace whose RTL copy still equals ``rtl/`` is kept,
+The test runner (``dv/scripts/run_tests.sh``) builds the test's testbench against the
+copy and runs the test, as ``make test`` or ``make unit`` would, and the row is judged
+from its log. The reference and mutant testbenches are built with ``SIM_OPT=-O0``
+instead of the suite's default, because their builds take far longer than their tests. A reference workspace whose RTL copy still equals ``rtl/`` is kept,
 so its testbench is rebuilt only when Verilator finds a changed input, and every mutant
 build starts from the reference build's Verilator runtime objects.
 

@@ -343,38 +343,57 @@ def seed_runtime(place, reference, build_name, test):
         shutil.copy2(path, place / folder / path.name)
 
 
-def build(place, build_name, test, log, jobs):
-    """Build the testbench that a test needs. Returns the binary or None."""
+def run_test(place, build_name, test, timeout, jobs, log):
+    """Build and run a test in a workspace with the test runner.
+
+    Returns (verdict, detail, build seconds, run seconds).
+    """
     words = test.split()
     if words[0] == "unit":
-        goal = ["unit-build", f"UNIT={words[1]}"]
-        binary = place / "build" / build_name / "unit" / words[1] / f"Vumt_{words[1]}_tb"
+        arguments = ["unit", words[1], "1"]
+        run_name = f"unit_{words[1]}_1"
+        bench = f"unit_{words[1]}"
     else:
-        goal = ["tb-build"]
-        binary = place / "build" / build_name / "tb" / "Vumt_tb"
-    with open(log, "a") as out:
-        result = subprocess.run(["make", "--no-print-directory", "-C", str(place), *goal,
-                                 f"BUILD={build_name}", "BUILD_DIR=build", f"JOBS={jobs}",
-                                 f"SIM_OPT={SIM_OPT}"],
-                                stdout=out, stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL)
-    return binary if result.returncode == 0 and binary.exists() else None
+        arguments = ["test", words[0], words[1]]
+        run_name = f"{words[0]}_{words[1]}"
+        bench = "tb"
+    out = place / "build" / build_name
+    # the settings go in the environment, because Verilator calls MAKE, and the make flags
+    # of an outer make would override them
+    environment = {name: value for name, value in os.environ.items()
+                   if name not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "COV_DIR")}
+    environment.update(BUILD=build_name, OUT=str(out), JOBS=str(jobs), SHARDS="1", MAKE="make",
+                       TEST_TIMEOUT=str(timeout), SIM_OPT=SIM_OPT, BUILD_DIR="build")
+    result = subprocess.run(["dv/scripts/run_tests.sh", *arguments], cwd=place, env=environment,
+                            capture_output=True, text=True, stdin=subprocess.DEVNULL)
 
+    # the runner's own log files and times
+    logs = out / "logs"
+    seconds = {}
+    if (logs / "times.txt").exists():
+        for text in (logs / "times.txt").read_text().splitlines():
+            name, _, value = text.rpartition(" ")
+            seconds[name] = float(value)
+    run_log = logs / f"{run_name}.log"
+    with open(log, "a") as handle:
+        handle.write(result.stdout + result.stderr)
+        for path in (logs / f"{bench}_build.log", run_log):
+            if path.exists():
+                handle.write(f"\n{path.name}:\n" + path.read_text(errors="replace"))
+    times = (seconds.get(f"build {bench}", 0.0), seconds.get(f"run {run_name}", 0.0))
 
-def simulate(place, binary, test, timeout, log):
-    """Run a test binary as the test runner does. Returns (verdict, detail)."""
-    words = test.split()
-    seed = "1" if words[0] == "unit" else words[1]
-    command = ["timeout", "--kill-after=10", str(timeout), str(binary),
-               "+verilator+rand+reset+2", f"+verilator+seed+{seed}", f"+UMT_SEED={seed}",
-               "+UMT_CASES=dv/tests/cases"]
-    if words[0] != "unit":
-        command.append(f"+UMT_TEST={words[0]}")
-    with open(log, "a") as out:
-        result = subprocess.run(command, cwd=place, stdout=out, stderr=subprocess.STDOUT,
-                                stdin=subprocess.DEVNULL)
-    if result.returncode in (124, 137):
-        return "timeout", f"stopped after {timeout} s"
-    return judge(Path(log).read_text(errors="replace"), result.returncode)
+    verdicts = re.findall(r"^(PASS|FAIL|KNOWN FAIL) [^:\n]*(?:: (.*))?$", result.stdout, re.MULTILINE)
+    if not verdicts:
+        return ("crash", f"the test runner gave no verdict (exit code {result.returncode})") + times
+    outcome, reason = verdicts[-1]
+    if outcome == "PASS":
+        return judge(run_log.read_text(errors="replace"), 0) + times
+    if "build failed" in reason:
+        return ("no-build", "see " + Path(log).name) + times
+    if reason.startswith("timed out"):
+        return ("timeout", f"stopped after {timeout} s") + times
+    text = run_log.read_text(errors="replace") if run_log.exists() else ""
+    return judge(text, 1) + times
 
 
 def judge(text, returncode):
@@ -446,15 +465,8 @@ def run(args):
             slug = f"ref_{build_name}_{test.replace(' ', '_')}"
             log = base / f"{slug}.log"
             log.write_text("")
-            start = time.monotonic()
-            binary = build(place, build_name, test, log, args.build_jobs)
-            built = time.monotonic()
-            if binary is None:
-                results.append((build_name, test, "no-build", "see " + log.name, 0, 0))
-                continue
-            verdict, detail = simulate(place, binary, test, args.timeout, log)
-            results.append((build_name, test, verdict, detail, built - start,
-                            time.monotonic() - built))
+            results.append((build_name, test) + run_test(place, build_name, test, args.timeout,
+                                                         args.build_jobs, log))
         return results
 
     def mutant_run(row):
@@ -470,13 +482,9 @@ def run(args):
         log.write_text("")
         start = time.monotonic()
         seed_runtime(place, reference_place(bench(row)), row["build"], row["test"])
-        binary = build(place, row["build"], row["test"], log, args.build_jobs)
-        if binary is None:
-            shutil.rmtree(place, ignore_errors=True)
-            return row, "no-build", "see " + log.name, time.monotonic() - start, number
         # a mutant may run four times as long as the unchanged RTL before it is stopped
         limit = max(300, int(4 * reference[key][1]))
-        verdict, detail = simulate(place, binary, row["test"], limit, log)
+        verdict, detail, _, _ = run_test(place, row["build"], row["test"], limit, args.build_jobs, log)
         shutil.rmtree(place, ignore_errors=True)
         verdict = {"failed": "killed", "passed": "survived"}.get(verdict, verdict)
         return row, verdict, detail, time.monotonic() - start, number
