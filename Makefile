@@ -55,9 +55,10 @@ VERILATOR_TB += --coverage-line --coverage-user +define+UMT_COVERAGE dv/coverage
 TB_EXTRA := dv/tb/umt_coverage.svh dv/coverage/umt_coverage_exit.cpp
 endif
 
-ORFS = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(ROOT)/syn/config_$(BUILD).mk \
-  FLOW_HOME=$(FLOW_HOME) WORK_HOME=$(ORFS_WORK) UMT_ROOT=$(ROOT) UMT_BUILD=$(BUILD) \
+ORFS_FLOW = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(ROOT)/syn/config_$(BUILD).mk \
+  FLOW_HOME=$(FLOW_HOME) UMT_ROOT=$(ROOT) UMT_BUILD=$(BUILD) \
   UMT_VERILOG_FILES="$(SYNTH_FILES)" UMT_DEFINES="$(addprefix -D ,$(BUILD_DEFINES))"
+ORFS = $(ORFS_FLOW) WORK_HOME=$(ORFS_WORK)
 
 .PHONY: all lint lint-lib elab test test-full unit tb-build unit-build synth synth-report synth-unit \
   synth-steps synth-link pnr pnr-run pnr-report gate-reset gate-test gate-lockstep clean check-top check-flow formal \
@@ -242,8 +243,11 @@ endif
 ifeq ($(TEST),noise_only)
 TEST_TIMEOUT := 14400
 endif
-ifneq ($(filter bler_awgn_short,$(TEST))$(if $(TEST),,$(filter large,$(BUILD))),)
-test: $(BLER_FRAMES)/.short_done
+
+# the short accuracy run is in the suites of the large build, and can run alone
+ifneq ($(filter large,$(BUILD))$(filter bler_awgn_short,$(TEST)),)
+test: $(if $(filter-out bler_awgn_short,$(TEST)),,$(BLER_FRAMES)/.short_done)
+test-full: $(BLER_FRAMES)/.short_done
 endif
 
 $(BLER_FRAMES)/.done: dv/scripts/gen_vectors.py $(wildcard dv/tests/cases/bler_esn0_*.ref)
@@ -255,29 +259,20 @@ $(BLER_FRAMES)/.done: dv/scripts/gen_vectors.py $(wildcard dv/tests/cases/bler_e
 	python3 dv/scripts/gen_vectors.py bler --frames-only --frames-dir $*/bler_frames --esn0 $(BLER_SHORT_ESN0)
 	touch $@
 
-ifeq ($(TEST),)
+# the test runner with its build folder
+run_tests = BUILD=$(BUILD) OUT=$(1) JOBS=$(JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT) MAKE="$(MAKE)" \
+  BUILD_DIR=$(BUILD_DIR) SHARDS=$(SHARDS) dv/scripts/run_tests.sh
+
 test:
-	BUILD=$(BUILD) OUT=$(OUT) JOBS=$(JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT) MAKE="$(MAKE)" \
-	  BUILD_DIR=$(BUILD_DIR) dv/scripts/run_tests.sh
-else
-test:
-	BUILD=$(BUILD) OUT=$(OUT) JOBS=$(JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT) MAKE="$(MAKE)" \
-	  BUILD_DIR=$(BUILD_DIR) SHARDS=$(SHARDS) dv/scripts/run_tests.sh test $(TEST) $(SEED)
-endif
+	$(call run_tests,$(OUT))$(if $(TEST), test $(TEST) $(SEED))
 
 # the CI suite and the tests that were moved out of it for time
-ifneq ($(filter large,$(BUILD)),)
-test-full: $(BLER_FRAMES)/.short_done
-endif
-
 test-full:
-	BUILD=$(BUILD) OUT=$(OUT) JOBS=$(JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT) MAKE="$(MAKE)" \
-	  BUILD_DIR=$(BUILD_DIR) FULL=1 dv/scripts/run_tests.sh
+	FULL=1 $(call run_tests,$(OUT))
 
 unit:
 	@test -n "$(UNIT)" || { echo "unit: set UNIT"; exit 1; }
-	BUILD=$(BUILD) OUT=$(OUT) JOBS=$(JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT) MAKE="$(MAKE)" \
-	  BUILD_DIR=$(BUILD_DIR) dv/scripts/run_tests.sh unit $(UNIT) $(SEED)
+	$(call run_tests,$(OUT)) unit $(UNIT) $(SEED)
 
 # the ci suite and the unit testbenches on the instrumented build, judged as make test
 # judges them, then the coverage of those runs; either failing fails the target. The
@@ -292,8 +287,7 @@ coverage:
 	@rm -rf $(COV_OUT)/data
 	@mkdir -p $(COV_OUT)/data
 	@status=0; \
-	  BUILD=$(BUILD) OUT=$(COV_OUT) JOBS=$(JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT) MAKE="$(MAKE)" COVERAGE=1 \
-	    BUILD_DIR=$(BUILD_DIR) COV_DIR=$(COV_OUT)/data FULL=$(COV_FULL) dv/scripts/run_tests.sh || status=1; \
+	  COVERAGE=1 COV_DIR=$(COV_OUT)/data FULL=$(COV_FULL) $(call run_tests,$(COV_OUT)) || status=1; \
 	  python3 dv/scripts/coverage.py --build $(BUILD) --data $(COV_OUT)/data --out $(COV_OUT) \
 	    $(if $(filter 1,$(COV_FULL)),--full) || status=1; \
 	  exit $$status
@@ -423,9 +417,7 @@ PNR_OUT := $(OUT)/pnr
 PNR_UNITS = $(if $(UNIT),$(UNIT),$(shell awk '!/^\#/ && NF { print $$1 }' $(PNR_LIST)))
 NUM_CORES ?= 3
 
-ORFS_PNR = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(ROOT)/syn/config_$(BUILD).mk \
-  FLOW_HOME=$(FLOW_HOME) UMT_ROOT=$(ROOT) UMT_BUILD=$(BUILD) NUM_CORES=$(NUM_CORES) \
-  UMT_VERILOG_FILES="$(SYNTH_FILES)" UMT_DEFINES="$(addprefix -D ,$(BUILD_DEFINES))"
+ORFS_PNR = $(ORFS_FLOW) NUM_CORES=$(NUM_CORES)
 
 pnr: check-flow check-top
 	@mkdir -p $(PNR_OUT)
