@@ -80,7 +80,7 @@ SLANG_WAIVERS := -Wno-useless-cast
 lint: check-top
 	verilator --lint-only -Wall -j $(JOBS) $(WAIVERS) -f $(RTL_F) --top-module $(TOP)
 	slang -q -Wextra -Werror $(SLANG_WAIVERS) -f $(RTL_F) --top $(TOP)
-	@set -e; awk '!/^#/ && NF && $$4 != "-" { print $$2, $$4 }' $(PNR_LIST) | \
+	@set -e; awk '!/^#/ && NF && $$5 != "-" { print $$2, $$5 }' $(PNR_LIST) | \
 	  while read module params; do \
 	    set -- $$(echo $$params | tr , ' '); \
 	    echo "lint $$module $$*"; \
@@ -427,34 +427,58 @@ pnr: check-flow check-top
 	python3 syn/pnr_summary.py --list $(PNR_LIST) --build $(BUILD) --out $(PNR_OUT) $(PNR_UNITS) || status=1; \
 	exit $$status
 
-# one entry: module, black-boxed units of a glue run, parameters, utilization, placement
-# density, macro placement, pin distance and M2/M3 adjustment; PNR_RESUME=1 continues the
-# run from its last finished step, and PNR_STAGE=grt stops it after global route
+# one entry: module, black-boxed units of a glue run, units placed as hard macros,
+# parameters, utilization, placement density, macro placement, pin distance and M2/M3
+# adjustment; PNR_RESUME=1 continues the run from its last finished step, and PNR_STAGE=grt
+# stops it after global route
 PNR_STAGE ?= finish
+pnr_field = awk -v unit=$(1) '!/^\#/ && $$1 == unit { print $$$(2) }' $(PNR_LIST)
+# an entry that another entry names as a macro unit is laid out as a block
+PNR_BLOCK = awk '!/^\#/ && NF { print $$4 }' $(PNR_LIST) | tr , '\n' | grep -qx $(PNR_UNIT) && echo 1
+pnr_abstract = $(PNR_OUT)/$(1)/results/asap7/$(1)_$(BUILD)/base/$$($(call pnr_field,$(1),2))
+
 pnr-run:
-	@entry=$$(awk -v unit=$(PNR_UNIT) '$$1 == unit' $(PNR_LIST)); \
-	  test -n "$$entry" || { echo "pnr: $(PNR_UNIT) is not in $(PNR_LIST)"; exit 1; }
+	@test -n "$$($(call pnr_field,$(PNR_UNIT),1))" || { echo "pnr: $(PNR_UNIT) is not in $(PNR_LIST)"; exit 1; }
+	@units=$$($(call pnr_field,$(PNR_UNIT),4) | tr , ' ' | grep -vx -- -); \
+	  shared=$$(for unit in $$units; do $(call pnr_field,$$unit,2); done | sort | uniq -d); \
+	  test -z "$$shared" || { echo "pnr $(PNR_UNIT): two macro units share the module $$shared," \
+	    "and a macro is named after its module"; exit 1; }; \
+	  for unit in $$units; do \
+	    test -n "$$($(call pnr_field,$$unit,1))" || { echo "pnr $(PNR_UNIT): macro unit $$unit is not in $(PNR_LIST)"; exit 1; }; \
+	    test -z "$$($(PNR_BLOCK))" -o "$$($(call pnr_field,$$unit,4))" = - || \
+	      { echo "pnr $(PNR_UNIT): a block holds only blocks of standard cells, and $$unit has macro units"; exit 1; }; \
+	    stem=$(call pnr_abstract,$${unit}); \
+	    for file in $$stem.lef $${stem}_WC.lib $${stem}_BC.lib $$(dirname $$stem)/6_final.gds; do \
+	      test -f $$file || { echo "pnr $(PNR_UNIT): no abstract of $$unit ($$(basename $$file))," \
+	        "run make pnr BUILD=$(BUILD) UNIT=$$unit first"; exit 1; }; \
+	    done; \
+	  done
 	$(if $(filter 1,$(PNR_RESUME)),,rm -rf $(PNR_OUT)/$(PNR_UNIT))
 	@mkdir -p $(PNR_OUT)/$(PNR_UNIT)
-	@set -- $$(awk -v unit=$(PNR_UNIT) '$$1 == unit { print $$2, $$3, $$4, $$5, $$6, $$7, $$8, $$9 }' $(PNR_LIST)); \
+	@set -- $$(awk -v unit=$(PNR_UNIT) '$$1 == unit { print $$2, $$3, $$4, $$5, $$6, $$7, $$8, $$9, $$10 }' $(PNR_LIST)); \
 	  module=$$1; \
 	  blackboxes=$$(test "$$2" = - || echo $$2 | tr , ' '); \
-	  params=$$(test "$$3" = - || echo $$3 | tr ,= '  '); \
-	  utilization=$$(test "$$4" = - || echo $$4); \
-	  density=$$(test "$$5" = - || echo $$5); \
-	  macros=$$(test "$$6" = - || echo $$6); \
-	  pin_tracks=$$(test "$$7" = - || echo $$7); \
-	  low_layers=$$(test "$$8" = - || echo $$8); \
+	  units=$$(test "$$3" = - || echo $$3 | tr , ' '); \
+	  params=$$(test "$$4" = - || echo $$4 | tr ,= '  '); \
+	  utilization=$$(test "$$5" = - || echo $$5); \
+	  density=$$(test "$$6" = - || echo $$6); \
+	  macros=$$(test "$$7" = - || echo $$7); \
+	  pin_tracks=$$(test "$$8" = - || echo $$8); \
+	  low_layers=$$(test "$$9" = - || echo $$9); \
+	  abstracts=$$(for unit in $$units; do echo $(call pnr_abstract,$${unit}); done); \
+	  block=$$($(PNR_BLOCK)); \
 	  test -z "$$macros" -o -f syn/pnr_macro_$$macros.tcl || \
 	    { echo "pnr $(PNR_UNIT): syn/pnr_macro_$$macros.tcl is missing"; exit 1; }; \
-	  echo "pnr $(PNR_UNIT): module $$module, black boxes '$$blackboxes', parameters '$$params'," \
-	    "utilization '$$utilization', density '$$density', macros '$$macros'," \
-	    "pin tracks '$$pin_tracks', M2 and M3 adjustment '$$low_layers'"; \
+	  echo "pnr $(PNR_UNIT): module $$module, black boxes '$$blackboxes', macro units '$$units'," \
+	    "parameters '$$params', utilization '$$utilization', density '$$density', macros '$$macros'," \
+	    "pin tracks '$$pin_tracks', M2 and M3 adjustment '$$low_layers'$${block:+, laid out as a macro}"; \
 	  settings="WORK_HOME=$(PNR_OUT)/$(PNR_UNIT) DESIGN_NAME=$$module DESIGN_NICKNAME=$(PNR_UNIT)_$(BUILD)"; \
+	  goals="$(PNR_STAGE)$$(test -z "$$block" -o $(PNR_STAGE) != finish || echo ' generate_abstract')"; \
 	  $(ORFS_PNR) $$settings UMT_BLACKBOXES="$$blackboxes" UMT_TOP_PARAMS="$$params" \
+	    UMT_BLOCK="$$block" UMT_ABSTRACTS="$$(echo $$abstracts)" \
 	    UMT_UTILIZATION="$$utilization" UMT_PLACE_DENSITY="$$density" UMT_MACRO_PLACEMENT="$$macros" \
 	    UMT_PIN_TRACKS="$$pin_tracks" UMT_LOW_LAYER_ADJUSTMENT="$$low_layers" \
-	    $(PNR_STAGE) > $(PNR_OUT)/$(PNR_UNIT)/flow.log 2>&1 || \
+	    $$goals > $(PNR_OUT)/$(PNR_UNIT)/flow.log 2>&1 || \
 	    { tail -20 $(PNR_OUT)/$(PNR_UNIT)/flow.log; echo "pnr $(PNR_UNIT): flow failed"; exit 1; }
 
 # figures of the last runs, from their reports, without running them again

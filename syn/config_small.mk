@@ -22,6 +22,19 @@ endif
 # can spread them further in the unit list
 export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
+
+# a unit that a parent places as a hard macro leaves the upper layers to its parent, which
+# routes and straps over it there: a block of standard cells routes on M2 to M5, and a
+# block with unit macros of its own on M2 to M6
+ifeq ($(UMT_BLOCK),1)
+export MAX_ROUTING_LAYER = $(if $(strip $(UMT_ABSTRACTS)),M6,M5)
+export IO_PLACER_H = M4 $(if $(strip $(UMT_ABSTRACTS)),M6)
+export IO_PLACER_V = M5
+endif
+ifneq ($(strip $(UMT_BLOCK)$(UMT_ABSTRACTS)),)
+export PDN_TCL = $(UMT_ROOT)/syn/pnr_pdn.tcl
+endif
+
 export PLACE_PINS_ARGS = -min_distance $(or $(UMT_PIN_TRACKS),1) -min_distance_in_tracks
 
 # layout

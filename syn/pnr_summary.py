@@ -21,10 +21,23 @@ def read_list(path):
             fields = line.split()
             if not fields or fields[0].startswith("#"):
                 continue
-            if len(fields) < 9:
+            if len(fields) < 10:
                 raise ReportError(f"{path}: short entry '{line.strip()}'")
-            entries[fields[0]] = {"params": fields[3], "note": " ".join(fields[9:])}
+            units = [] if fields[3] == "-" else fields[3].split(",")
+            entries[fields[0]] = {"module": fields[1], "units": units, "params": fields[4],
+                                  "note": " ".join(fields[10:])}
+    for name, entry in entries.items():
+        for unit in entry["units"]:
+            if unit not in entries:
+                raise ReportError(f"{path}: macro unit {unit} of {name} has no entry")
     return entries
+
+
+def abstract_faults(unit, entries, out, build):
+    """The abstract files that a block's run must leave for its parents."""
+    stem = os.path.join(out, unit, "results", f"asap7/{unit}_{build}/base", entries[unit]["module"])
+    files = [stem + ".lef", stem + "_WC.lib", stem + "_BC.lib"]
+    return [os.path.basename(path) for path in files if not os.path.isfile(path)]
 
 
 def read_text(path):
@@ -166,6 +179,16 @@ def main():
             failed = True
             continue
         faults = verdict(figures)
+
+        # a parent is timed and routed against its units' abstracts, and a unit that a
+        # parent places must leave its own
+        for macro in entries[unit]["units"]:
+            missing = abstract_faults(macro, entries, args.out, args.build)
+            if missing:
+                faults.append(f"no abstract of {macro} ({', '.join(missing)})")
+        parents = [name for name, entry in entries.items() if unit in entry["units"]]
+        if parents and abstract_faults(unit, entries, args.out, args.build):
+            faults.append(f"no abstract for {', '.join(parents)}")
         failed = failed or bool(faults)
         minutes, seconds = divmod(int(figures["seconds"]), 60)
         print(f"{unit:<28} {figures['cells']:>7.0f} {figures['area_um2']:>9.1f} "
@@ -177,6 +200,8 @@ def main():
         for check, kind in (("max", "setup"), ("min", "hold")):
             corner, slack, start, end = figures["paths"][check]
             print(f"    worst {kind} {slack:.1f} ps at {corner} from {start} to {end}")
+        if entries[unit]["units"]:
+            print(f"    macros from {', '.join(entries[unit]['units'])}")
         if entries[unit]["params"] != "-":
             print(f"    parameters {entries[unit]['params']}: {entries[unit]['note']}")
     if failed:
