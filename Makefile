@@ -566,7 +566,7 @@ FORMAL_SORT_FILES := rtl/umt_pkg.sv $(shell grep -E '^rtl/umt_pm_sort.*\.sv$$' r
 FORMAL_SIM_pm_sort := --top-module umt_pm_sort_fv_tb $(FORMAL_SORT_FILES)
 FORMAL_SIM_pm_sort_list4 := -GPATH_COUNT=4 -GMETRIC_BITS=6 $(FORMAL_SIM_pm_sort)
 FORMAL_SIM_pm_sort_list2 := -GPATH_COUNT=2 -GMETRIC_BITS=6 $(FORMAL_SIM_pm_sort)
-# the size of the sorter's layout run, outside make formal
+# the sorter at list 4 with the metrics of its earlier layout run, outside make formal
 FORMAL_SIM_pm_sort_layout := -GPATH_COUNT=4 $(FORMAL_SIM_pm_sort)
 # subset for ci, a few minutes on two cores
 FORMAL_SCHED_CI_TASKS := umt_sched:merge_stage umt_sched:safety_prove umt_sched:merge_stage_cover
