@@ -14,10 +14,10 @@ Runs
 
 ``syn/pnr_units.txt`` lists the runs in the order ``make pnr`` takes them. Each entry
 gives the run's name, the module, the units that are black boxes in a glue run, the
-parameters of a run at a reduced size or of a second configuration of a module, five
-layout settings of the run (section Flow settings) and a note. A run is named by its
-module unless the module has two runs (the normalizing merge of the sorter is
-``umt_pm_sort_merge_normalize``). umt_top has no entry (section Glue runs).
+units that a hierarchical run places as macros, the parameters of a second configuration
+of a module, five layout settings of the run (section Flow settings) and a note. A run is
+named by its module unless the module has two runs (the normalizing merge of the sorter
+is ``umt_pm_sort_merge_normalize``). umt_top has no entry (section Hierarchical runs).
 
 ================================================== =============================================
 Command                                            What it does
@@ -32,7 +32,8 @@ Command                                            What it does
 ================================================== =============================================
 
 A run works in ``build/small/pnr/<run>`` and uses three cores (``NUM_CORES``). A
-run that fails does not stop the ones after it, and the summary judges them all.
+run that fails does not stop the ones after it, and the summary judges them all. A
+parent whose unit failed stops at once for want of the unit's abstract.
 ``PNR_RESUME=1`` continues a run from its last finished step instead of starting it
 afresh, for a change of the layout settings that does not touch the steps before it.
 
@@ -57,35 +58,36 @@ in about an hour. The flow's own synthesis flattens the run, and port buffers, h
 repair and the clock tree then add cells (umt_screen grew from 10,750 cells in ``make
 synth-unit`` to 14,645 after layout), so a unit with more than about 35,000 cells in
 ``make synth BUILD=small`` is split. The split follows the unit's own submodules: a
-submodule that is a direct instance of the unit gets an entry of its own, and the unit
-becomes a glue run. A unit that is still
-past the limit after the split is laid out at a reduced size through its parameters
-(``VERILOG_TOP_PARAMS``), and the list says why. So is a unit whose glue holds little
-logic behind thousands of pins, because such a run is sized by its pins. Two entries are
-at a reduced size: the whole sorter at list 4 (below) and the glue of the PE array with
-four path slices (section Glue runs).
+submodule gets an entry of its own, and the unit becomes either a glue run (section Glue
+runs) or a hierarchical run that places the submodule's layout as a hard macro (section
+Hierarchical runs). A unit whose glue would hold little logic behind thousands of pins
+takes the second form, because a glue run is sized by its pins.
+
+Every entry is laid out at full size. The sorter and the PE array ran at list 4 and with
+four path slices in earlier revisions, because their glues were bound by pins, and both
+are now hierarchical runs at the size of the block.
 
 The cells below are those of the kept hierarchy of ``make synth BUILD=small`` (synthesis
 chapter), summed over the modules of each run. For umt_crc they come from ``make
 synth-unit UNIT=umt_crc UNIT_PARTS=umt_crc_paths BUILD=small``, and for umt_sched from
 the two part reports of ``make synth-unit UNIT=umt_sched UNIT_PARTS=umt_sched_merge
 BUILD=small``, whose timing is in the synthesis chapter (section Units synthesized alone).
-Every run of the table but umt_pm_sort is laid out at full size, and the cells of
-umt_pm_sort at list 4 come from the flow's synthesis step of its entry (below).
+A run with macros counts only its own logic.
 
 ============= ====== =================================================================
 Unit          Cells  Runs and their cells
 ============= ====== =================================================================
 umt_crc       39,825 umt_crc_paths (23,507), glue umt_crc (16,318)
 umt_sched     45,724 umt_sched_merge (23,674), glue umt_sched (22,050)
-umt_regs      41,750 umt_regs_cand (4,846), umt_regs_desc (3,816), glue umt_regs_tables
-                     (12,002), glue umt_regs (3,762)
+umt_regs      41,750 umt_regs_cand (4,846), umt_regs_desc (3,816), umt_regs_tables with
+                     the six table copies as macros (12,002), umt_regs with
+                     umt_regs_tables as a macro (3,762)
 umt_ratercv   50,778 umt_ratercv_ybuf (35,718), glue umt_ratercv (15,060)
-umt_nodes     53,052 umt_nodes_pattern (32,046), glue umt_nodes (21,006)
+umt_nodes     53,052 umt_nodes_pattern (32,046), umt_nodes with it as a macro (21,006)
 umt_llr_in    14,312 umt_llr_in, with its eight RAM macros
 umt_pm_sort   68,046 umt_pm_sort_order (27,652), umt_pm_sort_merge (5,671),
-                     umt_pm_sort_merge_normalize (6,331), umt_pm_sort at list 4
-                     (11,269)
+                     umt_pm_sort_merge_normalize (6,331), umt_pm_sort with its order
+                     stage as a macro (40,394)
 ============= ====== =================================================================
 
 umt_crc holds its survivors' datapath in umt_crc_paths: the survivor bits, their
@@ -98,76 +100,49 @@ umt_regs_tables alone has 37,988 cells, nearly all of them table flops loaded fr
 register port through one multiplexer, and in a unit run these short paths from the
 ports need hold buffers (section Flow settings). Its copies of the candidate and
 descriptor tables therefore get runs of their own. The three RNTI tables (3,064 cells
-each) stay in the glue of umt_regs_tables, since cutting them out would add 1,764 pins
-to it.
+each) stay in its own logic, which they leave well below the run limit.
 
 The register port reads a table in two cycles (register unit chapter, section Table
-copies). Every copy registers the entry that ``rd_index_i`` selects, and the glue of
-umt_regs_tables registers the copy pointer and the read selects beside it. In the runs of
-umt_regs_cand and umt_regs_desc the read index therefore ends at a register and the read
-entry starts from one, and in the glue the read index goes only to registers and to the
-pins of the cut-out copies. Between two ports of the glue only the shadow copy's
-multiplexer and the word format remain, from the read entries of the cut-out copies to
-``rd_data_o``. The scheduler's read of the active copy (``act_index_i`` to
-``act_desc_o`` and ``act_cand_o``) still runs between two ports of umt_regs_cand and
-umt_regs_desc through the entry multiplexer. In the block the enumerator forms the index
-from its registers and loads the entry into its own. The read registers add 11 flops to
-umt_regs_cand, 73 to umt_regs_desc, 33 to each RNTI copy and 8 to the rest of the glue of
-umt_regs_tables. The cells in the table above were counted before they were added.
+copies). Every copy registers the entry that ``rd_index_i`` selects, and umt_regs_tables
+registers the copy pointer and the read selects beside it. In the runs of umt_regs_cand
+and umt_regs_desc the read index therefore ends at a register and the read entry starts
+from one. The scheduler's read of the active copy (``act_index_i`` to ``act_desc_o`` and
+``act_cand_o``) still runs between two ports of umt_regs_cand and umt_regs_desc through
+the entry multiplexer. In the block the enumerator forms the index from its registers
+and loads the entry into its own. The read registers add 11 flops to umt_regs_cand, 73
+to umt_regs_desc, 33 to each RNTI copy and 8 to the rest of umt_regs_tables. The cells in
+the table above were counted before they were added.
 
-umt_nodes_pattern keeps umt_nodes_least inside it. umt_nodes_sum stays in the glue of
-umt_nodes, because it takes the same LLR ports as umt_nodes, and cutting it out would
-raise the glue from 6,547 to 9,402 pins.
+umt_nodes_pattern keeps umt_nodes_least inside it. umt_nodes_sum (17,112 cells) stays in
+the logic of umt_nodes itself.
 
 umt_ratercv_ybuf, a flop array of 32 banks of 16 sums, is the largest of these runs. It
 has no submodule, and with 350 pins it gains few port buffers, so it stays whole.
 
-The sorter's order stage and merges are laid out at list 8, and the sorter whole at list
-4 (``PATH_COUNT=4``). The sorter passes the list size to its order stage and every merge
-(Path-metric sorter chapter), and takes only powers of two. The sorter at list 8 has
-68,046 cells, past the run limit, so 4 is the largest size that fits. The flow's
-synthesis step of the entry, run as shown for the PE array in section Glue runs, gives
-the figures below.
+The sorter passes the list size to its order stage and every merge (Path-metric sorter
+chapter). Its entry places the order stage as a macro and keeps the seven merges of the
+tree in its own logic, because they are one module at two parameter sets and a macro is
+named after its module (section Hierarchical runs). The merges also have runs of their
+own at both parameter sets. Layout added 8% and 14% to the cells of the two merge runs,
+so the sorter's run is close to the limit.
 
-============================================= ====== ==========
-Module at list 4                              Cells  Area um2
-============================================= ====== ==========
-umt_pm_sort_order                             4,766  687.4
-umt_pm_sort_merge, first level, two instances 2,048  275.4
-umt_pm_sort_merge, second level, normalizing  2,386  320.1
-umt_pm_sort, own logic                        21     4.0
-whole sorter                                  11,269 1,562.2
-============================================= ====== ==========
-
-The run has 1,448 flops and 476 pins, so it takes the default settings. It holds the
-order stage and the merge tree as the block does, with one merge level fewer than at
-list 8 and three compare steps in each merge instead of four. The full-size runs of the
-order stage and the two kinds of merge stand for the logic at list 8.
-
-The list-4 run replaces the glue run of the sorter at list 8. That glue had 37 cells
-(``make synth BUILD=small``) behind 8,514 pins, and the flow's synthesis step added 4,201
-buffers on nets that pass from one port to another (4,238 cells). Its one run was killed
-for memory in detailed route at 13.7 GB (section Results).
-
-The sorter at list 4 is proved in the formal chapter with 6-bit metrics. The same
-wrapper was also simulated at list 4 with the 16-bit metrics of the layout run, for
-20,000 cycles of random requests with the nine properties as assertions, and passed:
-
-.. code-block:: none
-
-   make formal-sim-pm_sort_layout
+Earlier revisions laid the whole sorter out at list 4 (11,269 cells and 476 pins in the
+flow's synthesis step) in place of a glue run at list 8. That glue had 37 cells behind
+8,514 pins, and its one run was killed for memory in detailed route at 13.7 GB (section
+Results). The wrapper of the formal chapter was simulated at list 4 with the 16-bit
+metrics of that run, for 20,000 cycles of random requests with the nine properties as
+assertions, and passed (``make formal-sim-pm_sort_layout``).
 
 Glue runs
 ~~~~~~~~~
 
-The logic of a parent outside its units (umt_engine, umt_engine_verdict, the SCL core,
-the PE array, the partial sums and the units split above) is laid out in a glue run. The
-parent is read with its units as black boxes (``SYNTH_BLACKBOXES``), and
-``syn/pnr_glue.tcl``, sourced after the design is read (``SYNTH_CANONICALIZE_TCL``),
-cuts every black-boxed instance out and turns its pins into ports of the parent, named
-after the instance and the pin (``u_screen__rec_o``). A black box must be a direct
-instance of the parent. The clock and reset pins of a cut-out unit are dropped, since
-they would only be feedthroughs of the parent's own clock and reset.
+The logic of umt_engine, umt_engine_verdict, umt_crc, umt_sched and umt_ratercv outside
+their units is laid out in a glue run. The parent is read with its units as black boxes
+(``SYNTH_BLACKBOXES``), and ``syn/pnr_glue.tcl``, sourced after the design is read
+(``SYNTH_CANONICALIZE_TCL``), cuts every black-boxed instance out and turns its pins into
+ports of the parent, named after the instance and the pin (``u_screen__rec_o``). A black
+box must be a direct instance of the parent. The clock and reset pins of a cut-out unit
+are dropped, since they would only be feedthroughs of the parent's own clock and reset.
 
 A glue run has few cells and many pins, so its die is sized by its pins. The IO placer
 puts about 35 pins on a micrometre of die edge (section Flow settings), and the list
@@ -180,88 +155,16 @@ Glue run            Black boxes                      Pins   Cells   Utilization
 umt_engine_verdict  umt_crc, umt_screen              6,015  4,027   30%
 umt_engine          ratercv, codecfg, SCL core,      13,178 18,559  28%
                     verdict
-umt_psum            eight groups                     3,197  32,254  40%
-umt_scl_pe          channel bank, four path slices   11,536 24,845  24%
-umt_scl_core        ctrl, PE array, nodes, sorter,   21,680 22,989  6%
-                    psum, four beta lanes
 umt_crc             umt_crc_paths                    4,375  16,318  40%
-umt_sched           umt_sched_merge                  2,980  22,050  40%
-umt_regs_tables     three copies each of             1,447  12,002  40%
-                    umt_regs_cand and umt_regs_desc
-umt_regs            umt_regs_tables                  1,820  3,762   40%
+umt_sched           umt_sched_merge                  2,980  22,050  30%
 umt_ratercv         umt_ratercv_ybuf                 791    15,060  40%
-umt_nodes           umt_nodes_pattern                6,547  21,006  40%
 =================== ================================ ====== ======= ===========
 
 Pins are counted from the ports of the parent and of its cut-out instances. Cells are
 those of the glue netlist after synthesis (``synth_stat.txt``), and for the units split
-above those of section Run size. The glue of the partial sums contains umt_psum_info
-(30,694 of its cells), and its cells are those of the part umt_psum in ``make synth-unit
-UNIT=umt_psum UNIT_PARTS=umt_psum_group BUILD=small``. The PE array's glue runs with
-four path slices (below). Its figures and those of umt_engine and umt_scl_core come from
-the flow's synthesis step of the entry.
-
-The sorter's figures come from the synthesis step of its part alone, with its order
-stage and merges as black boxes, and its pins are counted as those of the SCL core
-below:
-
-.. code-block:: none
-
-   make BUILD=small SYNTH_WORK=<folder> \
-     SYNTH_PARTS="umt_pm_sort_order umt_pm_sort_merge umt_pm_sort" \
-     <folder>/synth_umt_pm_sort.done
-
-Every merge has 48 output pins for the parent and rank of its next output (sorter
-chapter), and only the last merge's reach the ports of the sorter. These outputs raised
-the glue from 8,514 to 8,898 pins. Its utilization was chosen for the 8,514 pins and has
-not been changed.
-
-The glue of umt_regs_tables takes the registered read entries of its cut-out copies, so
-between two of its ports it has only the shadow copy's multiplexer and the word format
-in front of ``rd_data_o``, and the active copy's multiplexer in front of ``desc_o`` and
-``cand_o``. In the glue of umt_regs, the read address decode runs from the address
-register of the AXI4-Lite slave to the read ports of umt_regs_tables, and the table word
-from those ports to the read data register one cycle later. Between two ports of that
-glue the tick reaches the write ports of umt_regs_tables and ``coreset_next_o`` through
-a few gates (register unit chapter, section Synthesis). No port of either run changed
-with the registered read, so their pins are as listed.
-
-The crossbar ports stay in the PE array's glue, because cutting them out as well would
-give it 68,232 pins. A module of one path slice and its crossbar port would leave only
-wiring in the glue, but every port reads the operands of all eight paths (5,120 bits),
-so the glue would have about 58,000 pins. The partial sums were divided by path in the
-same way before, with a glue of about 64,000 pins, and are now divided by bit position
-(SCL core chapter, section Partial-sum partition). The utilizations of the glue runs
-other than umt_engine_verdict and umt_scl_pe, and that of umt_scl_pe_xbar, were scaled
-from those of the earlier pin placement (two tracks apart on M4 and M5) by the square of
-the gain in pins per micrometre and have not been run. With the denser pins umt_crc,
-umt_regs, umt_nodes and umt_scl_ctrl fit their pins at the default utilization.
-
-With all eight path slices the PE array's glue has 76,736 cells and 22,128 pins in ``make
-synth BUILD=small``, of which its eight crossbar ports are 73,408 cells, far past the run
-limit. Its entry therefore lays it out with four path slices (``NUM_PATHS=4``, SCL core
-chapter, section PE array partition). At that size the flow's synthesis step of the entry
-gives 24,845 cells (2,255 um2) and 11,536 pins. Each crossbar port has 4,907 cells, and
-6,002 cells are buffers, most of them on nets between two ports of the glue. The glue
-thus stays below the 35,000 cells of section Run size, which leave room for the buffers,
-hold repair and clock tree of the layout. Its pins are fewer than those of umt_engine and
-about half those of umt_scl_core, and the utilization of 24% gives the die edge about a
-fifth more room than they need.
-
-Four is also the largest power of two that fits. The same step gives 85,033 cells and
-22,120 pins at eight path slices, with the buffers between ports that ``make synth``
-does not have. Five path slices give 28,485 cells and 14,182 pins, more pins than any
-glue run below the SCL core. Their 5:1 crossbar ports select on all three pointer bits
-and leave three of the eight codes to synthesis as don't-cares, so each has 4,340 cells,
-fewer than a 4:1 port, and stands for neither the 4:1 nor the 8:1 multiplexer.
-
-The reduced run leaves out part of the array. Its crossbar ports are 4:1 multiplexers,
-one level shallower than the 8:1 of the block, so the run of umt_scl_pe_xbar, which
-selects from all eight paths, stands for the depth of the crossbar. The channel read,
-``step_g_i`` and the next-step inputs fan out to four path slices instead of eight, and
-the glue holds the pointers of four paths. The figures were measured with the synthesis
-step alone, run inside the make file so that it takes the settings of ``make pnr``, and
-with ``NUM_PATHS`` 5 and 8 for the other two sizes:
+above those of section Run size. The figures of the flow's synthesis step in this chapter
+were measured with that step alone, run inside the make file so that it takes the
+settings of ``make pnr``, for example for the PE array's earlier glue at four path slices:
 
 .. code-block:: none
 
@@ -271,66 +174,122 @@ with ``NUM_PATHS`` 5 and 8 for the other two sizes:
      UMT_UTILIZATION=24 <folder>/results/asap7/umt_scl_pe_small/base/1_2_yosys.v' glue-synth
 
 The pins are the port bits of that netlist, which include the pins of the cut-out
-instances. The layout run of the entry has not been started. The other measurements of
-this chapter with the same step change only the module, the black boxes, the parameters
-and the utilization to those of their entry.
-
-The SCL core's cells without buffers come from the synthesis step of its part alone,
-with the same black boxes:
-
-.. code-block:: none
-
-   make BUILD=small SYNTH_WORK=<folder> \
-     SYNTH_PARTS="umt_scl_ctrl umt_scl_pe umt_nodes umt_pm_sort umt_psum umt_scl_core_beta umt_scl_core" \
-     <folder>/synth_umt_scl_core.done
-
-Pins were counted from the ports of its netlist and of its black-boxed instances, without
-the clock and reset of the instances. Before the proposal betas were taken out, the same
-step gave 48,636 cells and 20,912 pins, and the layout flow's own synthesis of the glue,
-on an earlier revision, 59,554 cells and 20,895 pins, past the run limit. The store and
-read of the betas now form four identical lanes (SCL core chapter, section Proposal beta
-partition). One lane has 8,927 cells and 576 flops (``make synth-unit
-UNIT=umt_scl_core_beta BUILD=small``), and the glue keeps 12,455 cells (1,735 um2) with
-1,995 flops. The flow's synthesis step of the entry gives 22,989 cells (2,503 um2),
-because it adds the buffers of the nets between two ports (below), measured before the
-lanes took the survivors' parent and rank a cycle ahead. The four lanes add 720 pins to
-the glue. The lanes take the parent and rank of the survivors a cycle ahead from 48 pins
-of the sorter, which raised the glue from 21,632 to 21,680 pins. In the glue's netlist
-these pins of the sorter drive the read pins of the four lanes with no cell between them,
-and the lanes' registered betas reach the survivor registers of the glue as before. The
-proposal penalties, ranks and valid bits stay in the glue,
-because taking them out as well would add about 1,800 pins to move 1,280 of its flops.
+instances. The utilizations of umt_engine, umt_crc and umt_ratercv were scaled from those
+of the earlier pin placement (two tracks apart on M4 and M5) by the square of the gain in
+pins per micrometre. With the denser pins umt_crc and umt_ratercv fit their pins at the
+default utilization. umt_sched takes 30% for its congestion (section Settings per run).
 
 The flow's synthesis puts a buffer on every net that runs from one port of a glue run to
 another (``SYNTH_INSBUF``), so a net between two cut-out units costs a buffer and two
 pins. A glue that is mostly such nets is wiring whose die the pins size, and its router
-has little but those nets to route across it. The glue of the sorter at list 8 was such a
-run and was killed for memory, and its entry now lays out the whole sorter at list 4
-(section Run size). The synthesis step gives these figures for the glue of the sorter
-at list 8 and of umt_top, umt_engine and umt_scl_core:
+has little but those nets to route across it. The synthesis step gives these figures for
+the glues of the sorter at list 8, umt_top, umt_engine and umt_scl_core:
 
 ============ ====== ====== ======= ===== ==========================================
 Glue         Pins   Cells  Buffers Flops Layout
 ============ ====== ====== ======= ===== ==========================================
-umt_pm_sort  8,514  4,238  4,201   14    none, the whole sorter runs at list 4
-umt_top      7,662  4,074  4,056   1     none
+umt_pm_sort  8,514  4,238  4,201   14    hierarchical run
+umt_top      7,662  4,074  4,056   1     none (section Hierarchical runs)
 umt_engine   13,178 18,559 3,202   4,798 glue run
-umt_scl_core 21,632 22,989 12,078  1,995 glue run
+umt_scl_core 21,632 22,989 12,078  1,995 hierarchical run
 ============ ====== ====== ======= ===== ==========================================
 
-umt_top is not laid out. Its own logic is 18 cells (the slot tick register with its
-output inverter, the OR of the error flags and a tie cell), and the rest of its glue is
-the buffers between its five units, behind nearly as many pins as the sorter's glue had.
-It takes no parameter, and the small build has 997,641 cells, so no reduced size fits a
-run. Its paths are timed in ``make synth BUILD=small``, in which umt_top is the top part
-(synthesis chapter).
+The SCL core's glue holds 12,078 buffers between its units beside 10,911 other cells, on
+a die of 6% utilization that its 21,680 pins fix. Its one run was killed for memory in
+detailed route at 23.2 GB (section Results). The PE array's glue at eight path slices
+has 76,736 cells and 22,128 pins, of which its eight crossbar ports are 73,408 cells, and
+cutting the crossbar ports out as well would give it 68,232 pins. The engine's glue is
+mostly its own logic, and it stays a glue run, because its units include the SCL core,
+which is itself a parent of macros (section Hierarchical runs).
 
-The glue runs of umt_engine and umt_scl_core stay, because neither unit takes a
-parameter that sizes it (umt_engine takes only ``ENGINE_ID``) and their own registers
-are laid out in no other run. The engine's glue is mostly its own logic. The SCL core's
-glue holds 12,078 buffers between its units beside 10,911 other cells, and it has the
-most pins of any run, so it is the run most likely to run out of memory in detailed
-route as the sorter's glue did.
+Hierarchical runs
+~~~~~~~~~~~~~~~~~
+
+A parent whose glue would be bound by its pins is laid out with its units as hard
+macros, as the blocks of a chip are. The list names the units in the column of macro
+units, by the run names of their entries. Each unit is laid out in its own run as a
+block, and after its final report the flow's abstract step (``generate_abstract``)
+writes its abstract beside its results: a LEF view of its outline, pins and blockages
+(``<module>.lef``) and a timing model at each corner (``<module>_WC.lib`` and
+``<module>_BC.lib``) from its routed design and extracted parasitics. The parent reads the
+abstracts as it reads the RAM macros. Its synthesis reads a unit from the model alone,
+without the unit's source, so every instance is a black box with the ports of the
+unit's own run and takes no parameter. The flow's macro placer places the instances in the
+floorplan, and every later step times the parent against the models at both corners. The
+parent's pins are its own ports only, and a net between two units runs from a pin of
+one macro to a pin of the other. The parent's GDS takes in the units' own.
+
+``make pnr`` lays out the list in order, and every unit comes before its parents. A
+parent run first checks that the abstract of every unit it names is there, and stops with
+the name of the missing one before it starts (``pnr umt_regs_tables: no abstract of
+umt_regs_cand (umt_regs_cand.lef), run make pnr BUILD=small UNIT=umt_regs_cand first``).
+It also stops when two of its units share a module, because a macro is named after its
+module. The summary fails a parent whose unit has no abstract and a unit that a parent
+names and that left none.
+
+The platform's rules route and extract M1 to M7, so the levels of the hierarchy divide
+the layers. Each level routes below the one above it, which routes and straps over it on
+the next layer up and drops its power vias onto the straps that the abstract gives as
+power pins (``syn/pnr_pdn.tcl``). The abstract blocks every layer that the unit uses.
+
+======================= ============= ================== ================ ==========
+Level                   Signal layers Pins               Power straps     Power pins
+======================= ============= ================== ================ ==========
+block of standard cells M2 to M5      M4 and M5          M5, ring on M4   M5 straps
+                                                         and M5
+block with unit macros  M2 to M6      M4, M6 and M5      M5 and M6        M6 straps
+parent                  M2 to M7      M4, M6 and M5, M7  M5, M6 and M7    none
+======================= ============= ================== ================ ==========
+
+An entry that another names is laid out as a block, of standard cells or, when it names
+units of its own, with unit macros. Other runs keep the platform's power grid. A RAM
+macro inside any level connects to its M5 straps. There is no fourth level, so a block
+with unit macros holds only blocks of standard cells, and a run stops with a message
+when the list asks for more.
+
+A block of standard cells has about 21 pin slots per micrometre of die edge, against 35
+for other runs, because its pins are on M4 and M5 only. umt_scl_ctrl (3,118 pins) and
+umt_scl_pe_xbar (5,765 pins) therefore take utilizations of 25% and 12%, which give them
+about a third and a fifth more slots than pins on the dies that their earlier runs
+imply. The other blocks have room to spare. Macros fill their own area, so the parents
+are given 50% or 60%, which leaves channels of standard cells between the macros.
+
+================ ======================== ========================================= ==========================
+Entry            Level                    Macro units                               Logic of its own (cells)
+================ ======================== ========================================= ==========================
+umt_regs_tables  block with unit macros   umt_regs_cand and umt_regs_desc, three    12,002, with the three
+                                          copies each                               RNTI copies
+umt_regs         parent                   umt_regs_tables                           3,762
+umt_nodes        block with unit macros   umt_nodes_pattern                         20,546, with
+                                                                                    umt_nodes_sum
+umt_pm_sort      block with unit macros   umt_pm_sort_order                         40,394, with the seven
+                                                                                    merges
+umt_psum         block with unit macros   umt_psum_group, eight instances           31,634, with
+                                                                                    umt_psum_info
+umt_scl_pe       block with unit macros   umt_scl_pe_chan, and eight instances      3,320
+                                          each of umt_scl_pe_lanes,
+                                          umt_scl_pe_mem and umt_scl_pe_xbar
+umt_scl_core     parent                   umt_scl_ctrl, umt_scl_pe, umt_nodes,      11,821
+                                          umt_pm_sort, umt_psum, and four
+                                          instances of umt_scl_core_beta
+================ ======================== ========================================= ==========================
+
+The cells of an entry's own logic are those of the modules that it does not place as
+macros, in the kept hierarchy of ``make synth BUILD=small``. A macro unit may sit below
+another module of the parent, which the parent's run then lays out with its own logic
+(umt_scl_pe_path around the lanes and stage memories). The PE array's run wires the
+operands of all eight paths into the eight crossbar macros (5,120 bits into each) over
+its channels and the M6 layer above the macros, and it is the run most likely to be
+congested.
+
+umt_top has no entry. A parent places only blocks, and umt_engine would have to be one.
+The SCL core below it is already a parent, and as a block with unit macros the engine
+would lay out its own logic with all the logic below it that no block of standard cells
+holds, about 158,000 cells, far past the run limit. An entry for umt_top needs two more
+levels, which the platform's M1 to M7 do not give. Its own logic is 18 cells (the slot
+tick register with its output inverter, the OR of the error flags and a tie cell), and
+its paths are timed in ``make synth BUILD=small``, in which umt_top is the top part
+(synthesis chapter).
 
 Constraints
 ~~~~~~~~~~~
@@ -352,16 +311,21 @@ Floorplan                   ``CORE_UTILIZATION = 40`` unless the list gives anot
                             die from the synthesized area, aspect ratio 1
 Placement                   ``PLACE_DENSITY = 0.55`` unless the list gives another,
                             timing-driven global placement
-RAM macros                  placed by the flow (``MACRO_PLACE_HALO = 2 2``), or by a
+RAM and unit macros         placed by the flow (``MACRO_PLACE_HALO = 2 2``), or by a
                             script that the list names (``MACRO_PLACEMENT_TCL``)
+Power grid                  the platform's (M1 and M2 rails, M5 and M6 straps), or
+                            that of the run's level in a hierarchy (section
+                            Hierarchical runs)
 Clock tree                  the flow's CTS, then setup and hold repair at both corners
-Pins                        M4 and M6 horizontally, M5 and M7 vertically, one track
-                            apart unless the list gives more (``IO_PLACER_H``,
+Pins                        M4 and M6 horizontally, M5 and M7 vertically, or the
+                            layers of a block (section Hierarchical runs), one
+                            track apart unless the list gives more (``IO_PLACER_H``,
                             ``IO_PLACER_V``, ``PLACE_PINS_ARGS``)
 Hold repair                 up to as many buffers as the design has instances
                             (``syn/pnr_repair.tcl``)
-Route                       the flow's global and detailed router, global route with
-                            the platform's capacity adjustment of 0.25 on M2 to M7,
+Route                       the flow's global and detailed router on M2 to M7, or to
+                            M5 or M6 in a block, global route with the platform's
+                            capacity adjustment of 0.25 on every layer,
                             or a larger one on M2 and M3 that the list gives
                             (``FASTROUTE_TCL``)
 Corners                     WC (slow) for setup and BC (fast) for hold, NLDM
@@ -435,9 +399,14 @@ derating carries it into the database of the later steps (48% less M2 capacity i
 of 28%). The second run, with these settings, passed in 39 minutes at a peak of 9.7 GB
 (section Results).
 
-umt_crc_paths and umt_sched spread their pins two tracks apart. In their first runs,
-with the default settings, global route ended with congestion at the pins of their
-widest buses (``surv_bits_i``, and ``job_o`` with ``rnti_pool_i``).
+umt_crc_paths and umt_sched were congested in global route at the pins of their widest
+buses (``surv_bits_i``, and ``job_o`` with ``rnti_pool_i``), in two runs each at 40%
+(section Results). In umt_crc_paths, pins two tracks apart halved the overflowed edges
+(3,832 to 1,970), so its entry keeps that spacing and takes a utilization of 28%, which
+gives a die edge a fifth longer and 43% more core area per cell. In umt_sched the same
+spacing made global route worse (GRT-0232, congestion too high to finish, after GRT-0116
+with the pins one track apart), so its entry returns to one track and takes 30%, for an
+edge 15% longer and a third more core area per cell. Neither setting has been run.
 
 umt_scl_pe_chan and umt_sched_merge run at a utilization of 55% and a placement density
 of 0.65. Their first runs, at the defaults, routed with no violation and failed setup at
@@ -452,10 +421,11 @@ registers fed from the pins of its cut-out units. The smaller die (about 102 um 
 instead of 106 um, still with about a tenth more pin slots than pins) shortens the clock
 tree that those registers sit behind.
 
-umt_llr_in runs at a utilization of 65% with its macros placed by
-``syn/pnr_macro_pairs.tcl``. Its eight macros (fakeram7_2048x39, 20.3 um by 166.6 um)
-have their 92 signal pins on one long edge on M4, block M1 to M4 over their whole area
-and take 27,096 um2 of its 29,027 um2, so at 40% the die was 271 um a side. The flow's
+umt_llr_in runs at a utilization of 55% with its macros placed by
+``syn/pnr_macro_pairs.tcl``, and with M2 and M3 derated to 0.45. Its eight macros
+(fakeram7_2048x39, 20.3 um by 166.6 um) have their 92 signal pins on one long edge on
+M4, block M1 to M4 over their whole area and take 27,096 um2 of its 29,027 um2, so at 40%
+the die was 271 um a side. The flow's
 macro placer set them in one row along the bottom edge, 4 um apart, and six of the
 eight pin edges faced the blocked edge of the next macro across that gap. The standard
 cells (5.5% of the core) went mostly into the 76 um between the two banks, beside about
@@ -484,13 +454,16 @@ expected well below that of the first run, with 38% less die area, the macro pin
 um channels instead of 4 um gaps and no wire crossing the macros from a second group of
 cells, but it is not known how it depends on these.
 
-umt_scl_ctrl keeps the default settings while its present run goes on. Its previous run
-left six violations after four passes. Five of them lay between neighbouring pins at the
-die edge (shorts between bits of ``node_class_i`` on M4, M6 and M7, and a spacing between
-``clk_i`` and ``rst_ni`` on M5) and one lay on M2 in the core. Its 3,120 pins fill about
-half of the pin slots of its 41.5 um die. Should that run fail the same way, its entry
-takes a utilization of 25% and pins two tracks apart, which gives a die of about 52 um
-with a fifth more pin slots than pins.
+The second run of umt_llr_in, at 65%, left 5,203 violations after the first pass of
+its detailed router (45 minutes, 10.3 GB) and was stopped in the second (section
+Results). At 55% the channels between the macro pairs widen from about 9 um to about
+13 um, and the derating of M2 and M3 moves wiring up as it did for umt_codecfg, whose
+first pass had left 8,191 of its 11,709 violations on M2. These settings have not been
+run.
+
+umt_scl_ctrl passed its fourth run with the default settings and its pins on four layers.
+As a block its pins are on M4 and M5 only, so its entry takes a utilization of 25%
+(section Hierarchical runs).
 
 Reported figures
 ----------------
@@ -506,9 +479,9 @@ parasitics at both corners, and each slack is the worst of the two.
 Column          Source
 =============== ==================================================================
 cells           standard cells other than tap, filler and end cells
-area            standard cells and RAM macros, um2
+area            standard cells and macros, um2
 util            that area over the core area
-macros          RAM macros
+macros          RAM and unit macros
 routed          nets of the detailed router
 drc             violations after the last iteration of the detailed router
 setup, tns      worst setup slack and total negative slack, ps
@@ -519,8 +492,10 @@ peak GB         largest peak memory of a step
 
 Below its line, the summary names the corner, start point and end point of the worst
 setup and hold path, taken over every path group and corner of the final report, and a
-path whose slack differs from the metric's fails the unit. The detailed route step of the flow stops with an error when a net
-is left unrouted, so a unit with a final report has every net routed. A unit passes
+path whose slack differs from the metric's fails the unit. A hierarchical run also names
+its macro units, and the abstracts are checked as section Hierarchical runs says. The
+detailed route step of the flow stops with an error when a net is left unrouted, so a
+unit with a final report has every net routed. A unit passes
 with no router DRC violation, the 1,740 ps clock and no negative setup or hold slack. A
 missing report, metric or path, a line that does not parse or a step that did not finish
 fails the unit. ``make pnr`` fails when any unit fails.
@@ -717,12 +692,58 @@ repair reached the flow's limit of 20% of the instances (2,490 buffers, worst ho
 -35 ps left). The limit was raised (section Flow settings), and the runs above used the
 raised limit from the start.
 
-The glue of the PE array, which keeps the eight crossbar ports, runs with four path
-slices (section Glue runs) and has not been laid out. A division of the array by lanes,
-with the same lanes of every path and their crossbar in one part, would keep the
-crossbar out of the glue's pins at full size. It was not made, because the second
-operand and the forwarding of stages 1 to 3 cross lanes, so such parts would exchange
-those stages.
+The PE array's entry now lays the array out at full size with its crossbar ports as
+macros (section Hierarchical runs), so they are no longer pins of a glue. A division of
+the array by lanes, with the same lanes of every path and their crossbar in one part,
+was not made, because the second operand and the forwarding of stages 1 to 3 cross
+lanes, so such parts would exchange those stages.
+
+Hierarchical runs
+~~~~~~~~~~~~~~~~~
+
+The hierarchical flow was first run on the register tables, which give all three levels
+in short runs: umt_regs_cand and umt_regs_desc as blocks of standard cells,
+umt_regs_tables as a block with their six copies as macros, and umt_regs as the parent of
+umt_regs_tables. The runs were made one at a time with ``make pnr BUILD=small UNIT=<run>
+NUM_CORES=2`` on a copy of this revision, beside two layout runs of other entries of about
+10 GB each, and each was to stay below 6 GB. Wall time and peak memory are those of
+``/usr/bin/time`` for the whole command (the largest process), and slacks are in ps.
+
+=============== ======================= ===== ======== ===== ====== === ====== ====== ===== ======= =======
+Run             Level                   Cells Area um2 Util  Macros DRC Setup  TNS    Hold  Wall    Peak GB
+=============== ======================= ===== ======== ===== ====== === ====== ====== ===== ======= =======
+umt_regs_cand   block of standard cells 5,624 688.5    42.4% 0      0   +17.6  0.0    +6.2  0:14:04 2.3
+umt_regs_desc   block of standard cells 4,751 593.6    43.8% 0      0   +121.7 0.0    +10.6 0:10:07 2.0
+=============== ======================= ===== ======== ===== ====== === ====== ====== ===== ======= =======
+
+The two blocks pass. Routed on M2 to M5 with their pins on M4 and M5, they match their
+earlier runs on seven layers (5,630 and 4,749 cells, +24.0 and +125.0 ps of setup slack),
+so the layers left to the parent cost nothing at this size. Each abstract is a square
+macro (42.5 um and 39.0 um) with its signal pins on M4 and M5 and its power pins on the
+M5 straps, and its timing models give the insertion delay of its clock tree as the clock
+path, so the parent's clock tree can balance it.
+
+In umt_regs_tables the flow's macro placer placed the six macros (9,970 um2) in 56 s on a
+die of 140.7 um at 60% (19,207 um2 of core), and the power grid connected its M6 straps
+to the M5 straps of every macro. After global route the worst setup path failed by
+-360.8 ps at WC (TNS -15,978.7 ps), from ``cand_idx_i`` through the ``act_index_i`` to
+``act_cand_o`` arc of a umt_regs_cand macro (517.9 ps in its model) and the copy
+multiplexer to ``cand_o``, between two ports of the run. In the glue run these were two
+paths, each constrained at both ends with 600 ps, and now they are one. In the block
+this is the scheduler's read of the active candidate table, from the enumerator's index
+register to its own registers (section Run size).
+
+Detailed route of umt_regs_tables was killed by the kernel twice when the machine ran out
+of memory (at 2.5 GB and 1.9 GB, with 3 GB free beside the two other runs), and was
+continued from global route with ``PNR_RESUME=1``. Its first pass took 11 minutes and left
+3,629 violations, 2,530 of them on M2 (1,335 of end-of-line keep-out) and 805 on M3. The
+router then held 6.2 GB by its own count, and the run was stopped in the second pass
+with 6.7 GB resident, past the 6 GB it was given. The glue run of the same entry had routed in 4.8 GB. So umt_regs_tables
+wrote no abstract, and umt_regs, the parent level, was not run.
+
+The hierarchical entries of the SCL core (umt_nodes, umt_pm_sort, umt_psum, umt_scl_pe and
+umt_scl_core) and the settings of umt_crc_paths, umt_sched, umt_llr_in, umt_scl_ctrl and
+umt_scl_pe_xbar in this revision's list have not been run.
 
 Gate-level checks
 -----------------

@@ -86,13 +86,13 @@ make gate-test BUILD=small                 # one top-level test on the synthesiz
 `SHARDS=N` splits the two long accuracy runs over N simulations and judges their merged
 counts. `make pnr` lays out the small build unit by unit, because the block has about a
 million cells, from one configuration and one constraint file. A unit too large for one
-run (about 45,000 cells) is divided into its submodules and a glue run. Two entries run at
-a reduced size: the glue of the PE array with four path slices instead of eight, and the
-whole sorter at list 4 in place of its glue at list 8, which is 37 cells behind 8,514 pins.
-The glue of umt_top is not laid out, because it is 18 cells of logic and about 4,000
-buffers between its units behind 7,662 pins, and no parameter brings the block under the
-run limit. Its paths are timed in `make synth` (layout chapter, sections Run size and Glue
-runs).
+run (about 45,000 cells) is divided into its submodules. Its own logic is then a glue run
+or, where that glue would be bound by its pins, a hierarchical run that places the
+submodules' own layouts as hard macros from their abstracts. Every entry runs at full
+size. The sorter and the PE array, which ran at list 4 and with four path slices before,
+are now hierarchical runs. umt_top has no entry, because the platform's seven metal
+layers give a hierarchy three levels and umt_top would need two more. Its paths are timed
+in `make synth` (layout chapter, sections Run size and Hierarchical runs).
 
 `.ci/run` installs what the checks need, apt packages included, and passes with an empty
 HOME. It runs lint of both builds, elab of both builds, the CI suite of the large build,
