@@ -42,12 +42,13 @@ Identical instances are laid out once. The eight path slices of the PE array
 its stage memories (umt_scl_pe_mem) stands for all eight, and one run of
 umt_scl_pe_xbar stands for the eight crossbar ports. umt_scl_pe_path itself holds only
 those two instances. One run of umt_psum_group stands for the eight groups of the
-partial sums, which take no parameter either. In the sorter, one run of
-umt_pm_sort_merge stands for the six merges of the tree that do not normalize, and the
-sorter itself runs whole at list 4 (section Run size). In the SCL core one run of
+partial sums, which take no parameter either. In the SCL core one run of
 umt_scl_core_beta stands for the four lanes of the proposal betas. In the register
 tables, one run each of umt_regs_cand and umt_regs_desc stands for the three copies of
-its table.
+its table. A hierarchical run places the layout of such a run at every instance
+(section Hierarchical runs). The merges of the sorter are laid out inside the sorter's
+own run, and the runs of umt_pm_sort_merge and umt_pm_sort_merge_normalize lay out the
+two kinds of merge alone.
 
 Run size
 ~~~~~~~~
@@ -237,8 +238,8 @@ Level                   Signal layers Pins               Power straps     Power 
 ======================= ============= ================== ================ ==========
 block of standard cells M2 to M5      M4 and M5          M5, ring on M4   M5 straps
                                                          and M5
-block with unit macros  M2 to M6      M4, M6 and M5      M5 and M6        M6 straps
-parent                  M2 to M7      M4, M6 and M5, M7  M5, M6 and M7    none
+block with unit macros  M2 to M6      M4 to M6           M5 and M6        M6 straps
+parent                  M2 to M7      M4 to M7           M5, M6 and M7    none
 ======================= ============= ================== ================ ==========
 
 An entry that another names is laid out as a block, of standard cells or, when it names
@@ -684,7 +685,7 @@ umt_pm_sort        The glue at list 8 was killed by the kernel for memory in det
 umt_crc            Passes in its second start. The first, on this revision, was killed by
                    the kernel for memory in detailed route at 6.7 GB, while test builds
                    ran beside the two layout runs.
-umt_top            No entry (section Glue runs).
+umt_top            No entry (section Hierarchical runs).
 ================== ============================================================================
 
 The first run of umt_screen on an earlier tree stopped in the clock tree step, where hold
@@ -739,7 +740,17 @@ continued from global route with ``PNR_RESUME=1``. Its first pass took 11 minute
 3,629 violations, 2,530 of them on M2 (1,335 of end-of-line keep-out) and 805 on M3. The
 router then held 6.2 GB by its own count, and the run was stopped in the second pass
 with 6.7 GB resident, past the 6 GB it was given. The glue run of the same entry had routed in 4.8 GB. So umt_regs_tables
-wrote no abstract, and umt_regs, the parent level, was not run.
+wrote no abstract, and umt_regs was not run.
+
+The parent level was then run on umt_regs_tables itself, with a copy of the list in which
+umt_regs names no macro unit, so that umt_regs_tables is a parent and routes on M2 to M7
+(``make pnr BUILD=small UNIT=umt_regs_tables PNR_STAGE=grt``). Synthesis read the two
+abstracts, the macro placer gave the same die of 140.7 um, and the power grid dropped its
+vias from its M6 straps onto the M5 straps of all six macros. Global route had no overflow
+and used 24.6% of M2, 23.0% of M3 and 1.9% of M7, against 27.1% and 26.0% of M2 and M3 in
+the block with unit macros, and failed setup by -341.2 ps on the same path between two
+ports. The run took 8 minutes 23 seconds to the end of global route at 0.8 GB. Its
+detailed route was not run.
 
 The hierarchical entries of the SCL core (umt_nodes, umt_pm_sort, umt_psum, umt_scl_pe and
 umt_scl_core) and the settings of umt_crc_paths, umt_sched, umt_llr_in, umt_scl_ctrl and
