@@ -55,9 +55,10 @@ VERILATOR_TB += --coverage-line --coverage-user +define+UMT_COVERAGE dv/coverage
 TB_EXTRA := dv/tb/umt_coverage.svh dv/coverage/umt_coverage_exit.cpp
 endif
 
-ORFS = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(ROOT)/syn/config_$(BUILD).mk \
-  FLOW_HOME=$(FLOW_HOME) WORK_HOME=$(ORFS_WORK) UMT_ROOT=$(ROOT) UMT_BUILD=$(BUILD) \
+ORFS_FLOW = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(ROOT)/syn/config_$(BUILD).mk \
+  FLOW_HOME=$(FLOW_HOME) UMT_ROOT=$(ROOT) UMT_BUILD=$(BUILD) \
   UMT_VERILOG_FILES="$(SYNTH_FILES)" UMT_DEFINES="$(addprefix -D ,$(BUILD_DEFINES))"
+ORFS = $(ORFS_FLOW) WORK_HOME=$(ORFS_WORK)
 
 .PHONY: all lint lint-lib elab test test-full unit tb-build unit-build synth synth-report synth-unit \
   synth-steps synth-link pnr pnr-run pnr-report gate-reset gate-test gate-lockstep clean check-top check-flow formal \
@@ -79,7 +80,7 @@ SLANG_WAIVERS := -Wno-useless-cast
 lint: check-top
 	verilator --lint-only -Wall -j $(JOBS) $(WAIVERS) -f $(RTL_F) --top-module $(TOP)
 	slang -q -Wextra -Werror $(SLANG_WAIVERS) -f $(RTL_F) --top $(TOP)
-	@set -e; awk '!/^#/ && NF && $$4 != "-" { print $$2, $$4 }' $(PNR_LIST) | \
+	@set -e; awk '!/^#/ && NF && $$5 != "-" { print $$2, $$5 }' $(PNR_LIST) | \
 	  while read module params; do \
 	    set -- $$(echo $$params | tr , ' '); \
 	    echo "lint $$module $$*"; \
@@ -242,8 +243,11 @@ endif
 ifeq ($(TEST),noise_only)
 TEST_TIMEOUT := 14400
 endif
-ifneq ($(filter bler_awgn_short,$(TEST))$(if $(TEST),,$(filter large,$(BUILD))),)
-test: $(BLER_FRAMES)/.short_done
+
+# the short accuracy run is in the suites of the large build, and can run alone
+ifneq ($(filter large,$(BUILD))$(filter bler_awgn_short,$(TEST)),)
+test: $(if $(filter-out bler_awgn_short,$(TEST)),,$(BLER_FRAMES)/.short_done)
+test-full: $(BLER_FRAMES)/.short_done
 endif
 
 $(BLER_FRAMES)/.done: dv/scripts/gen_vectors.py dv/scripts/gen_tables.py $(wildcard dv/tests/cases/bler_esn0_*.ref)
@@ -276,29 +280,20 @@ $(PBCH_FRAMES)/.noise_done: dv/scripts/gen_vectors.py dv/scripts/gen_tables.py d
 	python3 dv/scripts/gen_vectors.py pbch-noise --frames-only --frames-dir $(PBCH_FRAMES) --build $(BUILD)
 	touch $@
 
-ifeq ($(TEST),)
+# the test runner with its build folder
+run_tests = BUILD=$(BUILD) OUT=$(1) JOBS=$(JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT) MAKE="$(MAKE)" \
+  BUILD_DIR=$(BUILD_DIR) SHARDS=$(SHARDS) dv/scripts/run_tests.sh
+
 test:
-	BUILD=$(BUILD) OUT=$(OUT) JOBS=$(JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT) MAKE="$(MAKE)" \
-	  BUILD_DIR=$(BUILD_DIR) dv/scripts/run_tests.sh
-else
-test:
-	BUILD=$(BUILD) OUT=$(OUT) JOBS=$(JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT) MAKE="$(MAKE)" \
-	  BUILD_DIR=$(BUILD_DIR) SHARDS=$(SHARDS) dv/scripts/run_tests.sh test $(TEST) $(SEED)
-endif
+	$(call run_tests,$(OUT))$(if $(TEST), test $(TEST) $(SEED))
 
 # the CI suite and the tests that were moved out of it for time
-ifneq ($(filter large,$(BUILD)),)
-test-full: $(BLER_FRAMES)/.short_done
-endif
-
 test-full:
-	BUILD=$(BUILD) OUT=$(OUT) JOBS=$(JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT) MAKE="$(MAKE)" \
-	  BUILD_DIR=$(BUILD_DIR) FULL=1 dv/scripts/run_tests.sh
+	FULL=1 $(call run_tests,$(OUT))
 
 unit:
 	@test -n "$(UNIT)" || { echo "unit: set UNIT"; exit 1; }
-	BUILD=$(BUILD) OUT=$(OUT) JOBS=$(JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT) MAKE="$(MAKE)" \
-	  BUILD_DIR=$(BUILD_DIR) dv/scripts/run_tests.sh unit $(UNIT) $(SEED)
+	$(call run_tests,$(OUT)) unit $(UNIT) $(SEED)
 
 # the ci suite and the unit testbenches on the instrumented build, judged as make test
 # judges them, then the coverage of those runs; either failing fails the target. The
@@ -313,8 +308,7 @@ coverage:
 	@rm -rf $(COV_OUT)/data
 	@mkdir -p $(COV_OUT)/data
 	@status=0; \
-	  BUILD=$(BUILD) OUT=$(COV_OUT) JOBS=$(JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT) MAKE="$(MAKE)" COVERAGE=1 \
-	    BUILD_DIR=$(BUILD_DIR) COV_DIR=$(COV_OUT)/data FULL=$(COV_FULL) dv/scripts/run_tests.sh || status=1; \
+	  COVERAGE=1 COV_DIR=$(COV_OUT)/data FULL=$(COV_FULL) $(call run_tests,$(COV_OUT)) || status=1; \
 	  python3 dv/scripts/coverage.py --build $(BUILD) --data $(COV_OUT)/data --out $(COV_OUT) \
 	    $(if $(filter 1,$(COV_FULL)),--full) || status=1; \
 	  exit $$status
@@ -444,9 +438,7 @@ PNR_OUT := $(OUT)/pnr
 PNR_UNITS = $(if $(UNIT),$(UNIT),$(shell awk '!/^\#/ && NF { print $$1 }' $(PNR_LIST)))
 NUM_CORES ?= 3
 
-ORFS_PNR = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(ROOT)/syn/config_$(BUILD).mk \
-  FLOW_HOME=$(FLOW_HOME) UMT_ROOT=$(ROOT) UMT_BUILD=$(BUILD) NUM_CORES=$(NUM_CORES) \
-  UMT_VERILOG_FILES="$(SYNTH_FILES)" UMT_DEFINES="$(addprefix -D ,$(BUILD_DEFINES))"
+ORFS_PNR = $(ORFS_FLOW) NUM_CORES=$(NUM_CORES)
 
 pnr: check-flow check-top
 	@mkdir -p $(PNR_OUT)
@@ -456,34 +448,58 @@ pnr: check-flow check-top
 	python3 syn/pnr_summary.py --list $(PNR_LIST) --build $(BUILD) --out $(PNR_OUT) $(PNR_UNITS) || status=1; \
 	exit $$status
 
-# one entry: module, black-boxed units of a glue run, parameters, utilization, placement
-# density, macro placement, pin distance and M2/M3 adjustment; PNR_RESUME=1 continues the
-# run from its last finished step, and PNR_STAGE=grt stops it after global route
+# one entry: module, black-boxed units of a glue run, units placed as hard macros,
+# parameters, utilization, placement density, macro placement, pin distance and M2/M3
+# adjustment; PNR_RESUME=1 continues the run from its last finished step, and PNR_STAGE=grt
+# stops it after global route
 PNR_STAGE ?= finish
+pnr_field = awk -v unit=$(1) '!/^\#/ && $$1 == unit { print $$$(2) }' $(PNR_LIST)
+# an entry that another entry names as a macro unit is laid out as a block
+PNR_BLOCK = awk '!/^\#/ && NF { print $$4 }' $(PNR_LIST) | tr , '\n' | grep -qx $(PNR_UNIT) && echo 1
+pnr_abstract = $(PNR_OUT)/$(1)/results/asap7/$(1)_$(BUILD)/base/$$($(call pnr_field,$(1),2))
+
 pnr-run:
-	@entry=$$(awk -v unit=$(PNR_UNIT) '$$1 == unit' $(PNR_LIST)); \
-	  test -n "$$entry" || { echo "pnr: $(PNR_UNIT) is not in $(PNR_LIST)"; exit 1; }
+	@test -n "$$($(call pnr_field,$(PNR_UNIT),1))" || { echo "pnr: $(PNR_UNIT) is not in $(PNR_LIST)"; exit 1; }
+	@units=$$($(call pnr_field,$(PNR_UNIT),4) | tr , ' ' | grep -vx -- -); \
+	  shared=$$(for unit in $$units; do $(call pnr_field,$$unit,2); done | sort | uniq -d); \
+	  test -z "$$shared" || { echo "pnr $(PNR_UNIT): two macro units share the module $$shared," \
+	    "and a macro is named after its module"; exit 1; }; \
+	  for unit in $$units; do \
+	    test -n "$$($(call pnr_field,$$unit,1))" || { echo "pnr $(PNR_UNIT): macro unit $$unit is not in $(PNR_LIST)"; exit 1; }; \
+	    test -z "$$($(PNR_BLOCK))" -o "$$($(call pnr_field,$$unit,4))" = - || \
+	      { echo "pnr $(PNR_UNIT): a block holds only blocks of standard cells, and $$unit has macro units"; exit 1; }; \
+	    stem=$(call pnr_abstract,$${unit}); \
+	    for file in $$stem.lef $${stem}_WC.lib $${stem}_BC.lib $$(dirname $$stem)/6_final.gds; do \
+	      test -f $$file || { echo "pnr $(PNR_UNIT): no abstract of $$unit ($$(basename $$file))," \
+	        "run make pnr BUILD=$(BUILD) UNIT=$$unit first"; exit 1; }; \
+	    done; \
+	  done
 	$(if $(filter 1,$(PNR_RESUME)),,rm -rf $(PNR_OUT)/$(PNR_UNIT))
 	@mkdir -p $(PNR_OUT)/$(PNR_UNIT)
-	@set -- $$(awk -v unit=$(PNR_UNIT) '$$1 == unit { print $$2, $$3, $$4, $$5, $$6, $$7, $$8, $$9 }' $(PNR_LIST)); \
+	@set -- $$(awk -v unit=$(PNR_UNIT) '$$1 == unit { print $$2, $$3, $$4, $$5, $$6, $$7, $$8, $$9, $$10 }' $(PNR_LIST)); \
 	  module=$$1; \
 	  blackboxes=$$(test "$$2" = - || echo $$2 | tr , ' '); \
-	  params=$$(test "$$3" = - || echo $$3 | tr ,= '  '); \
-	  utilization=$$(test "$$4" = - || echo $$4); \
-	  density=$$(test "$$5" = - || echo $$5); \
-	  macros=$$(test "$$6" = - || echo $$6); \
-	  pin_tracks=$$(test "$$7" = - || echo $$7); \
-	  low_layers=$$(test "$$8" = - || echo $$8); \
+	  units=$$(test "$$3" = - || echo $$3 | tr , ' '); \
+	  params=$$(test "$$4" = - || echo $$4 | tr ,= '  '); \
+	  utilization=$$(test "$$5" = - || echo $$5); \
+	  density=$$(test "$$6" = - || echo $$6); \
+	  macros=$$(test "$$7" = - || echo $$7); \
+	  pin_tracks=$$(test "$$8" = - || echo $$8); \
+	  low_layers=$$(test "$$9" = - || echo $$9); \
+	  abstracts=$$(for unit in $$units; do echo $(call pnr_abstract,$${unit}); done); \
+	  block=$$($(PNR_BLOCK)); \
 	  test -z "$$macros" -o -f syn/pnr_macro_$$macros.tcl || \
 	    { echo "pnr $(PNR_UNIT): syn/pnr_macro_$$macros.tcl is missing"; exit 1; }; \
-	  echo "pnr $(PNR_UNIT): module $$module, black boxes '$$blackboxes', parameters '$$params'," \
-	    "utilization '$$utilization', density '$$density', macros '$$macros'," \
-	    "pin tracks '$$pin_tracks', M2 and M3 adjustment '$$low_layers'"; \
+	  echo "pnr $(PNR_UNIT): module $$module, black boxes '$$blackboxes', macro units '$$units'," \
+	    "parameters '$$params', utilization '$$utilization', density '$$density', macros '$$macros'," \
+	    "pin tracks '$$pin_tracks', M2 and M3 adjustment '$$low_layers'$${block:+, laid out as a macro}"; \
 	  settings="WORK_HOME=$(PNR_OUT)/$(PNR_UNIT) DESIGN_NAME=$$module DESIGN_NICKNAME=$(PNR_UNIT)_$(BUILD)"; \
+	  goals="$(PNR_STAGE)$$(test -z "$$block" -o $(PNR_STAGE) != finish || echo ' generate_abstract')"; \
 	  $(ORFS_PNR) $$settings UMT_BLACKBOXES="$$blackboxes" UMT_TOP_PARAMS="$$params" \
+	    UMT_BLOCK="$$block" UMT_ABSTRACTS="$$(echo $$abstracts)" \
 	    UMT_UTILIZATION="$$utilization" UMT_PLACE_DENSITY="$$density" UMT_MACRO_PLACEMENT="$$macros" \
 	    UMT_PIN_TRACKS="$$pin_tracks" UMT_LOW_LAYER_ADJUSTMENT="$$low_layers" \
-	    $(PNR_STAGE) > $(PNR_OUT)/$(PNR_UNIT)/flow.log 2>&1 || \
+	    $$goals > $(PNR_OUT)/$(PNR_UNIT)/flow.log 2>&1 || \
 	    { tail -20 $(PNR_OUT)/$(PNR_UNIT)/flow.log; echo "pnr $(PNR_UNIT): flow failed"; exit 1; }
 
 # figures of the last runs, from their reports, without running them again
@@ -571,7 +587,7 @@ FORMAL_SORT_FILES := rtl/umt_pkg.sv $(shell grep -E '^rtl/umt_pm_sort.*\.sv$$' r
 FORMAL_SIM_pm_sort := --top-module umt_pm_sort_fv_tb $(FORMAL_SORT_FILES)
 FORMAL_SIM_pm_sort_list4 := -GPATH_COUNT=4 -GMETRIC_BITS=6 $(FORMAL_SIM_pm_sort)
 FORMAL_SIM_pm_sort_list2 := -GPATH_COUNT=2 -GMETRIC_BITS=6 $(FORMAL_SIM_pm_sort)
-# the size of the sorter's layout run, outside make formal
+# the sorter at list 4 with the metrics of its earlier layout run, outside make formal
 FORMAL_SIM_pm_sort_layout := -GPATH_COUNT=4 $(FORMAL_SIM_pm_sort)
 # subset for ci, a few minutes on two cores
 FORMAL_SCHED_CI_TASKS := umt_sched:merge_stage umt_sched:safety_prove umt_sched:merge_stage_cover

@@ -1851,10 +1851,10 @@ result is a kill.
 Each named test first runs on the unchanged RTL and must pass. A row is then applied to
 its own copy of ``rtl/`` in ``build/mutants/work``. Its old text must stand on its line,
 or on exactly one line of the file after an edit, otherwise the row is reported as gone.
-The test's testbench is built against the copy and the test is run with the plusargs
-and seed of the test runner. The reference and mutant testbenches are built with
-``SIM_OPT=-O0`` instead of the suite's default, because their builds take far longer
-than their tests. A reference workspace whose RTL copy still equals ``rtl/`` is kept,
+The test runner (``dv/scripts/run_tests.sh``) builds the test's testbench against the
+copy and runs the test, as ``make test`` or ``make unit`` would, and the row is judged
+from its log. The reference and mutant testbenches are built with ``SIM_OPT=-O0``
+instead of the suite's default, because their builds take far longer than their tests. A reference workspace whose RTL copy still equals ``rtl/`` is kept,
 so its testbench is rebuilt only when Verilator finds a changed input, and every mutant
 build starts from the reference build's Verilator runtime objects.
 
@@ -2206,8 +2206,9 @@ build runs its CI suite. The large build runs its CI suite together with its ful
 and reset tests that reach some points of the test plan are not in its CI suite. A test
 and seed listed in both lists runs once, so the target covers the union of the two
 whichever list a test is in. The large build also builds the frames of bler_awgn_short
-first, as ``make test`` does. Every run writes its own coverage file.
-``dv/scripts/coverage.py`` then merges the files with ``verilator_coverage``, prints the
+first, as ``make test`` does. Every run writes its own coverage file, named after its
+log. ``dv/scripts/coverage.py`` takes the names of the runs to expect from the test
+runner (``run_tests.sh list``), merges the files with ``verilator_coverage``, prints the
 line and branch figures of every file in ``rtl/`` and of the whole RTL, and lists every
 cover point of the test plan as hit, missed or unreachable. The merged database
 (``merged.dat``), an lcov copy of it (``merged.info``) and the missed lines of every
