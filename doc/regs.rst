@@ -82,7 +82,11 @@ the tick.
 
 The active copy is read combinationally. ``desc_o`` and ``cand_o`` select the entry within
 each copy first and then the active copy, and read 0 for an index at or above the build's
-table size. ``rnti_set_o`` and ``rnti_pool_o`` present the whole active copy.
+table size. ``rnti_set_o`` and ``rnti_pool_o`` present the whole active copy from
+registers loaded in every cycle, so they show a new active copy one cycle after the tick
+edge. The scheduler first reads them four cycles after the tick's cycle (scheduler
+chapter, section Timing), and the register keeps the copy multiplexer off the path from
+``active_copy_i`` to a port.
 
 The register port reads the shadow copy in two steps. In the AR handshake cycle every copy
 registers the entry at ``rd_index_i``, and umt_regs_tables registers the shadow pointer,

@@ -183,7 +183,7 @@ module umt_regs_tables
     end
   end
 
-  // active copy to the scheduler and engines
+  // active copy to the scheduler
   logic desc_idx_in_range;
   logic cand_idx_in_range;
 
@@ -192,8 +192,24 @@ module umt_regs_tables
 
   assign desc_o = desc_idx_in_range ? act_desc[active_copy_i] : '0;
   assign cand_o = cand_idx_in_range ? act_cand[active_copy_i] : '0;
-  assign rnti_set_o = set_copy[active_copy_i];
-  assign rnti_pool_o = pool_copy[active_copy_i];
+
+  // The RNTI tables are registered after the copy select, so a tick reaches them one cycle
+  // late. The scheduler first reads a slot's tables four cycles after its tick.
+  logic [NUM_RNTI_SETS-1:0][NUM_RNTI-1:0] act_set_q;
+  rnti_entry_t [NUM_RNTI-1:0] act_pool_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      act_set_q  <= '0;
+      act_pool_q <= '0;
+    end else begin
+      act_set_q  <= set_copy[active_copy_i];
+      act_pool_q <= pool_copy[active_copy_i];
+    end
+  end
+
+  assign rnti_set_o  = act_set_q;
+  assign rnti_pool_o = act_pool_q;
 
   `UMT_ASSERT_INIT(desc_fits, NUM_DESC <= (1 << DESC_W))
   `UMT_ASSERT_INIT(cand_fits, NUM_CAND <= (1 << CAND_W))

@@ -183,8 +183,8 @@ class umt_sched_env;
     if (tables_due) begin
       for (int d = 0; d < NUM_DESC; d++) vif.desc_table[d] = tables_next.desc[d];
       for (int i = 0; i < NUM_CAND; i++) vif.cand_table[i] = tables_next.cand[i];
-      vif.rnti_set = tables_next.rnti_set;
-      vif.rnti_pool = tables_next.rnti_pool;
+      vif.rnti_set_table = tables_next.rnti_set;
+      vif.rnti_pool_table = tables_next.rnti_pool;
       vif.dec_coreset = tables_next.coreset;
       vif.cce_valid = tables_next.cce_valid;
       vif.cce_zero = tables_next.cce_zero;

@@ -20,6 +20,10 @@ interface umt_sched_if (
   rnti_entry_t [NUM_RNTI-1:0] rnti_pool;
   screen_cfg_t screen;
 
+  // active RNTI tables, registered by the register block a cycle after they change
+  logic [NUM_RNTI_SETS-1:0][NUM_RNTI-1:0] rnti_set_table;
+  rnti_entry_t [NUM_RNTI-1:0] rnti_pool_table;
+
   // active tables, read combinationally like the register block does
   desc_t desc_table[NUM_DESC];
   cand_t cand_table[NUM_CAND];
@@ -57,5 +61,10 @@ interface umt_sched_if (
   always_comb begin
     cand = '0;
     if (int'(cand_idx) < NUM_CAND) cand = cand_table[cand_idx];
+  end
+
+  always_ff @(posedge clk) begin
+    rnti_set  <= rnti_set_table;
+    rnti_pool <= rnti_pool_table;
   end
 endinterface
