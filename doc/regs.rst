@@ -80,13 +80,16 @@ applied at every tick that finds them. A register write handshaken in the tick's
 checked against the state after the tick and lands in the copy that is the shadow after
 the tick.
 
-The active copy is read combinationally. ``desc_o`` and ``cand_o`` select the entry within
-each copy first and then the active copy, and read 0 for an index at or above the build's
-table size. ``rnti_set_o`` and ``rnti_pool_o`` present the whole active copy from
-registers loaded in every cycle, so they show a new active copy one cycle after the tick
-edge. The scheduler first reads them four cycles after the tick's cycle (scheduler
-chapter, section Timing), and the register keeps the copy multiplexer off the path from
-``active_copy_i`` to a port.
+``desc_o`` and ``cand_o`` select the entry within each copy first and then the active
+copy, and read 0 for an index at or above the build's table size. ``desc_o`` is
+combinational. ``cand_o`` is registered, so it gives the entry at the ``cand_idx_i`` of the
+previous cycle, from the copy that was active in that cycle. The enumerator presents each
+candidate index one cycle ahead for this (scheduler chapter, section Enumeration).
+``rnti_set_o`` and ``rnti_pool_o`` present the whole active copy from registers loaded in
+every cycle, so they show a new active copy one cycle after the tick edge. The scheduler
+first reads them four cycles after the tick's cycle (scheduler chapter, section Timing).
+The registers keep the copy multiplexer and the candidate multiplexer off every path
+between two ports of the unit.
 
 The register port reads the shadow copy in two steps. In the AR handshake cycle every copy
 registers the entry at ``rd_index_i``, and umt_regs_tables registers the shadow pointer,

@@ -80,7 +80,12 @@ Enumeration
 
 umt_sched_enum walks the descriptors and their candidates in the order of the
 interface specification and has two pipeline stages. Stage 1 registers the
-descriptor, the candidate read from the table and the pair's position. Stage 2
+descriptor, the candidate read from the table and the pair's position. The register
+block registers the candidate read, so ``cand_idx_o`` always carries the index of the
+next cycle's pair, computed from the walker's next offset. The walker holds the current
+descriptor in a register and reads the next one in the cycle before that descriptor's
+LOAD cycle (the cycle that starts the walk for descriptor 0, and NEXT for the others), so
+that the first candidate index of a descriptor comes from a register too. Stage 2
 validates the pair and registers it with its first failing SKIP reason, its global
 first CCE, RNTI mask and the CCE flag summary. The all-valid, any-zero and
 any-saturated flags of an AL-aligned CCE group are read from five reduction trees of

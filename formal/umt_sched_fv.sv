@@ -189,10 +189,11 @@ module umt_sched_fv
   end else begin : g_desc_one
     assign desc_held = desc_table_q[0];
   end
+  // the register block registers the candidate read
   if (CAND_COUNT > 1) begin : g_cand_pick
-    assign cand = cand_table_q[cand_idx[$clog2(CAND_COUNT)-1:0]];
+    always_ff @(posedge clk_i) cand <= cand_table_q[cand_idx[$clog2(CAND_COUNT)-1:0]];
   end else begin : g_cand_one
-    assign cand = cand_table_q[0];
+    always_ff @(posedge clk_i) cand <= cand_table_q[0];
   end
 
   // slot numbers and tick spacing

@@ -191,23 +191,27 @@ module umt_regs_tables
   assign cand_idx_in_range = (32'(cand_idx_i) < NUM_CAND);
 
   assign desc_o = desc_idx_in_range ? act_desc[active_copy_i] : '0;
-  assign cand_o = cand_idx_in_range ? act_cand[active_copy_i] : '0;
 
-  // The RNTI tables are registered after the copy select, so a tick reaches them one cycle
-  // late. The scheduler first reads a slot's tables four cycles after its tick.
+  // The candidate entry and the RNTI tables are registered after the copy select, so a
+  // tick reaches them one cycle late. The enumerator presents its candidate index a cycle
+  // ahead, and the scheduler first reads a slot's tables four cycles after its tick.
+  cand_t act_cand_q;
   logic [NUM_RNTI_SETS-1:0][NUM_RNTI-1:0] act_set_q;
   rnti_entry_t [NUM_RNTI-1:0] act_pool_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      act_cand_q <= '0;
       act_set_q  <= '0;
       act_pool_q <= '0;
     end else begin
+      act_cand_q <= cand_idx_in_range ? act_cand[active_copy_i] : '0;
       act_set_q  <= set_copy[active_copy_i];
       act_pool_q <= pool_copy[active_copy_i];
     end
   end
 
+  assign cand_o      = act_cand_q;
   assign rnti_set_o  = act_set_q;
   assign rnti_pool_o = act_pool_q;
 

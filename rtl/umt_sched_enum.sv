@@ -106,8 +106,11 @@ module umt_sched_enum
   assign at_budget = (pairs_q == PAIR_W'(PAIR_BUDGET));
   assign pick_valid = (state_q == WALK_PAIRS) && advance && !at_budget && !kill_i;
 
-  assign desc_idx_o = desc_ptr_q;
-  assign cand_idx_o = CAND_W'(cand_pos);
+  // The register block registers the candidate read, so the index is that of the next
+  // cycle's pair. A descriptor is therefore read in the cycle before its LOAD cycle, which
+  // is IDLE for the first and NEXT for the others.
+  assign desc_idx_o = (state_q == WALK_IDLE) ? '0 : desc_ptr_d;
+  assign cand_idx_o = desc_q.cand_first + CAND_W'(cand_off_d);
 
   always_comb begin
     state_d = state_q;
@@ -120,6 +123,7 @@ module umt_sched_enum
 
     case (state_q)
       WALK_IDLE: begin
+        desc_d = desc_i;
         if (start_i) begin
           state_d = WALK_LOAD;
           desc_ptr_d = '0;
@@ -128,11 +132,10 @@ module umt_sched_enum
         end
       end
       WALK_LOAD: begin
-        desc_d = desc_i;
         cand_off_d = '0;
         size_sel_d = 1'b0;
-        if (desc_i.valid && (desc_i.cand_count != '0) &&
-            ((CAND_CNT_W)'(desc_i.cand_first) < (CAND_CNT_W)'(CAND_COUNT))) begin
+        if (desc_q.valid && (desc_q.cand_count != '0) &&
+            ((CAND_CNT_W)'(desc_q.cand_first) < (CAND_CNT_W)'(CAND_COUNT))) begin
           state_d = WALK_PAIRS;
         end else begin
           state_d = WALK_NEXT;
@@ -162,6 +165,7 @@ module umt_sched_enum
           state_d = WALK_DRAIN;
         end else begin
           desc_ptr_d = desc_ptr_q + 1'b1;
+          desc_d = desc_i;
           state_d = WALK_LOAD;
         end
       end

@@ -24,7 +24,8 @@ interface umt_sched_if (
   logic [NUM_RNTI_SETS-1:0][NUM_RNTI-1:0] rnti_set_table;
   rnti_entry_t [NUM_RNTI-1:0] rnti_pool_table;
 
-  // active tables, read combinationally like the register block does
+  // active tables; the register block reads a descriptor combinationally and registers
+  // the candidate read
   desc_t desc_table[NUM_DESC];
   cand_t cand_table[NUM_CAND];
 
@@ -58,12 +59,9 @@ interface umt_sched_if (
     if (int'(desc_idx) < NUM_DESC) desc = desc_table[desc_idx];
   end
 
-  always_comb begin
-    cand = '0;
-    if (int'(cand_idx) < NUM_CAND) cand = cand_table[cand_idx];
-  end
-
   always_ff @(posedge clk) begin
+    cand <= '0;
+    if (int'(cand_idx) < NUM_CAND) cand <= cand_table[cand_idx];
     rnti_set  <= rnti_set_table;
     rnti_pool <= rnti_pool_table;
   end
