@@ -272,8 +272,9 @@ cycle, within these assumptions:
 * a slot starts only while the stage is empty and no pair is taken,
 * a slot has at most ``TRACK_DEPTH`` (6) distinct merge keys.
 
-The reference merge runs two cycles behind the take, so that each pair meets the stage's
-write. The tasks use 8 decodes, 32 bank CCEs and 4 classes, and RNTIs below 4.
+The reference merge runs two cycles behind the take, so that it decides each pair in step
+with the stage, and its decode word is compared with the stage's write one cycle later.
+The tasks use 8 decodes, 32 bank CCEs and 4 classes, and RNTIs below 4.
 
 =========== ==========================================================================
 Property    Statement
@@ -286,9 +287,10 @@ written     the decode word written for a valid pair goes to the index of its ke
             far, their owners, multiple flags and descriptor mask
 =========== ==========================================================================
 
-Three covers show that the index forward and the decode forward are used on a hit and
-that a decode collects pairs of three descriptors. The class budget and a full list cannot
-occur under these assumptions and are not checked here.
+Four covers show that the index forward and both decode forwards (from the update stage,
+and from the register of the last write) are used on a hit, and that a decode collects
+pairs of three descriptors. The class budget and a full list cannot occur under these
+assumptions and are not checked here.
 
 Scheduler tasks
 ---------------
@@ -321,10 +323,10 @@ slot_cover        next_after_abort           1 descriptor, ticks exactly 13  smt
                                              ``TICK_MAX`` 13), ``FREE_RUN``
 merge_cover       merged_job                 as merge                        smtbmc   20
                                                                              yices
-merge_stage       decided, written           merge stage wrapper, 8          abc bmc3 8
+merge_stage       decided, written           merge stage wrapper, 8          abc bmc3 9
                                              decodes, 32 CCEs, 4 classes,
                                              RNTIs below 4
-merge_stage_cover three covers               as merge_stage                  smtbmc   9
+merge_stage_cover four covers                as merge_stage                  smtbmc   9
                                                                              bitwuzla
 hold_prove        walker_not_held and the    4 descriptors, 4 candidates,    smtbmc   12
                   six hold invariants        ``TICK_MIN`` 1                  yices
@@ -511,6 +513,14 @@ build folder, at a load of about 11, it passed in 83 s with a peak of 0.3 GB in 
 process, and merge_stage (79 s) was its longest task. It passed in 256 s as a step of the
 clean-clone run of ``.ci/run`` on this revision (two jobs, four lanes), with merge_stage
 (248 s) as its longest task.
+
+The merge stage has since gained its read register (scheduler chapter, section Merging),
+which moves each decode write one cycle later, so merge_stage now runs to depth 9 to check
+the same writes as depth 8 did before. On that RTL ``make formal-ci JOBS=2`` passed in
+282 s on the shared machine, with merge_stage bounded at depth 9 in 279 s and
+merge_stage_cover reaching the index forward at step 4, the two decode forwards at steps 5
+and 6 and three descriptors at step 7. The results table above is that of the release
+revision.
 
 Counterexamples
 ---------------

@@ -22,9 +22,9 @@ context.
 =================== ===== ==============================================================
 Module              Lines Contents
 =================== ===== ==============================================================
-umt_sched           450   slot contexts, decode list RAMs, engine reports, errors, busy
-umt_sched_enum      283   descriptor and candidate walk, validation
-umt_sched_merge     295   class table, merge index and its layout, decode list updates
+umt_sched           454   slot contexts, decode list RAMs, engine reports, errors, busy
+umt_sched_enum      284   descriptor and candidate walk, validation
+umt_sched_merge     325   class table, merge index and its layout, decode list updates
 umt_sched_dispatch  186   per-level lists, dispatch and job assembly
 umt_sched_close     269   skip store, SKIP, ABORT and SLOT_END records, record FIFO
 umt_sched_pkg       53    context, decode word and skip entry types
@@ -139,7 +139,7 @@ is, so later pairs of the cell that created the entry still merge with it.
 Merging
 -------
 
-A pair passes three stages, one per cycle, and a new pair can enter every cycle.
+A pair passes four stages, one per cycle, and a new pair can enter every cycle.
 
 ===== ========== ===================================================================
 Stage Name       Work
@@ -147,8 +147,17 @@ Stage Name       Work
 P0    lookup     class compare and allocation, index word read, valid bits sampled
 P1    decide     hit or miss, LIST_FULL, list append, index write, SKIP store write,
                  read of the decode word on a hit
-P2    update     decode word written: a new decode, or the merged fields of a hit
+P2    read       decode word registered, with the writes not yet landed forwarded
+P3    update     decode word written: a new decode, or the merged fields of a hit
 ===== ========== ===================================================================
+
+The decode word is registered at P2 before the update, so that the read-modify-write
+never runs from the decode RAM's output through the update logic to its input in one
+cycle. The decode is written two cycles after the pair's lookup. The last pair taken
+before a tick therefore writes in the cycle after the next slot has become the
+enumerating context, and the decode write goes to the context that was enumerating in
+the cycle before. That write lands in T + 2 for a tick in cycle T, before the closing
+slot's first ABORT read in T + 3 at the earliest.
 
 P1 gives every pair exactly one outcome, in this order: its SKIP reason from
 validation, CLASS_BUDGET, merged (a hit), LIST_FULL, or a new decode. A merged pair
@@ -180,19 +189,21 @@ first descriptor that brings an RNTI is the lowest one. The decode's descriptor
 Forwarding
 ----------
 
-Both tables are read one stage before they are written, so back-to-back pairs can
-meet a write that has not landed.
+The index is read one stage before it is written and a decode word two stages before,
+so back-to-back pairs can meet a write that has not landed.
 
 * An index write at P1 lands at the end of the cycle in which the next pair reads the
   same word at P0. A register keeps the last written word, its valid bits and its
   address for one cycle, and P1 takes the word from it when the addresses match.
-* A decode write at P2 lands at the end of the cycle in which the next pair reads the
-  decode at P1. A register keeps the last written decode word and its index for one
-  cycle, and P2 takes the old value from it when the indices match.
+* A decode write at P3 lands at the end of the cycle in which the pair two behind reads
+  the decode at P1, and one cycle after the next pair has read it. P2 takes the old
+  value from the pair at P3 when the indices match, and otherwise from a register that
+  keeps the last written decode word and its index for one cycle. The newer of the two
+  wins.
 
-Older writes have landed before the read, so one register per table is enough. A
-pair that misses and the pair after it that hits the entry just created is the case
-that needs both forwards.
+Older writes have landed before the read. A pair that misses and the pair after it that
+hits the entry just created is the case that needs the index forward and the forward
+from P3.
 
 Decode lists and dispatch
 -------------------------
@@ -264,7 +275,7 @@ first descriptor loaded (its LOAD cycle)            T + 2
 walk, per descriptor                                2 + pairs
 walk of W cycles to the end of enumeration          T + W + 3
 pair from its walk cycle to P0                      2
-P0 to P2                                            2
+P0 to P3                                            3
 last pair's walk cycle to RUN                       6
 RUN to the first job offered                        3
 per further job                                     3

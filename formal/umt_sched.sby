@@ -22,7 +22,7 @@ merge: depth 19
 progress: mode bmc
 progress: depth 44
 merge_stage: mode bmc
-merge_stage: depth 8
+merge_stage: depth 9
 merge_stage_cover: mode cover
 merge_stage_cover: depth 9
 cover: mode cover

@@ -123,7 +123,8 @@ module umt_sched_merge_fv
   pair_legal_a : assume property (@(posedge clk_i) !rst_ni || !take_i || pair_legal);
   clear_alone_a : assume property (@(posedge clk_i) !rst_ni || !clear_i || (!take_i && !busy));
 
-  // reference merge, two cycles behind the take so that it meets the stage's write
+  // reference merge, two cycles behind the take, so that it decides with the stage; the
+  // stage writes the decode one cycle later
   logic [1:0] ref_valid_q;
   sched_pair_t [1:0] ref_pair_q;
   sched_pair_t ref_pair;
@@ -136,6 +137,9 @@ module umt_sched_merge_fv
   logic look_found;
   decode_t look_word;
   logic p1_found;
+  logic want_take_q;
+  logic [TRACK_W-1:0] want_index_q;
+  decode_t want_word_q;
   logic written_ok;
   logic decided_ok;
 
@@ -170,9 +174,21 @@ module umt_sched_merge_fv
     .look_word_o (look_word)
   );
 
-  // the decode written for a pair, and merged_o one cycle before that write
-  assign written_ok = !ref_take ||
-                      (dec_we && dec_waddr == DEC_IDX_W'(ref_index) && dec_wdata == want_word);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      want_take_q <= 1'b0;
+      want_index_q <= '0;
+      want_word_q <= '0;
+    end else begin
+      want_take_q <= ref_take;
+      want_index_q <= ref_index;
+      want_word_q <= want_word;
+    end
+  end
+
+  // the decode written for a pair, and merged_o two cycles before that write
+  assign written_ok = !want_take_q ||
+                      (dec_we && dec_waddr == DEC_IDX_W'(want_index_q) && dec_wdata == want_word_q);
   assign p1_found = look_found || (ref_take && ref_pair.entry.cell_id == ref_pair_q[0].entry.cell_id &&
                                    ref_pair.entry.first_cce == ref_pair_q[0].entry.first_cce &&
                                    ref_pair.entry.al == ref_pair_q[0].entry.al &&
@@ -188,11 +204,16 @@ module umt_sched_merge_fv
   decided_a : assert property (@(posedge clk_i) !rst_ni || decided_ok);
   written_a : assert property (@(posedge clk_i) !rst_ni || written_ok);
 
-  // reachability of both forwarding paths and of a three-descriptor merge
+  // reachability of the three forwarding paths and of a three-descriptor merge
   index_forward_r : cover property (@(posedge clk_i)
       rst_ni && merged && u_dut.index_fwd_q && u_dut.index_fwd_addr_q == u_dut.p1_addr_q);
   decode_forward_r : cover property (@(posedge clk_i)
-      rst_ni && dec_we && u_dut.p2_hit_q && u_dut.dec_fwd_q && u_dut.dec_fwd_idx_q == dec_waddr);
+      rst_ni && u_dut.p2_valid_q && u_dut.p2_hit_q && u_dut.p3_valid_q &&
+      u_dut.p3_idx_q == u_dut.p2_idx_q);
+  decode_forward_older_r : cover property (@(posedge clk_i)
+      rst_ni && u_dut.p2_valid_q && u_dut.p2_hit_q && u_dut.dec_fwd_q &&
+      u_dut.dec_fwd_idx_q == u_dut.p2_idx_q &&
+      !(u_dut.p3_valid_q && u_dut.p3_idx_q == u_dut.p2_idx_q));
   three_descriptors_r : cover property (@(posedge clk_i)
       rst_ni && dec_we && dec_wdata.merge.desc_mask[0] && dec_wdata.merge.desc_mask[1] &&
       dec_wdata.merge.desc_mask[2]);
@@ -200,7 +221,7 @@ module umt_sched_merge_fv
 `ifndef FORMAL
   decided_c : assert property (@(posedge clk_i) disable iff (!rst_ni)
       ref_valid_q[0] && ref_pair_q[0].reason == SKIP_NONE |-> decided_ok);
-  written_c : assert property (@(posedge clk_i) disable iff (!rst_ni) ref_take |-> written_ok);
+  written_c : assert property (@(posedge clk_i) disable iff (!rst_ni) want_take_q |-> written_ok);
 `endif
 
   logic unused;

@@ -92,6 +92,7 @@ module umt_sched
   logic start_pending_q;
   logic start_buf_q;
   logic enum_buf_q;
+  logic write_buf_q;
   logic enum_start;
   logic enum_kill;
   logic enum_busy;
@@ -256,9 +257,12 @@ module umt_sched
 
   // decode lists, one per context; the closing slot, the dispatching slot and the merge
   // never address the same context in one cycle
+  // The merge writes a decode two cycles after its lookup, so the last pair before a tick
+  // writes after enum_buf_q has passed to the next slot. The write takes the context of
+  // the cycle before.
   for (genvar b = 0; b < NUM_CTX; b++) begin : g_dec_ram
     always_comb begin
-      dec_we[b] = merge_we && (enum_buf_q == 1'(b));
+      dec_we[b] = merge_we && (write_buf_q == 1'(b));
       dec_re[b] = 1'b0;
       dec_raddr[b] = merge_raddr;
       if (close_re && (close_ctx == 1'(b))) begin
@@ -359,6 +363,7 @@ module umt_sched
       start_pending_q <= 1'b0;
       start_buf_q <= 1'b0;
       enum_buf_q <= 1'b0;
+      write_buf_q <= 1'b0;
       enum_done_q <= '0;
       overrun_q <= '0;
     end else begin
@@ -366,6 +371,7 @@ module umt_sched
       ctx_slot_q <= ctx_slot_d;
       newest_q <= newest_d;
       start_pending_q <= 1'b0;
+      write_buf_q <= enum_buf_q;
       enum_done_q <= {enum_done_q[0], enum_done && !slot_tick_i};
 
       // tick: deadline flags and counters of the new slot
@@ -557,6 +563,7 @@ module umt_sched
   `UMT_ASSERT(one_running_slot, !(ctx_running[0] && ctx_running[1]))
   `UMT_ASSERT(merge_done_before_dispatch, merge_busy |-> !(disp_active && (disp_ctx == enum_buf_q)))
   `UMT_ASSERT(pairs_accounted, merge_pair_done |-> $onehot({merge_new, merge_merged, merge_skip}))
+  `UMT_ASSERT(merge_written_before_close, merge_we |-> !(close_re && (close_ctx == write_buf_q)))
   `UMT_ASSERT(ram_one_reader, $onehot0({close_re && (close_ctx == enum_buf_q),
                                         disp_re && (disp_ctx == enum_buf_q),
                                         merge_re}))

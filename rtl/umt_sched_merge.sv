@@ -104,16 +104,23 @@ module umt_sched_merge
   logic p1_full;
   logic p1_new;
 
-  // update stage
+  // read stage
   logic p2_valid_q;
   logic p2_hit_q;
   logic [DEC_IDX_W-1:0] p2_idx_q;
   dec_entry_t p2_entry_q;
+  decode_t p2_old;
+
+  // update stage
+  logic p3_valid_q;
+  logic p3_hit_q;
+  logic [DEC_IDX_W-1:0] p3_idx_q;
+  dec_entry_t p3_entry_q;
+  decode_t p3_old_q;
+  decode_t p3_new;
   logic dec_fwd_q;
   logic [DEC_IDX_W-1:0] dec_fwd_idx_q;
   decode_t dec_fwd_data_q;
-  decode_t p2_old;
-  decode_t p2_new;
 
   // (size, c_init) classes per cell, numbered in order of first use
   assign pair_cell = pair_i.entry.cell_id[CELL_IDX_W-1:0];
@@ -287,34 +294,61 @@ module umt_sched_merge
     end
   end
 
-  // the decode written by the previous pair is forwarded, as the read missed that write
-  assign p2_old = (dec_fwd_q && (dec_fwd_idx_q == p2_idx_q)) ? dec_fwd_data_q : dec_rdata_i;
+  // The read is registered before the update, so the two pairs ahead may not have written
+  // the decode yet. The one in the update stage is forwarded first, then the one before it.
+  always_comb begin
+    if (p3_valid_q && (p3_idx_q == p2_idx_q)) begin
+      p2_old = p3_new;
+    end else if (dec_fwd_q && (dec_fwd_idx_q == p2_idx_q)) begin
+      p2_old = dec_fwd_data_q;
+    end else begin
+      p2_old = dec_rdata_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      p3_valid_q <= 1'b0;
+      p3_hit_q <= 1'b0;
+      p3_idx_q <= '0;
+      p3_entry_q <= '0;
+      p3_old_q <= '0;
+    end else begin
+      p3_valid_q <= p2_valid_q;
+      if (p2_valid_q) begin
+        p3_hit_q <= p2_hit_q;
+        p3_idx_q <= p2_idx_q;
+        p3_entry_q <= p2_entry_q;
+        p3_old_q <= p2_old;
+      end
+    end
+  end
 
   always_comb begin
-    p2_new = p2_old;
-    if (!p2_hit_q) begin
-      p2_new.entry = p2_entry_q;
-      p2_new.merge.desc_mask = '0;
-      p2_new.merge.rnti_multi = '0;
-      p2_new.merge.rnti_owner = {NUM_RNTI{p2_entry_q.desc}};
+    p3_new = p3_old_q;
+    if (!p3_hit_q) begin
+      p3_new.entry = p3_entry_q;
+      p3_new.merge.desc_mask = '0;
+      p3_new.merge.rnti_multi = '0;
+      p3_new.merge.rnti_owner = {NUM_RNTI{p3_entry_q.desc}};
     end else begin
-      p2_new.entry.rnti_mask = p2_old.entry.rnti_mask | p2_entry_q.rnti_mask;
+      p3_new.entry.rnti_mask = p3_old_q.entry.rnti_mask | p3_entry_q.rnti_mask;
       for (int r = 0; r < NUM_RNTI; r++) begin
-        if (p2_entry_q.rnti_mask[r]) begin
-          if (!p2_old.entry.rnti_mask[r]) begin
-            p2_new.merge.rnti_owner[r] = p2_entry_q.desc;
-          end else if (p2_old.merge.rnti_owner[r] != p2_entry_q.desc) begin
-            p2_new.merge.rnti_multi[r] = 1'b1;
+        if (p3_entry_q.rnti_mask[r]) begin
+          if (!p3_old_q.entry.rnti_mask[r]) begin
+            p3_new.merge.rnti_owner[r] = p3_entry_q.desc;
+          end else if (p3_old_q.merge.rnti_owner[r] != p3_entry_q.desc) begin
+            p3_new.merge.rnti_multi[r] = 1'b1;
           end
         end
       end
     end
-    p2_new.merge.desc_mask[p2_entry_q.desc[$clog2(NUM_DESC)-1:0]] = 1'b1;
+    p3_new.merge.desc_mask[p3_entry_q.desc[$clog2(NUM_DESC)-1:0]] = 1'b1;
   end
 
-  assign dec_we_o = p2_valid_q;
-  assign dec_waddr_o = p2_idx_q;
-  assign dec_wdata_o = p2_new;
+  assign dec_we_o = p3_valid_q;
+  assign dec_waddr_o = p3_idx_q;
+  assign dec_wdata_o = p3_new;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -322,15 +356,15 @@ module umt_sched_merge
       dec_fwd_idx_q <= '0;
       dec_fwd_data_q <= '0;
     end else begin
-      dec_fwd_q <= p2_valid_q;
-      if (p2_valid_q) begin
-        dec_fwd_idx_q <= p2_idx_q;
-        dec_fwd_data_q <= p2_new;
+      dec_fwd_q <= p3_valid_q;
+      if (p3_valid_q) begin
+        dec_fwd_idx_q <= p3_idx_q;
+        dec_fwd_data_q <= p3_new;
       end
     end
   end
 
-  assign busy_o = p1_valid_q || p2_valid_q;
+  assign busy_o = p1_valid_q || p2_valid_q || p3_valid_q;
 
   `UMT_ASSERT(hit_same_key, p1_hit |-> p1_class_ok_q && (p1_pair_q.reason == SKIP_NONE))
   `UMT_ASSERT(one_outcome, p1_valid_q |-> $onehot({p1_hit, p1_new, skip_valid_o}))
