@@ -73,6 +73,7 @@ class umt_sched_env;
   int unsigned count_two_live;
   int unsigned count_merged;
   int unsigned count_merged_full;
+  int unsigned count_past_bank_end;
   int unsigned count_merge_slots;
   int unsigned count_multi;
   int unsigned count_owner_other;
@@ -295,6 +296,7 @@ class umt_sched_env;
         if (ctx.decodes.size() == NUM_DECODES && ctx.expect_list_full) count_list_full++;
         count_merged += ctx.merged;
         count_merged_full += ctx.merged_full;
+        count_past_bank_end += ctx.past_bank_end;
         if (ctx.merged != 0) count_merge_slots++;
         for (int n = 0; n < ctx.decodes.size(); n++) begin
           for (int r = 0; r < NUM_RNTI; r++) begin
@@ -708,6 +710,7 @@ class umt_sched_env;
     $display("merged pairs %0d in %0d slots, %0d of them with the list full; masked rntis with the multiple flag %0d, owned by a later descriptor %0d",
              count_merged, count_merge_slots, count_merged_full, count_multi, count_owner_other);
     for (int r = 1; r < 10; r++) $display("skip %s: %0d", skip_e'(r), count_reason[r]);
+    $display("skip SKIP_CCE_RANGE past the bank's end: %0d", count_past_bank_end);
   endfunction
 
   task run();

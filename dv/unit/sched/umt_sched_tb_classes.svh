@@ -67,7 +67,7 @@ class umt_sched_tables;
   endfunction
 
   // shapes: normal, merge (shared candidates), dense (list full), budget, class, empty, none,
-  // light
+  // light, bank_end (a cell running past the end of the bank)
   function void fill(umt_sched_rng rng);
     int unsigned roll = rng.below(100);
     int unsigned span;
@@ -76,6 +76,7 @@ class umt_sched_tables;
     int unsigned miss_rate;
     int unsigned class_cell;
     int unsigned window;
+    int unsigned end_cell;
     logic [A_W-1:0] palette[3];
     bit shared;
     bit clean;
@@ -87,7 +88,8 @@ class umt_sched_tables;
     else if (roll < 78) shape = "class";
     else if (roll < 84) shape = "empty";
     else if (roll < 88) shape = "none";
-    else shape = "light";
+    else if (roll < 94) shape = "light";
+    else shape = "bank_end";
     clean = shape inside {"dense", "merge"};
     shared = shape == "merge" || (shape == "normal" && rng.chance(50));
     for (int i = 0; i < 3; i++) palette[i] = A_W'(rng.between(1, 84));
@@ -222,6 +224,17 @@ class umt_sched_tables;
       coreset[cell_index].base16 = 4'(base);
       base += (int'(coreset[cell_index].num_cce) + 15) / 16;
     end
+    // the last configured cell moves to CCE 240 and runs past the bank's end, as the
+    // interface specification allows, and half the descriptors name it
+    if (shape == "bank_end") begin
+      end_cell = 0;
+      for (int cell_index = 0; cell_index < NUM_CELLS; cell_index++)
+        if (coreset[cell_index].num_cce != 0) end_cell = cell_index;
+      coreset[end_cell].base16 = 4'd15;
+      coreset[end_cell].num_cce = CCE_CNT_W'(rng.between(17, 64));
+      for (int d = 0; d < NUM_DESC; d++)
+        if (rng.chance(50)) desc[d].cell_id = CELL_W'(end_cell);
+    end
     if (shape == "class") begin
       for (int cell_index = 0; cell_index < NUM_CELLS; cell_index++) coreset[cell_index].num_cce = '0;
       coreset[class_cell].base16 = '0;
@@ -256,6 +269,7 @@ class umt_sched_slot;
   logic [NUM_RNTI-1:0] multi[$];
   int unsigned merged;
   int unsigned merged_full;
+  int unsigned past_bank_end;
   umt_sched_dec_state_e state[$];
   int engine[$];
   int order[$];
@@ -334,6 +348,7 @@ class umt_sched_slot;
     budget = 0;
     merged = 0;
     merged_full = 0;
+    past_bank_end = 0;
     if (!tables.act_valid) return;
 
     for (int d = 0; d < NUM_DESC && !budget; d++) begin
@@ -361,13 +376,17 @@ class umt_sched_slot;
           else if (int'(dd.cell_id) >= NUM_CELLS || cs.num_cce == 0
                    || int'(cc.first_cce) + al_size > int'(cs.num_cce))
             reason = SKIP_CCE_RANGE;
+          else if (first_global + al_size > BANK_CCES) begin
+            reason = SKIP_CCE_RANGE;
+            past_bank_end++;
+          end
           else if (int'(cc.first_cce) % al_size != 0) reason = SKIP_ALIGN;
           else if (size == 0 || size > MAX_A) reason = SKIP_A_RANGE;
           else if (k > LLRS_PER_CCE * al_size) reason = SKIP_K_GT_E;
           else if (mask == 0) reason = SKIP_EMPTY_SET;
           else begin
             for (int c = 0; c < al_size; c++)
-              if (!tables.cce_valid[(first_global+c)%BANK_CCES]) reason = SKIP_CCE_MISSING;
+              if (!tables.cce_valid[first_global+c]) reason = SKIP_CCE_MISSING;
           end
 
           if (reason == SKIP_NONE && class_budget) begin
