@@ -126,6 +126,9 @@ the forward decision from these copies. The copies equal the controller's regist
 every cycle, which assertions in umt_scl_pe check, so the read and calc stages of the
 step are the same as before the partition.
 
+The channel bank registers its root read from the controller's next chunk and next root
+flag in the same way, so no path runs between two of its ports.
+
 ================ ============ =============================================================
 Port             Direction    Meaning
 ================ ============ =============================================================
@@ -340,11 +343,10 @@ run its lanes had 35,661 cells. Synthesized alone at that revision, the lanes of
 large build had +90 ps from the g flag port (``calc_g_i``) to ``calc_llr_o``, which is
 less than the 150 ps margin and is why the flag is now registered in the path. The
 lanes of the large build have not been synthesized alone since that change. The
-channel bank misses the 150 ps margin between two ports. Before its read selected the
-chunk last it had +119 ps from ``read_chunk_i`` to ``read_b_o`` (24,493 cells). In the
-block ``n_log2_i`` holds for the whole decode and ``read_chunk_i`` comes from the
-controller, but no timing exception covers either, so the channel read is an open timing
-item.
+channel bank missed the 150 ps margin between two ports in its run in the table above,
+and its layout run failed setup on the path from ``read_chunk_i`` to ``read_b_o`` (layout
+chapter, section Results). Its read is now registered from ``next_chunk_i``, so the bank
+has no path between two ports, and that run predates the change.
 
 The controller registers the class of the current node, so that ``node_class_i`` (3,072
 bits from the engine's decode-stage register) reaches none of its outputs and none of its
@@ -404,7 +406,10 @@ Channel writes
 The channel port takes one sub-block of N/32 positions per cycle, in any order, while
 the core is idle. Lanes beyond N/32 - 1 are ignored. The lane of a position depends on
 N, so ``n_log2_i`` must already be valid during the channel writes, not only in the
-start cycle.
+start cycle. The bank's root read is registered in the cycle before the step, which is
+the start cycle for the first step, so the last channel write must come before the start
+cycle and ``n_log2_i`` must hold through the root steps. Assertions in umt_scl_pe check
+both. The engine starts the core in the cycle after its last write.
 
 Abort
 -----

@@ -51,8 +51,8 @@ module umt_scl_pe
       .we_i        (ch_we_i),
       .idx_i       (ch_idx_i),
       .llr_i       (ch_llr_i),
-      .read_i      (step_valid_i && step_root_i),
-      .read_chunk_i(step_chunk_i),
+      .next_read_i (next_root_i),
+      .next_chunk_i(next_chunk_i),
       .read_a_o    (ch_a),
       .read_b_o    (ch_b)
   );
@@ -179,6 +179,9 @@ module umt_scl_pe
   assign out_valid_o  = out_valid_q;
 
 `ifndef UMT_ASSERT_OFF
+  `UMT_ASSERT(channel_written_before_read, ch_we_i |=> !(step_valid_i && step_root_i))
+  `UMT_ASSERT(code_size_held_for_read, step_valid_i && step_root_i |-> $stable(n_log2_i))
+
   // forward decision of the path slices
   logic forward;
 

@@ -13,8 +13,8 @@ module umt_scl_pe_chan
     input  logic                    we_i,
     input  logic     [ N_IDX_W-1:0] idx_i,
     input  llr_t     [CH_LANES-1:0] llr_i,
-    input  logic                    read_i,
-    input  logic     [ CHUNK_W-1:0] read_chunk_i,
+    input  logic                    next_read_i,
+    input  logic     [ CHUNK_W-1:0] next_chunk_i,
     output int_llr_t [  NUM_PE-1:0] read_a_o,
     output int_llr_t [  NUM_PE-1:0] read_b_o
 );
@@ -62,10 +62,19 @@ module umt_scl_pe_chan
     end
   end
 
-  // The chunk comes last, as one indexed select, because it changes every step while N
-  // holds for the whole decode.
-  assign read_a_o = read_i ? first_half[read_chunk_i] : '0;
-  assign read_b_o = read_i ? second_half[read_chunk_i] : '0;
+  // The read is registered from the controller's next state, so that no path runs between
+  // two ports of the bank. The chunk comes last, as one indexed select, because it changes
+  // every step while N holds for the whole decode.
+  int_llr_t [NUM_PE-1:0] read_a_q;
+  int_llr_t [NUM_PE-1:0] read_b_q;
+
+  always_ff @(posedge clk_i) begin
+    read_a_q <= next_read_i ? first_half[next_chunk_i] : '0;
+    read_b_q <= next_read_i ? second_half[next_chunk_i] : '0;
+  end
+
+  assign read_a_o = read_a_q;
+  assign read_b_o = read_b_q;
 
   `UMT_ASSERT(n_known_on_write,
               we_i |-> n_log2_i >= STAGE_W'(LOG_MAX_N - 2) && n_log2_i <= STAGE_W'(LOG_MAX_N))
