@@ -126,8 +126,11 @@ the forward decision from these copies. The copies equal the controller's regist
 every cycle, which assertions in umt_scl_pe check, so the read and calc stages of the
 step are the same as before the partition.
 
-The channel bank registers its root read from the controller's next chunk and next root
-flag in the same way, so no path runs between two of its ports.
+The parent registers the pointers of the next read stage in the same way, from the
+pointers' next state at the controller's next stage plus one, so every crossbar select
+comes from a register and no path of the parent runs from ``step_stage_i`` through the
+pointer select to a crossbar output. The channel bank registers its root read from the
+controller's next chunk and next root flag, so no path runs between two of its ports.
 
 ================ ============ =============================================================
 Port             Direction    Meaning

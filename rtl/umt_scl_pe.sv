@@ -36,10 +36,6 @@ module umt_scl_pe
 
   typedef logic [NUM_PATHS-1:0][PATH_W-1:0] ptr_row_t;
 
-  logic [STAGE_W-1:0] read_stage;
-
-  assign read_stage = step_stage_i + STAGE_W'(1'b1);
-
   // channel bank
   int_llr_t [NUM_PE-1:0] ch_a;
   int_llr_t [NUM_PE-1:0] ch_b;
@@ -112,14 +108,31 @@ module umt_scl_pe
     end
   end
 
-  ptr_row_t read_ptr;
+  // The pointers of the read stage are registered from the next stage and the pointers'
+  // next state, like the slices' own copies of the read stage, so the crossbar select
+  // comes from a register and not from step_stage_i.
+  logic [STAGE_W-1:0] next_read_stage;
+  ptr_row_t read_ptr_d;
+  ptr_row_t read_ptr_q;
+
+  assign next_read_stage = next_stage_i + STAGE_W'(1'b1);
 
   always_comb begin
-    read_ptr = ptr_q[0];
+    read_ptr_d = ptr_d[0];
     for (int unsigned stage = 1; stage < NUM_STAGE; stage++) begin
-      if (read_stage == STAGE_W'(unsigned'(stage))) begin
-        read_ptr = ptr_q[stage];
+      if (next_read_stage == STAGE_W'(unsigned'(stage))) begin
+        read_ptr_d = ptr_d[stage];
       end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned path = 0; path < NUM_PATHS; path++) begin
+        read_ptr_q[path] <= PATH_W'(path);
+      end
+    end else begin
+      read_ptr_q <= read_ptr_d;
     end
   end
 
@@ -135,7 +148,7 @@ module umt_scl_pe
     ) u_xbar (
         .clk_i   (clk_i),
         .rst_ni  (rst_ni),
-        .ptr_i   (read_ptr[path]),
+        .ptr_i   (read_ptr_q[path]),
         .phys_a_i(phys_a),
         .phys_b_i(phys_b),
         .a_o     (xbar_a[path]),
@@ -179,6 +192,21 @@ module umt_scl_pe
   assign out_valid_o  = out_valid_q;
 
 `ifndef UMT_ASSERT_OFF
+  logic [STAGE_W-1:0] read_stage;
+  ptr_row_t read_ptr;
+
+  assign read_stage = step_stage_i + STAGE_W'(1'b1);
+
+  always_comb begin
+    read_ptr = ptr_q[0];
+    for (int unsigned stage = 1; stage < NUM_STAGE; stage++) begin
+      if (read_stage == STAGE_W'(unsigned'(stage))) begin
+        read_ptr = ptr_q[stage];
+      end
+    end
+  end
+
+  `UMT_ASSERT(read_ptr_copy, read_ptr_q == read_ptr)
   `UMT_ASSERT(channel_written_before_read, ch_we_i |=> !(step_valid_i && step_root_i))
   `UMT_ASSERT(code_size_held_for_read, step_valid_i && step_root_i |-> $stable(n_log2_i))
 
