@@ -519,8 +519,13 @@ which moves each decode write one cycle later, so merge_stage now runs to depth 
 the same writes as depth 8 did before. On that RTL ``make formal-ci JOBS=2`` passed in
 282 s on the shared machine, with merge_stage bounded at depth 9 in 279 s and
 merge_stage_cover reaching the index forward at step 4, the two decode forwards at steps 5
-and 6 and three descriptors at step 7. The results table above is that of the release
-revision.
+and 6 and three descriptors at step 7. On the same RTL, with the registered candidate read
+of the register tables and the channel and crossbar registers of the PE array, the merge,
+slot_cover, merge_cover and hold_prove tasks and the two scheduler simulations also passed,
+with the same depths, cover steps (next_after_abort at step 27, merged_job at step 17) and
+397 SLOT_END records as in the table. The safety, progress, cover, hold_cover and
+stall_cover tasks and the sorter's list-4 task have not been run on it, and the results
+table above is that of the release revision.
 
 Counterexamples
 ---------------

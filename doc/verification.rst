@@ -1288,6 +1288,12 @@ Worst decode time, AL8 and AL16  1,228 cycles 1,248 cycles 1,400, 1,700 both
 
 The isolated decodes give the same worst times as the full slot in both builds.
 
+The registers later added on the paths between two ports of the register tables, the
+merge, the channel bank and the PE array's glue (register unit, scheduler and SCL core
+chapters) move no cycle seen at the block's ports. With them, both tests gave every figure
+of the table again in both builds, with the suite seeds (``make test BUILD=<build>
+TEST=slot_throughput SEED=31`` and ``TEST=decode_time SEED=1``).
+
 Accuracy and false-alarm tests
 ------------------------------
 
