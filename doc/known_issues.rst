@@ -42,7 +42,10 @@ Features not yet built
        constrained with 600 ps at each end and a minimum input delay of 50 ps, while
        whole-block synthesis has no register path under 150 ps. They change no logic, so
        they are neither a data corruption nor a hang of the design, and the release needs
-       ``make pnr`` to pass before a layout is handed over.
+       ``make pnr`` to pass before a layout is handed over. The paths between two ports of
+       umt_regs_tables, umt_scl_pe_chan, umt_sched_merge and the glue of umt_scl_pe have
+       since been registered (register unit, scheduler and SCL core chapters), and those
+       four entries have not been laid out again on that RTL.
    * - Layout of umt_top
      - Not laid out, and it has no entry in the list. Its own logic is 18 cells (the slot
        tick register, the OR of the error flags and a tie cell), and the flow's synthesis
@@ -72,11 +75,11 @@ Features not yet built
        ``active_copy_i`` through the copy multiplexer to ``rnti_set_o``, again between two
        ports of the run. Best figure: -9.1 ps. In the block this path runs from the copy
        pointer register of umt_regs into the scheduler's registers, and whole-block
-       synthesis passes. A fix would keep a registered copy of the active tables'
-       outputs inside umt_regs_tables, or have the scheduler register the read before it
-       uses it, either of which changes when a table commit is seen. The path carries
-       table reads, and the miss is one of unit-run timing, so it is neither a data
-       corruption nor a hang of the design.
+       synthesis passes. umt_regs_tables now registers the active RNTI tables and the
+       candidate read after the copy multiplexer (register unit chapter, section Table
+       copies), so the path ends at a register of the unit. The entry has not been laid
+       out again since. The path carries table reads, and the miss is one of unit-run
+       timing, so it is neither a data corruption nor a hang of the design.
    * - Scheduler read of the tables between two ports
      - ``cand_idx_i`` to ``cand_o`` (``act_index_i`` to ``act_cand_o`` in umt_regs_cand)
        runs between two ports of the register unit's runs through the 256-entry candidate
@@ -84,9 +87,12 @@ Features not yet built
        UNIT_PARTS="umt_regs_cand umt_regs_desc" BUILD=large`` and -6.3 ps in ``make
        synth-unit UNIT=umt_regs UNIT_PARTS=umt_regs_tables BUILD=large``, +93.2 ps in
        umt_regs_cand alone. The small build passes these (+79.4 ps and +57.8 ps). Only the
-       small build is laid out. A fix would have the enumerator present its index a
-       cycle ahead, so that the copies can register the active read. It is unit-run timing
-       of the large build, so it is neither a data corruption nor a hang.
+       small build is laid out. The enumerator now presents its index a cycle ahead, and
+       umt_regs_tables registers the active read after the copy multiplexer (register unit
+       chapter, section Table copies), so in umt_regs_tables and umt_regs the path ends at
+       a register. umt_regs_cand alone keeps it between two ports. The two runs above have
+       not been made again on that RTL. It is unit-run timing of the large build, so it is
+       neither a data corruption nor a hang.
 
 Targets not met or not measured in full
 ---------------------------------------
