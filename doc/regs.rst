@@ -228,3 +228,9 @@ to 15 levels. No path of the register port runs between two ports. The table rea
 +719.1 ps (small) and +560.6 ps (large) from the address register to the registered
 entries of the copies, and +1,241.0 ps and +1,243.6 ps from there to the read data
 register. The tick reaches ``coreset_next_o`` with +284.3 ps and +256.8 ps.
+
+These runs were made before ``cand_o``, ``rnti_set_o`` and ``rnti_pool_o`` were
+registered (section Table copies). Since then the scheduler's candidate read ends at a
+register of umt_regs_tables, and of the scheduler's reads only ``desc_idx_i`` to
+``desc_o`` still runs between two ports of umt_regs_tables and umt_regs. The runs have not
+been repeated on that RTL.
