@@ -750,4 +750,51 @@ package umt_tables_pkg;
     return {crc_ones_part1(index), crc_ones_part0(index)};
   endfunction
 
+  // gold sequence at bit 1600 + 864 v: x1 state, and x2 advance matrix by column
+  function automatic logic [30:0] gold_x1_start(logic [2:0] index);
+    case (index)
+      3'd0:    return 31'h5e485840;
+      3'd1:    return 31'h69a5b25a;
+      3'd2:    return 31'h197432e8;
+      3'd3:    return 31'h05a4c800;
+      3'd4:    return 31'h5041a492;
+      3'd5:    return 31'h3a488126;
+      3'd6:    return 31'h3d48e868;
+      3'd7:    return 31'h733550b3;
+      default: return '0;
+    endcase
+  endfunction
+
+  function automatic logic [495:0] gold_x2_advance_part0(logic [2:0] index);
+    case (index)
+      3'd0:    return 496'he0e0e111e0e0e113e0e0e117e0e0e11fe0e0e11fe0e0e13fe0e0e17fe0e0e1ffe0e0e0ffe0e0e2ffe0e0e2ffe0e0eaffe0e0f4eef3c0c8ccd580f0889900;
+      3'd1:    return 496'h7ade7bdd7ade7bdf7ade7bdf7ade7bdf7ade7bdf7ade7bdf7ade7bdf7ade7bdf7ade7bdf7ade7bdf7ade7bdf7ade7bdf7ade6c62be63a31937183dee25ef;
+      3'd2:    return 496'he221112fe221112fe221112be221112be221112be221112be221116be22111ebe22111ebe22113ebe22117ebe2211febe2210ef90e8dccdcd7d408976567;
+      3'd3:    return 496'heaee1dfdeaee1dfdeaee1df9eaee1df1eaee1de1eaee1de1eaee1de1eaee1de1eaee1de1eaee1fe1eaee1be1eaee1be1eaee0a3e34fc098188d80efef090;
+      3'd4:    return 496'hb3859d5bb3859d59b3859d5db3859d55b3859d45b3859d45b3859d05b3859d85b3859d85b3859f85b3859b85b3859385b3859a5005afe9fb69fb4eadb152;
+      3'd5:    return 496'h953256009532560095325600953256009532560095325620953256209532562095325720953255209532512095325120953254408f623e80bbc2ab00d283;
+      3'd6:    return 496'h5033663e5033663c5033663c50336634503366345033663450336634503366345033663450336434503360345033603450336657a0366a90403c331f8028;
+      3'd7:    return 496'h358fa318358fa318358fa318358fa318358fa318358fa318358fa318358fa318358fa318358fa318358fa718358fa718358fad29a9a4394a91f3518ce15d;
+      default: return '0;
+    endcase
+  endfunction
+
+  function automatic logic [464:0] gold_x2_advance_part1(logic [2:0] index);
+    case (index)
+      3'd0:    return 465'h0e1113200e1113200e1113200e1113200e1113220e1113260e11132e0e11132e0e11130e0e11130e0e11130e0e11120e0e11120e0e11160e0e111;
+      3'd1:    return 465'h07bdc4bde7bdc4bde7bdc4bde7bdc4bde7bdc4bde7bdc4bde7bdc4bde7bdc4ade7bdc4ade7bdc4ade7bdc4ade7bdc5ade7bdc7ade7bdc7ade7bdc;
+      3'd2:    return 465'h1112ecacd112ecac9112ecac1112ecac1112ecae1112ecaa1112eca21112eca21112eca21112eca21112ec221112ec221112ee221112ee221112e;
+      3'd3:    return 465'h01dfde1221dfde1261dfde12e1dfde12e1dfde12e1dfde16e1dfde1ee1dfde0ee1dfde2ee1dfde2ee1dfdeaee1dfdeaee1dfdeaee1dfdeaee1dfd;
+      3'd4:    return 465'h19d5b62a59d5b62a59d5b62a59d5b62a59d5b62859d5b62859d5b62859d5b63859d5b63859d5b63859d5b63859d5b73859d5b73859d5b33859d5b;
+      3'd5:    return 465'h05601a5065601a5025601a5025601a5125601a5325601a5325601a5325601a5325601a5325601a5325601a5325601b53256019532560195325601;
+      3'd6:    return 465'h1663f0053663f0053663f0053663f0053663f0073663f0033663f0033663f0033663f0033663f0033663f0033663f1033663f1033663f5033663f;
+      3'd7:    return 465'h1a319c2bba319c2bfa319c2bfa319c2afa319c28fa319c28fa319c28fa319c38fa319c18fa319c58fa319c58fa319d58fa319f58fa319b58fa319;
+      default: return '0;
+    endcase
+  endfunction
+
+  function automatic logic [960:0] gold_x2_advance(logic [2:0] index);
+    return {gold_x2_advance_part1(index), gold_x2_advance_part0(index)};
+  endfunction
+
 endpackage

@@ -3,7 +3,8 @@
 
 The reliability sequence, the input-bit interleaver pattern and the sub-block
 interleaver pattern come from py3gpp (TS 38.212 tables 5.3.1.2-1, 5.3.1.1-1 and
-5.4.1.1-1). Every table is checked against py3gpp before anything is written.
+5.4.1.1-1). The Gold sequence start states follow TS 38.211 clause 5.2.1. Every
+table is checked against py3gpp before anything is written.
 """
 
 import argparse
@@ -25,6 +26,10 @@ LLRS_PER_CCE = 108
 MAX_A = 140
 ALS = (1, 2, 4, 8, 16)
 MODES = {"repetition": 0, "puncturing": 1, "shortening": 2}
+GOLD_W = 31
+GOLD_NC = 1600
+PBCH_E = 864
+PBCH_HYPOTHESES = 8
 COMMAND = "python3 dv/scripts/gen_tables.py --pkg rtl/umt_tables_pkg.sv " \
           "--cases dv/tests/cases/codecfg_frozen.txt"
 
@@ -180,6 +185,80 @@ def check_crc(rng):
                 fail(f"a single bit error passes the crc for A = {a_bits}")
 
 
+# gold sequence start for each pbch hypothesis v, at bit 1600 + 864 v
+# state bit i holds x(n + i), matrix column j is the image of state bit j
+
+def gold_step(state, taps):
+    feedback = 0
+    for tap in taps:
+        feedback ^= (state >> tap) & 1
+    return (state >> 1) | (feedback << (GOLD_W - 1))
+
+
+def gold_advance(state, taps, steps):
+    for _ in range(steps):
+        state = gold_step(state, taps)
+    return state
+
+
+X1_TAPS = (0, 3)
+X2_TAPS = (0, 1, 2, 3)
+
+
+def gold_start_tables():
+    x1_states = []
+    x2_matrices = []
+    x1 = gold_advance(1, X1_TAPS, GOLD_NC)
+    columns = [gold_advance(1 << j, X2_TAPS, GOLD_NC) for j in range(GOLD_W)]
+    for _ in range(PBCH_HYPOTHESES):
+        x1_states.append(x1)
+        x2_matrices.append(list(columns))
+        x1 = gold_advance(x1, X1_TAPS, PBCH_E)
+        columns = [gold_advance(c, X2_TAPS, PBCH_E) for c in columns]
+    return x1_states, x2_matrices
+
+
+def gold_bits(x1, x2, length):
+    bits = []
+    for _ in range(length):
+        bits.append((x1 ^ x2) & 1)
+        x1 = gold_step(x1, X1_TAPS)
+        x2 = gold_step(x2, X2_TAPS)
+    return bits
+
+
+def apply_matrix(columns, value):
+    result = 0
+    for j, column in enumerate(columns):
+        if (value >> j) & 1:
+            result ^= column
+    return result
+
+
+def check_gold(rng):
+    x1_states, x2_matrices = gold_start_tables()
+    cinits = [0, 1, 1007, (1 << GOLD_W) - 1] + [int(rng.integers(0, 1 << GOLD_W)) for _ in range(4)]
+    for cinit in cinits:
+        for v in range(PBCH_HYPOTHESES):
+            x2 = apply_matrix(x2_matrices[v], cinit)
+            ours = gold_bits(x1_states[v], x2, PBCH_E)
+            if cinit < 1008:
+                reference = py3gpp.nrPBCHPRBS(cinit, v, PBCH_E)
+            else:
+                reference = py3gpp.nrPRBS(cinit, PBCH_E * (v + 1))[PBCH_E * v:]
+            if ours != [int(b) for b in reference]:
+                fail(f"gold sequence for c_init = {cinit}, v = {v} disagrees with py3gpp")
+
+
+def sv_gold_lines():
+    x1_states, x2_matrices = gold_start_tables()
+    lines = ["  // gold sequence at bit 1600 + 864 v: x1 state, and x2 advance matrix by column"]
+    lines += sv_rom("gold_x1_start", 3, GOLD_W, 1, x1_states)
+    lines += sv_rom("gold_x2_advance", 3, GOLD_W, GOLD_W,
+                    [pack_rows(columns, GOLD_W, GOLD_W)[0] for columns in x2_matrices])
+    return lines
+
+
 # output
 
 def pack_rows(values, width, per_row):
@@ -259,6 +338,7 @@ def write_pkg(path):
     lines.append("  // remainder of the 24 leading ones ahead of a K-bit block")
     ones = [ones_contribution(k) for k in range(K_IL_MAX + 1)]
     lines += sv_rom("crc_ones", 8, 1, CRC_W, ones)
+    lines += sv_gold_lines()
     lines += ["endpackage", ""]
     with open(path, "w", encoding="ascii") as handle:
         handle.write("\n".join(lines))
@@ -290,6 +370,7 @@ def main():
     check_tables()
     check_repetition_info_sets()
     check_crc(np.random.default_rng(args.seed))
+    check_gold(np.random.default_rng(args.seed))
     if args.pkg:
         write_pkg(args.pkg)
     if args.cases:
