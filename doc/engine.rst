@@ -42,7 +42,14 @@ is dropped.
 
 Rate recovery needs N and the rate-matching mode when it starts, before umt_codecfg has
 them. The engine derives both from the AL and A (N is 128 at AL1, 256 at AL2 and 512
-otherwise), and an assertion checks them against umt_codecfg's results. The candidate's
+otherwise), and an assertion checks them against umt_codecfg's results.
+
+A PBCH job has its mode bit set and carries its hypothesis v. The scheduler gives it
+AL8, A = 32 and an empty RNTI mask, which an assertion checks at the job port, so rate
+recovery and umt_codecfg treat it as a DCI job of A = 32 at AL8 (K = 56, E = 864,
+N = 512, repetition). The mode bit changes the REG order and the scrambling start in
+rate recovery and the CRC and the record in the verdict stage. A PDCCH job must carry
+v = 0. The candidate's
 all-zero and saturated CCE flags are taken from the job (``cce_zero_any``,
 ``cce_sat_any``), so the bank flag inputs ``cce_zero_i`` and ``cce_sat_i`` are not used.
 
@@ -93,12 +100,20 @@ then read symbol by symbol in rank order, and within a bundle the REGs of that s
 read in increasing RB (REG offsets s, s + D and so on below L). The bank address is
 6 x global CCE of the candidate + L x bundle + REG offset.
 
+A PBCH job is read in bank order, its 48 REGs from 6 x global first CCE upwards. The
+order generator takes it as a one-symbol, non-interleaved candidate of AL8 whatever the
+cell's mapping fields hold, so the rank is the identity and the reads run through the
+same path.
+
 The gather phase descrambles, sums and accumulates each returned REG in a four-stage
-pipeline. The Gold sequence is kept as the two 31-bit LFSR states. At start the x2 state
-is c_init multiplied by the constant matrix that advances it 1,600 steps, and x1 is
-loaded with its constant 1,600-step state. Every REG advances both states by 18 steps
-with constant matrices, and the 18 scrambling bits are the low state bits XORed. The
-matrices are computed by constant functions at elaboration.
+pipeline. The Gold sequence is kept as the two 31-bit LFSR states. They start at index
+1600 + 864 v, with v = 0 for every PDCCH job. The cycle after the start, x1 is loaded
+with its state at that index (gold_x1_start) and x2 with c_init multiplied by the matrix
+that advances x2 from index 0 to it (gold_x2_advance), both looked up by v in
+umt_tables_pkg. The job's c_init and v are registered first so that the matrix select
+stays off the job port. Every REG advances both states by 18 steps with constant
+matrices, which are computed by constant functions at elaboration, and the 18
+scrambling bits are the low state bits XORed.
 
 The y buffer holds 512 entries of 10 bits in 32 banks of 16 flops, banked by the low five
 index bits. A REG writes 18 consecutive circular-buffer positions, which always fall in 18
@@ -152,3 +167,11 @@ interleaved with every allowed L and R = 2, 3, 6, at every AL, with payload size
 sides of K/E = 7/16 at AL1 (A = 23, 24) and AL2 (A = 70, 71). The random part adds random
 shapes, shifts, bank contents (random, small with zeros, fully saturated and near
 saturation) and aborts during the gather and the transfer, each followed by a checked job.
+
+PBCH jobs are checked against the same testbench reference, which reads the eight CCEs
+in bank order and runs the Gold sequence LFSRs from index 0 through the offset of
+1600 + 864 v. The directed part runs every v with N_ID 0, 1007 and a random one, on
+cells of 8 and 16 CCEs at the bank's end and elsewhere. Every other random job is a
+PBCH job with random v, N_ID (a quarter of them a full 31-bit value) and random mapping
+fields, which must be ignored. ``make unit UNIT=ratercv BUILD=small`` checked 609 jobs,
+224 of them PBCH jobs.

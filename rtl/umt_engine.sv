@@ -134,6 +134,8 @@ module umt_engine
       .global_cce_i(job_i.global_cce),
       .al_i(job_i.al),
       .cinit_i(job_i.cinit),
+      .pbch_i(job_i.pbch),
+      .v_i(job_i.v),
       .n_log2_i(code_log2(job_i.al)),
       .mode_i(code_mode(job_i.al, job_i.dci_size)),
       .rd_req_o(rd_req_o),
@@ -386,6 +388,9 @@ module umt_engine
                                        setup_job_q.al))
   `UMT_ASSERT(setup_mode_matches_codecfg, cfg_done && setup_valid_q |-> cfg_mode == code_mode(
                                           setup_job_q.al, setup_job_q.dci_size))
+  `UMT_ASSERT(pbch_job_code, job_valid_i && job_i.pbch |-> (job_i.al == AL8) &&
+                             (job_i.dci_size == A_W'(PBCH_A)) && (job_i.rnti_mask == '0))
+  `UMT_ASSERT(pdcch_job_v, job_valid_i && !job_i.pbch |-> job_i.v == '0)
   `UMT_ASSERT(core_idle_on_write, ch_we && decode_valid_q |-> !core_busy)
   `UMT_ASSERT(verdict_lane_alone, report_valid_o[LANE_VERDICT] |-> !report_o[LANE_VERDICT].aborted)
   `UMT_ASSERT(rec_valid_stable, rec_valid_o && !rec_ready_i |=> rec_valid_o)

@@ -11,6 +11,8 @@ module umt_ratercv
     input  logic      [     CCE_W-1:0] global_cce_i,
     input  al_e                        al_i,
     input  logic      [   CINIT_W-1:0] cinit_i,
+    input  logic                       pbch_i,
+    input  logic      [       V_W-1:0] v_i,
     input  logic      [           3:0] n_log2_i,
     input  rm_mode_e                   mode_i,
     output logic                       rd_req_o,
@@ -125,6 +127,7 @@ module umt_ratercv
       .first_cce_i(first_cce_i),
       .global_cce_i(global_cce_i),
       .al_i(al_i),
+      .pbch_i(pbch_i),
       .busy_o(order_busy),
       .req_o(rd_req_o),
       .addr_o(rd_addr_o),
@@ -158,6 +161,7 @@ module umt_ratercv
       .rst_ni(rst_ni),
       .load_i(start),
       .cinit_i(cinit_i),
+      .v_i(v_i),
       .advance_i(take_reg),
       .bits_o(scram_bits)
   );

@@ -9,6 +9,7 @@ module umt_ratercv_order
     input  logic     [     CCE_W-1:0] first_cce_i,
     input  logic     [     CCE_W-1:0] global_cce_i,
     input  al_e                       al_i,
+    input  logic                      pbch_i,
     output logic                      busy_o,
     output logic                      req_o,
     output logic     [REG_ADDR_W-1:0] addr_o,
@@ -53,13 +54,17 @@ module umt_ratercv_order
   bidx_t cell_bundles_q;
   logic [REG_ADDR_W-1:0] reg_base_q;
 
+  // a pbch candidate is read in bank order, as a one-symbol non-interleaved candidate
+  logic interleaved;
   logic [1:0] per_cce;
   bidx_t cell_bundles;
   bidx_t first_bundle;
   logic [BUNDLE_W-1:0] num_bundles;
 
+  assign interleaved = coreset_i.interleaved && !pbch_i;
+
   always_comb begin
-    case (coreset_i.interleaved ? coreset_i.bundle_size : 3'd6)
+    case (interleaved ? coreset_i.bundle_size : 3'd6)
       3'd2: per_cce = 2'd3;
       3'd3: per_cce = 2'd2;
       default: per_cce = 2'd1;
@@ -276,18 +281,18 @@ module umt_ratercv_order
   // job geometry and dividers
   always_ff @(posedge clk_i) begin
     if (state_q == ST_IDLE && start_i) begin
-      duration_q <= (coreset_i.duration == 2'd0) ? 2'd1 : coreset_i.duration;
-      bundle_q <= coreset_i.interleaved ? coreset_i.bundle_size : 3'd6;
-      il_size_q <= coreset_i.interleaved ? coreset_i.il_size : 3'd1;
+      duration_q <= (coreset_i.duration == 2'd0 || pbch_i) ? 2'd1 : coreset_i.duration;
+      bundle_q <= interleaved ? coreset_i.bundle_size : 3'd6;
+      il_size_q <= interleaved ? coreset_i.il_size : 3'd1;
       num_bundles_q <= num_bundles;
       cell_bundles_q <= cell_bundles;
       reg_base_q <= (REG_ADDR_W'(global_cce_i) << 2) + (REG_ADDR_W'(global_cce_i) << 1);
 
       div_num_q[DIV_START] <= first_bundle;
-      div_den_q[DIV_START] <= coreset_i.interleaved ? bidx_t'(coreset_i.il_size) : bidx_t'(1);
+      div_den_q[DIV_START] <= interleaved ? bidx_t'(coreset_i.il_size) : bidx_t'(1);
       div_num_q[DIV_COLUMNS] <= cell_bundles;
-      div_den_q[DIV_COLUMNS] <= coreset_i.interleaved ? bidx_t'(coreset_i.il_size) : bidx_t'(1);
-      div_num_q[DIV_SHIFT] <= coreset_i.interleaved ? bidx_t'(coreset_i.shift_index) : '0;
+      div_den_q[DIV_COLUMNS] <= interleaved ? bidx_t'(coreset_i.il_size) : bidx_t'(1);
+      div_num_q[DIV_SHIFT] <= interleaved ? bidx_t'(coreset_i.shift_index) : '0;
       div_den_q[DIV_SHIFT] <= cell_bundles;
       for (int unsigned d = 0; d < NUM_DIV; d++) begin
         div_rem_q[d] <= '0;
@@ -355,7 +360,7 @@ module umt_ratercv_order
 
   // the bank address already holds the cell base, and a dropped cell gets no job
   logic unused_fields;
-  assign unused_fields = ^{coreset_i.base16, coreset_i.overlap};
+  assign unused_fields = ^{coreset_i.base16, coreset_i.pbch, coreset_i.overlap};
 
   assign busy_o = (state_q != ST_IDLE) || req_q;
   assign req_o = req_q;
@@ -368,5 +373,6 @@ module umt_ratercv_order
   `UMT_ASSERT(req_held_until_gnt, req_q && !gnt_i && !abort_i |=> req_q && $stable(addr_q))
   `UMT_ASSERT(bundles_in_range, state_q != ST_IDLE |-> num_bundles_q <= BUNDLE_W'(MAX_BUNDLES))
   `UMT_ASSERT_KNOWN(addr_known, req_q ? addr_q : '0)
+  `UMT_ASSERT(pbch_at_al8, start_i && pbch_i |-> al_i == AL8)
 
 endmodule

@@ -6,6 +6,8 @@ module umt_ratercv_tb;
   localparam int unsigned RANDOM_JOBS = 400;
   localparam int unsigned JOB_TIMEOUT = 4000;
   localparam int unsigned GOLD_NC = 1600;
+  localparam int unsigned PBCH_BITS = 864;
+  localparam int unsigned PBCH_JOBS = 200;
   localparam int unsigned MAX_REGS = 96;
   localparam int SUBBLOCK_PATTERN[32] = '{
       0,
@@ -55,6 +57,8 @@ module umt_ratercv_tb;
     int a_bits;
     int cinit;
     int grant_percent;
+    bit pbch;
+    int v;
   } job_cfg_t;
 
   typedef struct {
@@ -80,6 +84,8 @@ module umt_ratercv_tb;
   logic [CCE_W-1:0] global_cce;
   al_e al;
   logic [CINIT_W-1:0] cinit;
+  logic pbch;
+  logic [V_W-1:0] v;
   logic [3:0] n_log2;
   rm_mode_e mode;
   logic rd_req;
@@ -109,6 +115,8 @@ module umt_ratercv_tb;
       .global_cce_i(global_cce),
       .al_i(al),
       .cinit_i(cinit),
+      .pbch_i(pbch),
+      .v_i(v),
       .n_log2_i(n_log2),
       .mode_i(mode),
       .rd_req_o(rd_req),
@@ -211,7 +219,7 @@ module umt_ratercv_tb;
   endfunction
 
   function automatic void reference(job_cfg_t cfg, ref expect_t exp);
-    int bsize, regs, k_bits, n;
+    int bsize, regs, k_bits, n, offset;
     int reg_sym [MAX_REGS];
     int reg_rb  [MAX_REGS];
     int reg_addr[MAX_REGS];
@@ -224,9 +232,19 @@ module umt_ratercv_tb;
     code_params(cfg.a_bits, cfg.al_log2, exp.n_log2, exp.mode, exp.e_bits, k_bits);
     n = 1 << exp.n_log2;
 
-    // the candidate's regs with their stream address
+    // a pbch candidate's regs in stream order, whatever the mapping fields say
     regs = 0;
-    for (int j = cfg.first_cce; j < cfg.first_cce + (1 << cfg.al_log2); j++) begin
+    if (cfg.pbch) begin
+      for (int i = 0; i < 48; i++) begin
+        reg_sym[i]  = 0;
+        reg_rb[i]   = i;
+        reg_addr[i] = (16 * cfg.base16 + cfg.first_cce) * 6 + i;
+      end
+      regs = 48;
+    end
+
+    // the candidate's regs with their stream address
+    for (int j = cfg.first_cce; !cfg.pbch && j < cfg.first_cce + (1 << cfg.al_log2); j++) begin
       for (int i = 0; i < 6 / bsize; i++) begin
         int f = bundle_of(cfg, 6 * j / bsize + i);
         for (int t = 0; t < bsize; t++) begin
@@ -259,19 +277,20 @@ module umt_ratercv_tb;
     end
     for (int i = 0; i < regs; i++) exp.reg_addr[i] = reg_addr[i];
 
-    // gold sequence
-    x1   = new[GOLD_NC + exp.e_bits + 31];
-    x2   = new[GOLD_NC + exp.e_bits + 31];
+    // gold sequence, run through the pbch offset of 864 v
+    offset = cfg.pbch ? PBCH_BITS * cfg.v : 0;
+    x1   = new[GOLD_NC + offset + exp.e_bits + 31];
+    x2   = new[GOLD_NC + offset + exp.e_bits + 31];
     gold = new[exp.e_bits];
     for (int i = 0; i < 31; i++) begin
       x1[i] = (i == 0);
       x2[i] = cfg.cinit[i];
     end
-    for (int i = 0; i < GOLD_NC + exp.e_bits; i++) begin
+    for (int i = 0; i < GOLD_NC + offset + exp.e_bits; i++) begin
       x1[i+31] = x1[i+3] ^ x1[i];
       x2[i+31] = x2[i+3] ^ x2[i+2] ^ x2[i+1] ^ x2[i];
     end
-    for (int i = 0; i < exp.e_bits; i++) gold[i] = x1[i+GOLD_NC] ^ x2[i+GOLD_NC];
+    for (int i = 0; i < exp.e_bits; i++) gold[i] = x1[i+GOLD_NC+offset] ^ x2[i+GOLD_NC+offset];
 
     // received llrs and quality sums
     r_llr = new[exp.e_bits];
@@ -325,6 +344,10 @@ module umt_ratercv_tb;
     expect_t own;
 
     reference(c, own);
+    if (c.pbch) begin
+      exp = own;
+      return "";
+    end
     code = umt_scl_model::code_params(c.a_bits, al_e'(c.al_log2));
     umt_scl_model::candidate_regs(cs, c.first_cce, al_e'(c.al_log2), addr);
     umt_scl_model::gather_llrs(cs, c.first_cce, al_e'(c.al_log2), bank_bytes, rx);
@@ -390,6 +413,23 @@ module umt_ratercv_tb;
     c.cinit = int'($urandom() & 32'h7fff_ffff);
     c.grant_percent = $urandom_range(20, 100);
     c.a_bits = $urandom_range(1, 140);
+    c.pbch = 1'b0;
+    c.v = 0;
+    return c;
+  endfunction
+
+  // pbch job on a cell with random mapping fields, which the gather ignores
+  function automatic job_cfg_t random_pbch_cfg(int v, int cinit);
+    job_cfg_t c;
+    c = random_cfg();
+    c.pbch = 1'b1;
+    c.v = v;
+    c.cinit = cinit;
+    c.al_log2 = 3;
+    c.a_bits = 32;
+    c.num_cce = 8 * $urandom_range(1, 6) + $urandom_range(0, 7);
+    c.base16 = $urandom_range(0, (256 - c.num_cce) / 16);
+    c.first_cce = 8 * $urandom_range(0, c.num_cce / 8 - 1);
     return c;
   endfunction
 
@@ -429,11 +469,17 @@ module umt_ratercv_tb;
     global_cce = CCE_W'(16 * c.base16 + c.first_cce);
     al = al_e'(c.al_log2);
     cinit = CINIT_W'(c.cinit);
+    pbch = c.pbch;
+    v = V_W'(c.v);
     n_log2 = 4'(e.n_log2);
     mode = e.mode;
   endtask
 
   function automatic string describe(job_cfg_t c);
+    if (c.pbch) begin
+      return $sformatf("PBCH v=%0d N_ID=%0d cces=%0d base16=%0d first=%0d D=%0d il=%0d", c.v,
+                       c.cinit, c.num_cce, c.base16, c.first_cce, c.duration, c.interleaved);
+    end
     return $sformatf(
         "D=%0d il=%0d L=%0d R=%0d shift=%0d cces=%0d base16=%0d first=%0d AL=%0d A=%0d",
         c.duration,
@@ -627,13 +673,33 @@ module umt_ratercv_tb;
           c.a_bits = sizes[al_log2][i];
           c.cinit = int'($urandom() & 32'h7fff_ffff);
           c.grant_percent = 60;
+          c.pbch = 1'b0;
+          c.v = 0;
           run_job(c, 0);
         end
       end
     end
   endtask
 
+  // every hypothesis with N_ID 0, 1007 and a random one, on one and two-SSB cells
+  task automatic directed_pbch_jobs();
+    int ids[3] = '{0, 1007, 0};
+    ids[2] = $urandom_range(1, 1006);
+    foreach (ids[i]) begin
+      for (int v = 0; v < 8; v++) begin
+        job_cfg_t c = random_pbch_cfg(v, ids[i]);
+        c.num_cce = (v % 2 == 0) ? 8 : 16;
+        c.base16 = (v % 3 == 0) ? 15 : $urandom_range(0, 14);
+        c.first_cce = (v % 4 == 3) ? 8 * (c.num_cce / 8 - 1) : 0;
+        c.grant_percent = (v % 2 == 0) ? 100 : 50;
+        run_job(c, 0);
+        pbch_run++;
+      end
+    end
+  endtask
+
   int unsigned seed;
+  int pbch_run = 0;
 
   initial begin
     if (!$value$plusargs("UMT_SEED=%d", seed)) seed = 1;
@@ -647,12 +713,18 @@ module umt_ratercv_tb;
     @(posedge clk);
 
     directed_jobs();
+    directed_pbch_jobs();
 
     for (int j = 0; j < RANDOM_JOBS && failure == ""; j++) begin
       job_cfg_t c;
       int abort_at;
       if (j % 50 == 0) fill_bank(j / 50 % 4);
       c = random_cfg();
+      if (j % 2 == 1) begin
+        c = random_pbch_cfg($urandom_range(0, 7), ($urandom_range(0, 3) == 0) ?
+                            int'($urandom() & 32'h7fff_ffff) : $urandom_range(0, 1007));
+        pbch_run++;
+      end
       // skip pairs the scheduler would reject, K > E
       while (((c.a_bits > 12 ? c.a_bits : 12) + 24) > (108 << c.al_log2))
       c.a_bits = $urandom_range(1, 140);
@@ -669,9 +741,11 @@ module umt_ratercv_tb;
 
     if (failure == "" && (mode_seen[0] == 0 || mode_seen[1] == 0 || mode_seen[2] == 0))
       failure = "a rate-matching mode was never run";
+    if (failure == "" && pbch_run < PBCH_JOBS) failure = "too few PBCH jobs ran";
     if (failure == "") begin
       $display("ratercv: %0d jobs checked (repetition %0d, puncturing %0d, shortening %0d)",
                jobs_run, mode_seen[0], mode_seen[1], mode_seen[2]);
+      $display("ratercv: %0d of them PBCH jobs", pbch_run);
       $display("TEST ratercv PASSED");
     end else begin
       $display("TEST ratercv FAILED: %s", failure);

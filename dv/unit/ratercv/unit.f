@@ -1,6 +1,7 @@
 +incdir+rtl
 +incdir+dv/model
 rtl/umt_pkg.sv
+rtl/umt_tables_pkg.sv
 rtl/umt_ratercv_scram.sv
 rtl/umt_ratercv_order.sv
 rtl/umt_ratercv_ybuf.sv
