@@ -7,6 +7,7 @@ module umt_crc
     input  logic                                start_i,
     input  logic    [      K_W-1:0]             k_i,
     input  logic    [      A_W-1:0]             a_i,
+    input  logic                                pbch_i,
     input  logic    [LIST_SIZE-1:0]             surv_active_i,
     input  metric_t [LIST_SIZE-1:0]             surv_metric_i,
     input  logic    [LIST_SIZE-1:0][ MAX_K-1:0] surv_bits_i,
@@ -50,6 +51,7 @@ module umt_crc
   // job captured at start, so the core can begin its next decode
   logic [K_W-1:0] k_q;
   logic [A_W-1:0] a_q;
+  logic pbch_q;
   logic [PATTERN_W-1:0] drop_q;
   logic [MAX_A-1:0] payload_mask_q;
   logic [LIST_SIZE-1:0] active_q;
@@ -62,6 +64,7 @@ module umt_crc
     if (start_i) begin
       k_q      <= k_i;
       a_q      <= a_i;
+      pbch_q   <= pbch_i;
       active_q <= surv_active_i;
       metric_q <= surv_metric_i;
       mask_q   <= rnti_mask_i;
@@ -143,7 +146,8 @@ module umt_crc
   logic [CRC_W-1:0] leading_ones;
   logic [MAX_A-1:0] payload_q;
 
-  assign leading_ones = crc_ones(k_q);
+  // the pbch crc runs over the block alone
+  assign leading_ones = pbch_q ? '0 : crc_ones(k_q);
 
   umt_crc_paths u_paths (
       .clk_i         (clk_i),
@@ -165,16 +169,20 @@ module umt_crc
       .payload_o     (payload_q)
   );
 
-  // rnti match
+  // rnti match, and a pbch match on a zero syndrome reported in lane 0
   logic [LIST_SIZE-1:0][NUM_RNTI-1:0] hit_q;
 
   always_ff @(posedge clk_i) begin
     if (state_q == ST_MATCH) begin
       for (int unsigned path = 0; path < LIST_SIZE; path++) begin
         for (int unsigned rnti = 0; rnti < NUM_RNTI; rnti++) begin
-          hit_q[path][rnti] <= active_q[path] && mask_q[rnti] &&
-              (syndrome_q[path][CRC_W-1-:CHECK_W] == '0) &&
-              (syndrome_q[path][RNTI_W-1:0] == rnti_q[rnti]);
+          if (pbch_q) begin
+            hit_q[path][rnti] <= active_q[path] && (rnti == 0) && (syndrome_q[path] == '0);
+          end else begin
+            hit_q[path][rnti] <= active_q[path] && mask_q[rnti] &&
+                (syndrome_q[path][CRC_W-1-:CHECK_W] == '0) &&
+                (syndrome_q[path][RNTI_W-1:0] == rnti_q[rnti]);
+          end
         end
       end
     end
@@ -288,6 +296,8 @@ module umt_crc
   `UMT_ASSERT(a_k_in_range, start_i |-> (k_i >= K_W'(MIN_K)) && (k_i <= K_W'(MAX_K)))
   `UMT_ASSERT(a_a_fits_k, start_i |-> (a_i + K_W'(CRC_W) <= k_i) && (a_i != '0))
   `UMT_ASSERT(a_first_path_active, start_i |-> surv_active_i[0])
+  `UMT_ASSERT(a_pbch_code, start_i && pbch_i |-> (k_i == K_W'(PBCH_K)) && (a_i == A_W'(PBCH_A)))
+  `UMT_ASSERT(a_pbch_lane_zero, done_o && pbch_q |-> match_o[NUM_RNTI-1:1] == '0)
   `UMT_ASSERT(a_done_pulse, done_o |=> !done_o)
   `UMT_ASSERT_KNOWN(a_done_known, done_o)
   `UMT_ASSERT_KNOWN(a_result_known, done_o ? {match_o, best_path_o, best_overall_metric_o} : '0)

@@ -6,6 +6,7 @@ module umt_screen
     input  logic                                    start_i,
     input  screen_cfg_t                             cfg_i,
     input  al_e                                     al_i,
+    input  logic                                    pbch_i,
     input  logic        [ABS_SUM_W-1:0]             abs_sum_i,
     input  logic        [LLR_CNT_W-1:0]             zero_count_i,
     input  logic        [LLR_CNT_W-1:0]             neg_count_i,
@@ -20,6 +21,8 @@ module umt_screen
     input  logic        [   CELL_W-1:0]             cell_i,
     input  logic        [    CCE_W-1:0]             first_cce_i,
     input  logic        [      A_W-1:0]             dci_size_i,
+    input  logic        [      V_W-1:0]             v_i,
+    input  logic        [  CINIT_W-1:0]             n_id_i,
     input  logic        [   DESC_W-1:0]             desc_i,
     input  logic        [DESC_MASK_W-1:0]           desc_mask_i,
     input  logic        [ NUM_RNTI-1:0][DESC_W-1:0] rnti_owner_i,
@@ -74,6 +77,7 @@ module umt_screen
   // job sampled at start
   screen_cfg_t cfg_q;
   al_e al_q;
+  logic pbch_q;
   logic [ABS_SUM_W-1:0] abs_sum_q;
   logic [LLR_CNT_W-1:0] zero_count_q, neg_count_q, sat_count_q;
   logic [NUM_RNTI-1:0] match_q;
@@ -84,13 +88,20 @@ module umt_screen
     if (start_i) begin
       cfg_q <= cfg_i;
       al_q <= al_i;
+      pbch_q <= pbch_i;
       abs_sum_q <= abs_sum_i;
       zero_count_q <= zero_count_i;
       neg_count_q <= neg_count_i;
       sat_count_q <= sat_count_i;
-      match_q <= match_i;
       best_metric_q <= best_metric_i;
-      min_metric_q <= min_metric_i;
+      // a pbch decode is screened with the winner's metric, or the smallest one without a match
+      if (pbch_i) begin
+        match_q <= NUM_RNTI'(match_i[0]);
+        min_metric_q <= match_i[0] ? best_metric_i[0] : min_metric_i;
+      end else begin
+        match_q <= match_i;
+        min_metric_q <= min_metric_i;
+      end
     end
   end
 
@@ -225,6 +236,8 @@ module umt_screen
   logic [RNTI_IDX_W-1:0] next_idx;
   rec_dci_t dci;
   rec_dtx_t dtx;
+  rec_pbch_t pbch;
+  logic pbch_decoded;
 
   assign out_free = !rec_valid_q || rec_ready_i;
   assign sel_take = out_free && sel_valid_q && sel_aged_q;
@@ -272,7 +285,34 @@ module umt_screen
     dtx.neg_count = neg_count_q;
     dtx.crc_match = |match_q;
     dtx.fail = dtx_fail_q;
+
+    pbch = '0;
+    pbch.hdr.slot = slot_i;
+    pbch.hdr.rec_type = REC_PBCH;
+    pbch.cand = dtx.cand;
+    pbch.metric = min_metric_q;
+    pbch.abs_sum = abs_sum_q;
+    pbch.zero_count = zero_count_q;
+    pbch.neg_count = neg_count_q;
+    pbch.fail = dtx_fail_q;
+    pbch.desc_mask = desc_mask_i;
+    if (pbch_decoded) begin
+      pbch.result = PBCH_DECODED;
+      pbch.reliability = reliability_q[0];
+      pbch.payload = payload_i[PBCH_A-1:0];
+    end else if (match_q[0]) begin
+      pbch.result = PBCH_SCREENED_OUT;
+    end else begin
+      pbch.result = PBCH_CRC_FAILED;
+    end
+    pbch.v = v_i;
+    pbch.sat_frac = sat_frac_q;
+    pbch.cce_zero_any = cce_zero_any_i;
+    pbch.cce_sat_any = cce_sat_any_i;
+    pbch.n_id = n_id_i;
   end
+
+  assign pbch_decoded = pass_q[0];
 
   // the payload register of umt_crc follows payload_path_o by one cycle
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -306,9 +346,10 @@ module umt_screen
       ST_SCALE: state_d = ST_METRIC;
       ST_METRIC: state_d = ST_VERDICT;
       ST_VERDICT: state_d = ST_LOAD;
+      // a pbch decode always takes the record path of lane 0, which fetches its payload
       ST_LOAD: begin
-        pending_d = pass_q;
-        dtx_pending_d = (pass_q == '0) && cfg_q.dtx_enable;
+        pending_d = pbch_q ? NUM_RNTI'(1) : pass_q;
+        dtx_pending_d = !pbch_q && (pass_q == '0) && cfg_q.dtx_enable;
         sel_valid_d = 1'b0;
         state_d = ST_EMIT;
       end
@@ -317,7 +358,7 @@ module umt_screen
 
         if (sel_take) begin
           rec_valid_d = 1'b1;
-          rec_d = rec_t'(dci);
+          rec_d = pbch_q ? rec_t'(pbch) : rec_t'(dci);
         end else if (out_free && !sel_valid_q && dtx_pending_q && (pending_q == '0)) begin
           rec_valid_d = 1'b1;
           rec_d = rec_t'(dtx);
@@ -374,7 +415,9 @@ module umt_screen
 
   `UMT_ASSERT(a_no_start_while_busy, start_i |-> !busy_o)
   `UMT_ASSERT(a_rec_stable, rec_valid_o && !rec_ready_i |=> rec_valid_o && $stable(rec_o))
-  `UMT_ASSERT(a_match_in_mask_order, sel_valid_q |-> pass_q[sel_idx_q])
+  `UMT_ASSERT(a_match_in_mask_order, sel_valid_q && !pbch_q |-> pass_q[sel_idx_q])
+  `UMT_ASSERT(a_pbch_lane_zero, sel_valid_q && pbch_q |-> sel_idx_q == '0)
+  `UMT_ASSERT(a_pbch_at_al8, start_i && pbch_i |-> al_i == AL8)
   `UMT_ASSERT(a_done_pulse, done_o |=> !done_o)
   `UMT_ASSERT(a_idle_quiet, (state_q == ST_IDLE) |-> !rec_valid_o)
   `UMT_ASSERT_KNOWN(a_rec_valid_known, rec_valid_o)

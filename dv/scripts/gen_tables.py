@@ -29,6 +29,7 @@ MODES = {"repetition": 0, "puncturing": 1, "shortening": 2}
 GOLD_W = 31
 GOLD_NC = 1600
 PBCH_E = 864
+PBCH_A = 32
 PBCH_HYPOTHESES = 8
 COMMAND = "python3 dv/scripts/gen_tables.py --pkg rtl/umt_tables_pkg.sv " \
           "--cases dv/tests/cases/codecfg_frozen.txt"
@@ -250,6 +251,23 @@ def check_gold(rng):
                 fail(f"gold sequence for c_init = {cinit}, v = {v} disagrees with py3gpp")
 
 
+def check_pbch_code(rng):
+    """The PBCH code is the A = 32, AL8 DCI code without the leading ones and the RNTI."""
+    k, e, n_log2, mode = code_params(PBCH_A, 8)
+    if (k, e, n_log2, mode) != (PBCH_A + CRC_W, PBCH_E, 9, "repetition"):
+        fail("the A = 32, AL8 code is not the PBCH code")
+    ones = ones_contribution(k)
+    for _ in range(16):
+        payload = rng.integers(0, 2, PBCH_A)
+        c = py3gpp.nrCRCEncode(payload, "24C")[:, 0].astype(int)
+        c_prime = c[polar_precode_interleave(k)]
+        if crc_syndrome(c_prime, k) ^ ones != 0:
+            fail("a PBCH codeword leaves a syndrome without the leading ones")
+        c_prime[int(rng.integers(0, k))] ^= 1
+        if crc_syndrome(c_prime, k) ^ ones == 0:
+            fail("a single bit error passes the PBCH crc")
+
+
 def sv_gold_lines():
     x1_states, x2_matrices = gold_start_tables()
     lines = ["  // gold sequence at bit 1600 + 864 v: x1 state, and x2 advance matrix by column"]
@@ -371,6 +389,7 @@ def main():
     check_repetition_info_sets()
     check_crc(np.random.default_rng(args.seed))
     check_gold(np.random.default_rng(args.seed))
+    check_pbch_code(np.random.default_rng(args.seed))
     if args.pkg:
         write_pkg(args.pkg)
     if args.cases:

@@ -144,6 +144,8 @@ module umt_codecfg_tb;
     int file;
     int a_bits, al_code, exp_n, exp_mode, exp_k, exp_e;
     logic [MAX_N-1:0] exp_frozen;
+    logic [MAX_N-1:0] pbch_frozen;
+    bit pbch_found = 1'b0;
 
     start = 1'b0;
     abort = 1'b0;
@@ -165,9 +167,23 @@ module umt_codecfg_tb;
         file, "%d %d %d %d %d %d %h\n", a_bits, al_code, exp_n, exp_mode, exp_k, exp_e, exp_frozen
     ) == 7) begin
       run_case(a_bits, al_code, exp_n, exp_mode, exp_k, exp_e, exp_frozen);
+      if (a_bits == PBCH_A && al_code == int'(AL8)) begin
+        pbch_found = 1'b1;
+        pbch_frozen = exp_frozen;
+        if (exp_n != LOG_MAX_N || exp_mode != int'(RM_REPETITION) || exp_k != PBCH_K ||
+            exp_e != PBCH_E) begin
+          fail("the A = 32, AL8 case is not the PBCH code");
+        end
+      end
     end
     if (!$feof(file)) fail("unparsed line in the case file");
     $fclose(file);
+
+    // a pbch job is the A = 32, AL8 code, one per hypothesis back to back
+    if (!pbch_found) fail("no A = 32, AL8 case for the PBCH code");
+    for (int v = 0; v < NUM_V && pbch_found; v++) begin
+      run_case(PBCH_A, int'(AL8), LOG_MAX_N, int'(RM_REPETITION), PBCH_K, PBCH_E, pbch_frozen);
+    end
 
     $display("codecfg: %0d cases, %0d after an abort", cases, aborts);
     foreach (max_latency[n]) begin

@@ -4,6 +4,7 @@ module umt_crc_tb;
   import umt_pkg::*;
 
   localparam int unsigned NUM_JOBS = 3000;
+  localparam int unsigned PBCH_EVERY = 4;
   localparam int unsigned DONE_CYCLES = 28;
   localparam int unsigned TIMEOUT_CYCLES = 1000000;
   localparam int unsigned IL_MAX_K = 164;
@@ -15,7 +16,8 @@ module umt_crc_tb;
     SLOT_BIT_ERROR,
     SLOT_HIGH_BYTE,
     SLOT_OTHER_RNTI,
-    SLOT_RANDOM
+    SLOT_RANDOM,
+    SLOT_LEADING_ONES
   } slot_kind_e;
 
   typedef enum int {
@@ -34,6 +36,7 @@ module umt_crc_tb;
   logic start;
   logic [K_W-1:0] k;
   logic [A_W-1:0] a;
+  logic pbch;
   logic [LIST_SIZE-1:0] surv_active;
   metric_t [LIST_SIZE-1:0] surv_metric;
   logic [LIST_SIZE-1:0][MAX_K-1:0] surv_bits;
@@ -54,6 +57,7 @@ module umt_crc_tb;
       .start_i              (start),
       .k_i                  (k),
       .a_i                  (a),
+      .pbch_i               (pbch),
       .surv_active_i        (surv_active),
       .surv_metric_i        (surv_metric),
       .surv_bits_i          (surv_bits),
@@ -70,6 +74,7 @@ module umt_crc_tb;
   );
 
   class crc_job;
+    bit is_pbch;
     int unsigned a_bits;
     int unsigned k_bits;
     bit junk_above_k;
@@ -99,7 +104,10 @@ module umt_crc_tb;
   int unsigned payload_reads = 0;
   int unsigned resets = 0;
   int unsigned back_to_back = 0;
-  int unsigned kind_count[5] = '{default: 0};
+  int unsigned kind_count[6] = '{default: 0};
+  int unsigned pbch_jobs = 0;
+  int unsigned pbch_matched = 0;
+  int unsigned pbch_ties = 0;
 
   function automatic void fail(string reason);
     num_errors++;
@@ -135,7 +143,7 @@ module umt_crc_tb;
 
   // c'_k = c_pattern(k), mask goes onto the 24 parity bits, p_0 in bit 23
   function automatic logic [MAX_K-1:0] encode(int unsigned a_bits, logic [MAX_A-1:0] payload,
-                                              logic [23:0] parity_mask);
+                                              logic [23:0] parity_mask, bit leading_ones = 1'b1);
     int unsigned k_bits = k_of(a_bits);
     int unsigned pattern[$];
     logic [MAX_K-1:0] block = '0;
@@ -145,7 +153,7 @@ module umt_crc_tb;
     for (int unsigned i = 0; i < a_bits; i++) block[i] = payload[i];
 
     for (int unsigned i = 0; i < 24 + k_bits - CRC_W; i++) begin
-      logic in_bit = (i < 24) ? 1'b1 : block[i-24];
+      logic in_bit = (i < 24) ? leading_ones : block[i-24];
       logic feedback = lfsr[23] ^ in_bit;
       lfsr = lfsr << 1;
       if (feedback) lfsr ^= CRC24C_TAPS;
@@ -332,11 +340,105 @@ module umt_crc_tb;
     end
   endfunction
 
+  // pbch jobs: A = 32, a CRC over the block alone, a match on a zero syndrome
+
+  function automatic crc_job make_pbch_job();
+    crc_job job = make_job(PBCH_A);
+    job.is_pbch = 1'b1;
+    for (int unsigned l = 0; l < LIST_SIZE; l++) begin
+      logic [MAX_A-1:0] payload = random_bits();
+      int unsigned roll = pick(20);
+      slot_kind_e kind;
+      if (job.survivors.active[l]) kind_count[job.kind[l]]--;
+      if (roll < 8) kind = SLOT_CODEWORD;
+      else if (roll < 11) kind = SLOT_BIT_ERROR;
+      else if (roll < 13) kind = SLOT_HIGH_BYTE;
+      else if (roll < 15) kind = SLOT_LEADING_ONES;
+      else kind = SLOT_RANDOM;
+      for (int unsigned i = PBCH_A; i < MAX_A; i++) payload[i] = 1'b0;
+      job.kind[l] = kind;
+      job.sent_payload[l] = payload;
+      case (kind)
+        SLOT_HIGH_BYTE: job.survivors.info[l] = encode(PBCH_A, payload, 24'(1 + pick((1 << 24) - 1)),
+                                                      1'b0);
+        SLOT_LEADING_ONES: job.survivors.info[l] = encode(PBCH_A, payload, 24'h0, 1'b1);
+        SLOT_RANDOM: job.survivors.info[l] = random_bits();
+        default: job.survivors.info[l] = encode(PBCH_A, payload, 24'h0, 1'b0);
+      endcase
+      if (kind == SLOT_BIT_ERROR) begin
+        int unsigned position = pick(PBCH_K);
+        job.survivors.info[l][position] = !job.survivors.info[l][position];
+      end
+      for (int unsigned i = PBCH_K; i < MAX_K; i++) job.survivors.info[l][i] = 1'b0;
+      job.drive_bits[l] = job.survivors.info[l];
+      if (job.junk_above_k) begin
+        logic [MAX_K-1:0] junk = random_bits();
+        for (int unsigned i = PBCH_K; i < MAX_K; i++) job.drive_bits[l][i] = junk[i];
+      end
+      if (job.survivors.active[l]) kind_count[kind]++;
+    end
+    return job;
+  endfunction
+
+  // syndrome of c_0 to c_55 with no leading ones, s_0 in bit 23
+  function automatic void pbch_syndrome(input logic [MAX_K-1:0] decided,
+                                        output logic [MAX_K-1:0] block,
+                                        output logic [23:0] syndrome);
+    int unsigned pattern[$];
+    logic [23:0] lfsr = '0;
+    il_pattern(PBCH_K, pattern);
+    block = '0;
+    for (int unsigned i = 0; i < PBCH_K; i++) block[pattern[i]] = decided[i];
+    for (int unsigned i = 0; i < PBCH_K; i++) begin
+      logic feedback = lfsr[23] ^ block[i];
+      lfsr = lfsr << 1;
+      if (feedback) lfsr ^= CRC24C_TAPS;
+    end
+    syndrome = lfsr;
+  endfunction
+
+  function automatic void predict_pbch(crc_job job);
+    int unsigned hits = 0;
+    int unsigned ties = 0;
+    job.decision.match = '0;
+    foreach (job.decision.path[r]) job.decision.path[r] = 0;
+    job.overall = METRIC_TOP;
+    for (int unsigned l = 0; l < LIST_SIZE; l++) begin
+      pbch_syndrome(job.survivors.info[l], job.decision.block[l], job.decision.syndrome[l]);
+      if (!job.survivors.active[l]) continue;
+      if (job.reported[l] < job.overall) job.overall = job.reported[l];
+      if (job.kind[l] == SLOT_CODEWORD) begin
+        if (job.decision.syndrome[l] != '0) begin
+          fail($sformatf("encoder: PBCH slot %0d syndrome %06h", l, job.decision.syndrome[l]));
+        end
+        for (int unsigned i = 0; i < PBCH_A; i++) begin
+          if (job.decision.block[l][i] !== job.sent_payload[l][i]) begin
+            fail($sformatf("encoder: PBCH slot %0d payload bit %0d differs", l, i));
+            break;
+          end
+        end
+      end
+      if (job.decision.syndrome[l] != '0) continue;
+      if (!job.decision.match[0] || job.reported[l] < job.reported[job.decision.path[0]]) begin
+        job.decision.match[0] = 1'b1;
+        job.decision.path[0] = l;
+      end
+    end
+    for (int unsigned l = 0; l < LIST_SIZE; l++) begin
+      if (!job.survivors.active[l] || job.decision.syndrome[l] != '0) continue;
+      hits++;
+      if (job.reported[l] == job.reported[job.decision.path[0]]) ties++;
+    end
+    if (hits > 0) pbch_matched++;
+    if (ties > 1) pbch_ties++;
+  endfunction
+
   // drive
 
   function automatic void drive_job(crc_job job);
     k = K_W'(job.k_bits);
     a = A_W'(job.a_bits);
+    pbch = job.is_pbch;
     surv_active = job.survivors.active;
     for (int unsigned l = 0; l < LIST_SIZE; l++) begin
       surv_metric[l] = job.survivors.active[l] ? job.reported[l] : job.inactive_metric[l];
@@ -351,6 +453,11 @@ module umt_crc_tb;
     int unsigned a_bits = 1 + pick(MAX_A);
     k = K_W'(k_of(a_bits));
     a = A_W'(a_bits);
+    pbch = $urandom_range(0, 1);
+    if (pbch) begin
+      k = K_W'(PBCH_K);
+      a = A_W'(PBCH_A);
+    end
     surv_active = LIST_SIZE'($urandom) | LIST_SIZE'(1);
     for (int unsigned l = 0; l < LIST_SIZE; l++) begin
       surv_metric[l] = metric_t'($urandom);
@@ -408,7 +515,12 @@ module umt_crc_tb;
     int unsigned reset_cycle = 1 + pick(DONE_CYCLES + 2);
     string label = $sformatf("job %0d A %0d K %0d", num_jobs, job.a_bits, job.k_bits);
 
-    predict(job);
+    if (job.is_pbch) begin
+      predict_pbch(job);
+      pbch_jobs++;
+    end else begin
+      predict(job);
+    end
     k_seen[job.k_bits]++;
 
     // start cycle, the caller is at the negedge
@@ -535,7 +647,8 @@ module umt_crc_tb;
         crc_job job;
         int unsigned roll;
         ending_e ending;
-        job = make_job(sizes.pop_front());
+        if (num_jobs % PBCH_EVERY == PBCH_EVERY - 1) job = make_pbch_job();
+        else job = make_job(sizes.pop_front());
         roll = pick(64);
         if (roll == 0) ending = AFTER_RESET;
         else if (roll < 40) ending = AFTER_WALK;
@@ -559,8 +672,14 @@ module umt_crc_tb;
              kind_count[SLOT_CODEWORD], kind_count[SLOT_BIT_ERROR], kind_count[SLOT_HIGH_BYTE],
              kind_count[SLOT_OTHER_RNTI], kind_count[SLOT_RANDOM]);
     $display("crc: %0d payloads read", payload_reads);
+    $display("crc: %0d PBCH jobs, %0d with a zero syndrome, %0d decided on a metric tie, %0d slots with the leading ones",
+             pbch_jobs, pbch_matched, pbch_ties, kind_count[SLOT_LEADING_ONES]);
     if (num_errors == 0 && (matched_rntis == 0 || tie_rntis == 0 || payload_reads == 0)) begin
       fail("the jobs reached no match, tie or payload read");
+    end
+    if (num_errors == 0 && (pbch_matched == 0 || pbch_ties == 0 ||
+                            kind_count[SLOT_LEADING_ONES] == 0)) begin
+      fail("the PBCH jobs reached no match, tie or codeword with the leading ones");
     end
     if (num_errors == 0) $display("TEST crc PASSED");
     else $display("TEST crc FAILED: %0d errors, first: %s", num_errors, first_error);

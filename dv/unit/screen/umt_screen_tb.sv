@@ -16,6 +16,7 @@ module umt_screen_tb;
   localparam longint REC_METRIC_MAX = (longint'(1) << PM_W) - 1;
   localparam longint METRIC_LIMIT_MAX = (longint'(1) << METRIC_W) - 1;
   localparam int unsigned NUM_TESTS = 4;
+  localparam int unsigned PBCH_EVERY = 5;
 
   typedef enum int {
     READY_HIGH,
@@ -43,6 +44,9 @@ module umt_screen_tb;
 
   class screen_job;
     int unsigned index;
+    bit is_pbch;
+    logic [V_W-1:0] v;
+    logic [CINIT_W-1:0] n_id;
     screen_cfg_t cfg;
     al_e al;
     logic [ABS_SUM_W-1:0] abs_sum;
@@ -84,6 +88,9 @@ module umt_screen_tb;
   logic start;
   screen_cfg_t cfg;
   al_e al;
+  logic pbch;
+  logic [V_W-1:0] v;
+  logic [CINIT_W-1:0] n_id;
   logic [ABS_SUM_W-1:0] abs_sum;
   logic [LLR_CNT_W-1:0] zero_count;
   logic [LLR_CNT_W-1:0] neg_count;
@@ -117,6 +124,7 @@ module umt_screen_tb;
       .start_i       (start),
       .cfg_i         (cfg),
       .al_i          (al),
+      .pbch_i        (pbch),
       .abs_sum_i     (abs_sum),
       .zero_count_i  (zero_count),
       .neg_count_i   (neg_count),
@@ -131,6 +139,8 @@ module umt_screen_tb;
       .cell_i        (cell_id),
       .first_cce_i   (first_cce),
       .dci_size_i    (dci_size),
+      .v_i           (v),
+      .n_id_i        (n_id),
       .desc_i        (desc),
       .desc_mask_i   (desc_mask),
       .rnti_owner_i  (rnti_owner),
@@ -165,6 +175,10 @@ module umt_screen_tb;
   int unsigned jobs_done = 0;
   int unsigned dci_records = 0;
   int unsigned dtx_records = 0;
+  int unsigned pbch_records = 0;
+  int unsigned pbch_results[3];
+  int unsigned pbch_reliable = 0;
+  int unsigned pbch_other_lanes = 0;
   int unsigned empty_jobs = 0;
   int unsigned resets = 0;
   int unsigned held_offers = 0;
@@ -210,6 +224,11 @@ module umt_screen_tb;
       end
     end
     if (dtx_records == 0) missing = {missing, " DTX record"};
+    foreach (pbch_results[i]) begin
+      if (pbch_results[i] == 0) missing = $sformatf("%s PBCH result %0d", missing, i);
+    end
+    if (pbch_reliable == 0) missing = {missing, " decoded PBCH with reliability above 0"};
+    if (pbch_other_lanes == 0) missing = {missing, " PBCH job with other match lanes set"};
     if (empty_jobs == 0) missing = {missing, " job without record"};
     if (full_jobs == 0) missing = {missing, " 16 DCI records"};
     if (saturated_metrics == 0) missing = {missing, " saturated record metric"};
@@ -222,6 +241,9 @@ module umt_screen_tb;
     $display(
         "screen: %0d jobs started, %0d done, %0d DCI and %0d DTX records, %0d jobs without record",
         jobs_started, jobs_done, dci_records, dtx_records, empty_jobs);
+    $display("screen: %0d PBCH records, %0d decoded, %0d CRC failed, %0d screened out",
+             pbch_records, pbch_results[PBCH_DECODED], pbch_results[PBCH_CRC_FAILED],
+             pbch_results[PBCH_SCREENED_OUT]);
     $display(
         "screen: jobs per AL %0d %0d %0d %0d %0d, per match class (none, one, several, all) %0d %0d %0d %0d",
         al_jobs[0], al_jobs[1], al_jobs[2], al_jobs[3], al_jobs[4], match_classes[0],
@@ -366,7 +388,7 @@ module umt_screen_tb;
     kind_e kind;
 
     job.index = index;
-    job.al = al_e'($urandom_range(0, 4));
+    job.al = (index % PBCH_EVERY == PBCH_EVERY - 1) ? AL8 : al_e'($urandom_range(0, 4));
     e = llrs(job);
 
     // settings
@@ -436,7 +458,8 @@ module umt_screen_tb;
     end
 
     // record fields
-    job.dci_size = A_W'($urandom_range(MIN_A, MAX_A));
+    job.dci_size = (index % PBCH_EVERY == PBCH_EVERY - 1) ? A_W'(PBCH_A) :
+        A_W'($urandom_range(MIN_A, MAX_A));
     for (int unsigned l = 0; l < LIST_SIZE; l++) begin
       job.payload[l] = random_payload(int'(job.dci_size));
     end
@@ -452,6 +475,11 @@ module umt_screen_tb;
     job.rnti_multi = NUM_RNTI'($urandom);
     job.cce_zero_any = 1'($urandom);
     job.cce_sat_any = 1'($urandom);
+
+    // a pbch job is AL8 with A = 32 and reads match lane 0 alone
+    job.is_pbch = (index % PBCH_EVERY == PBCH_EVERY - 1);
+    job.v = V_W'($urandom);
+    job.n_id = ($urandom_range(0, 3) == 0) ? CINIT_W'($urandom) : CINIT_W'($urandom_range(0, 1007));
 
     // output side
     job.phase = ready_phase_e'((index / JOBS_PER_PHASE) % 3);
@@ -492,6 +520,10 @@ module umt_screen_tb;
     job.expected.delete();
     job.passed = '0;
     job.dtx = 1'b0;
+    if (job.is_pbch) begin
+      predict_pbch(job);
+      return;
+    end
     for (int unsigned r = 0; r < NUM_RNTI; r++) begin
       if (!job.match[r]) continue;
       result = umt_scl_model::screen(job.cfg, job.al, int'(job.best_metric[r]), quality_of(job));
@@ -531,6 +563,44 @@ module umt_screen_tb;
     end
   endfunction
 
+  // one pbch record, screened with the winner's metric or the smallest one
+  function automatic metric_t pbch_metric(screen_job job);
+    return job.match[0] ? job.best_metric[0] : job.min_metric;
+  endfunction
+
+  function automatic void predict_pbch(screen_job job);
+    umt_scl_model::screen_result_t result;
+    rec_pbch_t want;
+    metric_t metric = pbch_metric(job);
+    result = umt_scl_model::screen(job.cfg, job.al, int'(metric), quality_of(job));
+    want = '0;
+    want.hdr.rec_type = REC_PBCH;
+    want.hdr.slot = job.slot;
+    want.cand = candidate_of(job, job.desc);
+    want.metric = metric;
+    want.abs_sum = job.abs_sum;
+    want.zero_count = job.zero_count;
+    want.neg_count = job.neg_count;
+    want.fail = result.fail;
+    want.desc_mask = job.desc_mask;
+    want.v = job.v;
+    want.sat_frac = SATFRAC_W'(result.sat_frac);
+    want.cce_zero_any = job.cce_zero_any;
+    want.cce_sat_any = job.cce_sat_any;
+    want.n_id = job.n_id;
+    if (!job.match[0]) begin
+      want.result = PBCH_CRC_FAILED;
+    end else if (result.fail != '0) begin
+      want.result = PBCH_SCREENED_OUT;
+    end else begin
+      want.result = PBCH_DECODED;
+      want.reliability = RELIAB_W'(result.reliability);
+      want.payload = job.payload[job.best_path[0]][PBCH_A-1:0];
+      job.passed[0] = 1'b1;
+    end
+    job.expected.push_back(rec_t'(want));
+  endfunction
+
   // coverage of the stimulus against the bounds
 
   // bound is the last passing value and past the first failing one next to it
@@ -549,6 +619,14 @@ module umt_screen_tb;
 
     al_jobs[job.al]++;
     phase_jobs[job.phase]++;
+    if (job.is_pbch) begin
+      rec_pbch_t want = rec_pbch_t'(job.expected[0]);
+      pbch_results[want.result]++;
+      if (want.result == PBCH_DECODED && want.reliability != '0) pbch_reliable++;
+      if (job.match[NUM_RNTI-1:1] != '0) pbch_other_lanes++;
+      count_bin(0, longint'(pbch_metric(job)), metric_limit, metric_limit + 1);
+      return;
+    end
     if (matched == 0) match_classes[0]++;
     else if (matched == 1) match_classes[1]++;
     else if (matched == NUM_RNTI) match_classes[3]++;
@@ -636,6 +714,45 @@ module umt_screen_tb;
     `UMT_TB_FIELD("fail bits", fail)
     `UMT_TB_FIELD("descriptor mask", desc_mask)
     `UMT_TB_FIELD("reserved bits", reserved)
+    return "";
+  endfunction
+
+  function automatic string pbch_difference(rec_t seen_bits, rec_t want_bits, screen_job job);
+    rec_pbch_t seen = rec_pbch_t'(seen_bits);
+    rec_pbch_t want = rec_pbch_t'(want_bits);
+    `UMT_TB_FIELD("type", hdr.rec_type)
+    `UMT_TB_FIELD("flag", hdr.flag)
+    `UMT_TB_FIELD("sequence", hdr.seq)
+    `UMT_TB_FIELD("slot", hdr.slot)
+    `UMT_TB_FIELD("descriptor", cand.desc)
+    `UMT_TB_FIELD("size", cand.dci_size)
+    `UMT_TB_FIELD("first CCE", cand.first_cce)
+    `UMT_TB_FIELD("AL", cand.al)
+    `UMT_TB_FIELD("cell", cand.cell_id)
+    `UMT_TB_FIELD("result", result)
+    `UMT_TB_FIELD("metric", metric)
+    `UMT_TB_FIELD("abs_sum", abs_sum)
+    `UMT_TB_FIELD("zero_count", zero_count)
+    `UMT_TB_FIELD("neg_count", neg_count)
+    `UMT_TB_FIELD("fail bits", fail)
+    `UMT_TB_FIELD("descriptor mask", desc_mask)
+    `UMT_TB_FIELD("v", v)
+    `UMT_TB_FIELD("saturated fraction", sat_frac)
+    `UMT_TB_FIELD("all-zero flag", cce_zero_any)
+    `UMT_TB_FIELD("saturated flag", cce_sat_any)
+    `UMT_TB_FIELD("reliability", reliability)
+    `UMT_TB_FIELD("N_ID", n_id)
+    `UMT_TB_FIELD("reserved bit 123", reserved_lo)
+    `UMT_TB_FIELD("reserved bits 191:181", reserved_hi)
+    `UMT_TB_FIELD("reserved bit 223", reserved_nid)
+    if (seen.payload !== want.payload) begin
+      for (int unsigned l = 0; l < LIST_SIZE; l++) begin
+        if (seen.payload === job.payload[l][PBCH_A-1:0]) begin
+          return $sformatf("payload of path %0d, expected path %0d", l, job.best_path[0]);
+        end
+      end
+      return $sformatf("payload differs in %0d bits", $countones(seen.payload ^ want.payload));
+    end
     return "";
   endfunction
 
@@ -739,13 +856,18 @@ module umt_screen_tb;
         end
       end
       if (!rec_ready) offers_with_ready_low++;
-      difference = current.dtx ? dtx_difference(rec, current.expected[next_record]) :
-          dci_difference(rec, current.expected[next_record], current);
+      if (current.is_pbch) begin
+        difference = pbch_difference(rec, current.expected[next_record], current);
+      end else if (current.dtx) begin
+        difference = dtx_difference(rec, current.expected[next_record]);
+      end else begin
+        difference = dci_difference(rec, current.expected[next_record], current);
+      end
       if (difference != "") begin
         fail($sformatf(
              "%s: %s record %0d: %s",
              job_label(),
-             current.dtx ? "DTX" : "DCI",
+             current.is_pbch ? "PBCH" : current.dtx ? "DTX" : "DCI",
              next_record,
              difference
              ));
@@ -759,7 +881,8 @@ module umt_screen_tb;
     if (rec_ready) begin
       offering = 1'b0;
       last_accept = cycle;
-      if (current.dtx) dtx_records++;
+      if (current.is_pbch) pbch_records++;
+      else if (current.dtx) dtx_records++;
       else dci_records++;
       next_record++;
     end
@@ -840,6 +963,7 @@ module umt_screen_tb;
     cfg.bal_band = 8'($urandom);
     cfg.dtx_enable = 1'($urandom);
     al = al_e'($urandom_range(0, 4));
+    pbch = 1'($urandom);
     abs_sum = ABS_SUM_W'($urandom);
     zero_count = LLR_CNT_W'($urandom);
     neg_count = LLR_CNT_W'($urandom);
@@ -854,6 +978,8 @@ module umt_screen_tb;
     cell_id = CELL_W'($urandom);
     first_cce = CCE_W'($urandom);
     dci_size = A_W'($urandom);
+    v = V_W'($urandom);
+    n_id = CINIT_W'($urandom);
     desc = DESC_W'($urandom);
     desc_mask = DESC_MASK_W'($urandom);
     for (int unsigned r = 0; r < NUM_RNTI; r++) begin
@@ -869,6 +995,7 @@ module umt_screen_tb;
   task automatic drive_sampled(screen_job job);
     cfg = job.cfg;
     al = job.al;
+    pbch = job.is_pbch;
     abs_sum = job.abs_sum;
     zero_count = job.zero_count;
     neg_count = job.neg_count;
@@ -883,6 +1010,8 @@ module umt_screen_tb;
     cell_id = job.cell_id;
     first_cce = job.first_cce;
     dci_size = job.dci_size;
+    v = job.v;
+    n_id = job.n_id;
     desc = job.desc;
     desc_mask = job.desc_mask;
     rnti_owner = job.rnti_owner;
