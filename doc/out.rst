@@ -26,10 +26,12 @@ taken only in a cycle in which no engine record is eligible. An engine record of
 later slot therefore waits until the earlier slot's SLOT_END has been taken.
 
 The sequence number (header bits 19:4) is written into every record as it is taken,
-starting from 0 after reset. The writer also counts the DCI and DTX records taken since
-the last SLOT_END and writes the two counts into the DCIS and DTXS fields of the next
-SLOT_END record, so the scheduler does not have to know the engines' verdicts. Every
-other field is passed through unchanged.
+starting from 0 after reset. The writer also counts the DCI, DTX and PBCH records taken since
+the last SLOT_END and writes the three counts into the DCIS, DTXS and PBCHS fields of the
+next SLOT_END record, so the scheduler does not have to know the engines' verdicts. Every
+other field is passed through unchanged, and the record types are not otherwise told
+apart. Assertions check that an engine offers only DCI, DTX and PBCH records and the
+scheduler only SKIP, ABORT and SLOT_END records.
 
 Taken records enter an eight-entry record buffer. A record leaves the buffer when its
 second beat has been accepted on the W channel, so the buffer holds both records that
@@ -117,7 +119,7 @@ Port                     Direction Description
 ======================== ========= ======================================================
 ``eng_rec_valid_i[e]``   in        Head of engine e's record FIFO
 ``eng_rec_ready_o[e]``   out       Record of engine e taken this cycle
-``eng_rec_i[e]``         in        256-bit record of engine e
+``eng_rec_i[e]``         in        256-bit DCI, DTX or PBCH record of engine e
 ``sched_rec_valid_i``    in        Head of the scheduler's record FIFO
 ``sched_rec_ready_o``    out       Scheduler record taken this cycle
 ``sched_rec_i``          in        256-bit SKIP, ABORT or SLOT_END record

@@ -79,6 +79,7 @@ module umt_out
   logic [SEQ_W-1:0] seq_q;
   logic [COUNT_FIELD_W-1:0] dci_count_q;
   logic [COUNT_FIELD_W-1:0] dtx_count_q;
+  logic [COUNT_FIELD_W-1:0] pbch_count_q;
 
   // record buffer
   logic rec_valid;
@@ -191,6 +192,7 @@ module umt_out
       slot_end_rec = rec_slot_end_t'(out_rec);
       slot_end_rec.dcis = dci_count_q;
       slot_end_rec.dtxs = dtx_count_q;
+      slot_end_rec.pbchs = pbch_count_q;
       out_rec = rec_t'(slot_end_rec);
     end
   end
@@ -200,14 +202,17 @@ module umt_out
       seq_q <= '0;
       dci_count_q <= '0;
       dtx_count_q <= '0;
+      pbch_count_q <= '0;
     end else if (merge_valid) begin
       seq_q <= seq_q + 1'b1;
       case (merge_type)
         REC_DCI: dci_count_q <= dci_count_q + 1'b1;
         REC_DTX: dtx_count_q <= dtx_count_q + 1'b1;
+        REC_PBCH: pbch_count_q <= pbch_count_q + 1'b1;
         REC_SLOT_END: begin
           dci_count_q <= '0;
           dtx_count_q <= '0;
+          pbch_count_q <= '0;
         end
         default: ;
       endcase
@@ -439,6 +444,8 @@ module umt_out
   `UMT_ASSERT(pending_bound, w_pending_q <= rec_count)
   `UMT_ASSERT(response_expected, m_axi_bvalid_i |-> b_valid)
   `UMT_ASSERT(one_source, !(take_engine && take_sched))
+  `UMT_ASSERT(engine_record_type, take_engine |-> merge_type inside {REC_DCI, REC_DTX, REC_PBCH})
+  `UMT_ASSERT(sched_record_type, take_sched |-> merge_type inside {REC_SKIP, REC_ABORT, REC_SLOT_END})
   `UMT_ASSERT_KNOWN(awvalid_known, m_axi_awvalid_o)
   `UMT_ASSERT_KNOWN(wvalid_known, m_axi_wvalid_o)
   `UMT_ASSERT(no_issue_on_bad_read_index, aw_fire |-> rd_idx_valid)
