@@ -189,10 +189,13 @@ Offset      Name              Access Fields
                                      index is dropped (section Overlapping cells)
 0x804+16c   CORESET_CFG1[c]   RW     [1:0] DURATION (1 to 3 symbols, 0 is taken as 1),
                                      [4] INTERLEAVED, [10:8] BUNDLE (L), [14:12] IL_SIZE
-                                     (R), [24:16] SHIFT
-0x1000+16d  DESC0[d]          RW     [0] VALID, [1] TWO_SIZES, [6:4] CELL, [11:8] RNTI_SET
-0x1004+16d  DESC1[d]          RW     [7:0] SIZE0, [15:8] SIZE1 (payload bits A)
-0x1008+16d  DESC2[d]          RW     [30:0] CINIT (PDCCH scrambling c_init)
+                                     (R), [24:16] SHIFT, [31] PBCH (a PBCH cell, section
+                                     PBCH decoding)
+0x1000+16d  DESC0[d]          RW     [0] VALID, [1] TWO_SIZES, [2] PBCH (a PBCH
+                                     descriptor), [6:4] CELL, [11:8] RNTI_SET
+0x1004+16d  DESC1[d]          RW     [7:0] SIZE0, [15:8] SIZE1 (payload bits A),
+                                     [23:16] V_MASK (bit v set for PBCH hypothesis v)
+0x1008+16d  DESC2[d]          RW     [30:0] CINIT (scrambling c_init, N_ID for PBCH)
 0x100C+16d  DESC3[d]          RW     [7:0] CAND_FIRST, [16:8] CAND_COUNT
 0x2000+4i   CAND[i]           RW     [7:0] FIRST_CCE (within the cell), [10:8] AL
                                      (0 to 4 for AL1 to AL16)
@@ -202,7 +205,8 @@ Offset      Name              Access Fields
 
 Cells c run from 0 to NUM_CELLS - 1, descriptors d to NUM_DESC - 1 and candidates i to
 NUM_CAND - 1. Other offsets in the windows are unmapped. Table reads return the shadow
-copy. CORESET reads return the CORESET shadow. Every table and register resets to 0
+copy. CORESET reads return the CORESET shadow. The PBCH bits and V_MASK are stored and
+read back in either mode, like every other field. Every table and register resets to 0
 unless a reset value is given.
 
 The ring configuration (RING_BASE_LO, RING_BASE_HI, RING_SIZE) can be written only while
@@ -249,9 +253,9 @@ Code Name                 Set by
 6    STREAM_FRAMING       beat with no open block and no start-of-block (except while beats
                           are discarded after a reset, ENABLE or a framing error), or a
                           start-of-block inside an open block
-7    DESC_INVALID         a pair failed validation (SKIP reasons 1, 2, 4, 5, 6, 8, 9)
+7    DESC_INVALID         a pair failed validation (SKIP reasons 1, 2, 4, 5, 6, 8, 9, 11)
 8    LIST_FULL            a pair found the decode list full
-9    ENUM_BUDGET          a slot had more than 2 x NUM_CAND (candidate, size) pairs
+9    ENUM_BUDGET          a slot had more than 2 x NUM_CAND pairs
 10   AXI_WRITE            a record write response was SLVERR or DECERR
 11   OVERRUN              a slot was not decoded because the previous one was still closing
 12   ENUM_DEADLINE        a slot's deadline arrived before its enumeration had ended
@@ -337,21 +341,30 @@ candidate's REGs in symbol 0 by increasing RB, then those in symbol 1, then symb
 each REG's 18 LLRs in stream order. The scrambling sequence starts at the candidate's
 first bit.
 
+The mapping fields of a PBCH cell are ignored. A PBCH candidate is 864 LLRs, its eight
+CCEs in increasing order with each CCE's 108 LLRs in stream order, so PBCH j of a block
+is LLRs 864 j to 864 j + 863 of the block and occupies the cell's CCEs 8j to 8j + 7.
+LLR i of a PBCH is that of the scrambled bit b~(i) of TS 38.211 clause 7.3.3.1, in
+the order in which the bits are mapped to the PBCH's resource elements. Its descrambling
+is given in the decoding algorithm chapter.
+
 Scheduling
 ----------
 
 At each slot start the scheduler walks the valid descriptors in index order, each
 descriptor's candidates CAND_FIRST to CAND_FIRST + CAND_COUNT - 1 (clipped at the table's
-end) in order, and each of its one or two sizes (SIZE0, then SIZE1), at one
-(candidate, size) pair per cycle. The decode's RNTI mask is RNTI_SET[RNTI_SET] AND the
-valid bits of the pool. A pair is checked in this order, and the first failure is its
-SKIP reason:
+end) in order, and each candidate's pairs, at one pair per cycle. A PDCCH descriptor
+gives one pair per size (SIZE0, then SIZE1 when TWO_SIZES is set), and a PBCH descriptor
+one pair per hypothesis (section PBCH decoding). The decode's RNTI mask is
+RNTI_SET[RNTI_SET] AND the valid bits of the pool. A PDCCH pair is checked in this
+order, and the first failure is its SKIP reason:
 
 === ============== ====================================================================
 #   Reason         Fails when
 === ============== ====================================================================
 10  CELL_OVERLAP   the cell is dropped from the decode bank's CORESET set because it
                    overlaps a cell of lower index (section Overlapping cells)
+11  CELL_MODE      the cell is a PBCH cell (section PBCH decoding)
 9   AL_INVALID     AL code above 4
 1   CCE_RANGE      cell at or above NUM_CELLS, NUM_CCE is 0, FIRST_CCE + AL > NUM_CCE, or
                    16 BASE16 + FIRST_CCE + AL > 256 (past the end of the bank)
@@ -360,26 +373,27 @@ SKIP reason:
 5   K_GT_E         K > E
 6   EMPTY_SET      the RNTI mask is empty
 3   CCE_MISSING    a CCE of the candidate is not valid in the decode bank
-8   CLASS_BUDGET   a ninth (size, c_init) class in one cell
+8   CLASS_BUDGET   a ninth (mode, A, CINIT, v) class in one cell
 7   LIST_FULL      the slot already has NUM_DECODES decodes
 === ============== ====================================================================
 
 A pair that passes every check is merged with an earlier pair of the same slot that has
-the same cell, FIRST_CCE, AL, A and CINIT, so that each such unique pair is decoded once.
-Pairs that differ in any of these five fields are never merged, and the two sizes of one
-descriptor are two pairs. A pair that is merged is not checked against LIST_FULL, because
-it adds no decode. The merged decode's RNTI mask is the OR of the RNTI masks of its
-pairs. For each RNTI of that mask the owner is the lowest-numbered descriptor whose pair
-brought the RNTI into the mask, and its multiple flag is set when a pair of a different
-descriptor also carried that RNTI. The decode's descriptor (DESC of its DTX and ABORT
-records) is the descriptor of its first pair, and its descriptor mask has one bit for
-each descriptor that contributed a pair. A merged pair writes no record of its own.
+the same mode, cell, FIRST_CCE, AL, A, CINIT and v, so that each such unique pair is
+decoded once. A PDCCH pair has v = 0. Pairs that differ in any of these seven fields are
+never merged, and the two sizes of one descriptor are two pairs. A pair that is merged is
+not checked against LIST_FULL, because it adds no decode. The merged decode's RNTI mask
+is the OR of the RNTI masks of its pairs. For each RNTI of that mask the owner is the
+lowest-numbered descriptor whose pair brought the RNTI into the mask, and its multiple
+flag is set when a pair of a different descriptor also carried that RNTI. The decode's
+descriptor (DESC of its DTX, PBCH and ABORT records) is the descriptor of its first
+pair, and its descriptor mask has one bit for each descriptor that contributed a pair. A
+merged pair writes no record of its own.
 
-Every (descriptor, candidate, size) pair enumerated is accounted for by exactly one of:
+Every pair enumerated is accounted for by exactly one of:
 
-* a SKIP record naming it (descriptor, candidate index and size select);
+* a SKIP record naming it (descriptor, candidate index, and size select or v);
 * the ABORT record of its decode, with the descriptor's bit set in DESC_MASK;
-* the DTX record of its decode, with the descriptor's bit set in DESC_MASK;
+* the DTX or PBCH record of its decode, with the descriptor's bit set in DESC_MASK;
 * the DCI records of its decode, which carry its cell, FIRST_CCE, AL and A, and for each
   RNTI the owning descriptor (whose CINIT identifies the decode among decodes that differ
   in CINIT alone);
@@ -390,16 +404,19 @@ enumeration was cut short.
 
 Pairs past 2 x NUM_CAND in one slot are not enumerated. The slot's SLOT_END then has the
 ENUM_BUDGET flag. Decodes are dispatched once enumeration ends, from the highest
-aggregation level down, in enumeration order within a level, each to the lowest-numbered
-engine whose setup stage is free. Screen settings are sampled per decode at dispatch,
-in the cycle in which the engine accepts the job, and a register write that completes
-in that same cycle applies from the next decode.
+aggregation level down, in enumeration order within a level, and then the PBCH decodes
+in enumeration order, each to the lowest-numbered engine whose setup stage is free.
+Screen settings are sampled per decode at dispatch, in the cycle in which the engine
+accepts the job, and a register write that completes in that same cycle applies from
+the next decode.
 
 Enumeration of a slot ends in cycle T + W + 3, where T is the tick's cycle of the tick
 that started the slot and W is the number of walk cycles. The walk cycles run from
 T + 2. Every descriptor walked takes 2 + n of them (its load, one per pair and one to
-move on), where n is the number of its pairs that are walked (0 when VALID is 0 or
-CAND_FIRST is past the table's end), so the first pair is walked in cycle T + 3. A pair
+move on), where n is the number of its pairs that are walked (0 when VALID is 0,
+CAND_FIRST is past the table's end, or V_MASK of a PBCH descriptor is 0), so the first
+pair is walked in cycle T + 3. A PBCH candidate therefore takes one walk cycle per set
+bit of V_MASK, and its pairs count toward 2 x NUM_CAND like any others. A pair
 walked in cycle c is enumerated when the deadline's cycle is c + 3 or later. The walk stops after the last descriptor, or at
 the descriptor whose next pair would exceed 2 x NUM_CAND. The scheduler never holds back
 a pair for want of SKIP record space (scheduler chapter, section Closing and records), so
@@ -416,6 +433,57 @@ from the records and PAIRS, as for a slot cut short by ENUM_BUDGET. The flag is 
 when the walk had only empty descriptors left, so PAIRS can then equal every pair of the
 tables. A slot without tables is not enumerated and never has the flag.
 
+PBCH decoding
+-------------
+
+The block also decodes the PBCH (TS 38.212 clause 7.1) on the same engines, in the same
+slots and under the same tables, commits, deadlines and ring as the PDCCH. A cell whose
+CORESET_CFG1 has PBCH set is a PBCH cell. Its stream block carries one or more PBCHs back
+to back (section LLR order), and a PBCH cell of 16 CCEs holds the two SSBs that one slot
+can carry at 120 kHz subcarrier spacing. The PBCH bit is shadowed and committed with the
+other CORESET registers and is held in the bank's copy, so the scheduler reads the value
+that applied when the bank filled. Stream handling, CCE flags, overlap and stream errors
+are the same for PBCH and PDCCH cells.
+
+A descriptor whose DESC0 has PBCH set is a PBCH descriptor, and its CINIT is the cell's
+N_ID. Each of its candidates names one PBCH by FIRST_CCE. AL is ignored and taken as AL8.
+Every candidate gives one pair per set bit of V_MASK, in increasing v, where v is the
+hypothesis for the SSB index bits that select the scrambling offset. A V_MASK of 0 gives
+no pair and no record. SIZE0, SIZE1, TWO_SIZES and RNTI_SET are ignored, and every PBCH
+pair has A = 32 and an empty RNTI mask. The tables may mix PBCH and PDCCH descriptors in
+any order.
+
+A PBCH pair is checked for these reasons only, in this order, and the first failure is its
+SKIP reason. AL_INVALID, A_RANGE, K_GT_E and EMPTY_SET never apply to it.
+
+=== ============== ====================================================================
+#   Reason         Fails when
+=== ============== ====================================================================
+10  CELL_OVERLAP   the cell is dropped (section Overlapping cells)
+11  CELL_MODE      the cell is not a PBCH cell (a cell at or above NUM_CELLS is not)
+1   CCE_RANGE      NUM_CCE is 0, FIRST_CCE + 8 > NUM_CCE, or
+                   16 BASE16 + FIRST_CCE + 8 > 256
+2   ALIGN          FIRST_CCE is not a multiple of 8
+3   CCE_MISSING    one of the eight CCEs is not valid in the decode bank
+8   CLASS_BUDGET   a ninth (mode, A, CINIT, v) class in one cell
+7   LIST_FULL      the slot already has NUM_DECODES decodes
+=== ============== ====================================================================
+
+CELL_MODE thus skips every pair of a PBCH descriptor on a PDCCH cell and of a PDCCH
+descriptor on a PBCH cell, and both cases raise DESC_INVALID. Because the merge key
+holds the mode and v, a PBCH pair merges only with a PBCH pair of the same hypothesis,
+and PDCCH merging is unchanged. PBCH decodes count toward NUM_DECODES and DECODES like
+any other. They are dispatched after every PDCCH decode of the slot, so a deadline
+aborts them first.
+
+Every PBCH decode that reaches the verdict writes exactly one PBCH record, whatever
+DTX_EN says. A PBCH decode never writes a DCI or DTX record, and a PDCCH decode never
+writes a PBCH record. A PBCH decode aborted at the deadline writes an ABORT record as
+any decode does, with PBCH set, its v, and an empty RNTI mask. The SKIP record of a PBCH
+pair has PBCH set and carries v in place of the size select, which is 0. The record
+fields and the payload order are given under Records, and the code, the winner, the
+metric and the screen figures in the decoding algorithm chapter.
+
 Records
 -------
 
@@ -426,16 +494,17 @@ unsigned unless stated, and reserved bits are 0.
 ======= ========== ============================================================
 Bits    Field      Meaning
 ======= ========== ============================================================
-2:0     TYPE       1 DCI, 2 DTX, 3 SKIP, 4 ABORT, 5 SLOT_END
+2:0     TYPE       1 DCI, 2 DTX, 3 SKIP, 4 ABORT, 5 SLOT_END, 6 PBCH
 3       FLAG       DCI: a pair of a descriptor other than DESC also carried this RNTI
 19:4    SEQ        running sequence number, +1 per record written, 0 after reset
 35:20   SLOT       slot number of the LLRs
 ======= ========== ============================================================
 
-DCI, DTX, SKIP and ABORT records then describe the candidate in bits 62:36: DESC in
-40:36 (the lowest descriptor that asked for the RNTI, or for DTX, SKIP and ABORT the
-descriptor that created the decode), A in 48:41, FIRST_CCE (within the cell) in 56:49,
-AL code in 59:57 and CELL in 62:60.
+DCI, DTX, SKIP, ABORT and PBCH records then describe the candidate in bits 62:36: DESC
+in 40:36 (the lowest descriptor that asked for the RNTI, or for the other types the
+descriptor that created the decode or owns the skipped pair), A in 48:41, FIRST_CCE
+(within the cell) in 56:49, AL code in 59:57 and CELL in 62:60. A PBCH pair or decode
+has A = 32 and AL code 3.
 
 ============ ========= =====================================================================
 Record       Bits      Field
@@ -455,35 +524,57 @@ DTX          122:112   neg_count
 DTX          123       an RNTI of the mask matched the CRC
 DTX          127:124   failed screen tests: metric, mean, zeros, balance
 DTX          159:128   DESC_MASK, bit d set when descriptor d contributed a pair
-SKIP         63        size select (0 SIZE0, 1 SIZE1)
+SKIP         63        size select (0 SIZE0, 1 SIZE1, 0 for a PBCH pair)
 SKIP         71:64     candidate index
 SKIP         75:72     reason
+SKIP         76        PBCH, the pair is a PBCH pair
+SKIP         79:77     v of a PBCH pair, 0 for a PDCCH pair
 ABORT        64:63     stage: 0 never dispatched, 1 setup, 2 decode
-ABORT        80:65     RNTI mask (merged)
+ABORT        80:65     RNTI mask (merged), 0 for a PBCH decode
 ABORT        112:81    DESC_MASK, bit d set when descriptor d contributed a pair
+ABORT        113       PBCH, the decode is a PBCH decode
+ABORT        116:114   v of a PBCH decode, 0 for a PDCCH decode
+PBCH         82:63     reported metric (decoding algorithm chapter, section PBCH code)
+PBCH         100:83    abs_sum
+PBCH         111:101   zero_count
+PBCH         122:112   neg_count
+PBCH         127:124   failed screen tests: metric, mean, zeros, balance
+PBCH         159:128   DESC_MASK, bit d set when descriptor d contributed a pair
+PBCH         161:160   RESULT: 0 decoded, 1 CRC failed, 2 screened out
+PBCH         164:162   v
+PBCH         170:165   saturated fraction
+PBCH         171       a CCE of the candidate is all-zero
+PBCH         172       a CCE of the candidate is saturated
+PBCH         180:173   reliability figure, 0 unless RESULT is 0
+PBCH         222:192   N_ID, the decode's CINIT
+PBCH         255:224   payload a'_0 to a'_31 of TS 38.212 clause 7.1.3, a'_0 in bit 224,
+                       0 unless RESULT is 0
 SLOT_END     49:40     DECODES, decodes in the slot
 SLOT_END     59:50     DCIS, DCI records
 SLOT_END     69:60     DTXS, DTX records
 SLOT_END     79:70     SKIPS, SKIP records
 SLOT_END     89:80     ABORTS, ABORT records
-SLOT_END     99:90     PAIRS, (candidate, size) pairs enumerated
+SLOT_END     99:90     PAIRS, pairs enumerated
 SLOT_END     107:100   overrun slots since the previous SLOT_END was written, saturating
 SLOT_END     115:108   flags: [0] NO_TABLES, [1] LATE_COMMIT, [2] ENUM_DEADLINE,
                        [3] ENUM_BUDGET, [4] DEADLINE
 SLOT_END     125:116   MERGED, pairs merged into an earlier decode of the slot
+SLOT_END     135:126   PBCHS, PBCH records
 ============ ========= =====================================================================
 
 The decode algorithm, the metric, the screen and the figures are defined in the
 decoding algorithm chapter. A DCI record is written for every matching RNTI that passes
-the screen, in RNTI index order. A DTX record is written when a decode gives no DCI and
-DTX_EN was set at dispatch.
+the screen, in RNTI index order. A DTX record is written when a PDCCH decode gives no DCI
+and DTX_EN was set at dispatch. The metric, counts, failed tests and DESC_MASK of a PBCH
+record are placed as in the DTX record. DECODES and ABORTS include the PBCH decodes and
+their ABORT records.
 
 Record order
 ------------
 
 Every record of slot n is written before the SLOT_END of slot n, and the SLOT_END of
-slot n is written before any record of slot n + 1. Within a slot the engines' DCI and
-DTX records come first, then the SKIP records in enumeration order, then the ABORT
+slot n is written before any record of slot n + 1. Within a slot the engines' DCI, DTX
+and PBCH records come first, then the SKIP records in enumeration order, then the ABORT
 records, then SLOT_END. The order among the engines' records within a slot is free.
 Slots that are not decoded (ENABLE low, or overrun) produce no records, and the next
 SLOT_END counts the overruns among them. The overrun field counts the overrun slots since

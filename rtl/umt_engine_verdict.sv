@@ -187,6 +187,8 @@ module umt_engine_verdict
       rec_count,
       job_q.global_cce,
       job_q.cinit,
+      job_q.pbch,
+      job_q.v,
       job_q.coreset,
       job_q.rnti_mask,
       job_q.screen

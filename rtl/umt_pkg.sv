@@ -73,6 +73,16 @@ package umt_pkg;
   localparam int unsigned MAX_AL = 16;
   localparam int unsigned AL_W = 3;
 
+  // pbch code and hypotheses
+  localparam int unsigned PBCH_A = 32;
+  localparam int unsigned PBCH_K = PBCH_A + CRC_W;
+  localparam int unsigned PBCH_CCES = 8;
+  localparam int unsigned PBCH_E = PBCH_CCES * LLRS_PER_CCE;
+  localparam int unsigned NUM_V = 8;
+  localparam int unsigned V_W = 3;
+  localparam int unsigned V_MASK_W = NUM_V;
+  localparam int unsigned PBCH_RESULT_W = 2;
+
   // scl arithmetic
   localparam int unsigned INT_LLR_W = 10;
   localparam int signed INT_LLR_MAX = 511;
@@ -120,6 +130,8 @@ package umt_pkg;
     AL16 = 3'd4
   } al_e;
 
+  localparam al_e PBCH_AL = AL8;
+
   // rate matching mode
   typedef enum logic [1:0] {
     RM_REPETITION = 2'd0,
@@ -143,7 +155,8 @@ package umt_pkg;
     REC_DTX = 3'd2,
     REC_SKIP = 3'd3,
     REC_ABORT = 3'd4,
-    REC_SLOT_END = 3'd5
+    REC_SLOT_END = 3'd5,
+    REC_PBCH = 3'd6
   } rec_type_e;
 
   typedef enum logic [3:0] {
@@ -157,8 +170,15 @@ package umt_pkg;
     SKIP_LIST_FULL = 4'd7,
     SKIP_CLASS_BUDGET = 4'd8,
     SKIP_AL_INVALID = 4'd9,
-    SKIP_CELL_OVERLAP = 4'd10
+    SKIP_CELL_OVERLAP = 4'd10,
+    SKIP_CELL_MODE = 4'd11
   } skip_e;
+
+  typedef enum logic [PBCH_RESULT_W-1:0] {
+    PBCH_DECODED = 2'd0,
+    PBCH_CRC_FAILED = 2'd1,
+    PBCH_SCREENED_OUT = 2'd2
+  } pbch_result_e;
 
   // where an aborted decode stood
   typedef enum logic [1:0] {
@@ -240,6 +260,7 @@ package umt_pkg;
     logic [2:0] bundle_size;
     logic [2:0] il_size;
     logic [8:0] shift_index;
+    logic pbch;
     logic overlap;
   } coreset_t;
 
@@ -270,10 +291,12 @@ package umt_pkg;
   typedef struct packed {
     logic valid;
     logic two_sizes;
+    logic pbch;
     logic [CELL_W-1:0] cell_id;
     logic [RNTI_SET_W-1:0] rnti_set;
     logic [A_W-1:0] dci_size0;
     logic [A_W-1:0] dci_size1;
+    logic [V_MASK_W-1:0] v_mask;
     logic [CINIT_W-1:0] cinit;
     logic [CAND_W-1:0] cand_first;
     logic [CAND_CNT_W-1:0] cand_count;
@@ -310,6 +333,8 @@ package umt_pkg;
     al_e al;
     logic [A_W-1:0] dci_size;
     logic [CINIT_W-1:0] cinit;
+    logic pbch;
+    logic [V_W-1:0] v;
     logic [DESC_W-1:0] desc;
     logic [DESC_MASK_W-1:0] desc_mask;
     logic [NUM_RNTI-1:0] rnti_mask;
@@ -374,7 +399,9 @@ package umt_pkg;
   } rec_dtx_t;
 
   typedef struct packed {
-    logic [179:0] reserved;
+    logic [175:0] reserved;
+    logic [V_W-1:0] v;
+    logic pbch;
     skip_e reason;
     logic [CAND_W-1:0] cand_idx;
     logic size_sel;
@@ -383,7 +410,9 @@ package umt_pkg;
   } rec_skip_t;
 
   typedef struct packed {
-    logic [142:0] reserved;
+    logic [138:0] reserved;
+    logic [V_W-1:0] v;
+    logic pbch;
     logic [DESC_MASK_W-1:0] desc_mask;
     logic [NUM_RNTI-1:0] rnti_mask;
     abort_stage_e stage;
@@ -392,7 +421,8 @@ package umt_pkg;
   } rec_abort_t;
 
   typedef struct packed {
-    logic [129:0] reserved;
+    logic [119:0] reserved;
+    logic [9:0] pbchs;
     logic [9:0] merged;
     logic [7:0] flags;
     logic [7:0] overrun;
@@ -405,6 +435,29 @@ package umt_pkg;
     logic [3:0] reserved_lo;
     rec_hdr_t hdr;
   } rec_slot_end_t;
+
+  // pbch verdict, bits 159:63 laid out as in dtx
+  typedef struct packed {
+    logic [PBCH_A-1:0] payload;
+    logic reserved_nid;
+    logic [CINIT_W-1:0] n_id;
+    logic [10:0] reserved_hi;
+    logic [RELIAB_W-1:0] reliability;
+    logic cce_sat_any;
+    logic cce_zero_any;
+    logic [SATFRAC_W-1:0] sat_frac;
+    logic [V_W-1:0] v;
+    pbch_result_e result;
+    logic [DESC_MASK_W-1:0] desc_mask;
+    logic [3:0] fail;
+    logic reserved_lo;
+    logic [LLR_CNT_W-1:0] neg_count;
+    logic [LLR_CNT_W-1:0] zero_count;
+    logic [ABS_SUM_W-1:0] abs_sum;
+    metric_t metric;
+    rec_cand_t cand;
+    rec_hdr_t hdr;
+  } rec_pbch_t;
 
   // slot-end flag bits
   localparam int unsigned SE_NO_TABLES = 0;
@@ -423,6 +476,8 @@ package umt_pkg;
     al_e al;
     logic [A_W-1:0] dci_size;
     logic [CINIT_W-1:0] cinit;
+    logic pbch;
+    logic [V_W-1:0] v;
     logic [DESC_W-1:0] desc;
     logic [NUM_RNTI-1:0] rnti_mask;
     logic cce_zero_any;

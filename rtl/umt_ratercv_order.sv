@@ -355,7 +355,7 @@ module umt_ratercv_order
 
   // the bank address already holds the cell base, and a dropped cell gets no job
   logic unused_fields;
-  assign unused_fields = ^{coreset_i.base16, coreset_i.overlap};
+  assign unused_fields = ^{coreset_i.base16, coreset_i.pbch, coreset_i.overlap};
 
   assign busy_o = (state_q != ST_IDLE) || req_q;
   assign req_o = req_q;

@@ -483,6 +483,7 @@ module umt_regs
           cs_shadow_d[cs_cell].bundle_size = wr_data[10:8];
           cs_shadow_d[cs_cell].il_size = wr_data[14:12];
           cs_shadow_d[cs_cell].shift_index = wr_data[24:16];
+          cs_shadow_d[cs_cell].pbch = wr_data[31];
         end
       end
       if (wr_thresh) begin
@@ -642,6 +643,7 @@ module umt_regs
             rd_data[10:8] = rd_coreset.bundle_size;
             rd_data[14:12] = rd_coreset.il_size;
             rd_data[24:16] = rd_coreset.shift_index;
+            rd_data[31] = rd_coreset.pbch;
           end
         end else if (rd_win.desc || rd_win.cand || rd_win.rnti || rd_win.rnti_set) begin
           rd_table = 1'b1;

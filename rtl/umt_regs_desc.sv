@@ -35,12 +35,14 @@ module umt_regs_desc
         DESC_WORD_FLAGS: begin
           desc_q[wr_index_i].valid <= wr_data_i[0];
           desc_q[wr_index_i].two_sizes <= wr_data_i[1];
+          desc_q[wr_index_i].pbch <= wr_data_i[2];
           desc_q[wr_index_i].cell_id <= wr_data_i[6:4];
           desc_q[wr_index_i].rnti_set <= wr_data_i[11:8];
         end
         DESC_WORD_SIZES: begin
           desc_q[wr_index_i].dci_size0 <= wr_data_i[7:0];
           desc_q[wr_index_i].dci_size1 <= wr_data_i[15:8];
+          desc_q[wr_index_i].v_mask <= wr_data_i[23:16];
         end
         DESC_WORD_CINIT: begin
           desc_q[wr_index_i].cinit <= wr_data_i[30:0];

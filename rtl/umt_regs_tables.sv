@@ -155,12 +155,14 @@ module umt_regs_tables
         DESC_WORD_FLAGS: begin
           rd_data_o[0] = rd_desc.valid;
           rd_data_o[1] = rd_desc.two_sizes;
+          rd_data_o[2] = rd_desc.pbch;
           rd_data_o[6:4] = rd_desc.cell_id;
           rd_data_o[11:8] = rd_desc.rnti_set;
         end
         DESC_WORD_SIZES: begin
-          rd_data_o[7:0]  = rd_desc.dci_size0;
-          rd_data_o[15:8] = rd_desc.dci_size1;
+          rd_data_o[7:0]   = rd_desc.dci_size0;
+          rd_data_o[15:8]  = rd_desc.dci_size1;
+          rd_data_o[23:16] = rd_desc.v_mask;
         end
         DESC_WORD_CINIT: rd_data_o[30:0] = rd_desc.cinit;
         DESC_WORD_CANDS: begin

@@ -137,6 +137,8 @@ module umt_sched_close
     skip_rec.cand = skip_entry.cand;
     skip_rec.cand_idx = skip_entry.cand_idx;
     skip_rec.size_sel = skip_entry.size_sel;
+    skip_rec.pbch = skip_entry.pbch;
+    skip_rec.v = skip_entry.v;
     skip_rec.reason = skip_entry.reason;
 
     abort_rec = '0;
@@ -146,6 +148,8 @@ module umt_sched_close
                                 dec_rdata_i.entry.first_cce, dec_rdata_i.entry.dci_size,
                                 dec_rdata_i.entry.desc);
     abort_rec.rnti_mask = dec_rdata_i.entry.rnti_mask;
+    abort_rec.pbch = dec_rdata_i.entry.pbch;
+    abort_rec.v = dec_rdata_i.entry.v;
     abort_rec.desc_mask = DESC_MASK_W'(dec_rdata_i.merge.desc_mask);
     if (!aborted_i[ctx_q][abort_idx_q]) begin
       abort_rec.stage = ABORT_QUEUED;

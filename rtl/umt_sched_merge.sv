@@ -258,6 +258,8 @@ module umt_sched_merge
                                     p1_pair_q.entry.desc);
     skip_entry_o.cand_idx = p1_pair_q.cand_idx;
     skip_entry_o.size_sel = p1_pair_q.size_sel;
+    skip_entry_o.pbch = p1_pair_q.entry.pbch;
+    skip_entry_o.v = p1_pair_q.entry.v;
     if (p1_pair_q.reason != SKIP_NONE) begin
       skip_entry_o.reason = p1_pair_q.reason;
     end else if (!p1_class_ok_q) begin

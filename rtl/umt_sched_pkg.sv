@@ -24,6 +24,8 @@ package umt_sched_pkg;
     rec_cand_t cand;
     logic [CAND_W-1:0] cand_idx;
     logic size_sel;
+    logic pbch;
+    logic [V_W-1:0] v;
     skip_e reason;
   } skip_entry_t;
 

@@ -245,11 +245,14 @@ class umt_gap2_tests extends umt_edge_tests;
     random_pool(txn, 4);
     txn.rnti_set[0] = 16'h000F;
     txn.desc[0] = '{valid: 1'b1, two_sizes: 1'b0, cell_id: 0, rnti_set: 0, dci_size0: 8'(size16),
-                    dci_size1: 0, cinit: cinit, cand_first: 0, cand_count: 1};
+                    dci_size1: 0, cinit: cinit, cand_first: 0, cand_count: 1,
+                    pbch: 1'b0, v_mask: 0};
     txn.desc[1] = '{valid: 1'b1, two_sizes: 1'b0, cell_id: 0, rnti_set: 0, dci_size0: 8'(size8),
-                    dci_size1: 0, cinit: cinit, cand_first: 1, cand_count: 1};
+                    dci_size1: 0, cinit: cinit, cand_first: 1, cand_count: 1,
+                    pbch: 1'b0, v_mask: 0};
     txn.desc[2] = '{valid: 1'b1, two_sizes: 1'b0, cell_id: 0, rnti_set: 0, dci_size0: 8'(size4),
-                    dci_size1: 0, cinit: cinit, cand_first: 2, cand_count: 2};
+                    dci_size1: 0, cinit: cinit, cand_first: 2, cand_count: 2,
+                    pbch: 1'b0, v_mask: 0};
     txn.cand[0] = '{first_cce: 8'd0, al: umt_pkg::AL16};
     txn.cand[1] = '{first_cce: 8'd16, al: umt_pkg::AL8};
     txn.cand[2] = '{first_cce: 8'd24, al: umt_pkg::AL4};
@@ -438,18 +441,21 @@ class umt_gap2_tests extends umt_edge_tests;
       sizes.push_back(size);
     end
     txn.desc[0] = '{valid: 1'b1, two_sizes: 1'b1, cell_id: 0, rnti_set: 0, dci_size0: 8'(sizes[0]),
-                    dci_size1: 8'(sizes[1]), cinit: cinit, cand_first: 0, cand_count: 2};
+                    dci_size1: 8'(sizes[1]), cinit: cinit, cand_first: 0, cand_count: 2,
+                    pbch: 1'b0, v_mask: 0};
     txn.cand[next++] = '{first_cce: 8'd0, al: umt_pkg::AL8};
     txn.cand[next++] = '{first_cce: 8'd8, al: umt_pkg::AL8};
     txn.desc[1] = '{valid: 1'b1, two_sizes: 1'b0, cell_id: 0, rnti_set: 0, dci_size0: 8'(sizes[2]),
-                    dci_size1: 0, cinit: cinit, cand_first: 8'(next), cand_count: 4};
+                    dci_size1: 0, cinit: cinit, cand_first: 8'(next), cand_count: 4,
+                    pbch: 1'b0, v_mask: 0};
     for (int i = 0; i < 4; i++) txn.cand[next++] = '{first_cce: 8'(16 + 4 * i), al: umt_pkg::AL4};
     txn.desc[2] = '{valid: 1'b1, two_sizes: 1'b1, cell_id: 0, rnti_set: 0, dci_size0: 8'(sizes[3]),
-                    dci_size1: 8'(sizes[4]), cinit: cinit, cand_first: 8'(next), cand_count: 4};
+                    dci_size1: 8'(sizes[4]), cinit: cinit, cand_first: 8'(next), cand_count: 4,
+                    pbch: 1'b0, v_mask: 0};
     for (int i = 0; i < 4; i++) txn.cand[next++] = '{first_cce: 8'(32 + 4 * i), al: umt_pkg::AL4};
     txn.desc[3] = '{valid: 1'b1, two_sizes: 1'b0, cell_id: 0, rnti_set: 0,
                     dci_size0: 8'(umt_pkg::MAX_A), dci_size1: 0, cinit: cinit,
-                    cand_first: 8'(next), cand_count: 1};
+                    cand_first: 8'(next), cand_count: 1, pbch: 1'b0, v_mask: 0};
     txn.cand[next++] = '{first_cce: 8'd48, al: umt_pkg::AL16};
 
     // a DCI on about three candidates of four, on one of its descriptor's sizes

@@ -113,28 +113,28 @@ class umt_gap_tests extends umt_edge_tests;
 
     txn.desc[0] = '{valid: 1'b1, two_sizes: 1'b0, cell_id: 0, rnti_set: 0, dci_size0: 12,
                     dci_size1: 0, cinit: 31'($urandom_range(1007, 0)), cand_first: 0,
-                    cand_count: 8};
+                    cand_count: 8, pbch: 1'b0, v_mask: 0};
     for (int i = 0; i < 8; i++) txn.cand[next++] = '{first_cce: 8'(i), al: umt_pkg::AL1};
     txn.desc[1] = '{valid: 1'b1, two_sizes: 1'b1, cell_id: 1, rnti_set: 0, dci_size0: 20,
                     dci_size1: 33, cinit: 31'($urandom_range(1007, 0)), cand_first: 8'(next),
-                    cand_count: 4};
+                    cand_count: 4, pbch: 1'b0, v_mask: 0};
     for (int i = 0; i < 4; i++) txn.cand[next++] = '{first_cce: 8'(2 * i), al: umt_pkg::AL2};
     txn.desc[2] = '{valid: 1'b1, two_sizes: 1'b0, cell_id: 0, rnti_set: 0, dci_size0: 40,
                     dci_size1: 0, cinit: 31'($urandom_range(1007, 0)), cand_first: 8'(next),
-                    cand_count: 2};
+                    cand_count: 2, pbch: 1'b0, v_mask: 0};
     txn.cand[next++] = '{first_cce: 8'd0, al: umt_pkg::AL16};
     txn.cand[next++] = '{first_cce: 8'd8, al: umt_pkg::AL8};
     txn.desc[3] = '{valid: 1'b1, two_sizes: 1'b0, cell_id: 1, rnti_set: 0, dci_size0: 30,
                     dci_size1: 0, cinit: 31'($urandom_range(1007, 0)), cand_first: 8'(next),
-                    cand_count: 4};
+                    cand_count: 4, pbch: 1'b0, v_mask: 0};
     for (int i = 0; i < 4; i++) txn.cand[next++] = '{first_cce: 8'(4 * i), al: umt_pkg::AL4};
     txn.desc[4] = '{valid: 1'b1, two_sizes: 1'b0, cell_id: 1, rnti_set: 0, dci_size0: 12,
                     dci_size1: 0, cinit: 31'($urandom_range(1007, 0)), cand_first: 8'(next),
-                    cand_count: 8};
+                    cand_count: 8, pbch: 1'b0, v_mask: 0};
     for (int i = 0; i < 8; i++) txn.cand[next++] = '{first_cce: 8'(8 + i), al: umt_pkg::AL1};
     txn.desc[5] = '{valid: 1'b1, two_sizes: 1'b1, cell_id: 0, rnti_set: 0, dci_size0: 20,
                     dci_size1: 33, cinit: 31'($urandom_range(1007, 0)), cand_first: 8'(next),
-                    cand_count: 4};
+                    cand_count: 4, pbch: 1'b0, v_mask: 0};
     for (int i = 0; i < 4; i++) txn.cand[next++] = '{first_cce: 8'(8 + 2 * i), al: umt_pkg::AL2};
 
     for (int c = 0; c < 2; c++) begin
@@ -794,9 +794,11 @@ class umt_gap_tests extends umt_edge_tests;
 
     txn.coreset[0] = shape;
     txn.desc[0] = '{valid: 1'b1, two_sizes: 1'b0, cell_id: 0, rnti_set: 0, dci_size0: 8'(size),
-                    dci_size1: 0, cinit: cinit, cand_first: 0, cand_count: 6};
+                    dci_size1: 0, cinit: cinit, cand_first: 0, cand_count: 6,
+                    pbch: 1'b0, v_mask: 0};
     txn.desc[1] = '{valid: 1'b1, two_sizes: 1'b0, cell_id: 0, rnti_set: 1, dci_size0: 8'(size),
-                    dci_size1: 0, cinit: cinit, cand_first: 6, cand_count: 2};
+                    dci_size1: 0, cinit: cinit, cand_first: 6, cand_count: 2,
+                    pbch: 1'b0, v_mask: 0};
     for (int i = 0; i < 6; i++) txn.cand[i] = '{first_cce: 8'(4 * i), al: umt_pkg::AL4};
     txn.cand[6] = '{first_cce: 8'd24, al: umt_pkg::AL4};
     txn.cand[7] = '{first_cce: 8'd0, al: umt_pkg::AL4};
