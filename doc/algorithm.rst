@@ -200,3 +200,49 @@ ZERO_MAX    64           at most a quarter of the LLRs zero
 BAL_BAND    128          a quarter to three quarters of the LLRs negative, so
                          all +127 and all -127 input fails
 =========== ============ ===================================================
+
+PBCH code
+---------
+
+A PBCH decode (interface specification, section PBCH decoding) uses the code of TS 38.212
+clause 7.1 with the decoder above. Only the differences from a DCI are given here.
+
+* A = 32 and K = 56.
+* c = (a', p), where p are the 24 CRC-24C parity bits computed over a' alone, with no
+  leading ones and no RNTI.
+* Input-bit interleaving is on (I_IL = 1, the same pattern as for a DCI), n_max = 9, and
+  there are no parity-check bits.
+* E = 864, so N = 512 and the mode is repetition, with an empty Q_tmp.
+* The E bits are scrambled with the Gold sequence of TS 38.211 clause 5.2.1 initialised
+  with c_init = N_ID (the descriptor's CINIT). Bit i is scrambled with c(i + 864 v),
+  which takes x1 and x2 of that clause at index 1600 + 864 v + i, where v is the pair's
+  hypothesis.
+
+The received LLRs r_0 to r_863 are the candidate's eight CCEs in bank order (interface
+specification, section LLR order), and r_i is the LLR of the scrambled bit b~(i) of
+TS 38.211 clause 7.3.3.1. Rate recovery, the quality sums, the channel LLRs and the SCL
+decoder are as for a DCI of E = 864 and AL = 8, with e_i = -r_i when c(i + 864 v) is 1.
+
+For each active path the syndrome s is the CRC-24C remainder of c_0 to c_55 alone. A path
+matches when all 24 bits of s are zero. The winner is the matching path with the smallest
+reported metric, the lowest slot on a tie, and the payload is a'_0 to a'_31 = c_0 to
+c_31. This is the sequence a' of TS 38.212 clause 7.1.3. Undoing the payload scrambling
+of clause 7.1.2 and the payload interleaving of clause 7.1.1 is left to software, because
+both depend on bits of the payload itself.
+
+The PBCH record carries a metric M, which is the winner's reported metric when a path
+matched and otherwise the smallest reported metric over the active paths. Its failed
+screen tests are the four tests of section Screen evaluated with M and E = 864, bit 0
+for the metric test up to bit 3 for the balance test. The result is:
+
+=============== ==============================================================
+Result          Condition
+=============== ==============================================================
+0 decoded       a path matched and every screen test passes
+1 CRC failed    no active path matched
+2 screened out  a path matched and at least one screen test fails
+=============== ==============================================================
+
+A decoded PBCH has the reliability figure min(255, floor((THRESH x 864 - 16 M) / 128))
+and its payload. Both are 0 for the other results. The saturated fraction is
+min(63, floor(607 sat_count / 8192)) for every result.

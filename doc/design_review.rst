@@ -194,6 +194,80 @@ Second review
        commit, named by the first slot they apply to.
      - ``coreset_commit``
 
+PBCH decode mode review
+-----------------------
+
+The PBCH decode mode changes the architecture, so its plan was reviewed in the same way
+before design work. The PBCH tests named in these rows, and the PBCH cases of
+decode_time and slot_throughput, come with the mode and had not run on this revision.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - P1
+     - A PBCH descriptor with RNTI_SET 0 and an empty RNTI_SET[0]. Validating it "as for any
+       pair" skipped every PBCH pair with EMPTY_SET, or judged it by a field the plan
+       called ignored, so the model and the RTL could disagree on every PBCH pair.
+     - high
+     - The PBCH checks are listed exactly and in order (CELL_OVERLAP, CELL_MODE,
+       CCE_RANGE, ALIGN, CCE_MISSING, CLASS_BUDGET, LIST_FULL). AL_INVALID, A_RANGE,
+       K_GT_E and EMPTY_SET never apply, the RNTI mask is empty, and a PBCH SKIP names
+       the candidate and v.
+     - ``pbch_mixed`` (PBCH descriptors with random RNTI_SET, SIZE0, SIZE1 and TWO_SIZES
+       and empty RNTI sets decode normally); ``pbch_errors`` (each PBCH skip reason
+       forced, CELL_MODE both ways, V_MASK 0); ``pbch_basic`` (v 0 to 7, payloads
+       against the encoder input); every record compared with the model
+   * - P2
+     - PBCH decode time was counted from job acceptance while the PDCCH figure is
+       counted from the first recovered LLR, so every PBCH decode missed by its setup
+       (about 85 cycles), and by a whole decode in a full slot.
+     - medium
+     - Counted as for the PDCCH, from the first recovered LLR to the verdict, against
+       1,400 cycles (large) and 1,700 cycles (small).
+     - ``decode_time``, which measures every PBCH decode of ``slot_throughput`` with
+       eight PBCH decodes
+   * - P3
+     - At 120 kHz two SSBs of one cell fall in one slot, and with the PBCH fixed at CCE
+       0 the second block overwrote the first. An unknown v took eight descriptors, all
+       of the small build's, and eight PBCH decodes dispatched before AL4 pushed PDCCH
+       decodes past the deadline.
+     - medium
+     - PBCHs are placed by candidate entries (FIRST_CCE a multiple of 8) in one PBCH
+       cell. An 8-bit V_MASK per descriptor gives one pair per hypothesis. PBCH decodes
+       are dispatched after every PDCCH list.
+     - ``pbch_two_ssb`` (two PBCHs in one block, each decoded with its own v);
+       ``pbch_hypotheses`` (V_MASK with all eight bits); ``slot_throughput`` with 192
+       (large) or 40 (small) PDCCH decodes and eight PBCH decodes, none aborted;
+       ``pbch_deadline`` (a deadline that aborts the PBCH decodes while the PDCCH
+       decodes complete)
+   * - P4
+     - With mode and v in the merge key, two PDCCH descriptors that differed only in an
+       unused v field decoded one candidate twice, reported its DCI twice and spent
+       classes toward CLASS_BUDGET.
+     - medium
+     - V_MASK is reserved and ignored for a PDCCH descriptor, whose pairs have v = 0.
+       The merge key is mode, cell, FIRST_CCE, AL, A, CINIT and v.
+     - ``pbch_mixed`` (a PDCCH candidate shared by descriptors with random V_MASK bits
+       gives one decode and one DCI per RNTI); ``pbch_hypotheses`` (identical PBCH
+       hypotheses in two descriptors merge into one decode)
+   * - P5
+     - A noise PBCH decode with a negative metric margin got a reliability figure of 205
+       or 255 from the DCI formula, which has no lower clamp, and the metric width was
+       open (16 or 20 bits).
+     - low
+     - The reliability figure and the payload are 0 unless the result is decoded. The
+       metric is 20 bits, as in DTX.
+     - ``pbch_noise`` (``make test BUILD=large TEST=pbch_noise``, 2,000 noise-only PBCH
+       decodes with all eight hypotheses and all-zero and saturated PBCH cells, no
+       decoded record, every record compared with the model); ``pbch_errors`` and
+       ``pbch_hypotheses`` (CRC-failed records compared with the model)
+
 Where the tests run
 -------------------
 

@@ -167,12 +167,16 @@
 #define UMT_CORESET_IL_SIZE_WIDTH       3
 #define UMT_CORESET_SHIFT_SHIFT         16
 #define UMT_CORESET_SHIFT_WIDTH         9
+#define UMT_CORESET_PBCH_SHIFT          31
+#define UMT_CORESET_PBCH_WIDTH          1
 
 /* DESC0 to DESC3 */
 #define UMT_DESC_VALID_SHIFT            0
 #define UMT_DESC_VALID_WIDTH            1
 #define UMT_DESC_TWO_SIZES_SHIFT        1
 #define UMT_DESC_TWO_SIZES_WIDTH        1
+#define UMT_DESC_PBCH_SHIFT             2
+#define UMT_DESC_PBCH_WIDTH             1
 #define UMT_DESC_CELL_SHIFT             4
 #define UMT_DESC_CELL_WIDTH             3
 #define UMT_DESC_RNTI_SET_SHIFT         8
@@ -181,6 +185,8 @@
 #define UMT_DESC_SIZE0_WIDTH            8
 #define UMT_DESC_SIZE1_SHIFT            8
 #define UMT_DESC_SIZE1_WIDTH            8
+#define UMT_DESC_V_MASK_SHIFT           16
+#define UMT_DESC_V_MASK_WIDTH           8
 #define UMT_DESC_CINIT_SHIFT            0
 #define UMT_DESC_CINIT_WIDTH            31
 #define UMT_DESC_CAND_FIRST_SHIFT       0
@@ -201,6 +207,11 @@
 #define UMT_AL8                         3u
 #define UMT_AL16                        4u
 
+/* PBCH pairs */
+#define UMT_PBCH_A                      32u
+#define UMT_PBCH_AL                     UMT_AL8
+#define UMT_NUM_V                       8u
+
 /* RNTI and RNTI_SET */
 #define UMT_RNTI_VALUE_SHIFT            0
 #define UMT_RNTI_VALUE_WIDTH            16
@@ -220,6 +231,7 @@
 #define UMT_REC_SKIP                    3u
 #define UMT_REC_ABORT                   4u
 #define UMT_REC_SLOT_END                5u
+#define UMT_REC_PBCH                    6u
 
 /* header, every record */
 #define UMT_REC_TYPE_LSB                0
@@ -286,6 +298,10 @@
 #define UMT_SKIP_CAND_IDX_WIDTH         8
 #define UMT_SKIP_REASON_LSB             72
 #define UMT_SKIP_REASON_WIDTH           4
+#define UMT_SKIP_PBCH_LSB               76
+#define UMT_SKIP_PBCH_WIDTH             1
+#define UMT_SKIP_V_LSB                  77
+#define UMT_SKIP_V_WIDTH                3
 
 #define UMT_SKIP_CCE_RANGE              1u
 #define UMT_SKIP_ALIGN                  2u
@@ -297,16 +313,57 @@
 #define UMT_SKIP_CLASS_BUDGET           8u
 #define UMT_SKIP_AL_INVALID             9u
 #define UMT_SKIP_CELL_OVERLAP           10u
+#define UMT_SKIP_CELL_MODE              11u
 
 /* ABORT */
 #define UMT_ABORT_STAGE_LSB             63
 #define UMT_ABORT_STAGE_WIDTH           2
 #define UMT_ABORT_RNTI_MASK_LSB         65
 #define UMT_ABORT_RNTI_MASK_WIDTH       16
+#define UMT_ABORT_DESC_MASK_LSB         81
+#define UMT_ABORT_DESC_MASK_WIDTH       32
+#define UMT_ABORT_PBCH_LSB              113
+#define UMT_ABORT_PBCH_WIDTH            1
+#define UMT_ABORT_V_LSB                 114
+#define UMT_ABORT_V_WIDTH               3
 
 #define UMT_ABORT_QUEUED                0u
 #define UMT_ABORT_SETUP                 1u
 #define UMT_ABORT_DECODE                2u
+
+/* PBCH, failed tests coded as UMT_DTX_FAIL_* */
+#define UMT_PBCH_METRIC_LSB             63
+#define UMT_PBCH_METRIC_WIDTH           20
+#define UMT_PBCH_ABS_SUM_LSB            83
+#define UMT_PBCH_ABS_SUM_WIDTH          18
+#define UMT_PBCH_ZERO_COUNT_LSB         101
+#define UMT_PBCH_ZERO_COUNT_WIDTH       11
+#define UMT_PBCH_NEG_COUNT_LSB          112
+#define UMT_PBCH_NEG_COUNT_WIDTH        11
+#define UMT_PBCH_FAIL_LSB               124
+#define UMT_PBCH_FAIL_WIDTH             4
+#define UMT_PBCH_DESC_MASK_LSB          128
+#define UMT_PBCH_DESC_MASK_WIDTH        32
+#define UMT_PBCH_RESULT_LSB             160
+#define UMT_PBCH_RESULT_WIDTH           2
+#define UMT_PBCH_V_LSB                  162
+#define UMT_PBCH_V_WIDTH                3
+#define UMT_PBCH_SAT_FRAC_LSB           165
+#define UMT_PBCH_SAT_FRAC_WIDTH         6
+#define UMT_PBCH_CCE_ZERO_LSB           171
+#define UMT_PBCH_CCE_ZERO_WIDTH         1
+#define UMT_PBCH_CCE_SAT_LSB            172
+#define UMT_PBCH_CCE_SAT_WIDTH          1
+#define UMT_PBCH_RELIABILITY_LSB        173
+#define UMT_PBCH_RELIABILITY_WIDTH      8
+#define UMT_PBCH_N_ID_LSB               192
+#define UMT_PBCH_N_ID_WIDTH             31
+#define UMT_PBCH_PAYLOAD_LSB            224
+#define UMT_PBCH_PAYLOAD_WIDTH          32
+
+#define UMT_PBCH_DECODED                0u
+#define UMT_PBCH_CRC_FAILED             1u
+#define UMT_PBCH_SCREENED_OUT           2u
 
 /* SLOT_END */
 #define UMT_SLOT_END_DECODES_LSB        40
@@ -325,6 +382,10 @@
 #define UMT_SLOT_END_OVERRUN_WIDTH      8
 #define UMT_SLOT_END_FLAGS_LSB          108
 #define UMT_SLOT_END_FLAGS_WIDTH        8
+#define UMT_SLOT_END_MERGED_LSB         116
+#define UMT_SLOT_END_MERGED_WIDTH       10
+#define UMT_SLOT_END_PBCHS_LSB          126
+#define UMT_SLOT_END_PBCHS_WIDTH        10
 
 #define UMT_SLOT_END_NO_TABLES          0x01u
 #define UMT_SLOT_END_LATE_COMMIT        0x02u
@@ -352,6 +413,12 @@ static inline uint32_t umt_rec_get(const uint32_t rec[UMT_REC_WORDS], unsigned l
 static inline unsigned umt_dci_payload_bit(const uint32_t rec[UMT_REC_WORDS], unsigned i)
 {
     return (unsigned)umt_rec_get(rec, UMT_DCI_PAYLOAD_LSB + i, 1u);
+}
+
+/* PBCH payload a'_0 to a'_31, a'_i in bit i */
+static inline uint32_t umt_pbch_payload(const uint32_t rec[UMT_REC_WORDS])
+{
+    return umt_rec_get(rec, UMT_PBCH_PAYLOAD_LSB, UMT_PBCH_PAYLOAD_WIDTH);
 }
 
 #endif
