@@ -450,8 +450,8 @@ N_ID. Each of its candidates names one PBCH by FIRST_CCE. AL is ignored and take
 Every candidate gives one pair per set bit of V_MASK, in increasing v, where v is the
 hypothesis for the SSB index bits that select the scrambling offset. A V_MASK of 0 gives
 no pair and no record. SIZE0, SIZE1, TWO_SIZES and RNTI_SET are ignored, and every PBCH
-pair has A = 32 and an empty RNTI mask. The tables may mix PBCH and PDCCH descriptors in
-any order.
+pair has A = 32 and an empty RNTI mask. In a PDCCH descriptor V_MASK is reserved and
+has no effect. The tables may mix PBCH and PDCCH descriptors in any order.
 
 A PBCH pair is checked for these reasons only, in this order, and the first failure is its
 SKIP reason. AL_INVALID, A_RANGE, K_GT_E and EMPTY_SET never apply to it.
@@ -473,8 +473,8 @@ CELL_MODE thus skips every pair of a PBCH descriptor on a PDCCH cell and of a PD
 descriptor on a PBCH cell, and both cases raise DESC_INVALID. Because the merge key
 holds the mode and v, a PBCH pair merges only with a PBCH pair of the same hypothesis,
 and PDCCH merging is unchanged. PBCH decodes count toward NUM_DECODES and DECODES like
-any other. They are dispatched after every PDCCH decode of the slot, so a deadline
-aborts them first.
+any other. They are dispatched only after every PDCCH decode of the slot has been
+dispatched, so a deadline aborts them first.
 
 Every PBCH decode that reaches the verdict writes exactly one PBCH record, whatever
 DTX_EN says. A PBCH decode never writes a DCI or DTX record, and a PDCCH decode never
