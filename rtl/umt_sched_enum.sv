@@ -271,6 +271,8 @@ module umt_sched_enum
     check.entry.al = s1_q.cand.al;
     check.entry.dci_size = dci_size;
     check.entry.cinit = s1_q.desc.cinit;
+    check.entry.pbch = 1'b0;
+    check.entry.v = '0;
     check.entry.desc = s1_q.desc_idx;
     check.entry.rnti_mask = rnti_set_i[s1_q.desc.rnti_set] & pool_valid;
     check.entry.cce_zero_any = al_ok && zero_red[al_ok ? s1_q.cand.al : AL1][group];
