@@ -388,7 +388,7 @@ module umt_engine
                                        setup_job_q.al))
   `UMT_ASSERT(setup_mode_matches_codecfg, cfg_done && setup_valid_q |-> cfg_mode == code_mode(
                                           setup_job_q.al, setup_job_q.dci_size))
-  `UMT_ASSERT(pbch_job_code, job_valid_i && job_i.pbch |-> (job_i.al == AL8) &&
+  `UMT_ASSERT(pbch_job_code, job_valid_i && job_i.pbch |-> (job_i.al == PBCH_AL) &&
                              (job_i.dci_size == A_W'(PBCH_A)) && (job_i.rnti_mask == '0))
   `UMT_ASSERT(pdcch_job_v, job_valid_i && !job_i.pbch |-> job_i.v == '0)
   `UMT_ASSERT(core_idle_on_write, ch_we && decode_valid_q |-> !core_busy)

@@ -373,6 +373,6 @@ module umt_ratercv_order
   `UMT_ASSERT(req_held_until_gnt, req_q && !gnt_i && !abort_i |=> req_q && $stable(addr_q))
   `UMT_ASSERT(bundles_in_range, state_q != ST_IDLE |-> num_bundles_q <= BUNDLE_W'(MAX_BUNDLES))
   `UMT_ASSERT_KNOWN(addr_known, req_q ? addr_q : '0)
-  `UMT_ASSERT(pbch_at_al8, start_i && pbch_i |-> al_i == AL8)
+  `UMT_ASSERT(pbch_at_al8, start_i && pbch_i |-> al_i == PBCH_AL)
 
 endmodule

@@ -417,7 +417,7 @@ module umt_screen
   `UMT_ASSERT(a_rec_stable, rec_valid_o && !rec_ready_i |=> rec_valid_o && $stable(rec_o))
   `UMT_ASSERT(a_match_in_mask_order, sel_valid_q && !pbch_q |-> pass_q[sel_idx_q])
   `UMT_ASSERT(a_pbch_lane_zero, sel_valid_q && pbch_q |-> sel_idx_q == '0)
-  `UMT_ASSERT(a_pbch_at_al8, start_i && pbch_i |-> al_i == AL8)
+  `UMT_ASSERT(a_pbch_at_al8, start_i && pbch_i |-> al_i == PBCH_AL)
   `UMT_ASSERT(a_done_pulse, done_o |=> !done_o)
   `UMT_ASSERT(a_idle_quiet, (state_q == ST_IDLE) |-> !rec_valid_o)
   `UMT_ASSERT_KNOWN(a_rec_valid_known, rec_valid_o)
