@@ -152,6 +152,6 @@ Timing
 ------
 
 Synthesized alone at the slow corner (``make synth-unit UNIT=umt_out BUILD=small``), the
-unit has 15,416 cells (2,491 flops) and meets 1.74 ns with +108 ps of worst slack, on the
-combinational path from ``eng_rec_i`` to ``eng_rec_ready_o`` between two 600 ps port
-delays. Its worst register-to-register path has +213 ps.
+unit has 15,345 cells (2,501 flops) and meets 1.74 ns with +107.2 ps of worst slack, on
+the combinational path from ``eng_rec_i`` to ``eng_rec_ready_o`` between two 600 ps port
+delays. Its worst register-to-register path has +296.2 ps.
