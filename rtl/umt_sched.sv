@@ -112,6 +112,8 @@ module umt_sched
   logic merge_pair_done;
   logic merge_new;
   al_e merge_new_al;
+  logic merge_new_pbch;
+  logic [LIST_W-1:0] merge_new_list;
   logic [DEC_IDX_W-1:0] merge_new_idx;
   logic merge_merged;
   logic merge_skip;
@@ -239,6 +241,7 @@ module umt_sched
     .pair_done_o (merge_pair_done),
     .new_o       (merge_new),
     .new_al_o    (merge_new_al),
+    .new_pbch_o  (merge_new_pbch),
     .new_idx_o   (merge_new_idx),
     .merged_o    (merge_merged),
     .skip_valid_o(merge_skip),
@@ -452,7 +455,9 @@ module umt_sched
     end
   end
 
-  // dispatch, highest aggregation level first
+  // dispatch, highest aggregation level first and pbch last
+  assign merge_new_list = list_of(merge_new_pbch, merge_new_al);
+
   umt_sched_dispatch #(
     .DECODE_COUNT(DECODE_COUNT)
   ) u_dispatch (
@@ -463,7 +468,7 @@ module umt_sched
     .clear_ctx_i  (start_buf),
     .append_i     (merge_new),
     .append_ctx_i (enum_buf_q),
-    .append_al_i  (merge_new_al),
+    .append_list_i(merge_new_list),
     .append_idx_i (merge_new_idx),
     .run_i        (ctx_run),
     .start_i      (ctx_disp_start),

@@ -13,7 +13,7 @@ module umt_sched_dispatch
   input logic clear_ctx_i,
   input logic append_i,
   input logic append_ctx_i,
-  input al_e append_al_i,
+  input logic [LIST_W-1:0] append_list_i,
   input logic [DEC_IDX_W-1:0] append_idx_i,
 
   input logic [NUM_CTX-1:0] run_i,
@@ -46,22 +46,22 @@ module umt_sched_dispatch
     DISP_OFFER
   } disp_state_e;
 
-  // per-level lists in creation order
-  logic [NUM_CTX-1:0][NUM_AL-1:0][DEC_IDX_W-1:0] head_q;
-  logic [NUM_CTX-1:0][NUM_AL-1:0][DEC_IDX_W-1:0] tail_q;
-  logic [NUM_CTX-1:0][NUM_AL-1:0] list_used_q;
+  // per-list decodes in creation order
+  logic [NUM_CTX-1:0][NUM_LISTS-1:0][DEC_IDX_W-1:0] head_q;
+  logic [NUM_CTX-1:0][NUM_LISTS-1:0][DEC_IDX_W-1:0] tail_q;
+  logic [NUM_CTX-1:0][NUM_LISTS-1:0] list_used_q;
   logic [NUM_CTX-1:0][DECODE_COUNT-1:0][DEC_IDX_W-1:0] next_q;
 
   disp_state_e state_q;
   logic ctx_q;
-  logic [AL_W-1:0] al_q;
+  logic [LIST_W-1:0] list_q;
   logic [DEC_IDX_W-1:0] idx_q;
   job_t job_q;
   logic [DEC_IDX_W-1:0] job_idx_q;
   logic [NUM_ENGINES-1:0] engine_pick;
   logic offer;
   logic more;
-  logic [AL_W-1:0] next_al;
+  logic [LIST_W-1:0] next_list;
   logic next_found;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -75,30 +75,30 @@ module umt_sched_dispatch
         list_used_q[clear_ctx_i] <= '0;
       end
       if (append_i) begin
-        tail_q[append_ctx_i][append_al_i] <= append_idx_i;
-        if (list_used_q[append_ctx_i][append_al_i]) begin
-          next_q[append_ctx_i][tail_q[append_ctx_i][append_al_i]] <= append_idx_i;
+        tail_q[append_ctx_i][append_list_i] <= append_idx_i;
+        if (list_used_q[append_ctx_i][append_list_i]) begin
+          next_q[append_ctx_i][tail_q[append_ctx_i][append_list_i]] <= append_idx_i;
         end else begin
-          head_q[append_ctx_i][append_al_i] <= append_idx_i;
-          list_used_q[append_ctx_i][append_al_i] <= 1'b1;
+          head_q[append_ctx_i][append_list_i] <= append_idx_i;
+          list_used_q[append_ctx_i][append_list_i] <= 1'b1;
         end
       end
     end
   end
 
-  // next lower non-empty level
+  // next lower non-empty list
   always_comb begin
     next_found = 1'b0;
-    next_al = '0;
-    for (int level = 0; level < NUM_AL; level++) begin
-      if (list_used_q[ctx_q][level] && (AL_W'(level) < al_q)) begin
+    next_list = '0;
+    for (int list = 0; list < NUM_LISTS; list++) begin
+      if (list_used_q[ctx_q][list] && (LIST_W'(list) < list_q)) begin
         next_found = 1'b1;
-        next_al = AL_W'(level);
+        next_list = LIST_W'(list);
       end
     end
   end
 
-  assign more = (idx_q != tail_q[ctx_q][al_q]) || next_found;
+  assign more = (idx_q != tail_q[ctx_q][list_q]) || next_found;
 
   always_comb begin
     engine_pick = '0;
@@ -128,7 +128,7 @@ module umt_sched_dispatch
     if (!rst_ni) begin
       state_q <= DISP_IDLE;
       ctx_q <= 1'b0;
-      al_q <= '0;
+      list_q <= '0;
       idx_q <= '0;
       job_q <= '0;
       job_idx_q <= '0;
@@ -139,10 +139,10 @@ module umt_sched_dispatch
             if (start_i[b] && !slot_tick_i) begin
               ctx_q <= 1'(b);
               state_q <= DISP_READ;
-              for (int level = 0; level < NUM_AL; level++) begin
-                if (list_used_q[b][level]) begin
-                  al_q <= AL_W'(level);
-                  idx_q <= head_q[b][level];
+              for (int list = 0; list < NUM_LISTS; list++) begin
+                if (list_used_q[b][list]) begin
+                  list_q <= LIST_W'(list);
+                  idx_q <= head_q[b][list];
                 end
               end
             end
@@ -161,6 +161,8 @@ module umt_sched_dispatch
           job_q.al <= dec_rdata_i.entry.al;
           job_q.dci_size <= dec_rdata_i.entry.dci_size;
           job_q.cinit <= dec_rdata_i.entry.cinit;
+          job_q.pbch <= dec_rdata_i.entry.pbch;
+          job_q.v <= dec_rdata_i.entry.v;
           job_q.desc <= dec_rdata_i.entry.desc;
           job_q.desc_mask <= DESC_MASK_W'(dec_rdata_i.merge.desc_mask);
           job_q.rnti_mask <= dec_rdata_i.entry.rnti_mask;
@@ -182,11 +184,11 @@ module umt_sched_dispatch
               state_q <= DISP_IDLE;
             end else begin
               state_q <= DISP_READ;
-              if (idx_q != tail_q[ctx_q][al_q]) begin
+              if (idx_q != tail_q[ctx_q][list_q]) begin
                 idx_q <= next_q[ctx_q][idx_q];
               end else begin
-                al_q <= next_al;
-                idx_q <= head_q[ctx_q][next_al];
+                list_q <= next_list;
+                idx_q <= head_q[ctx_q][next_list];
               end
             end
           end

@@ -53,13 +53,27 @@ module umt_sched_enum
     logic [DESC_W-1:0] desc_idx;
     logic [CAND_W-1:0] cand_idx;
     logic size_sel;
+    logic [V_W-1:0] v;
   } pick_t;
+
+  // lowest hypothesis still to walk
+  function automatic logic [V_W-1:0] lowest_v(logic [V_MASK_W-1:0] mask);
+    logic [V_W-1:0] v;
+    v = '0;
+    for (int i = V_MASK_W - 1; i >= 0; i--) begin
+      if (mask[i]) begin
+        v = V_W'(i);
+      end
+    end
+    return v;
+  endfunction
 
   walk_state_e state_q, state_d;
   logic [DESC_W-1:0] desc_ptr_q, desc_ptr_d;
   desc_t desc_q, desc_d;
   logic [CAND_CNT_W-1:0] cand_off_q, cand_off_d;
   logic size_sel_q, size_sel_d;
+  logic [V_MASK_W-1:0] v_left_q, v_left_d;
   logic [PAIR_W-1:0] pairs_q, pairs_d;
   logic budget_q, budget_d;
   logic advance;
@@ -68,6 +82,7 @@ module umt_sched_enum
   logic [CAND_CNT_W:0] cand_pos;
   logic last_cand;
   logic last_size;
+  logic last_v;
 
   logic s1_valid_q;
   pick_t s1_q;
@@ -102,7 +117,8 @@ module umt_sched_enum
   assign cand_pos = (CAND_CNT_W + 1)'(desc_q.cand_first) + (CAND_CNT_W + 1)'(cand_off_q);
   assign last_cand = (cand_off_q + 1'b1 == desc_q.cand_count) ||
                      (cand_pos + 1'b1 == (CAND_CNT_W + 1)'(CAND_COUNT));
-  assign last_size = !desc_q.two_sizes || size_sel_q;
+  assign last_v = ((v_left_q & (v_left_q - 1'b1)) == '0);
+  assign last_size = desc_q.pbch ? last_v : (!desc_q.two_sizes || size_sel_q);
   assign at_budget = (pairs_q == PAIR_W'(PAIR_BUDGET));
   assign pick_valid = (state_q == WALK_PAIRS) && advance && !at_budget && !kill_i;
 
@@ -118,6 +134,7 @@ module umt_sched_enum
     desc_d = desc_q;
     cand_off_d = cand_off_q;
     size_sel_d = size_sel_q;
+    v_left_d = v_left_q;
     pairs_d = pairs_q;
     budget_d = budget_q;
 
@@ -134,8 +151,10 @@ module umt_sched_enum
       WALK_LOAD: begin
         cand_off_d = '0;
         size_sel_d = 1'b0;
+        v_left_d = desc_q.v_mask;
         if (desc_q.valid && (desc_q.cand_count != '0) &&
-            ((CAND_CNT_W)'(desc_q.cand_first) < (CAND_CNT_W)'(CAND_COUNT))) begin
+            ((CAND_CNT_W)'(desc_q.cand_first) < (CAND_CNT_W)'(CAND_COUNT)) &&
+            (!desc_q.pbch || (desc_q.v_mask != '0))) begin
           state_d = WALK_PAIRS;
         end else begin
           state_d = WALK_NEXT;
@@ -150,9 +169,14 @@ module umt_sched_enum
         end else if (advance) begin
           pairs_d = pairs_q + 1'b1;
           if (!last_size) begin
-            size_sel_d = 1'b1;
+            if (desc_q.pbch) begin
+              v_left_d = v_left_q & (v_left_q - 1'b1);
+            end else begin
+              size_sel_d = 1'b1;
+            end
           end else begin
             size_sel_d = 1'b0;
+            v_left_d = desc_q.v_mask;
             cand_off_d = cand_off_q + 1'b1;
           end
           if (last_size && last_cand) begin
@@ -194,6 +218,7 @@ module umt_sched_enum
       desc_q <= '0;
       cand_off_q <= '0;
       size_sel_q <= 1'b0;
+      v_left_q <= '0;
       pairs_q <= '0;
       budget_q <= 1'b0;
     end else begin
@@ -202,6 +227,7 @@ module umt_sched_enum
       desc_q <= desc_d;
       cand_off_q <= cand_off_d;
       size_sel_q <= size_sel_d;
+      v_left_q <= v_left_d;
       pairs_q <= pairs_d;
       budget_q <= budget_d;
     end
@@ -226,6 +252,7 @@ module umt_sched_enum
         s1_q.desc_idx <= desc_ptr_q;
         s1_q.cand_idx <= CAND_W'(cand_pos);
         s1_q.size_sel <= size_sel_q;
+        s1_q.v <= desc_q.pbch ? lowest_v(v_left_q) : '0;
       end
     end
   end
@@ -239,8 +266,11 @@ module umt_sched_enum
   always_comb begin
     logic [3:0] cs_base16;
     logic [CCE_CNT_W-1:0] cs_num_cce;
+    logic cs_pbch;
+    logic pbch;
     logic cell_ok;
     logic al_ok;
+    al_e al;
     logic [GLOBAL_W:0] cce_end;
     logic [GLOBAL_W:0] global_end;
     logic [GLOBAL_W-1:0] global_cce;
@@ -252,40 +282,47 @@ module umt_sched_enum
     logic [GROUP_W-1:0] group;
     logic all_valid;
 
+    // pbch pairs: eight cces, fixed a, no rntis
+    pbch = s1_q.desc.pbch;
     cell_ok = (32'(s1_q.desc.cell_id) < NUM_CELLS);
     cs_base16 = cell_ok ? dec_coreset_i[s1_q.desc.cell_id[CELL_IDX_W-1:0]].base16 : '0;
     cs_num_cce = cell_ok ? dec_coreset_i[s1_q.desc.cell_id[CELL_IDX_W-1:0]].num_cce : '0;
-    al_ok = (s1_q.cand.al <= AL16);
-    group_cces = al_ok ? (5'd1 << s1_q.cand.al) : 5'd0;
-    dci_size = s1_q.size_sel ? s1_q.desc.dci_size1 : s1_q.desc.dci_size0;
+    cs_pbch = cell_ok && dec_coreset_i[s1_q.desc.cell_id[CELL_IDX_W-1:0]].pbch;
+    al = pbch ? PBCH_AL : s1_q.cand.al;
+    al_ok = (al <= AL16);
+    group_cces = al_ok ? (5'd1 << al) : 5'd0;
+    dci_size = pbch ? A_W'(PBCH_A) : (s1_q.size_sel ? s1_q.desc.dci_size1 : s1_q.desc.dci_size0);
     global_cce = GLOBAL_W'({cs_base16, 4'b0000}) + GLOBAL_W'(s1_q.cand.first_cce);
     cce_end = (GLOBAL_W + 1)'(s1_q.cand.first_cce) + (GLOBAL_W + 1)'(group_cces);
     global_end = (GLOBAL_W + 1)'(global_cce) + (GLOBAL_W + 1)'(group_cces);
     k_bits = (K_W + 1)'((dci_size < A_W'(12)) ? A_W'(12) : dci_size) + (K_W + 1)'(CRC_W);
-    e_bits = E_W'(LLRS_PER_CCE) << (al_ok ? s1_q.cand.al : AL1);
+    e_bits = E_W'(LLRS_PER_CCE) << (al_ok ? al : AL1);
     for (int r = 0; r < NUM_RNTI; r++) begin
       pool_valid[r] = rnti_pool_i[r].valid;
     end
-    group = GROUP_W'(global_cce >> s1_q.cand.al);
-    all_valid = al_ok && valid_red[al_ok ? s1_q.cand.al : AL1][group];
+    group = GROUP_W'(global_cce >> al);
+    all_valid = al_ok && valid_red[al_ok ? al : AL1][group];
 
     check.entry.cell_id = s1_q.desc.cell_id;
     check.entry.first_cce = s1_q.cand.first_cce;
     check.entry.global_cce = CCE_W'(global_cce);
-    check.entry.al = s1_q.cand.al;
+    check.entry.al = al;
     check.entry.dci_size = dci_size;
     check.entry.cinit = s1_q.desc.cinit;
-    check.entry.pbch = 1'b0;
-    check.entry.v = '0;
+    check.entry.pbch = pbch;
+    check.entry.v = s1_q.v;
     check.entry.desc = s1_q.desc_idx;
-    check.entry.rnti_mask = rnti_set_i[s1_q.desc.rnti_set] & pool_valid;
-    check.entry.cce_zero_any = al_ok && zero_red[al_ok ? s1_q.cand.al : AL1][group];
-    check.entry.cce_sat_any = al_ok && sat_red[al_ok ? s1_q.cand.al : AL1][group];
+    check.entry.rnti_mask = pbch ? '0 : (rnti_set_i[s1_q.desc.rnti_set] & pool_valid);
+    check.entry.cce_zero_any = al_ok && zero_red[al_ok ? al : AL1][group];
+    check.entry.cce_sat_any = al_ok && sat_red[al_ok ? al : AL1][group];
     check.cand_idx = s1_q.cand_idx;
     check.size_sel = s1_q.size_sel;
 
+    // the size checks and the rnti set never apply to a pbch pair
     if (cell_ok && cell_overlap[s1_q.desc.cell_id[CELL_IDX_W-1:0]]) begin
       check.reason = SKIP_CELL_OVERLAP;
+    end else if (pbch != cs_pbch) begin
+      check.reason = SKIP_CELL_MODE;
     end else if (!al_ok) begin
       check.reason = SKIP_AL_INVALID;
     end else if (!cell_ok || (cs_num_cce == '0) || (cce_end > (GLOBAL_W + 1)'(cs_num_cce)) ||
@@ -293,11 +330,11 @@ module umt_sched_enum
       check.reason = SKIP_CCE_RANGE;
     end else if ((s1_q.cand.first_cce & CCE_W'(group_cces - 1'b1)) != '0) begin
       check.reason = SKIP_ALIGN;
-    end else if ((dci_size == '0) || (dci_size > A_W'(MAX_A))) begin
+    end else if (!pbch && ((dci_size == '0) || (dci_size > A_W'(MAX_A)))) begin
       check.reason = SKIP_A_RANGE;
-    end else if (E_W'(k_bits) > e_bits) begin
+    end else if (!pbch && (E_W'(k_bits) > e_bits)) begin
       check.reason = SKIP_K_GT_E;
-    end else if (check.entry.rnti_mask == '0) begin
+    end else if (!pbch && (check.entry.rnti_mask == '0)) begin
       check.reason = SKIP_EMPTY_SET;
     end else if (!all_valid) begin
       check.reason = SKIP_CCE_MISSING;
@@ -327,5 +364,9 @@ module umt_sched_enum
   `UMT_ASSERT(pairs_within_budget, pairs_q <= PAIR_W'(PAIR_BUDGET))
   `UMT_ASSERT(cand_index_in_table, pick_valid |-> cand_pos < (CAND_CNT_W + 1)'(CAND_COUNT))
   `UMT_ASSERT(no_start_while_busy, start_i |-> state_q == WALK_IDLE)
+  `UMT_ASSERT(pbch_pair_fixed, pair_valid_o && pair_o.entry.pbch |->
+              (pair_o.entry.al == PBCH_AL) && (pair_o.entry.rnti_mask == '0) && !pair_o.size_sel)
+  `UMT_ASSERT(pdcch_pair_v0, pair_valid_o && !pair_o.entry.pbch |-> pair_o.entry.v == '0)
+  `UMT_ASSERT(pbch_v_in_mask, pick_valid && desc_q.pbch |-> desc_q.v_mask[lowest_v(v_left_q)])
 
 endmodule

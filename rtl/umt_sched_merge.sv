@@ -19,6 +19,7 @@ module umt_sched_merge
   output logic pair_done_o,
   output logic new_o,
   output al_e new_al_o,
+  output logic new_pbch_o,
   output logic [DEC_IDX_W-1:0] new_idx_o,
   output logic merged_o,
   output logic skip_valid_o,
@@ -68,6 +69,8 @@ module umt_sched_merge
   logic [NUM_CELLS-1:0][CLASS_COUNT-1:0] class_valid_q;
   logic [NUM_CELLS-1:0][CLASS_COUNT-1:0][A_W-1:0] class_size_q;
   logic [NUM_CELLS-1:0][CLASS_COUNT-1:0][CINIT_W-1:0] class_cinit_q;
+  logic [NUM_CELLS-1:0][CLASS_COUNT-1:0] class_pbch_q;
+  logic [NUM_CELLS-1:0][CLASS_COUNT-1:0][V_W-1:0] class_v_q;
   logic [CELL_IDX_W-1:0] pair_cell;
   logic class_hit;
   logic [CLASS_W-1:0] class_hit_idx;
@@ -115,7 +118,7 @@ module umt_sched_merge
   decode_t p2_old;
   decode_t p2_new;
 
-  // (size, c_init) classes per cell, numbered in order of first use
+  // (mode, size, c_init, v) classes per cell, numbered in order of first use
   assign pair_cell = pair_i.entry.cell_id[CELL_IDX_W-1:0];
 
   always_comb begin
@@ -125,7 +128,9 @@ module umt_sched_merge
     class_free_idx = '0;
     for (int c = CLASS_COUNT - 1; c >= 0; c--) begin
       if (class_valid_q[pair_cell][c] && (class_size_q[pair_cell][c] == pair_i.entry.dci_size) &&
-          (class_cinit_q[pair_cell][c] == pair_i.entry.cinit)) begin
+          (class_cinit_q[pair_cell][c] == pair_i.entry.cinit) &&
+          (class_pbch_q[pair_cell][c] == pair_i.entry.pbch) &&
+          (class_v_q[pair_cell][c] == pair_i.entry.v)) begin
         class_hit = 1'b1;
         class_hit_idx = CLASS_W'(c);
       end
@@ -144,12 +149,16 @@ module umt_sched_merge
       class_valid_q <= '0;
       class_size_q <= '0;
       class_cinit_q <= '0;
+      class_pbch_q <= '0;
+      class_v_q <= '0;
     end else if (clear_i) begin
       class_valid_q <= '0;
     end else if (take_i && class_new) begin
       class_valid_q[pair_cell][class_free_idx] <= 1'b1;
       class_size_q[pair_cell][class_free_idx] <= pair_i.entry.dci_size;
       class_cinit_q[pair_cell][class_free_idx] <= pair_i.entry.cinit;
+      class_pbch_q[pair_cell][class_free_idx] <= pair_i.entry.pbch;
+      class_v_q[pair_cell][class_free_idx] <= pair_i.entry.v;
     end
   end
 
@@ -245,6 +254,7 @@ module umt_sched_merge
   assign pair_done_o = p1_valid_q;
   assign new_o = p1_new;
   assign new_al_o = p1_pair_q.entry.al;
+  assign new_pbch_o = p1_pair_q.entry.pbch;
   assign new_idx_o = DEC_IDX_W'(decodes_i);
   assign merged_o = p1_hit;
   assign skip_valid_o = p1_valid_q && !p1_hit && !p1_new;
@@ -342,7 +352,9 @@ module umt_sched_merge
               (p2_old.entry.first_cce == p2_entry_q.first_cce) &&
               (p2_old.entry.al == p2_entry_q.al) &&
               (p2_old.entry.dci_size == p2_entry_q.dci_size) &&
-              (p2_old.entry.cinit == p2_entry_q.cinit))
+              (p2_old.entry.cinit == p2_entry_q.cinit) &&
+              (p2_old.entry.pbch == p2_entry_q.pbch) &&
+              (p2_old.entry.v == p2_entry_q.v))
   `UMT_ASSERT(merged_desc_later, p2_valid_q && p2_hit_q |-> p2_old.entry.desc <= p2_entry_q.desc)
 
 endmodule

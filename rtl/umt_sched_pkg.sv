@@ -3,6 +3,8 @@ package umt_sched_pkg;
 
   localparam int unsigned NUM_CTX = 2;
   localparam int unsigned NUM_AL = 5;
+  localparam int unsigned NUM_LISTS = NUM_AL + 1;
+  localparam int unsigned LIST_W = 3;
   localparam int unsigned NUM_CLASSES = 8;
   localparam int unsigned FIELD_W = 10;
   localparam int unsigned CELL_IDX_W = (NUM_CELLS > 1) ? $clog2(NUM_CELLS) : 1;
@@ -50,6 +52,11 @@ package umt_sched_pkg;
     logic [FIELD_W-1:0] pairs;
     logic [FIELD_W-1:0] merged;
   } ctx_counts_t;
+
+  // dispatch list of a decode; list 0 holds the pbch decodes and goes last
+  function automatic logic [LIST_W-1:0] list_of(logic pbch, al_e al);
+    return pbch ? '0 : LIST_W'(al) + 1'b1;
+  endfunction
 
   function automatic rec_cand_t entry_cand(logic [CELL_W-1:0] cell_id, al_e al,
                                            logic [CCE_W-1:0] first_cce,
