@@ -67,6 +67,7 @@ class umt_sched_env;
   int unsigned count_jobs;
   int unsigned count_records;
   int unsigned count_reason[16];
+  int unsigned count_pbch_reason[16];
   int unsigned count_stage[3];
   int unsigned count_list_full;
   int unsigned count_budget;
@@ -76,6 +77,12 @@ class umt_sched_env;
   int unsigned count_merge_slots;
   int unsigned count_multi;
   int unsigned count_owner_other;
+  int unsigned count_pbch_jobs;
+  int unsigned count_pbch_merged;
+  int unsigned count_pbch_after_pdcch;
+  int unsigned count_pbch_aborts;
+  int unsigned count_v[NUM_V];
+  int unsigned count_shape[string];
 
   function new(virtual umt_sched_if bus, longint unsigned seed, int unsigned slots);
     vif = bus;
@@ -150,28 +157,29 @@ class umt_sched_env;
                             hdr.seq, hdr.flag);
     case (hdr.rec_type)
       REC_SKIP:
-      return $sformatf("%s desc %0d cand %0d size_sel %0d reason %s cell %0d al %0d cce %0d A %0d",
-                       head, skip.cand.desc, skip.cand_idx, skip.size_sel, skip.reason.name(),
-                       skip.cand.cell_id, skip.cand.al, skip.cand.first_cce, skip.cand.dci_size);
+      return $sformatf("%s desc %0d cand %0d size_sel %0d pbch %0d v %0d reason %s cell %0d al %0d cce %0d A %0d",
+                       head, skip.cand.desc, skip.cand_idx, skip.size_sel, skip.pbch, skip.v,
+                       skip.reason.name(), skip.cand.cell_id, skip.cand.al, skip.cand.first_cce,
+                       skip.cand.dci_size);
       REC_ABORT:
-      return $sformatf("%s desc %0d cell %0d al %0d cce %0d A %0d stage %0d mask %h desc_mask %h",
+      return $sformatf("%s desc %0d cell %0d al %0d cce %0d A %0d pbch %0d v %0d stage %0d mask %h desc_mask %h",
                        head, abort_rec.cand.desc, abort_rec.cand.cell_id, abort_rec.cand.al,
-                       abort_rec.cand.first_cce, abort_rec.cand.dci_size, abort_rec.stage,
-                       abort_rec.rnti_mask, abort_rec.desc_mask);
+                       abort_rec.cand.first_cce, abort_rec.cand.dci_size, abort_rec.pbch,
+                       abort_rec.v, abort_rec.stage, abort_rec.rnti_mask, abort_rec.desc_mask);
       REC_SLOT_END:
-      return $sformatf("%s decodes %0d dcis %0d dtxs %0d skips %0d aborts %0d pairs %0d merged %0d overrun %0d flags %b",
-                       head, slot_end.decodes, slot_end.dcis, slot_end.dtxs, slot_end.skips,
-                       slot_end.aborts, slot_end.pairs, slot_end.merged, slot_end.overrun,
-                       slot_end.flags);
+      return $sformatf("%s decodes %0d dcis %0d dtxs %0d pbchs %0d skips %0d aborts %0d pairs %0d merged %0d overrun %0d flags %b",
+                       head, slot_end.decodes, slot_end.dcis, slot_end.dtxs, slot_end.pbchs,
+                       slot_end.skips, slot_end.aborts, slot_end.pairs, slot_end.merged,
+                       slot_end.overrun, slot_end.flags);
       default: return $sformatf("%s raw %h", head, r);
     endcase
   endfunction
 
   function string describe_job(job_t j);
-    return $sformatf({"slot %0d dec %0d cell %0d cce %0d global %0d al %0d A %0d cinit %h desc %0d ",
-                      "desc_mask %h mask %h multi %h owners %h zero %0d sat %0d screen %h coreset %h"},
+    return $sformatf({"slot %0d dec %0d cell %0d cce %0d global %0d al %0d A %0d cinit %h pbch %0d v %0d ",
+                      "desc %0d desc_mask %h mask %h multi %h owners %h zero %0d sat %0d screen %h coreset %h"},
                      j.slot, j.dec_idx, j.cell_id, j.first_cce, j.global_cce, int'(j.al), j.dci_size,
-                     j.cinit, j.desc, j.desc_mask, j.rnti_mask, j.rnti_multi, j.rnti_owner,
+                     j.cinit, j.pbch, j.v, j.desc, j.desc_mask, j.rnti_mask, j.rnti_multi, j.rnti_owner,
                      j.cce_zero_any, j.cce_sat_any, j.screen, j.coreset);
   endfunction
 
@@ -290,10 +298,14 @@ class umt_sched_env;
         tick_slot = ctx;
         live.push_back(ctx);
         count_slots++;
+        if (!count_shape.exists(ctx.tables.shape)) count_shape[ctx.tables.shape] = 0;
+        count_shape[ctx.tables.shape]++;
         if (live.size() > 1) count_two_live++;
         if (ctx.budget) count_budget++;
         if (ctx.decodes.size() == NUM_DECODES && ctx.expect_list_full) count_list_full++;
         count_merged += ctx.merged;
+        for (int n = 0; n < ctx.decodes.size(); n++)
+          if (ctx.decodes[n].pbch && $countones(ctx.desc_mask[n]) > 1) count_pbch_merged++;
         count_merged_full += ctx.merged_full;
         if (ctx.merged != 0) count_merge_slots++;
         for (int n = 0; n < ctx.decodes.size(); n++) begin
@@ -306,6 +318,7 @@ class umt_sched_env;
         foreach (ctx.skips[i]) begin
           rec_skip_t skip = ctx.skips[i];
           count_reason[skip.reason]++;
+          if (skip.pbch) count_pbch_reason[skip.reason]++;
         end
       end
     end
@@ -388,6 +401,8 @@ class umt_sched_env;
         want.al = ctx.decodes[n].al;
         want.dci_size = ctx.decodes[n].dci_size;
         want.cinit = ctx.decodes[n].cinit;
+        want.pbch = ctx.decodes[n].pbch;
+        want.v = ctx.decodes[n].v;
         want.desc = ctx.decodes[n].desc;
         want.desc_mask = ctx.desc_mask[n];
         want.rnti_mask = ctx.decodes[n].rnti_mask;
@@ -437,6 +452,12 @@ class umt_sched_env;
           ctx.dispatched++;
           ctx.next_dispatch++;
           count_jobs++;
+          if (got.pbch) begin
+            count_pbch_jobs++;
+            count_v[got.v]++;
+            if (ctx.next_dispatch > 1 && !ctx.decodes[ctx.order[ctx.next_dispatch-2]].pbch)
+              count_pbch_after_pdcch++;
+          end
         end
       end
     end
@@ -485,7 +506,11 @@ class umt_sched_env;
 
     if (!(valid && ready)) return;
     count_records++;
-    if (hdr.rec_type == REC_ABORT) abort_records++;
+    if (hdr.rec_type == REC_ABORT) begin
+      rec_abort_t abort_rec = got;
+      abort_records++;
+      if (abort_rec.pbch) count_pbch_aborts++;
+    end
     if (head == null) begin
       fail($sformatf("record with no slot open: %s", describe(got)));
       return;
@@ -707,7 +732,13 @@ class umt_sched_env;
              count_stage[1], count_stage[2]);
     $display("merged pairs %0d in %0d slots, %0d of them with the list full; masked rntis with the multiple flag %0d, owned by a later descriptor %0d",
              count_merged, count_merge_slots, count_merged_full, count_multi, count_owner_other);
-    for (int r = 1; r < 10; r++) $display("skip %s: %0d", skip_e'(r), count_reason[r]);
+    foreach (count_shape[shape]) $display("slots of shape %s: %0d", shape, count_shape[shape]);
+    $display("pbch jobs %0d (v 0 to 7: %0d %0d %0d %0d %0d %0d %0d %0d), after a pdcch job %0d, decodes merged across descriptors %0d, ABORT records %0d",
+             count_pbch_jobs, count_v[0], count_v[1], count_v[2], count_v[3], count_v[4],
+             count_v[5], count_v[6], count_v[7], count_pbch_after_pdcch, count_pbch_merged,
+             count_pbch_aborts);
+    for (int r = 1; r < 12; r++)
+      $display("skip %s: %0d, of them pbch %0d", skip_e'(r), count_reason[r], count_pbch_reason[r]);
   endfunction
 
   task run();

@@ -67,7 +67,7 @@ class umt_sched_tables;
   endfunction
 
   // shapes: normal, merge (shared candidates), dense (list full), budget, class, empty, none,
-  // light
+  // light, pbch (pbch cells and descriptors) and mixed (both modes)
   function void fill(umt_sched_rng rng);
     int unsigned roll = rng.below(100);
     int unsigned span;
@@ -80,14 +80,16 @@ class umt_sched_tables;
     bit shared;
     bit clean;
 
-    if (roll < 30) shape = "normal";
-    else if (roll < 50) shape = "merge";
-    else if (roll < 62) shape = "dense";
-    else if (roll < 70) shape = "budget";
-    else if (roll < 78) shape = "class";
-    else if (roll < 84) shape = "empty";
-    else if (roll < 88) shape = "none";
-    else shape = "light";
+    if (roll < 22) shape = "normal";
+    else if (roll < 36) shape = "merge";
+    else if (roll < 45) shape = "dense";
+    else if (roll < 51) shape = "budget";
+    else if (roll < 57) shape = "class";
+    else if (roll < 61) shape = "empty";
+    else if (roll < 64) shape = "none";
+    else if (roll < 72) shape = "light";
+    else if (roll < 88) shape = "pbch";
+    else shape = "mixed";
     clean = shape inside {"dense", "merge"};
     shared = shape == "merge" || (shape == "normal" && rng.chance(50));
     for (int i = 0; i < 3; i++) palette[i] = A_W'(rng.between(1, 84));
@@ -229,6 +231,94 @@ class umt_sched_tables;
       for (int r = 0; r < NUM_RNTI; r++) rnti_pool[r].valid = 1'b1;
       for (int s = 0; s < NUM_RNTI_SETS; s++) if (rnti_set[s] == 0) rnti_set[s] = 1;
     end
+    fill_modes(rng);
+  endfunction
+
+  // pbch cells and descriptors; elsewhere V_MASK stays random, since pdcch ignores it
+  function void fill_modes(umt_sched_rng rng);
+    logic [CINIT_W-1:0] n_id[3];
+    int unsigned window;
+    int unsigned last_cell;
+    int unsigned base;
+    bit pbch_slot = shape inside {"pbch", "mixed"};
+    bit full;
+
+    for (int cell_index = 0; cell_index < NUM_CELLS; cell_index++)
+      coreset[cell_index].pbch = pbch_slot ? rng.chance(shape == "pbch" ? 75 : 45) : rng.chance(3);
+    for (int d = 0; d < NUM_DESC; d++) desc[d].pbch = pbch_slot ? 1'b0 : rng.chance(3);
+    if (!pbch_slot) return;
+
+    // every pbch cell five pbchs deep and every hypothesis asked, to fill the decode list
+    full = shape == "pbch" && rng.chance(25);
+    if (full) begin
+      for (int cell_index = 0; cell_index < NUM_CELLS; cell_index++) begin
+        coreset[cell_index].pbch = 1'b1;
+        if (coreset[cell_index].num_cce == 0) coreset[cell_index].num_cce = CCE_CNT_W'(40);
+      end
+      cce_valid = '1;
+    end
+
+    n_id[0] = '0;
+    n_id[1] = CINIT_W'(1007);
+    n_id[2] = CINIT_W'(rng.below(1008));
+    window = rng.between(2, 12);
+
+    // pbch candidates name multiples of 8, with a few misaligned or past the cell
+    for (int i = 0; i < NUM_CAND; i++) begin
+      if (shape == "pbch" || rng.chance(40)) begin
+        cand[i].first_cce = CCE_W'(8 * rng.below(full ? 5 : 4));
+        if (rng.chance(6)) cand[i].first_cce = CCE_W'(rng.below(64));
+        if (rng.chance(4)) cand[i].first_cce = CCE_W'(rng.below(256));
+      end
+    end
+    for (int d = 0; d < NUM_DESC; d++) begin
+      if (desc[d].cell_id < CELL_W'(NUM_CELLS)) desc[d].pbch = coreset[desc[d].cell_id].pbch;
+      if (!full && rng.chance(shape == "pbch" ? 10 : 6)) desc[d].pbch = !desc[d].pbch;
+      if (!desc[d].pbch) continue;
+      desc[d].cinit = n_id[rng.below(3)];
+      desc[d].v_mask = V_MASK_W'(rng.next());
+      if (rng.chance(10)) desc[d].v_mask = '0;
+      if (rng.chance(15)) desc[d].v_mask = '1;
+      if (rng.chance(25)) desc[d].v_mask = V_MASK_W'(1) << rng.below(NUM_V);
+      desc[d].cand_first = CAND_W'(rng.below(window));
+      desc[d].cand_count = CAND_CNT_W'(rng.between(1, 4));
+      if (rng.chance(5)) desc[d].cand_count = CAND_CNT_W'(rng.below(512));
+      if (full) begin
+        desc[d].valid = 1'b1;
+        desc[d].v_mask = '1;
+        desc[d].cinit = n_id[desc[d].cell_id % 3];
+        desc[d].cand_first = CAND_W'(rng.below(NUM_CAND - 8));
+        desc[d].cand_count = CAND_CNT_W'(8);
+      end
+    end
+
+    // pbch cells mostly in whole pbchs; the last one may run past the end of the bank
+    last_cell = 0;
+    for (int cell_index = 0; cell_index < NUM_CELLS; cell_index++) begin
+      if (!coreset[cell_index].pbch || coreset[cell_index].num_cce == 0) continue;
+      if (full) coreset[cell_index].num_cce = CCE_CNT_W'(40);
+      else if (rng.chance(70)) coreset[cell_index].num_cce = CCE_CNT_W'(8 * rng.between(1, 4));
+      else if (rng.chance(30)) coreset[cell_index].num_cce = CCE_CNT_W'(7);
+      last_cell = cell_index;
+    end
+    base = 0;
+    for (int cell_index = 0; cell_index < NUM_CELLS; cell_index++) begin
+      if (coreset[cell_index].num_cce == 0) continue;
+      if (base > 15) begin
+        coreset[cell_index].num_cce = '0;
+        continue;
+      end
+      coreset[cell_index].base16 = 4'(base);
+      base += (int'(coreset[cell_index].num_cce) + 15) / 16;
+    end
+    if (rng.chance(20)) begin
+      coreset[last_cell].base16 = 4'(15);
+      coreset[last_cell].num_cce = CCE_CNT_W'(8 * rng.between(3, 4));
+      for (int cell_index = 0; cell_index < NUM_CELLS; cell_index++)
+        if (cell_index != int'(last_cell) &&
+            16 * int'(coreset[cell_index].base16) + int'(coreset[cell_index].num_cce) > 240)
+          coreset[cell_index].num_cce = '0;
+    end
   endfunction
 endclass
 
@@ -293,17 +383,20 @@ class umt_sched_slot;
     enumerate();
   endfunction
 
-  function void add_skip(int d, int i, int size_sel, logic [A_W-1:0] size, skip_e reason);
+  function void add_skip(int d, int i, int size_sel, logic [A_W-1:0] size, int v, skip_e reason);
     rec_skip_t r = '0;
+    bit pbch = tables.desc[d].pbch;
     r.hdr.rec_type = REC_SKIP;
     r.hdr.slot = slot;
     r.cand.cell_id = tables.desc[d].cell_id;
-    r.cand.al = tables.cand[i].al;
+    r.cand.al = pbch ? AL8 : tables.cand[i].al;
     r.cand.first_cce = tables.cand[i].first_cce;
     r.cand.dci_size = size;
     r.cand.desc = DESC_W'(d);
-    r.size_sel = size_sel[0];
+    r.size_sel = pbch ? 1'b0 : size_sel[0];
     r.cand_idx = CAND_W'(i);
+    r.pbch = pbch;
+    r.v = V_W'(v);
     r.reason = reason;
     skips.push_back(rec_t'(r));
     if (reason == SKIP_LIST_FULL) expect_list_full = 1'b1;
@@ -312,17 +405,22 @@ class umt_sched_slot;
 
   function void enumerate();
     int unsigned class_count[8];
-    logic [A_W+CINIT_W-1:0] class_key[8][8];
+    logic [1+A_W+CINIT_W+V_W-1:0] class_key[8][8];
     desc_t dd;
     cand_t cc;
     coreset_t cs;
     logic [A_W-1:0] size;
     logic [NUM_RNTI-1:0] mask;
     logic [NUM_RNTI-1:0] pool_valid;
+    al_e al;
     int unsigned last;
     int unsigned al_size;
     int unsigned first_global;
     int unsigned k;
+    int unsigned v;
+    int subs[$];
+    bit pbch;
+    bit cell_pbch;
     bit found;
     int hit;
     skip_e reason;
@@ -339,45 +437,61 @@ class umt_sched_slot;
     for (int d = 0; d < NUM_DESC && !budget; d++) begin
       dd = tables.desc[d];
       if (!dd.valid) continue;
+      pbch = dd.pbch;
+
+      // a pdcch candidate gives one pair per size, a pbch candidate one per set bit of V_MASK
+      subs.delete();
+      if (pbch) begin
+        for (int n = 0; n < NUM_V; n++) if (dd.v_mask[n]) subs.push_back(n);
+      end else begin
+        subs.push_back(0);
+        if (dd.two_sizes) subs.push_back(1);
+      end
+
       last = int'(dd.cand_first) + int'(dd.cand_count);
       if (last > NUM_CAND) last = NUM_CAND;
       for (int i = int'(dd.cand_first); i < int'(last) && !budget; i++) begin
-        for (int s = 0; s < (dd.two_sizes ? 2 : 1); s++) begin
+        foreach (subs[sub]) begin
           if (pairs == 2 * NUM_CAND) begin
             budget = 1;
             break;
           end
           pairs++;
           cc = tables.cand[i];
-          size = s == 0 ? dd.dci_size0 : dd.dci_size1;
-          mask = tables.rnti_set[dd.rnti_set] & pool_valid;
+          v = pbch ? subs[sub] : 0;
+          size = pbch ? A_W'(PBCH_A) : subs[sub] == 0 ? dd.dci_size0 : dd.dci_size1;
+          al = pbch ? AL8 : cc.al;
+          mask = pbch ? '0 : tables.rnti_set[dd.rnti_set] & pool_valid;
           reason = SKIP_NONE;
-          al_size = 1 << (int'(cc.al) > 4 ? 0 : int'(cc.al));
+          al_size = 1 << (int'(al) > 4 ? 0 : int'(al));
           cs = int'(dd.cell_id) < NUM_CELLS ? tables.coreset[dd.cell_id] : '0;
+          cell_pbch = int'(dd.cell_id) < NUM_CELLS && cs.pbch;
           first_global = 16 * int'(cs.base16) + int'(cc.first_cce);
           k = (size > 12 ? int'(size) : 12) + CRC_W;
 
-          if (int'(cc.al) > 4) reason = SKIP_AL_INVALID;
+          if (pbch != cell_pbch) reason = SKIP_CELL_MODE;
+          else if (int'(al) > 4) reason = SKIP_AL_INVALID;
           else if (int'(dd.cell_id) >= NUM_CELLS || cs.num_cce == 0
-                   || int'(cc.first_cce) + al_size > int'(cs.num_cce))
+                   || int'(cc.first_cce) + al_size > int'(cs.num_cce)
+                   || first_global + al_size > BANK_CCES)
             reason = SKIP_CCE_RANGE;
           else if (int'(cc.first_cce) % al_size != 0) reason = SKIP_ALIGN;
-          else if (size == 0 || size > MAX_A) reason = SKIP_A_RANGE;
-          else if (k > LLRS_PER_CCE * al_size) reason = SKIP_K_GT_E;
-          else if (mask == 0) reason = SKIP_EMPTY_SET;
+          else if (!pbch && (size == 0 || size > MAX_A)) reason = SKIP_A_RANGE;
+          else if (!pbch && k > LLRS_PER_CCE * al_size) reason = SKIP_K_GT_E;
+          else if (!pbch && mask == 0) reason = SKIP_EMPTY_SET;
           else begin
             for (int c = 0; c < al_size; c++)
-              if (!tables.cce_valid[(first_global+c)%BANK_CCES]) reason = SKIP_CCE_MISSING;
+              if (!tables.cce_valid[first_global+c]) reason = SKIP_CCE_MISSING;
           end
 
           if (reason == SKIP_NONE && class_budget) begin
             found = 0;
             for (int n = 0; n < class_count[dd.cell_id]; n++)
-              if (class_key[dd.cell_id][n] == {size, dd.cinit}) found = 1;
+              if (class_key[dd.cell_id][n] == {pbch, size, dd.cinit, V_W'(v)}) found = 1;
             if (!found) begin
               if (class_count[dd.cell_id] == 8) reason = SKIP_CLASS_BUDGET;
               else begin
-                class_key[dd.cell_id][class_count[dd.cell_id]] = {size, dd.cinit};
+                class_key[dd.cell_id][class_count[dd.cell_id]] = {pbch, size, dd.cinit, V_W'(v)};
                 class_count[dd.cell_id]++;
               end
             end
@@ -386,15 +500,17 @@ class umt_sched_slot;
           hit = -1;
           if (reason == SKIP_NONE) begin
             for (int n = 0; n < decodes.size(); n++) begin
-              if (decodes[n].cell_id == dd.cell_id && decodes[n].first_cce == cc.first_cce &&
-                  decodes[n].al == cc.al && decodes[n].dci_size == size && decodes[n].cinit == dd.cinit)
+              if (decodes[n].pbch == pbch && decodes[n].cell_id == dd.cell_id &&
+                  decodes[n].first_cce == cc.first_cce && decodes[n].al == al &&
+                  decodes[n].dci_size == size && decodes[n].cinit == dd.cinit &&
+                  decodes[n].v == V_W'(v))
                 hit = n;
             end
             if (hit < 0 && decodes.size() == NUM_DECODES) reason = SKIP_LIST_FULL;
           end
 
           if (reason != SKIP_NONE) begin
-            add_skip(d, i, s, size, reason);
+            add_skip(d, i, subs[sub], size, v, reason);
             continue;
           end
 
@@ -415,9 +531,11 @@ class umt_sched_slot;
           entry.cell_id = dd.cell_id;
           entry.first_cce = cc.first_cce;
           entry.global_cce = CCE_W'(first_global);
-          entry.al = cc.al;
+          entry.al = al;
           entry.dci_size = size;
           entry.cinit = dd.cinit;
+          entry.pbch = pbch;
+          entry.v = V_W'(v);
           entry.desc = DESC_W'(d);
           entry.rnti_mask = mask;
           for (int c = 0; c < al_size; c++) begin
@@ -434,10 +552,11 @@ class umt_sched_slot;
       end
     end
 
-    // dispatch order, highest aggregation level first
+    // dispatch order: highest aggregation level first, then the pbch decodes
     for (int level = 4; level >= 0; level--)
       for (int n = 0; n < decodes.size(); n++)
-        if (int'(decodes[n].al) == level) order.push_back(n);
+        if (!decodes[n].pbch && int'(decodes[n].al) == level) order.push_back(n);
+    for (int n = 0; n < decodes.size(); n++) if (decodes[n].pbch) order.push_back(n);
   endfunction
 
   function bit all_done();
@@ -471,6 +590,8 @@ class umt_sched_slot;
                 state[n] == DEC_ABORT_DECODE ? ABORT_DECODE : ABORT_QUEUED;
       r.rnti_mask = decodes[n].rnti_mask;
       r.desc_mask = desc_mask[n];
+      r.pbch = decodes[n].pbch;
+      r.v = decodes[n].v;
       records.push_back(rec_t'(r));
     end
   endfunction
