@@ -24,11 +24,6 @@ module umt_fv_merge_ref
 
   localparam int unsigned DESC_IDX_W = $clog2(NUM_DESC);
 
-  function automatic cand_key_t key_of(dec_entry_t entry);
-    return '{cell_id: entry.cell_id, first_cce: entry.first_cce, al: entry.al,
-             dci_size: entry.dci_size, cinit: entry.cinit};
-  endfunction
-
   cand_key_t [TRACK_DEPTH-1:0] key_q;
   decode_t [TRACK_DEPTH-1:0] word_q;
   logic [TRACK_W-1:0] count_q;

@@ -65,18 +65,18 @@ hold_cover: smtbmc yices
 stall_cover: smtbmc yices
 
 [script]
-safety_prove: read_slang -D FORMAL -D UMT_BUILD_SMALL -D UMT_NO_ASSERT -G DESC_COUNT=1 -G CAND_COUNT=2 -G DECODE_COUNT=2 -G CCE_COUNT=16 -G CLASS_COUNT=2 -G TRACK_DEPTH=4 -G RNTI_LIMIT=2 -G CINIT_BITS=1 -G PASS_DATA=0 -G SLOT_BITS=3 -G TICK_MIN=4 -F files.f --top umt_sched_fv
-safety: read_slang -D FORMAL -D UMT_BUILD_SMALL -D UMT_NO_ASSERT -G DESC_COUNT=1 -G CAND_COUNT=2 -G DECODE_COUNT=2 -G CCE_COUNT=16 -G CLASS_COUNT=2 -G TRACK_DEPTH=4 -G RNTI_LIMIT=2 -G CINIT_BITS=1 -G PASS_DATA=0 -G SLOT_BITS=3 -G TICK_MIN=12 -F files.f --top umt_sched_fv
-merge: read_slang -D FORMAL -D UMT_BUILD_SMALL -D UMT_NO_ASSERT -D UMT_FV_MERGE -G DESC_COUNT=2 -G CAND_COUNT=2 -G DECODE_COUNT=2 -G CCE_COUNT=16 -G CLASS_COUNT=2 -G TRACK_DEPTH=4 -G RNTI_LIMIT=2 -G CINIT_BITS=1 -G PASS_DATA=0 -G SLOT_BITS=3 -G TICK_MIN=14 -G FREE_RUN=1 -F files.f --top umt_sched_fv
-merge_cover: read_slang -D FORMAL -D UMT_BUILD_SMALL -D UMT_NO_ASSERT -G DESC_COUNT=2 -G CAND_COUNT=2 -G DECODE_COUNT=2 -G CCE_COUNT=16 -G CLASS_COUNT=2 -G TRACK_DEPTH=4 -G RNTI_LIMIT=2 -G CINIT_BITS=1 -G PASS_DATA=0 -G SLOT_BITS=3 -G TICK_MIN=14 -G FREE_RUN=1 -F files.f --top umt_sched_fv
-progress: read_slang -D FORMAL -D UMT_BUILD_SMALL -D UMT_NO_ASSERT -G DESC_COUNT=2 -G CAND_COUNT=2 -G DECODE_COUNT=2 -G CCE_COUNT=16 -G CLASS_COUNT=2 -G TRACK_DEPTH=4 -G RNTI_LIMIT=2 -G CINIT_BITS=1 -G PASS_DATA=0 -G SLOT_BITS=3 -G TICK_MIN=4 -G ENGINE_BOUND=2 -G READY_BOUND=1 -G END_BOUND=24 -F files.f --top umt_sched_fv
-cover: read_slang -D FORMAL -D UMT_BUILD_SMALL -D UMT_NO_ASSERT -G DESC_COUNT=1 -G CAND_COUNT=2 -G DECODE_COUNT=2 -G CCE_COUNT=16 -G CLASS_COUNT=2 -G TRACK_DEPTH=4 -G RNTI_LIMIT=2 -G CINIT_BITS=1 -G PASS_DATA=0 -G SLOT_BITS=3 -G TICK_MIN=4 -G FREE_RUN=1 -F files.f --top umt_sched_fv
-slot_cover: read_slang -D FORMAL -D UMT_BUILD_SMALL -D UMT_NO_ASSERT -G DESC_COUNT=1 -G CAND_COUNT=2 -G DECODE_COUNT=2 -G CCE_COUNT=16 -G CLASS_COUNT=2 -G TRACK_DEPTH=4 -G RNTI_LIMIT=2 -G CINIT_BITS=1 -G PASS_DATA=0 -G SLOT_BITS=3 -G TICK_MIN=13 -G TICK_MAX=13 -G FREE_RUN=1 -F files.f --top umt_sched_fv
-hold_prove: read_slang -D FORMAL -D UMT_BUILD_SMALL -D UMT_NO_ASSERT -G DESC_COUNT=4 -G CAND_COUNT=4 -G DECODE_COUNT=2 -G CCE_COUNT=16 -G CLASS_COUNT=2 -G TRACK_DEPTH=4 -G RNTI_LIMIT=2 -G CINIT_BITS=1 -G PASS_DATA=0 -G SLOT_BITS=3 -G TICK_MIN=1 -F files.f --top umt_sched_fv
-hold_cover: read_slang -D FORMAL -D UMT_BUILD_SMALL -D UMT_NO_ASSERT -G DESC_COUNT=4 -G CAND_COUNT=2 -G DECODE_COUNT=2 -G CCE_COUNT=16 -G CLASS_COUNT=2 -G TRACK_DEPTH=4 -G RNTI_LIMIT=2 -G CINIT_BITS=1 -G PASS_DATA=0 -G SLOT_BITS=3 -G TICK_MIN=1 -F files.f --top umt_sched_fv
-stall_cover: read_slang -D FORMAL -D UMT_BUILD_SMALL -D UMT_NO_ASSERT -G DESC_COUNT=4 -G CAND_COUNT=2 -G DECODE_COUNT=2 -G CCE_COUNT=16 -G CLASS_COUNT=2 -G TRACK_DEPTH=4 -G RNTI_LIMIT=2 -G CINIT_BITS=1 -G PASS_DATA=0 -G SLOT_BITS=3 -G TICK_MIN=1 -F files.f --top umt_sched_fv
-merge_stage: read_slang -D FORMAL -D UMT_BUILD_SMALL -D UMT_NO_ASSERT -G DECODE_COUNT=8 -G CCE_COUNT=32 -G CLASS_COUNT=4 -G RNTI_LIMIT=4 -F files.f --top umt_sched_merge_fv
-merge_stage_cover: read_slang -D FORMAL -D UMT_BUILD_SMALL -D UMT_NO_ASSERT -G DECODE_COUNT=8 -G CCE_COUNT=32 -G CLASS_COUNT=4 -G RNTI_LIMIT=4 -F files.f --top umt_sched_merge_fv
+safety_prove: read_slang -D FORMAL -D UMT_BUILD_SMALL -D UMT_NO_ASSERT -G DESC_COUNT=1 -G CAND_COUNT=2 -G DECODE_COUNT=2 -G CCE_COUNT=16 -G CLASS_COUNT=2 -G TRACK_DEPTH=4 -G RNTI_LIMIT=2 -G CINIT_BITS=1 -G V_LIMIT=2 -G PASS_DATA=0 -G SLOT_BITS=3 -G TICK_MIN=4 -F files.f --top umt_sched_fv
+safety: read_slang -D FORMAL -D UMT_BUILD_SMALL -D UMT_NO_ASSERT -G DESC_COUNT=1 -G CAND_COUNT=2 -G DECODE_COUNT=2 -G CCE_COUNT=16 -G CLASS_COUNT=2 -G TRACK_DEPTH=4 -G RNTI_LIMIT=2 -G CINIT_BITS=1 -G V_LIMIT=2 -G PASS_DATA=0 -G SLOT_BITS=3 -G TICK_MIN=12 -F files.f --top umt_sched_fv
+merge: read_slang -D FORMAL -D UMT_BUILD_SMALL -D UMT_NO_ASSERT -D UMT_FV_MERGE -G DESC_COUNT=2 -G CAND_COUNT=2 -G DECODE_COUNT=2 -G CCE_COUNT=16 -G CLASS_COUNT=2 -G TRACK_DEPTH=4 -G RNTI_LIMIT=2 -G CINIT_BITS=1 -G V_LIMIT=2 -G PASS_DATA=0 -G SLOT_BITS=3 -G TICK_MIN=14 -G FREE_RUN=1 -F files.f --top umt_sched_fv
+merge_cover: read_slang -D FORMAL -D UMT_BUILD_SMALL -D UMT_NO_ASSERT -G DESC_COUNT=2 -G CAND_COUNT=2 -G DECODE_COUNT=2 -G CCE_COUNT=16 -G CLASS_COUNT=2 -G TRACK_DEPTH=4 -G RNTI_LIMIT=2 -G CINIT_BITS=1 -G V_LIMIT=2 -G PASS_DATA=0 -G SLOT_BITS=3 -G TICK_MIN=14 -G FREE_RUN=1 -F files.f --top umt_sched_fv
+progress: read_slang -D FORMAL -D UMT_BUILD_SMALL -D UMT_NO_ASSERT -G DESC_COUNT=2 -G CAND_COUNT=2 -G DECODE_COUNT=2 -G CCE_COUNT=16 -G CLASS_COUNT=2 -G TRACK_DEPTH=4 -G RNTI_LIMIT=2 -G CINIT_BITS=1 -G V_LIMIT=2 -G PASS_DATA=0 -G SLOT_BITS=3 -G TICK_MIN=4 -G ENGINE_BOUND=2 -G READY_BOUND=1 -G END_BOUND=24 -F files.f --top umt_sched_fv
+cover: read_slang -D FORMAL -D UMT_BUILD_SMALL -D UMT_NO_ASSERT -G DESC_COUNT=1 -G CAND_COUNT=2 -G DECODE_COUNT=2 -G CCE_COUNT=16 -G CLASS_COUNT=2 -G TRACK_DEPTH=4 -G RNTI_LIMIT=2 -G CINIT_BITS=1 -G V_LIMIT=2 -G PASS_DATA=0 -G SLOT_BITS=3 -G TICK_MIN=4 -G FREE_RUN=1 -F files.f --top umt_sched_fv
+slot_cover: read_slang -D FORMAL -D UMT_BUILD_SMALL -D UMT_NO_ASSERT -G DESC_COUNT=1 -G CAND_COUNT=2 -G DECODE_COUNT=2 -G CCE_COUNT=16 -G CLASS_COUNT=2 -G TRACK_DEPTH=4 -G RNTI_LIMIT=2 -G CINIT_BITS=1 -G V_LIMIT=2 -G PASS_DATA=0 -G SLOT_BITS=3 -G TICK_MIN=13 -G TICK_MAX=13 -G FREE_RUN=1 -F files.f --top umt_sched_fv
+hold_prove: read_slang -D FORMAL -D UMT_BUILD_SMALL -D UMT_NO_ASSERT -G DESC_COUNT=4 -G CAND_COUNT=4 -G DECODE_COUNT=2 -G CCE_COUNT=16 -G CLASS_COUNT=2 -G TRACK_DEPTH=4 -G RNTI_LIMIT=2 -G CINIT_BITS=1 -G V_LIMIT=2 -G PASS_DATA=0 -G SLOT_BITS=3 -G TICK_MIN=1 -F files.f --top umt_sched_fv
+hold_cover: read_slang -D FORMAL -D UMT_BUILD_SMALL -D UMT_NO_ASSERT -G DESC_COUNT=4 -G CAND_COUNT=2 -G DECODE_COUNT=2 -G CCE_COUNT=16 -G CLASS_COUNT=2 -G TRACK_DEPTH=4 -G RNTI_LIMIT=2 -G CINIT_BITS=1 -G V_LIMIT=2 -G PASS_DATA=0 -G SLOT_BITS=3 -G TICK_MIN=1 -F files.f --top umt_sched_fv
+stall_cover: read_slang -D FORMAL -D UMT_BUILD_SMALL -D UMT_NO_ASSERT -G DESC_COUNT=4 -G CAND_COUNT=2 -G DECODE_COUNT=2 -G CCE_COUNT=16 -G CLASS_COUNT=2 -G TRACK_DEPTH=4 -G RNTI_LIMIT=2 -G CINIT_BITS=1 -G V_LIMIT=2 -G PASS_DATA=0 -G SLOT_BITS=3 -G TICK_MIN=1 -F files.f --top umt_sched_fv
+merge_stage: read_slang -D FORMAL -D UMT_BUILD_SMALL -D UMT_NO_ASSERT -G DECODE_COUNT=8 -G CCE_COUNT=32 -G CLASS_COUNT=8 -G RNTI_LIMIT=4 -F files.f --top umt_sched_merge_fv
+merge_stage_cover: read_slang -D FORMAL -D UMT_BUILD_SMALL -D UMT_NO_ASSERT -G DECODE_COUNT=8 -G CCE_COUNT=32 -G CLASS_COUNT=8 -G RNTI_LIMIT=4 -F files.f --top umt_sched_merge_fv
 safety_prove: prep -top umt_sched_fv
 safety: prep -top umt_sched_fv
 merge: prep -top umt_sched_fv
@@ -91,13 +91,13 @@ hold_cover: prep -top umt_sched_fv
 stall_cover: prep -top umt_sched_fv
 safety_prove: chformal -assert -remove umt_sched_fv/*_a umt_sched_fv/one_offer_a umt_sched_fv/no_dispatch_at_tick_a %u umt_sched_fv/dispatch_in_range_a %u umt_sched_fv/record_type_a %u umt_sched_fv/record_order_a %u %d
 merge: chformal -assert -remove umt_sched_fv/*_a umt_sched_fv/merged_*_a %d
-cover: chformal -cover -remove umt_sched_fv/merged_job_r umt_sched_fv/next_after_verdict_r %u umt_sched_fv/next_after_abort_r %u umt_sched_fv/walker_held_r %u umt_sched_fv/store_*_r %u
+cover: chformal -cover -remove umt_sched_fv/merged_job_r umt_sched_fv/merged_pbch_job_r %u umt_sched_fv/next_after_verdict_r %u umt_sched_fv/next_after_abort_r %u umt_sched_fv/walker_held_r %u umt_sched_fv/store_*_r %u
 safety: chformal -assert -remove umt_sched_fv/walker_not_held_a umt_sched_fv/hold_*_a %u
 hold_prove: chformal -assert -remove umt_sched_fv/*_a umt_sched_fv/walker_not_held_a umt_sched_fv/hold_*_a %u %d
 hold_cover: chformal -cover -remove umt_sched_fv/*_r umt_sched_fv/walker_held_r %d
 stall_cover: chformal -cover -remove umt_sched_fv/*_r umt_sched_fv/store_*_r %d
 slot_cover: chformal -cover -remove umt_sched_fv/*_r umt_sched_fv/next_after_abort_r %d
-merge_cover: chformal -cover -remove umt_sched_fv/*_r umt_sched_fv/merged_job_r %d
+merge_cover: chformal -cover -remove umt_sched_fv/*_r umt_sched_fv/merged_job_r umt_sched_fv/merged_pbch_job_r %u %d
 progress: chformal -assert -remove umt_sched_fv/*_a umt_sched_fv/g_progress.end_in_time_a %d
 
 [file files.f]

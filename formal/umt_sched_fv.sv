@@ -24,6 +24,8 @@ module umt_sched_fv
   // and with PASS_DATA 0 the fields that only ride on the job held at zero
   parameter int unsigned RNTI_LIMIT = NUM_RNTI,
   parameter int unsigned CINIT_BITS = CINIT_W,
+  // pbch hypotheses below this only
+  parameter int unsigned V_LIMIT = NUM_V,
   parameter bit PASS_DATA = 1'b1,
   // slot numbers wrap at 2^SLOT_BITS, enough to tell apart the slots of one trace
   parameter int unsigned SLOT_BITS = SLOT_W,
@@ -150,6 +152,7 @@ module umt_sched_fv
   // tables and bank flags as the scheduler sees them, fixed for a slot at its tick
   localparam logic [NUM_RNTI-1:0] RNTI_KEEP = NUM_RNTI'((64'(1) << RNTI_LIMIT) - 1);
   localparam logic [CINIT_W-1:0] CINIT_KEEP = CINIT_W'((64'(1) << CINIT_BITS) - 1);
+  localparam logic [V_MASK_W-1:0] V_KEEP = V_MASK_W'((64'(1) << V_LIMIT) - 1);
 
   always_ff @(posedge clk_i) begin
     if (slot_tick_i) begin
@@ -169,6 +172,7 @@ module umt_sched_fv
   always_comb begin
     desc = desc_held;
     desc.cinit = desc_held.cinit & CINIT_KEEP;
+    desc.v_mask = desc_held.v_mask & V_KEEP;
     for (int s = 0; s < NUM_RNTI_SETS; s++) begin
       rnti_set[s] = rnti_set_q[s] & RNTI_KEEP;
     end
@@ -181,6 +185,7 @@ module umt_sched_fv
       dec_coreset[c] = PASS_DATA ? dec_coreset_q[c] : '0;
       dec_coreset[c].base16 = dec_coreset_q[c].base16;
       dec_coreset[c].num_cce = dec_coreset_q[c].num_cce;
+      dec_coreset[c].pbch = dec_coreset_q[c].pbch;
     end
   end
 
@@ -350,14 +355,14 @@ module umt_sched_fv
   end
 
   // candidates dispatched in the current slot
+  dec_entry_t job_entry;
   cand_key_t job_key;
   cand_key_t [TRACK_DEPTH-1:0] key_q;
   logic [TRACK_W-1:0] key_count_q;
   slot_t key_slot_q;
   logic key_repeat;
 
-  assign job_key = '{cell_id: job.cell_id, first_cce: job.first_cce, al: job.al,
-                     dci_size: job.dci_size, cinit: job.cinit};
+  assign job_key = key_of(job_entry);
 
   always_comb begin
     key_repeat = 1'b0;
@@ -385,6 +390,27 @@ module umt_sched_fv
     end
   end
 
+  // a pbch job carries the fixed pbch fields, a pdcch job v 0, and no pdcch job of a slot
+  // follows one of its pbch jobs
+  logic pbch_sent_q;
+  slot_t pbch_slot_q;
+  logic job_mode_ok;
+  logic pbch_last_ok;
+
+  assign job_mode_ok = job.pbch ? (job.al == PBCH_AL && job.dci_size == A_W'(PBCH_A) &&
+                                   job.rnti_mask == '0) : (job.v == '0);
+  assign pbch_last_ok = job.pbch || !pbch_sent_q || pbch_slot_q != job.slot;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pbch_sent_q <= 1'b0;
+      pbch_slot_q <= '0;
+    end else if (job_fire && job.pbch) begin
+      pbch_sent_q <= 1'b1;
+      pbch_slot_q <= job.slot;
+    end
+  end
+
   // valid pairs of the slot being enumerated, taken at the enumeration output and merged by
   // key; a job must carry exactly the merged rnti mask, owners and descriptors of its key
   sched_pair_t pair;
@@ -396,7 +422,6 @@ module umt_sched_fv
   logic pair_overflow;
   logic job_found;
   umt_sched_pkg::decode_t job_word;
-  dec_entry_t job_entry;
   logic merge_ok;
 
   assign pair = u_dut.pair;
@@ -409,6 +434,8 @@ module umt_sched_fv
     job_entry.al = job.al;
     job_entry.dci_size = job.dci_size;
     job_entry.cinit = job.cinit;
+    job_entry.pbch = job.pbch;
+    job_entry.v = job.v;
   end
 
   umt_fv_merge_ref #(
@@ -498,6 +525,28 @@ module umt_sched_fv
                        rec_end.hdr.rec_type == REC_ABORT;
   assign rec_slot_ok = !open_valid_q || rec_end.hdr.slot == open_slot_q;
   assign rec_order_ok = rec_end.hdr.rec_type != REC_SKIP || aborts_seen_q == '0;
+
+  // skip and abort records of pbch pairs: AL8, A = 32, no size select, no rntis
+  rec_skip_t rec_skip;
+  rec_abort_t rec_abort;
+  logic rec_mode_ok;
+
+  assign rec_skip = rec_skip_t'(rec);
+  assign rec_abort = rec_abort_t'(rec);
+
+  always_comb begin
+    rec_mode_ok = 1'b1;
+    if (rec_end.hdr.rec_type == REC_SKIP) begin
+      rec_mode_ok = rec_skip.pbch ? (rec_skip.cand.al == PBCH_AL &&
+                                     rec_skip.cand.dci_size == A_W'(PBCH_A) && !rec_skip.size_sel) :
+                                    (rec_skip.v == '0);
+    end
+    if (rec_end.hdr.rec_type == REC_ABORT) begin
+      rec_mode_ok = rec_abort.pbch ? (rec_abort.cand.al == PBCH_AL &&
+                                      rec_abort.cand.dci_size == A_W'(PBCH_A) &&
+                                      rec_abort.rnti_mask == '0) : (rec_abort.v == '0);
+    end
+  end
   assign end_step = SLOT_BITS'(rec_end.hdr.slot - end_slot_q);
   assign end_order_ok = !end_seen_q || (end_step != '0 && !end_step[SLOT_BITS-1]);
   assign end_counts_ok = rec_end.skips == skips_seen_q && rec_end.aborts == aborts_seen_q &&
@@ -691,11 +740,11 @@ module umt_sched_fv
   always_comb begin
     dispatch_ok = 1'b1;
     for (int b = 0; b < 2; b++) begin
-      for (int level = 0; level < umt_sched_pkg::NUM_AL; level++) begin
-        if (u_dut.ctx_live[b] && u_dut.u_dispatch.list_used_q[b][level]) begin
+      for (int list = 0; list < umt_sched_pkg::NUM_LISTS; list++) begin
+        if (u_dut.ctx_live[b] && u_dut.u_dispatch.list_used_q[b][list]) begin
           dispatch_ok = dispatch_ok &&
-              32'(u_dut.u_dispatch.head_q[b][level]) < 32'(u_dut.ctx_decodes_q[b]) &&
-              32'(u_dut.u_dispatch.tail_q[b][level]) < 32'(u_dut.ctx_decodes_q[b]);
+              32'(u_dut.u_dispatch.head_q[b][list]) < 32'(u_dut.ctx_decodes_q[b]) &&
+              32'(u_dut.u_dispatch.tail_q[b][list]) < 32'(u_dut.ctx_decodes_q[b]);
         end
       end
       if (u_dut.ctx_live[b] && u_dut.ctx_decodes_q[b] != '0) begin
@@ -705,8 +754,8 @@ module umt_sched_fv
     if (u_dut.disp_active) begin
       dispatch_ok = dispatch_ok &&
           u_dut.ctx_state_q[u_dut.disp_ctx] == umt_sched_pkg::CTX_RUN &&
-          32'(u_dut.u_dispatch.al_q) < umt_sched_pkg::NUM_AL &&
-          u_dut.u_dispatch.list_used_q[u_dut.disp_ctx][u_dut.u_dispatch.al_q] &&
+          32'(u_dut.u_dispatch.list_q) < umt_sched_pkg::NUM_LISTS &&
+          u_dut.u_dispatch.list_used_q[u_dut.disp_ctx][u_dut.u_dispatch.list_q] &&
           32'(u_dut.u_dispatch.idx_q) < 32'(u_dut.ctx_decodes_q[u_dut.disp_ctx]) &&
           (2'(u_dut.u_dispatch.state_q) != DISP_OFFER ||
            32'(u_dut.u_dispatch.job_idx_q) < 32'(u_dut.ctx_decodes_q[u_dut.disp_ctx]));
@@ -744,6 +793,9 @@ module umt_sched_fv
   record_type_a : assert property (@(posedge clk_i) !rst_ni || !rec_pop || rec_type_ok);
   record_slot_a : assert property (@(posedge clk_i) !rst_ni || !rec_pop || rec_slot_ok);
   record_order_a : assert property (@(posedge clk_i) !rst_ni || !rec_pop || rec_order_ok);
+  record_mode_a : assert property (@(posedge clk_i) !rst_ni || !rec_pop || rec_mode_ok);
+  job_mode_a : assert property (@(posedge clk_i) !rst_ni || !job_fire || job_mode_ok);
+  pbch_last_a : assert property (@(posedge clk_i) !rst_ni || !job_fire || pbch_last_ok);
   end_order_a : assert property (@(posedge clk_i)
       !rst_ni || !rec_pop || !rec_is_end || end_order_ok);
   end_counts_a : assert property (@(posedge clk_i)
@@ -768,6 +820,13 @@ module umt_sched_fv
       rst_ni && rec_pop && rec_is_end && end_seen_q && rec_end.decodes != '0);
   merged_job_r : cover property (@(posedge clk_i)
       rst_ni && job_fire && (job.desc_mask & (job.desc_mask - 1'b1)) != '0);
+  merged_pbch_job_r : cover property (@(posedge clk_i)
+      rst_ni && job_fire && job.pbch && (job.desc_mask & (job.desc_mask - 1'b1)) != '0);
+  pbch_end_r : cover property (@(posedge clk_i)
+      rst_ni && rec_pop && rec_is_end && rec_end.decodes != '0 && pbch_sent_q &&
+      pbch_slot_q == rec_end.hdr.slot);
+  pbch_abort_r : cover property (@(posedge clk_i)
+      rst_ni && rec_pop && rec_end.hdr.rec_type == REC_ABORT && rec_abort.pbch);
   merged_end_r : cover property (@(posedge clk_i)
       rst_ni && rec_pop && rec_is_end && rec_end.merged != '0 && rec_end.aborts != '0);
   next_after_verdict_r : cover property (@(posedge clk_i)
@@ -805,6 +864,11 @@ module umt_sched_fv
   record_slot_c : assert property (@(posedge clk_i) disable iff (!rst_ni) rec_pop |-> rec_slot_ok);
   record_order_c : assert property (@(posedge clk_i) disable iff (!rst_ni)
       rec_pop |-> rec_order_ok);
+  record_mode_c : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rec_pop |-> rec_mode_ok);
+  job_mode_c : assert property (@(posedge clk_i) disable iff (!rst_ni) job_fire |-> job_mode_ok);
+  pbch_last_c : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      job_fire |-> pbch_last_ok);
   end_order_c : assert property (@(posedge clk_i) disable iff (!rst_ni)
       rec_pop && rec_is_end |-> end_order_ok);
   end_counts_c : assert property (@(posedge clk_i) disable iff (!rst_ni)

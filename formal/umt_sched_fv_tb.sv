@@ -55,6 +55,7 @@ module umt_sched_fv_tb;
       desc_table_i[d].cand_first = CAND_W'($urandom_range(0, NUM_CAND - 1));
       desc_table_i[d].cand_count = CAND_CNT_W'(($urandom_range(0, 7) == 0) ?
                                              $urandom_range(0, NUM_CAND) : $urandom_range(1, 8));
+      desc_table_i[d].v_mask = V_MASK_W'($urandom & $urandom);
     end
     for (int i = 0; i < NUM_CAND; i++) begin
       cand_table_i[i].al = al_e'(($urandom_range(0, 19) == 0) ? $urandom_range(5, 7) :
@@ -72,6 +73,14 @@ module umt_sched_fv_tb;
       dec_coreset_i[c] = '0;
       dec_coreset_i[c].base16 = 4'(c * 4);
       dec_coreset_i[c].num_cce = CCE_CNT_W'(($urandom_range(0, 7) == 0) ? 0 : 48);
+      dec_coreset_i[c].pbch = ($urandom_range(0, 2) == 0);
+    end
+    // pbch descriptors mostly on pbch cells
+    for (int d = 0; d < NUM_DESC; d++) begin
+      desc_table_i[d].pbch = ($urandom_range(0, 7) == 0);
+      if (32'(desc_table_i[d].cell_id) < NUM_CELLS && $urandom_range(0, 7) != 0) begin
+        desc_table_i[d].pbch = dec_coreset_i[desc_table_i[d].cell_id].pbch;
+      end
     end
     for (int i = 0; i < BANK_CCES; i++) begin
       cce_valid_i[i] = ($urandom_range(0, 29) != 0);
@@ -83,6 +92,8 @@ module umt_sched_fv_tb;
 
   int unsigned tick_wait;
   int unsigned slot_ends = 0;
+  int unsigned pbch_jobs = 0;
+  int unsigned pbch_aborts = 0;
   int unsigned stall_style;
 
   initial begin
@@ -140,13 +151,20 @@ module umt_sched_fv_tb;
         tick_wait = TICK_MIN;
       end
     end
-    $display("umt_sched_fv: %0d cycles, %0d slot ends", CYCLES, slot_ends);
+    $display("umt_sched_fv: %0d cycles, %0d slot ends, %0d PBCH jobs, %0d PBCH ABORT records",
+             CYCLES, slot_ends, pbch_jobs, pbch_aborts);
     $finish;
   end
 
   always_ff @(posedge clk_i) begin
     if (rst_ni && u_fv.rec_pop && u_fv.rec_is_end) begin
       slot_ends <= slot_ends + 1;
+    end
+    if (rst_ni && u_fv.job_fire && u_fv.job.pbch) begin
+      pbch_jobs <= pbch_jobs + 1;
+    end
+    if (rst_ni && u_fv.rec_pop && u_fv.rec_end.hdr.rec_type == REC_ABORT && u_fv.rec_abort.pbch) begin
+      pbch_aborts <= pbch_aborts + 1;
     end
   end
 

@@ -1,6 +1,7 @@
 module umt_sched_merge_fv
   import umt_pkg::*;
   import umt_sched_pkg::*;
+  import umt_fv_pkg::*;
 #(
   parameter int unsigned DECODE_COUNT = NUM_DECODES,
   parameter int unsigned CCE_COUNT = BANK_CCES,
@@ -27,6 +28,7 @@ module umt_sched_merge_fv
   logic pair_done;
   logic new_decode;
   al_e new_al;
+  logic new_pbch;
   logic [DEC_IDX_W-1:0] new_idx;
   logic merged;
   logic skip_valid;
@@ -55,6 +57,7 @@ module umt_sched_merge_fv
     .pair_done_o (pair_done),
     .new_o       (new_decode),
     .new_al_o    (new_al),
+    .new_pbch_o  (new_pbch),
     .new_idx_o   (new_idx),
     .merged_o    (merged),
     .skip_valid_o(skip_valid),
@@ -96,9 +99,18 @@ module umt_sched_merge_fv
 `include "umt_fv_reset.svh"
 
   // pairs as the enumeration delivers them: cells 0 and 1 in the two halves of the bank, aligned
-  // first cces, descriptors in increasing order, a slot start only while the stage is empty
+  // first cces, descriptors in increasing order, a slot start only while the stage is empty.
+  // A pbch pair has AL8, A = 32, no rntis and v 0 or 1, a pdcch pair v 0 and A 32 or 57, so
+  // both modes meet on one A and a cell has at most eight classes.
   logic [DESC_W-1:0] last_desc_q;
   logic pair_legal;
+  logic mode_legal;
+
+  assign mode_legal = pair_i.entry.pbch ?
+      (pair_i.entry.al == PBCH_AL && pair_i.entry.dci_size == A_W'(PBCH_A) &&
+       pair_i.entry.rnti_mask == '0 && pair_i.entry.v < V_W'(2)) :
+      (pair_i.entry.v == '0 &&
+       (pair_i.entry.dci_size == A_W'(PBCH_A) || pair_i.entry.dci_size == A_W'(57)));
 
   assign pair_legal = (32'(pair_i.entry.cell_id) < NUM_CELLS) && (pair_i.entry.al <= AL16) &&
                       (32'(pair_i.entry.first_cce) < CCE_LIMIT) &&
@@ -107,8 +119,7 @@ module umt_sched_merge_fv
                       (32'(pair_i.entry.global_cce) ==
                        32'(pair_i.entry.cell_id) * (CCE_COUNT / 2) + 32'(pair_i.entry.first_cce)) &&
                       (32'(pair_i.entry.desc) < NUM_DESC) && (pair_i.entry.desc >= last_desc_q) &&
-                      (pair_i.entry.cinit < CINIT_W'(2)) &&
-                      ((pair_i.entry.dci_size == A_W'(39)) || (pair_i.entry.dci_size == A_W'(57)));
+                      (pair_i.entry.cinit < CINIT_W'(2)) && mode_legal;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -173,11 +184,8 @@ module umt_sched_merge_fv
   // the decode written for a pair, and merged_o one cycle before that write
   assign written_ok = !ref_take ||
                       (dec_we && dec_waddr == DEC_IDX_W'(ref_index) && dec_wdata == want_word);
-  assign p1_found = look_found || (ref_take && ref_pair.entry.cell_id == ref_pair_q[0].entry.cell_id &&
-                                   ref_pair.entry.first_cce == ref_pair_q[0].entry.first_cce &&
-                                   ref_pair.entry.al == ref_pair_q[0].entry.al &&
-                                   ref_pair.entry.dci_size == ref_pair_q[0].entry.dci_size &&
-                                   ref_pair.entry.cinit == ref_pair_q[0].entry.cinit);
+  assign p1_found = look_found ||
+                    (ref_take && key_of(ref_pair.entry) == key_of(ref_pair_q[0].entry));
   assign decided_ok = !ref_valid_q[0] || (ref_pair_q[0].reason != SKIP_NONE) ||
                       (merged == p1_found && new_decode == !p1_found);
 
@@ -193,6 +201,9 @@ module umt_sched_merge_fv
       rst_ni && merged && u_dut.index_fwd_q && u_dut.index_fwd_addr_q == u_dut.p1_addr_q);
   decode_forward_r : cover property (@(posedge clk_i)
       rst_ni && dec_we && u_dut.p2_hit_q && u_dut.dec_fwd_q && u_dut.dec_fwd_idx_q == dec_waddr);
+  pbch_pdcch_apart_r : cover property (@(posedge clk_i)
+      rst_ni && new_decode && u_dut.p1_pair_q.entry.pbch && u_dut.p1_pair_q.entry.v != '0 &&
+      u_dut.p1_word_valid != '0 && !u_dut.p1_word_valid[u_dut.p1_class_q]);
   three_descriptors_r : cover property (@(posedge clk_i)
       rst_ni && dec_we && dec_wdata.merge.desc_mask[0] && dec_wdata.merge.desc_mask[1] &&
       dec_wdata.merge.desc_mask[2]);
@@ -204,7 +215,7 @@ module umt_sched_merge_fv
 `endif
 
   logic unused;
-  assign unused = ^{pair_done, new_al, new_idx, list_full, invalid, skip_entry, keys_overflow,
+  assign unused = ^{pair_done, new_al, new_pbch, new_idx, list_full, invalid, skip_entry, keys_overflow,
                     look_word};
 
 endmodule

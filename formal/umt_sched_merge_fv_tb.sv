@@ -26,7 +26,7 @@ module umt_sched_merge_fv_tb;
     pair_i.entry.al = al_e'($urandom_range(0, 4));
     pair_i.entry.first_cce = CCE_W'($urandom_range(0, 1) << pair_i.entry.al);
     pair_i.entry.global_cce = {pair_i.entry.cell_id[0], pair_i.entry.first_cce[CCE_W-2:0]};
-    pair_i.entry.dci_size = $urandom_range(0, 1) ? A_W'(39) : A_W'(57);
+    pair_i.entry.dci_size = $urandom_range(0, 1) ? A_W'(PBCH_A) : A_W'(57);
     pair_i.entry.cinit = CINIT_W'($urandom_range(0, 1));
     if ($urandom_range(0, 3) == 0 && 32'(desc) < NUM_DESC - 1) begin
       desc = desc + 1'b1;
@@ -37,6 +37,18 @@ module umt_sched_merge_fv_tb;
     pair_i.entry.cce_sat_any = $urandom_range(0, 1);
     pair_i.cand_idx = CAND_W'($urandom);
     pair_i.size_sel = $urandom_range(0, 1);
+
+    // pbch pairs on the same cces and a as pdcch ones
+    if ($urandom_range(0, 2) == 0) begin
+      pair_i.entry.pbch = 1'b1;
+      pair_i.entry.v = V_W'($urandom_range(0, 1));
+      pair_i.entry.al = PBCH_AL;
+      pair_i.entry.first_cce = CCE_W'($urandom_range(0, 1) << PBCH_AL);
+      pair_i.entry.global_cce = {pair_i.entry.cell_id[0], pair_i.entry.first_cce[CCE_W-2:0]};
+      pair_i.entry.dci_size = A_W'(PBCH_A);
+      pair_i.entry.rnti_mask = '0;
+      pair_i.size_sel = 1'b0;
+    end
   endtask
 
   initial begin
