@@ -53,7 +53,7 @@ package umt_sched_pkg;
     logic [FIELD_W-1:0] merged;
   } ctx_counts_t;
 
-  // dispatch list of a decode; list 0 holds the pbch decodes and goes last
+  // dispatch list of a decode, where list 0 holds the pbch decodes and goes last
   function automatic logic [LIST_W-1:0] list_of(logic pbch, al_e al);
     return pbch ? '0 : LIST_W'(al) + 1'b1;
   endfunction

@@ -234,7 +234,7 @@ class umt_sched_tables;
     fill_modes(rng);
   endfunction
 
-  // pbch cells and descriptors; elsewhere V_MASK stays random, since pdcch ignores it
+  // pbch cells and descriptors, with V_MASK left random in pdcch descriptors
   function void fill_modes(umt_sched_rng rng);
     logic [CINIT_W-1:0] n_id[3];
     int unsigned window;
@@ -292,7 +292,7 @@ class umt_sched_tables;
       end
     end
 
-    // pbch cells mostly in whole pbchs; the last one may run past the end of the bank
+    // pbch cells mostly in whole pbchs, and at times the last cell past the end of the bank
     last_cell = 0;
     for (int cell_index = 0; cell_index < NUM_CELLS; cell_index++) begin
       if (!coreset[cell_index].pbch || coreset[cell_index].num_cce == 0) continue;
