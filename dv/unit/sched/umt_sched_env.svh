@@ -74,6 +74,7 @@ class umt_sched_env;
   int unsigned count_two_live;
   int unsigned count_merged;
   int unsigned count_merged_full;
+  int unsigned count_past_bank_end;
   int unsigned count_merge_slots;
   int unsigned count_multi;
   int unsigned count_owner_other;
@@ -307,6 +308,7 @@ class umt_sched_env;
         for (int n = 0; n < ctx.decodes.size(); n++)
           if (ctx.decodes[n].pbch && $countones(ctx.desc_mask[n]) > 1) count_pbch_merged++;
         count_merged_full += ctx.merged_full;
+        count_past_bank_end += ctx.past_bank_end;
         if (ctx.merged != 0) count_merge_slots++;
         for (int n = 0; n < ctx.decodes.size(); n++) begin
           for (int r = 0; r < NUM_RNTI; r++) begin
@@ -737,6 +739,7 @@ class umt_sched_env;
              count_pbch_jobs, count_v[0], count_v[1], count_v[2], count_v[3], count_v[4],
              count_v[5], count_v[6], count_v[7], count_pbch_after_pdcch, count_pbch_merged,
              count_pbch_aborts);
+    $display("skip SKIP_CCE_RANGE past the bank's end: %0d", count_past_bank_end);
     for (int r = 1; r < 12; r++)
       $display("skip %s: %0d, of them pbch %0d", skip_e'(r), count_reason[r], count_pbch_reason[r]);
   endfunction

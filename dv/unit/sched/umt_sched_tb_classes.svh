@@ -67,7 +67,8 @@ class umt_sched_tables;
   endfunction
 
   // shapes: normal, merge (shared candidates), dense (list full), budget, class, empty, none,
-  // light, pbch (pbch cells and descriptors) and mixed (both modes)
+  // light, bank_end (a cell running past the end of the bank), pbch (pbch cells and
+  // descriptors) and mixed (both modes)
   function void fill(umt_sched_rng rng);
     int unsigned roll = rng.below(100);
     int unsigned span;
@@ -76,19 +77,21 @@ class umt_sched_tables;
     int unsigned miss_rate;
     int unsigned class_cell;
     int unsigned window;
+    int unsigned end_cell;
     logic [A_W-1:0] palette[3];
     bit shared;
     bit clean;
 
-    if (roll < 22) shape = "normal";
-    else if (roll < 36) shape = "merge";
-    else if (roll < 45) shape = "dense";
-    else if (roll < 51) shape = "budget";
-    else if (roll < 57) shape = "class";
-    else if (roll < 61) shape = "empty";
-    else if (roll < 64) shape = "none";
-    else if (roll < 72) shape = "light";
-    else if (roll < 88) shape = "pbch";
+    if (roll < 21) shape = "normal";
+    else if (roll < 34) shape = "merge";
+    else if (roll < 43) shape = "dense";
+    else if (roll < 49) shape = "budget";
+    else if (roll < 55) shape = "class";
+    else if (roll < 59) shape = "empty";
+    else if (roll < 62) shape = "none";
+    else if (roll < 69) shape = "light";
+    else if (roll < 74) shape = "bank_end";
+    else if (roll < 89) shape = "pbch";
     else shape = "mixed";
     clean = shape inside {"dense", "merge"};
     shared = shape == "merge" || (shape == "normal" && rng.chance(50));
@@ -224,6 +227,17 @@ class umt_sched_tables;
       coreset[cell_index].base16 = 4'(base);
       base += (int'(coreset[cell_index].num_cce) + 15) / 16;
     end
+    // the last configured cell moves to CCE 240 and runs past the bank's end, as the
+    // interface specification allows, and half the descriptors name it
+    if (shape == "bank_end") begin
+      end_cell = 0;
+      for (int cell_index = 0; cell_index < NUM_CELLS; cell_index++)
+        if (coreset[cell_index].num_cce != 0) end_cell = cell_index;
+      coreset[end_cell].base16 = 4'd15;
+      coreset[end_cell].num_cce = CCE_CNT_W'(rng.between(17, 64));
+      for (int d = 0; d < NUM_DESC; d++)
+        if (rng.chance(50)) desc[d].cell_id = CELL_W'(end_cell);
+    end
     if (shape == "class") begin
       for (int cell_index = 0; cell_index < NUM_CELLS; cell_index++) coreset[cell_index].num_cce = '0;
       coreset[class_cell].base16 = '0;
@@ -346,6 +360,7 @@ class umt_sched_slot;
   logic [NUM_RNTI-1:0] multi[$];
   int unsigned merged;
   int unsigned merged_full;
+  int unsigned past_bank_end;
   umt_sched_dec_state_e state[$];
   int engine[$];
   int order[$];
@@ -432,6 +447,7 @@ class umt_sched_slot;
     budget = 0;
     merged = 0;
     merged_full = 0;
+    past_bank_end = 0;
     if (!tables.act_valid) return;
 
     for (int d = 0; d < NUM_DESC && !budget; d++) begin
@@ -472,9 +488,12 @@ class umt_sched_slot;
           if (pbch != cell_pbch) reason = SKIP_CELL_MODE;
           else if (int'(al) > 4) reason = SKIP_AL_INVALID;
           else if (int'(dd.cell_id) >= NUM_CELLS || cs.num_cce == 0
-                   || int'(cc.first_cce) + al_size > int'(cs.num_cce)
-                   || first_global + al_size > BANK_CCES)
+                   || int'(cc.first_cce) + al_size > int'(cs.num_cce))
             reason = SKIP_CCE_RANGE;
+          else if (first_global + al_size > BANK_CCES) begin
+            reason = SKIP_CCE_RANGE;
+            past_bank_end++;
+          end
           else if (int'(cc.first_cce) % al_size != 0) reason = SKIP_ALIGN;
           else if (!pbch && (size == 0 || size > MAX_A)) reason = SKIP_A_RANGE;
           else if (!pbch && k > LLRS_PER_CCE * al_size) reason = SKIP_K_GT_E;
