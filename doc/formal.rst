@@ -14,8 +14,9 @@ Every wrapper starts a trace in reset (``formal/umt_fv_reset.svh``), except the 
 list-4 proof, which starts from any state. The scheduler wrapper and the merge stage
 wrapper share one reference merge (``umt_fv_merge_ref``), which merges the valid pairs of
 a slot by key and gives the decode word that each key must end with. The merge key type
-(``cand_key_t``: cell, first CCE, AL, DCI size and scrambling init) is defined once, in the
-package ``umt_fv_pkg``, for the reference merge and the scheduler wrapper.
+(``cand_key_t``: mode, cell, first CCE, AL, DCI size, scrambling init and v) and the
+function that takes it from a decode entry (``key_of``) are defined once, in the package
+``umt_fv_pkg``, for the reference merge and both wrappers.
 
 ``make formal`` builds and runs the six wrapper simulations in Verilator and runs every
 SymbiYosys task listed in ``FORMAL_TASKS``, ``FORMAL_JOBS`` at a time (``JOBS`` unless
@@ -120,8 +121,10 @@ The wrapper drives the scheduler as the rest of the block would, with these mode
   are invalid, and a descriptor has at most ``CAND_LIMIT`` candidates.
 * The tables can be narrowed after the holding registers, so that the solver sees
   constants: RNTI sets use the RNTIs below ``RNTI_LIMIT`` only, scrambling inits keep
-  their low ``CINIT_BITS`` bits, and with ``PASS_DATA`` low the fields that only ride on
-  the job (RNTI values, screen settings, CORESET fields other than base and size) are 0.
+  their low ``CINIT_BITS`` bits, V_MASK keeps its bits below ``V_LIMIT``, and with
+  ``PASS_DATA`` low the fields that only ride on the job (RNTI values, screen settings,
+  CORESET fields other than base, size and the PBCH bit) are 0. Descriptor and cell modes
+  are free, so PBCH and PDCCH pairs, and both CELL_MODE cases, meet in one slot.
 * Each engine has a setup, a decode and a verdict stage. It accepts a job only into a free
   setup stage and moves a job on only into a free stage, at times chosen by the solver.
   The verdict stage reports done. At ``abort_o`` the setup and decode jobs are dropped and
@@ -146,6 +149,9 @@ record_type            the scheduler emits only SKIP, ABORT and SLOT_END records
 record_slot            every record between two SLOT_END records belongs to the slot of
                        the second, so a SLOT_END precedes every record of later slots
 record_order           no SKIP record of a slot follows one of its ABORT records
+record_mode            a SKIP or ABORT record of a PBCH pair has AL8 and A = 32, a SKIP
+                       record of a PBCH pair size select 0 and an ABORT record of a PBCH
+                       decode an empty RNTI mask, and a PDCCH record has v = 0
 end_order              SLOT_END slot numbers increase
 end_counts             a SLOT_END counts exactly the SKIP and ABORT records before it,
                        and its decode count equals the verdicts reported for the slot
@@ -153,8 +159,11 @@ end_counts             a SLOT_END counts exactly the SKIP and ABORT records befo
 end_in_time            once ``END_BOUND`` cycles have passed after a tick without another
                        tick, no slot older than the one started at that tick is waiting
                        for its SLOT_END
-merged_once            no two jobs of one slot share cell, first CCE, AL, DCI size and
-                       scrambling init
+merged_once            no two jobs of one slot share mode, cell, first CCE, AL, DCI size,
+                       scrambling init and v
+job_mode               a PBCH job has AL8, A = 32 and an empty RNTI mask, and a PDCCH job
+                       has v = 0
+pbch_last              no PDCCH job of a slot is dispatched after a PBCH job of the slot
 merged_rntis           a job's RNTI mask is the OR of the masks of every valid pair of
                        the slot with the job's merge key, each owner is the lowest
                        descriptor whose pair carried the RNTI, each multiple flag is set
@@ -167,7 +176,9 @@ walker_not_held        the skip store never stalls the enumeration while the wal
 
 The three scheduler properties of the requirements map onto these as follows.
 
-* Each unique candidate is decoded once: merged_once, merged_rntis and dispatch_once.
+* Each unique candidate is decoded once: merged_once, merged_rntis and dispatch_once, on
+  the full merge key, so they hold for PBCH pairs and their hypotheses as for PDCCH
+  pairs.
 * Reported once per matching RNTI, with the closing order: merged_rntis places each RNTI
   of each pair in exactly one job, with its owner and multiple flag, and record_type keeps
   the scheduler from writing any DCI record of its own. record_slot, record_order,
@@ -177,6 +188,10 @@ The three scheduler properties of the requirements map onto these as follows.
   models and does not check.
 * Completes or is reported aborted within a bound: end_in_time, with reported_before_end
   and end_counts for the reports that the SLOT_END accounts for.
+* A PBCH decode is reported once, by its PBCH record or by one ABORT record. The engine
+  model's verdict report stands for the PBCH record, so end_counts (a verdict or an ABORT
+  record for every decode, none twice) and record_mode cover it, and job_mode and
+  pbch_last give its job fields and its place after the PDCCH decodes.
 
 Together, merged_once and merged_rntis state that each unique pair of a slot is decoded at
 most once, and that each RNTI of each of its pairs is in exactly one job's mask with the
@@ -189,7 +204,8 @@ property, and pairs skipped with CLASS_BUDGET or LIST_FULL never reach a job.
 The tasks instantiate the scheduler with its size parameters at 2 candidates, 2 decodes,
 16 bank CCEs (a 31-word merge index) and 2 classes, so its tables are the instance's full
 tables and every RAM is held in flops. RNTIs are limited to 2, scrambling inits to 1 bit,
-and slot numbers to 3 bits. The safety, pdr and cover tasks use one descriptor, and the
+hypotheses to v = 0 and 1 (``V_LIMIT`` 2), and slot numbers to 3 bits. A PBCH candidate
+then takes half of the 16 bank CCEs. The safety, pdr and cover tasks use one descriptor, and the
 merge, merge cover and progress tasks two, because the owners and multiple flags of a
 merge need pairs of two descriptors. The pair budget is 4, so up to 4 pairs per slot meet
 a list of 2 decodes, and LIST_FULL, the budget, the class limit and a merge are
@@ -267,14 +283,16 @@ cycle, within these assumptions:
 * cells 0 and 1 lie in the two halves of the bank, first CCEs are below ``CCE_LIMIT``
   (half the bank) and aligned to the AL, and the global first CCE agrees with the cell,
 * descriptors do not decrease within a slot and are below NUM_DESC,
-* A is 39 or 57 and CINIT is 0 or 1, so a cell has at most four classes,
+* a PDCCH pair has v = 0 and A of 32 or 57, a PBCH pair AL8, A = 32, no RNTIs and v of
+  0 or 1, and CINIT is 0 or 1, so PBCH and PDCCH pairs meet on the same CCEs, A and
+  CINIT, and a cell has at most eight classes,
 * RNTI masks use the RNTIs below ``RNTI_LIMIT`` only,
 * a slot starts only while the stage is empty and no pair is taken,
 * a slot has at most ``TRACK_DEPTH`` (6) distinct merge keys.
 
 The reference merge runs two cycles behind the take, so that it decides each pair in step
 with the stage, and its decode word is compared with the stage's write one cycle later.
-The tasks use 8 decodes, 32 bank CCEs and 4 classes, and RNTIs below 4.
+The tasks use 8 decodes, 32 bank CCEs and 8 classes, and RNTIs below 4.
 
 =========== ==========================================================================
 Property    Statement
@@ -287,10 +305,11 @@ written     the decode word written for a valid pair goes to the index of its ke
             far, their owners, multiple flags and descriptor mask
 =========== ==========================================================================
 
-Four covers show that the index forward and both decode forwards (from the update stage,
-and from the register of the last write) are used on a hit, and that a decode collects
-pairs of three descriptors. The class budget and a full list cannot occur under these
-assumptions and are not checked here.
+Five covers show that the index forward and both decode forwards (from the update stage,
+and from the register of the last write) are used on a hit, that a decode collects
+pairs of three descriptors, and that a PBCH pair of v = 1 becomes a decode of its own on
+an index word that already holds another class. The class budget and a full list cannot
+occur under these assumptions and are not checked here.
 
 Scheduler tasks
 ---------------
@@ -317,16 +336,18 @@ progress          end_in_time                2 descriptors, ``TICK_MIN`` 4,  abc
 merge             merged_once, merged_rntis  2 descriptors, ``TICK_MIN`` 14, abc bmc3 19
                                              ``FREE_RUN``
 cover             end_with_skip, merged_end, 1 descriptor, ``TICK_MIN`` 4,   smtbmc   28
-                  two_slots, end_with_abort  ``FREE_RUN``                    yices
+                  two_slots, end_with_abort, ``FREE_RUN``                    yices
+                  pbch_end, pbch_abort
 slot_cover        next_after_abort           1 descriptor, ticks exactly 13  smtbmc   28
                                              cycles apart (``TICK_MIN`` and  yices
                                              ``TICK_MAX`` 13), ``FREE_RUN``
-merge_cover       merged_job                 as merge                        smtbmc   20
+merge_cover       merged_job,                as merge                        smtbmc   20
+                  merged_pbch_job
                                                                              yices
 merge_stage       decided, written           merge stage wrapper, 8          abc bmc3 9
-                                             decodes, 32 CCEs, 4 classes,
+                                             decodes, 32 CCEs, 8 classes,
                                              RNTIs below 4
-merge_stage_cover four covers                as merge_stage                  smtbmc   9
+merge_stage_cover five covers                as merge_stage                  smtbmc   9
                                                                              bitwuzla
 hold_prove        walker_not_held and the    4 descriptors, 4 candidates,    smtbmc   12
                   six hold invariants        ``TICK_MIN`` 1                  yices
@@ -556,8 +577,9 @@ What the proofs leave out
   scheduler chapter and on the wrapper simulation.
 * Merging is checked by the tool only for the jobs of the first slot of a trace. Its
   SLOT_END and the next slot's jobs rest on the merge simulation.
-* RNTIs are limited to 2, scrambling inits to 1 bit and slot numbers to 3 bits, and the
-  fields that only ride on the job are 0. Job fields other than the merge key, the RNTI
+* RNTIs are limited to 2, scrambling inits to 1 bit, hypotheses to v = 0 and 1 and slot
+  numbers to 3 bits, and the fields that only ride on the job are 0. The other six
+  hypotheses differ only in the value of v, which the merge key compares as a whole. Job fields other than the merge key, the RNTI
   masks, owners and multiple flags and the descriptor mask are not checked.
 * Ticks are at least 4 cycles apart in the pdr, progress and cover tasks, 12 in the safety
   task and 14 in the merge tasks, and exactly 13 in slot_cover, far closer than the

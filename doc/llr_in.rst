@@ -37,6 +37,11 @@ Decode CORESET   NUM_CELLS x coreset_t   flops, loaded from ``coreset_i`` at the
 Carry            16 LLRs and lane flags  flops
 ================ ======================= ==============================================
 
+The decode CORESET copy holds every field of each cell's working set, the PBCH bit
+included, for the scheduler and rate recovery. The scheduler takes the PBCH bit from this
+copy, so a cell keeps its mode for the whole decode of a slot even when a CORESET commit
+changes it for the next bank. Stream handling is the same for PBCH and PDCCH cells.
+
 The stream writes only the fill bank and the engines read only the decode bank, so each
 one-port RAM sees either writes or reads in a cycle. At the tick the flags of the bank
 that becomes the fill bank are cleared in one cycle.

@@ -58,12 +58,22 @@ Table copies
 ------------
 
 Each table has three copies (shadow, pending and active). A copy of the descriptor table
-holds NUM_DESC entries of 73 bits and a copy of the candidate table NUM_CAND entries of
+holds NUM_DESC entries of 82 bits and a copy of the candidate table NUM_CAND entries of
 11 bits, so the largest copy (2,816 bits, large build) stays under the flop limit of the
 RAM wrappers. The RNTI pool and the RNTI set masks have 272 and 256 bits per copy.
 
 A 2-bit role pointer names the copy that serves each role. A tick rotates the pointers
 instead of copying tables.
+
+A descriptor entry holds the PBCH bit (DESC0 bit 2) and V_MASK (DESC1 bits 23:16) beside
+the PDCCH fields. Both are stored and read back from the shadow in either mode, and they
+reach the active copy with the rest of the entry, so a descriptor's mode always changes
+with the commit of its tables. The scheduler decides what the fields mean.
+
+The PBCH bit of CORESET_CFG1 (bit 31) is a field of the CORESET shadow and of the
+working set like the mapping fields. A write to CORESET_CFG1 sets it in the shadow, a read
+returns the shadow, and the CORESET commit copies it into the working set with the rest
+of the cell's registers, so umt_llr_in latches it into the bank's copy at the tick.
 
 ===================================== ==========================================
 Case at the tick                      New shadow, pending and active copies

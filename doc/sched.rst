@@ -2,13 +2,15 @@ Scheduler
 =========
 
 umt_sched turns each slot's search-space tables into decode jobs and closes the slot
-with its SKIP, ABORT and SLOT_END records. It enumerates the (candidate, size) pairs at
-one per cycle, validates them, merges pairs with the same merge key into one decode,
-keeps the decodes in per-level lists, dispatches them to the engines from the highest
-aggregation level down, and reports what was skipped, merged and aborted. The rules
+with its SKIP, ABORT and SLOT_END records. It enumerates the pairs at one per cycle (one
+per candidate and size of a PDCCH descriptor, one per candidate and hypothesis v of a PBCH
+descriptor), validates them, merges pairs with the same merge key into one decode, keeps
+the decodes in per-level lists, dispatches them to the engines from the highest
+aggregation level down and the PBCH decodes last, and reports what was skipped, merged
+and aborted. The rules
 seen at the ports (walk order, SKIP reasons and their order, merging, dispatch order,
 record fields and record order) are those of the interface specification, sections
-Scheduling, Records and Record order.
+Scheduling, PBCH decoding, Records and Record order.
 
 Structure
 ---------
@@ -22,12 +24,12 @@ context.
 =================== ===== ==============================================================
 Module              Lines Contents
 =================== ===== ==============================================================
-umt_sched           454   slot contexts, decode list RAMs, engine reports, errors, busy
-umt_sched_enum      284   descriptor and candidate walk, validation
-umt_sched_merge     325   class table, merge index and its layout, decode list updates
-umt_sched_dispatch  186   per-level lists, dispatch and job assembly
-umt_sched_close     269   skip store, SKIP, ABORT and SLOT_END records, record FIFO
-umt_sched_pkg       53    context, decode word and skip entry types
+umt_sched           458   slot contexts, decode list RAMs, engine reports, errors, busy
+umt_sched_enum      323   descriptor and candidate walk, validation
+umt_sched_merge     339   class table, merge index and its layout, decode list updates
+umt_sched_dispatch  188   per-level and PBCH lists, dispatch and job assembly
+umt_sched_close     273   skip store, SKIP, ABORT and SLOT_END records, record FIFO
+umt_sched_pkg       60    context, decode word and skip entry types
 =================== ===== ==============================================================
 
 The line counts are lines of logic, which excludes blank lines and comments.
@@ -94,6 +96,19 @@ scanned. The walk spends one cycle loading a descriptor and one moving to the ne
 so a descriptor with n pairs takes n + 2 cycles and an invalid one takes 2. It
 counts pairs and stops at 2 x NUM_CAND with the ENUM_BUDGET flag.
 
+A PBCH descriptor walks each candidate once per set bit of V_MASK. The walker loads
+V_MASK into a hypothesis register at LOAD and again at each new candidate, takes the
+lowest set bit as the pair's v and clears it after the pair, so the candidate's last pair
+is the one that leaves a single bit. A PBCH descriptor with V_MASK 0 is passed over like
+an invalid one and takes 2 cycles. PDCCH pairs carry v = 0 whatever V_MASK holds.
+
+Stage 2 validates a PBCH pair as a pair of AL8 and A = 32 with an empty RNTI mask, so the
+CCE range, alignment and CCE valid checks and the flag summary use the AL8 reduction
+tree, and the AL, A, K and RNTI set checks are switched off. CELL_MODE compares the
+descriptor's PBCH bit with the PBCH bit of the cell's CORESET copy in the decode bank (0
+for a cell at or above NUM_CELLS) and is checked right after CELL_OVERLAP, for both
+modes.
+
 After the last descriptor the walker spends one cycle in DRAIN and then waits in FLUSH
 until both pipeline stages are empty. Without a stall the pipeline is empty after that
 one cycle, whatever the last descriptor held, so the enumeration always ends three
@@ -104,7 +119,7 @@ not enumerated. The pairs that have entered merging complete in their own contex
 Class table
 -----------
 
-Each cell has eight class registers of (DCI size, CINIT) with a valid bit. A pair
+Each cell has eight class registers of (mode, DCI size, CINIT, v) with a valid bit. A pair
 that passed validation is compared with the eight classes of its cell in parallel. A
 hit gives the class number. A miss takes the lowest free class, so classes are
 numbered in order of first use, and a miss with no free class skips the pair with
@@ -164,10 +179,11 @@ validation, CLASS_BUDGET, merged (a hit), LIST_FULL, or a new decode. A merged p
 is therefore never checked against LIST_FULL. The context counts PAIRS, DECODES,
 SKIPS and MERGED at P1, so PAIRS = DECODES + SKIPS + MERGED holds for every slot,
 including one cut short by its deadline. A new decode gets the next free index,
-which is the context's decode count, and is appended to the list of its AL.
+which is the context's decode count, and is appended to the list of its AL, or to the
+PBCH list.
 
 A decode list word holds the pair's fields (cell, first CCE, global first CCE, AL, A,
-CINIT, first descriptor, RNTI mask, CCE flags) and the fields that later pairs
+CINIT, mode, v, first descriptor, RNTI mask, CCE flags) and the fields that later pairs
 update:
 
 ============ ================ ====================================================
@@ -208,15 +224,18 @@ from P3.
 Decode lists and dispatch
 -------------------------
 
-umt_sched_dispatch keeps, per context and AL, a linked list of decode indices in
-creation order (head, tail, and one next pointer per decode, in flops). Dispatch
-starts once enumeration has ended and the last merge has been written, because a
-merged RNTI mask is complete only then. The enumeration's end is delayed by two
-cycles for this. Dispatch then walks the lists from AL16 down to AL1.
+umt_sched_dispatch keeps, per context, six linked lists of decode indices in creation
+order (head, tail, and one next pointer per decode, in flops). List 0 holds the PBCH
+decodes and lists 1 to 5 the PDCCH decodes of AL1 to AL16. Dispatch starts once
+enumeration has ended and the last merge has been written, because a merged RNTI mask
+is complete only then. The enumeration's end is delayed by two cycles for this. Dispatch
+then walks the lists from the highest number down, so AL16 goes first and the PBCH
+decodes follow the AL1 list.
 
 For each decode it reads the decode word (READ), builds the job (LOAD) and offers it
 (OFFER) to the lowest-numbered engine whose setup stage is free. The job carries the
-slot number and parity, the decode index, the candidate, the first descriptor, the
+slot number and parity, the decode index, the candidate, the mode and v, the first
+descriptor, the
 merged RNTI mask with owners and multiple flags, desc_mask (zero-extended to 32 bits),
 the RNTI values of the active pool, the cell's CORESET registers of the decode bank
 and the CCE flag summary. The screen settings are taken from ``screen_i`` at the
@@ -248,12 +267,14 @@ The hold logic of umt_sched_enum is kept as a guard. The formal chapter (section
 Enumeration hold) gives the proof.
 
 An ABORT record is built from the decode word and carries the first descriptor, the
-merged RNTI mask and desc_mask. Its stage is 0 for a decode never dispatched, 2 when
+merged RNTI mask (empty for a PBCH decode), desc_mask, the mode and v. A SKIP record
+carries the mode and v of its pair from the skip store. Its stage is 0 for a decode never dispatched, 2 when
 the engine reported it aborted in the decode stage and 1 otherwise. ABORT records
 leave in decode index order, which is the order of creation.
 
 SLOT_END carries DECODES, SKIPS, PAIRS and MERGED from the context counters, ABORTS
-from the records just queued, the overrun count, and the flags. A slot whose
+from the records just queued, the overrun count, and the flags. DECODES and ABORTS
+include the PBCH decodes. DCIS, DTXS and PBCHS are left 0 here and filled in by umt_out. A slot whose
 enumeration was cut by its deadline closes like any other. Its decodes were never
 dispatched, so each gets an ABORT record of stage 0. While SLOT_END is
 queued the context becomes FREE and ``cur_slot_o`` moves to the next slot.
