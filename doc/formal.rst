@@ -389,42 +389,39 @@ slot.
 to four SKIP records (the pair budget of the instance) and two ABORT records, each slowed
 by ``READY_BOUND`` 1, and the closing pipeline.
 
-The results below come from one run of ``make formal FORMAL_JOBS=2 JOBS=2`` from an empty
-build folder, on a clean clone of the release revision, on an eight-core machine shared
-with synthesis, layout and the mutant table (section Run time). Every time is a wall time. The scheduler simulations also
+The results below come from the scheduler tasks with PBCH pairs, run one at a time with
+``make formal FORMAL_TASKS=umt_sched:<task> JOBS=2``, and from ``make formal-ci JOBS=2``,
+on an eight-core machine shared with layout runs and simulations. Every time is a wall
+time. They were run before the decode read of umt_sched_merge was registered, and the
+merge stage tasks of that change are not in this table. The scheduler simulations also
 check walker_not_held and its six invariants.
 
 =================== =====================================================================
 Run                 Result
 =================== =====================================================================
-safety_prove        PASS in 13 s, all five properties proved, record_order last
-safety              PASS, bounded at depth 28, in 434 s, within its limit of 2,700 s
-progress            PASS, bounded at depth 44, in 65 s
-merge               PASS, bounded at depth 19, in 68 s
-cover               PASS in 243 s, within its limit of 1,200 s: end_with_skip at step
-                    14, merged_end at step 16, two_slots at step 19, end_with_abort at
-                    step 25
-slot_cover          PASS in 50 s, next_after_abort at step 27
-merge_cover         PASS in 14 s, merged_job at step 17
-merge_stage         PASS, bounded at depth 8, in 92 s
-merge_stage_cover   PASS in 7 s, index forward at step 4, decode forward at step 5,
-                    three descriptors at step 6
-hold_prove          PASS in 10 s, base case and induction step of length 12 both pass
-hold_cover          FAIL as expected in 336 s, within its limit of 900 s, walker_held
+safety_prove        PASS in 8 s, all five properties proved
+safety              PASS, bounded at depth 28, in 544 s, within its limit of 2,700 s
+progress            PASS, bounded at depth 44, in 39 s
+merge               PASS, bounded at depth 19, in 38 s
+cover               PASS in 194 s, within its limit of 1,200 s: pbch_abort at step 13,
+                    end_with_skip at step 14, merged_end at step 16, two_slots at step
+                    19, pbch_end at step 21, end_with_abort at step 25
+slot_cover          PASS in 28 s, next_after_abort at step 27
+merge_cover         PASS in 20 s, merged_job and merged_pbch_job at step 17
+hold_prove          PASS in 4 s, base case and induction step of length 12 both pass
+hold_cover          FAIL as expected in 164 s, within its limit of 900 s, walker_held
                     unreached at every step up to 27, the last of depth 28
-stall_cover         PASS in 361 s, within its limit of 600 s: store_stalled at step 26
+stall_cover         PASS in 221 s, within its limit of 600 s: store_stalled at step 26
                     and store_near_stall at step 28
-simulation,         PASS, 400,000 cycles, 397 SLOT_END records
-scheduler
-simulation,         PASS, 400,000 cycles, 397 SLOT_END records
+simulation,         PASS, 400,000 cycles, 433 SLOT_END records, 365 PBCH jobs and 185
+scheduler           ABORT records of PBCH decodes
+simulation,         PASS, 400,000 cycles, 433 SLOT_END records
 scheduler merge
-simulation, merge   PASS, 200,000 cycles
-stage
 =================== =====================================================================
 
-Every result, depth and cover step is the same as in the earlier runs of these tasks,
-before the hold properties were added and with the hold tasks alone. Only the times
-differ, with the load of the machine.
+Every depth and the step of every cover that was there before the PBCH pairs is the same
+as in the earlier runs of these tasks. Only the times differ, with the load of the
+machine.
 
 hold_cover reaches two steps past the first step at which the store can stall (step 26
 in stall_cover). Its bounded result adds nothing to the proof and is kept as a check that
@@ -506,12 +503,14 @@ its 2,400 s in step 15. The list-8 instance is therefore not proved.
 The simulations run the same checks with random stimulus. The sorter simulations are
 described in section Sorter. The scheduler testbench runs 400,000 cycles
 with full-size random tables drawn for every tick, few distinct sizes and scrambling inits
-so that candidates repeat, ticks 40 to 6,000 cycles apart, engine stages that hold a job
+so that candidates repeat, a third of the cells PBCH cells with most descriptors in the
+mode of their cell and random V_MASK bits, ticks 40 to 6,000 cycles apart, engine stages that hold a job
 for up to 64 cycles, record stalls of up to 8 cycles, and a reset in mid-traffic followed
 by a tick. It checks end_in_time with a bound of 2,400 cycles, which covers the verdict in
 flight at the deadline and up to 128 SKIP and ABORT records at 11 cycles each. The merge
 check is built separately (``UMT_FV_MERGE``), so a failure of it does not hide the others.
-The merge stage testbench runs 200,000 cycles with up to 60 pairs per slot.
+The merge stage testbench runs 200,000 cycles with up to 60 pairs per slot, a third of
+them PBCH pairs of v = 0 or 1 on the same CCEs and A as PDCCH pairs.
 
 Run time
 --------
