@@ -392,22 +392,27 @@ by ``READY_BOUND`` 1, and the closing pipeline.
 The results below come from the scheduler tasks with PBCH pairs, run one at a time with
 ``make formal FORMAL_TASKS=umt_sched:<task> JOBS=2``, and from ``make formal-ci JOBS=2``,
 on an eight-core machine shared with layout runs and simulations. Every time is a wall
-time. They were run before the decode read of umt_sched_merge was registered, and the
-merge stage tasks of that change are not in this table. The scheduler simulations also
-check walker_not_held and its six invariants.
+time. safety_prove, merge, merge_stage, merge_stage_cover and the simulations were run on
+this revision. The other tasks were run on the revision before, which differs only in
+the stage of umt_sched_merge that registers the decode read. The scheduler simulations
+also check walker_not_held and its six invariants.
 
 =================== =====================================================================
 Run                 Result
 =================== =====================================================================
-safety_prove        PASS in 8 s, all five properties proved
+safety_prove        PASS in 9 s, all five properties proved
 safety              PASS, bounded at depth 28, in 544 s, within its limit of 2,700 s
 progress            PASS, bounded at depth 44, in 39 s
-merge               PASS, bounded at depth 19, in 38 s
+merge               PASS, bounded at depth 19, in 37 s
 cover               PASS in 194 s, within its limit of 1,200 s: pbch_abort at step 13,
                     end_with_skip at step 14, merged_end at step 16, two_slots at step
                     19, pbch_end at step 21, end_with_abort at step 25
 slot_cover          PASS in 28 s, next_after_abort at step 27
 merge_cover         PASS in 20 s, merged_job and merged_pbch_job at step 17
+merge_stage         PASS, bounded at depth 9, in 265 s
+merge_stage_cover   PASS in 9 s, index forward and pbch_pdcch_apart at step 4, decode
+                    forward at step 5, older decode forward at step 6, three descriptors
+                    at step 7
 hold_prove          PASS in 4 s, base case and induction step of length 12 both pass
 hold_cover          FAIL as expected in 164 s, within its limit of 900 s, walker_held
                     unreached at every step up to 27, the last of depth 28
@@ -417,6 +422,8 @@ simulation,         PASS, 400,000 cycles, 433 SLOT_END records, 365 PBCH jobs an
 scheduler           ABORT records of PBCH decodes
 simulation,         PASS, 400,000 cycles, 433 SLOT_END records
 scheduler merge
+simulation, merge   PASS, 200,000 cycles
+stage
 =================== =====================================================================
 
 Every depth and the step of every cover that was there before the PBCH pairs is the same
