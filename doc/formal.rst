@@ -546,8 +546,8 @@ which moves each decode write one cycle later, so merge_stage now runs to depth 
 the same writes as depth 8 did before. On that RTL ``make formal-ci JOBS=2`` passed in
 282 s on the shared machine, with merge_stage bounded at depth 9 in 279 s and
 merge_stage_cover reaching the index forward at step 4, the two decode forwards at steps 5
-and 6 and three descriptors at step 7. The results table above is that of the release
-revision.
+and 6 and three descriptors at step 7. With PBCH pairs and eight classes in the merge stage
+tasks it passed in 267 s, with merge_stage in 265 s (section Scheduler tasks).
 
 Counterexamples
 ---------------
