@@ -14,8 +14,9 @@ Every wrapper starts a trace in reset (``formal/umt_fv_reset.svh``), except the 
 list-4 proof, which starts from any state. The scheduler wrapper and the merge stage
 wrapper share one reference merge (``umt_fv_merge_ref``), which merges the valid pairs of
 a slot by key and gives the decode word that each key must end with. The merge key type
-(``cand_key_t``: cell, first CCE, AL, DCI size and scrambling init) is defined once, in the
-package ``umt_fv_pkg``, for the reference merge and the scheduler wrapper.
+(``cand_key_t``: mode, cell, first CCE, AL, DCI size, scrambling init and v) and the
+function that takes it from a decode entry (``key_of``) are defined once, in the package
+``umt_fv_pkg``, for the reference merge and both wrappers.
 
 ``make formal`` builds and runs the six wrapper simulations in Verilator and runs every
 SymbiYosys task listed in ``FORMAL_TASKS``, ``FORMAL_JOBS`` at a time (``JOBS`` unless
@@ -120,8 +121,10 @@ The wrapper drives the scheduler as the rest of the block would, with these mode
   are invalid, and a descriptor has at most ``CAND_LIMIT`` candidates.
 * The tables can be narrowed after the holding registers, so that the solver sees
   constants: RNTI sets use the RNTIs below ``RNTI_LIMIT`` only, scrambling inits keep
-  their low ``CINIT_BITS`` bits, and with ``PASS_DATA`` low the fields that only ride on
-  the job (RNTI values, screen settings, CORESET fields other than base and size) are 0.
+  their low ``CINIT_BITS`` bits, V_MASK keeps its bits below ``V_LIMIT``, and with
+  ``PASS_DATA`` low the fields that only ride on the job (RNTI values, screen settings,
+  CORESET fields other than base, size and the PBCH bit) are 0. Descriptor and cell modes
+  are free, so PBCH and PDCCH pairs, and both CELL_MODE cases, meet in one slot.
 * Each engine has a setup, a decode and a verdict stage. It accepts a job only into a free
   setup stage and moves a job on only into a free stage, at times chosen by the solver.
   The verdict stage reports done. At ``abort_o`` the setup and decode jobs are dropped and
@@ -146,6 +149,9 @@ record_type            the scheduler emits only SKIP, ABORT and SLOT_END records
 record_slot            every record between two SLOT_END records belongs to the slot of
                        the second, so a SLOT_END precedes every record of later slots
 record_order           no SKIP record of a slot follows one of its ABORT records
+record_mode            a SKIP or ABORT record of a PBCH pair has AL8 and A = 32, a SKIP
+                       record of a PBCH pair size select 0 and an ABORT record of a PBCH
+                       decode an empty RNTI mask, and a PDCCH record has v = 0
 end_order              SLOT_END slot numbers increase
 end_counts             a SLOT_END counts exactly the SKIP and ABORT records before it,
                        and its decode count equals the verdicts reported for the slot
@@ -153,8 +159,11 @@ end_counts             a SLOT_END counts exactly the SKIP and ABORT records befo
 end_in_time            once ``END_BOUND`` cycles have passed after a tick without another
                        tick, no slot older than the one started at that tick is waiting
                        for its SLOT_END
-merged_once            no two jobs of one slot share cell, first CCE, AL, DCI size and
-                       scrambling init
+merged_once            no two jobs of one slot share mode, cell, first CCE, AL, DCI size,
+                       scrambling init and v
+job_mode               a PBCH job has AL8, A = 32 and an empty RNTI mask, and a PDCCH job
+                       has v = 0
+pbch_last              no PDCCH job of a slot is dispatched after a PBCH job of the slot
 merged_rntis           a job's RNTI mask is the OR of the masks of every valid pair of
                        the slot with the job's merge key, each owner is the lowest
                        descriptor whose pair carried the RNTI, each multiple flag is set
@@ -167,7 +176,9 @@ walker_not_held        the skip store never stalls the enumeration while the wal
 
 The three scheduler properties of the requirements map onto these as follows.
 
-* Each unique candidate is decoded once: merged_once, merged_rntis and dispatch_once.
+* Each unique candidate is decoded once: merged_once, merged_rntis and dispatch_once, on
+  the full merge key, so they hold for PBCH pairs and their hypotheses as for PDCCH
+  pairs.
 * Reported once per matching RNTI, with the closing order: merged_rntis places each RNTI
   of each pair in exactly one job, with its owner and multiple flag, and record_type keeps
   the scheduler from writing any DCI record of its own. record_slot, record_order,
@@ -177,6 +188,10 @@ The three scheduler properties of the requirements map onto these as follows.
   models and does not check.
 * Completes or is reported aborted within a bound: end_in_time, with reported_before_end
   and end_counts for the reports that the SLOT_END accounts for.
+* A PBCH decode is reported once, by its PBCH record or by one ABORT record. The engine
+  model's verdict report stands for the PBCH record, so end_counts (a verdict or an ABORT
+  record for every decode, none twice) and record_mode cover it, and job_mode and
+  pbch_last give its job fields and its place after the PDCCH decodes.
 
 Together, merged_once and merged_rntis state that each unique pair of a slot is decoded at
 most once, and that each RNTI of each of its pairs is in exactly one job's mask with the
@@ -189,7 +204,8 @@ property, and pairs skipped with CLASS_BUDGET or LIST_FULL never reach a job.
 The tasks instantiate the scheduler with its size parameters at 2 candidates, 2 decodes,
 16 bank CCEs (a 31-word merge index) and 2 classes, so its tables are the instance's full
 tables and every RAM is held in flops. RNTIs are limited to 2, scrambling inits to 1 bit,
-and slot numbers to 3 bits. The safety, pdr and cover tasks use one descriptor, and the
+hypotheses to v = 0 and 1 (``V_LIMIT`` 2), and slot numbers to 3 bits. A PBCH candidate
+then takes half of the 16 bank CCEs. The safety, pdr and cover tasks use one descriptor, and the
 merge, merge cover and progress tasks two, because the owners and multiple flags of a
 merge need pairs of two descriptors. The pair budget is 4, so up to 4 pairs per slot meet
 a list of 2 decodes, and LIST_FULL, the budget, the class limit and a merge are
@@ -267,14 +283,16 @@ cycle, within these assumptions:
 * cells 0 and 1 lie in the two halves of the bank, first CCEs are below ``CCE_LIMIT``
   (half the bank) and aligned to the AL, and the global first CCE agrees with the cell,
 * descriptors do not decrease within a slot and are below NUM_DESC,
-* A is 39 or 57 and CINIT is 0 or 1, so a cell has at most four classes,
+* a PDCCH pair has v = 0 and A of 32 or 57, a PBCH pair AL8, A = 32, no RNTIs and v of
+  0 or 1, and CINIT is 0 or 1, so PBCH and PDCCH pairs meet on the same CCEs, A and
+  CINIT, and a cell has at most eight classes,
 * RNTI masks use the RNTIs below ``RNTI_LIMIT`` only,
 * a slot starts only while the stage is empty and no pair is taken,
 * a slot has at most ``TRACK_DEPTH`` (6) distinct merge keys.
 
 The reference merge runs two cycles behind the take, so that it decides each pair in step
 with the stage, and its decode word is compared with the stage's write one cycle later.
-The tasks use 8 decodes, 32 bank CCEs and 4 classes, and RNTIs below 4.
+The tasks use 8 decodes, 32 bank CCEs and 8 classes, and RNTIs below 4.
 
 =========== ==========================================================================
 Property    Statement
@@ -287,10 +305,11 @@ written     the decode word written for a valid pair goes to the index of its ke
             far, their owners, multiple flags and descriptor mask
 =========== ==========================================================================
 
-Four covers show that the index forward and both decode forwards (from the update stage,
-and from the register of the last write) are used on a hit, and that a decode collects
-pairs of three descriptors. The class budget and a full list cannot occur under these
-assumptions and are not checked here.
+Five covers show that the index forward and both decode forwards (from the update stage,
+and from the register of the last write) are used on a hit, that a decode collects
+pairs of three descriptors, and that a PBCH pair of v = 1 becomes a decode of its own on
+an index word that already holds another class. The class budget and a full list cannot
+occur under these assumptions and are not checked here.
 
 Scheduler tasks
 ---------------
@@ -317,16 +336,18 @@ progress          end_in_time                2 descriptors, ``TICK_MIN`` 4,  abc
 merge             merged_once, merged_rntis  2 descriptors, ``TICK_MIN`` 14, abc bmc3 19
                                              ``FREE_RUN``
 cover             end_with_skip, merged_end, 1 descriptor, ``TICK_MIN`` 4,   smtbmc   28
-                  two_slots, end_with_abort  ``FREE_RUN``                    yices
+                  two_slots, end_with_abort, ``FREE_RUN``                    yices
+                  pbch_end, pbch_abort
 slot_cover        next_after_abort           1 descriptor, ticks exactly 13  smtbmc   28
                                              cycles apart (``TICK_MIN`` and  yices
                                              ``TICK_MAX`` 13), ``FREE_RUN``
-merge_cover       merged_job                 as merge                        smtbmc   20
+merge_cover       merged_job,                as merge                        smtbmc   20
+                  merged_pbch_job
                                                                              yices
 merge_stage       decided, written           merge stage wrapper, 8          abc bmc3 9
-                                             decodes, 32 CCEs, 4 classes,
+                                             decodes, 32 CCEs, 8 classes,
                                              RNTIs below 4
-merge_stage_cover four covers                as merge_stage                  smtbmc   9
+merge_stage_cover five covers                as merge_stage                  smtbmc   9
                                                                              bitwuzla
 hold_prove        walker_not_held and the    4 descriptors, 4 candidates,    smtbmc   12
                   six hold invariants        ``TICK_MIN`` 1                  yices
@@ -368,42 +389,46 @@ slot.
 to four SKIP records (the pair budget of the instance) and two ABORT records, each slowed
 by ``READY_BOUND`` 1, and the closing pipeline.
 
-The results below come from one run of ``make formal FORMAL_JOBS=2 JOBS=2`` from an empty
-build folder, on a clean clone of the release revision, on an eight-core machine shared
-with synthesis, layout and the mutant table (section Run time). Every time is a wall time. The scheduler simulations also
-check walker_not_held and its six invariants.
+The results below come from the scheduler tasks with PBCH pairs, run one at a time with
+``make formal FORMAL_TASKS=umt_sched:<task> JOBS=2``, and from ``make formal-ci JOBS=2``,
+on an eight-core machine shared with layout runs and simulations. Every time is a wall
+time. safety_prove, merge, merge_stage, merge_stage_cover and the simulations were run on
+this revision. The other tasks were run on the revision before, which differs only in
+the stage of umt_sched_merge that registers the decode read. The scheduler simulations
+also check walker_not_held and its six invariants.
 
 =================== =====================================================================
 Run                 Result
 =================== =====================================================================
-safety_prove        PASS in 13 s, all five properties proved, record_order last
-safety              PASS, bounded at depth 28, in 434 s, within its limit of 2,700 s
-progress            PASS, bounded at depth 44, in 65 s
-merge               PASS, bounded at depth 19, in 68 s
-cover               PASS in 243 s, within its limit of 1,200 s: end_with_skip at step
-                    14, merged_end at step 16, two_slots at step 19, end_with_abort at
-                    step 25
-slot_cover          PASS in 50 s, next_after_abort at step 27
-merge_cover         PASS in 14 s, merged_job at step 17
-merge_stage         PASS, bounded at depth 8, in 92 s
-merge_stage_cover   PASS in 7 s, index forward at step 4, decode forward at step 5,
-                    three descriptors at step 6
-hold_prove          PASS in 10 s, base case and induction step of length 12 both pass
-hold_cover          FAIL as expected in 336 s, within its limit of 900 s, walker_held
+safety_prove        PASS in 9 s, all five properties proved
+safety              PASS, bounded at depth 28, in 544 s, within its limit of 2,700 s
+progress            PASS, bounded at depth 44, in 39 s
+merge               PASS, bounded at depth 19, in 37 s
+cover               PASS in 194 s, within its limit of 1,200 s: pbch_abort at step 13,
+                    end_with_skip at step 14, merged_end at step 16, two_slots at step
+                    19, pbch_end at step 21, end_with_abort at step 25
+slot_cover          PASS in 28 s, next_after_abort at step 27
+merge_cover         PASS in 20 s, merged_job and merged_pbch_job at step 17
+merge_stage         PASS, bounded at depth 9, in 265 s
+merge_stage_cover   PASS in 9 s, index forward and pbch_pdcch_apart at step 4, decode
+                    forward at step 5, older decode forward at step 6, three descriptors
+                    at step 7
+hold_prove          PASS in 4 s, base case and induction step of length 12 both pass
+hold_cover          FAIL as expected in 164 s, within its limit of 900 s, walker_held
                     unreached at every step up to 27, the last of depth 28
-stall_cover         PASS in 361 s, within its limit of 600 s: store_stalled at step 26
+stall_cover         PASS in 221 s, within its limit of 600 s: store_stalled at step 26
                     and store_near_stall at step 28
-simulation,         PASS, 400,000 cycles, 397 SLOT_END records
-scheduler
-simulation,         PASS, 400,000 cycles, 397 SLOT_END records
+simulation,         PASS, 400,000 cycles, 433 SLOT_END records, 365 PBCH jobs and 185
+scheduler           ABORT records of PBCH decodes
+simulation,         PASS, 400,000 cycles, 433 SLOT_END records
 scheduler merge
 simulation, merge   PASS, 200,000 cycles
 stage
 =================== =====================================================================
 
-Every result, depth and cover step is the same as in the earlier runs of these tasks,
-before the hold properties were added and with the hold tasks alone. Only the times
-differ, with the load of the machine.
+Every depth and the step of every cover that was there before the PBCH pairs is the same
+as in the earlier runs of these tasks. Only the times differ, with the load of the
+machine.
 
 hold_cover reaches two steps past the first step at which the store can stall (step 26
 in stall_cover). Its bounded result adds nothing to the proof and is kept as a check that
@@ -485,12 +510,14 @@ its 2,400 s in step 15. The list-8 instance is therefore not proved.
 The simulations run the same checks with random stimulus. The sorter simulations are
 described in section Sorter. The scheduler testbench runs 400,000 cycles
 with full-size random tables drawn for every tick, few distinct sizes and scrambling inits
-so that candidates repeat, ticks 40 to 6,000 cycles apart, engine stages that hold a job
+so that candidates repeat, a third of the cells PBCH cells with most descriptors in the
+mode of their cell and random V_MASK bits, ticks 40 to 6,000 cycles apart, engine stages that hold a job
 for up to 64 cycles, record stalls of up to 8 cycles, and a reset in mid-traffic followed
 by a tick. It checks end_in_time with a bound of 2,400 cycles, which covers the verdict in
 flight at the deadline and up to 128 SKIP and ABORT records at 11 cycles each. The merge
 check is built separately (``UMT_FV_MERGE``), so a failure of it does not hide the others.
-The merge stage testbench runs 200,000 cycles with up to 60 pairs per slot.
+The merge stage testbench runs 200,000 cycles with up to 60 pairs per slot, a third of
+them PBCH pairs of v = 0 or 1 on the same CCEs and A as PDCCH pairs.
 
 Run time
 --------
@@ -526,6 +553,8 @@ with the same depths, cover steps (next_after_abort at step 27, merged_job at st
 397 SLOT_END records as in the table. The safety, progress, cover, hold_cover and
 stall_cover tasks and the sorter's list-4 task have not been run on it, and the results
 table above is that of the release revision.
+With PBCH pairs and eight classes in the merge stage tasks ``make formal-ci JOBS=2``
+passed in 267 s, with merge_stage in 265 s (section Scheduler tasks).
 
 Counterexamples
 ---------------
@@ -561,8 +590,9 @@ What the proofs leave out
   scheduler chapter and on the wrapper simulation.
 * Merging is checked by the tool only for the jobs of the first slot of a trace. Its
   SLOT_END and the next slot's jobs rest on the merge simulation.
-* RNTIs are limited to 2, scrambling inits to 1 bit and slot numbers to 3 bits, and the
-  fields that only ride on the job are 0. Job fields other than the merge key, the RNTI
+* RNTIs are limited to 2, scrambling inits to 1 bit, hypotheses to v = 0 and 1 and slot
+  numbers to 3 bits, and the fields that only ride on the job are 0. The other six
+  hypotheses differ only in the value of v, which the merge key compares as a whole. Job fields other than the merge key, the RNTI
   masks, owners and multiple flags and the descriptor mask are not checked.
 * Ticks are at least 4 cycles apart in the pdr, progress and cover tasks, 12 in the safety
   task and 14 in the merge tasks, and exactly 13 in slot_cover, far closer than the
