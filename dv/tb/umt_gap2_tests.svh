@@ -124,25 +124,14 @@ class umt_gap2_tests extends umt_edge_tests;
                         $urandom_range(255, 0), 1'($urandom));
   endfunction
 
-  static function logic [31:0] quality_word(umt_pkg::screen_cfg_t cfg);
-    return {8'd0, cfg.bal_band, cfg.zero_max, cfg.min_mean};
-  endfunction
-
-  static function logic [31:0] ctrl_word(bit dtx_enable);
-    logic [31:0] ctrl = '0;
-    ctrl[UMT_CTRL_ENABLE] = 1'b1;
-    ctrl[UMT_CTRL_DTX_EN] = dtx_enable;
-    return ctrl;
-  endfunction
-
   // the settings of the filling slot, written while no decode runs
   task automatic set_screen(umt_pkg::screen_cfg_t cfg);
     wr_expect(umt_pkg::REG_SCREEN_THRESH, 32'(cfg.thresh), 0, "SCREEN_THRESH");
-    wr_expect(umt_pkg::REG_SCREEN_QUALITY, quality_word(cfg), 0, "SCREEN_QUALITY");
-    wr_expect(umt_pkg::REG_CTRL, ctrl_word(cfg.dtx_enable), 0, "CTRL");
+    wr_expect(umt_pkg::REG_SCREEN_QUALITY, umt_slot_seq::quality_word(cfg), 0, "SCREEN_QUALITY");
+    wr_expect(umt_pkg::REG_CTRL, umt_slot_seq::ctrl_word(1'b1, cfg.dtx_enable), 0, "CTRL");
     rd_expect(umt_pkg::REG_SCREEN_THRESH, 32'(cfg.thresh), '1, "SCREEN_THRESH read-back");
-    rd_expect(umt_pkg::REG_SCREEN_QUALITY, quality_word(cfg), '1, "SCREEN_QUALITY read-back");
-    rd_expect(umt_pkg::REG_CTRL, ctrl_word(cfg.dtx_enable), '1, "CTRL read-back");
+    rd_expect(umt_pkg::REG_SCREEN_QUALITY, umt_slot_seq::quality_word(cfg), '1, "SCREEN_QUALITY read-back");
+    rd_expect(umt_pkg::REG_CTRL, umt_slot_seq::ctrl_word(1'b1, cfg.dtx_enable), '1, "CTRL read-back");
     env.seq.screen = cfg;
     if (filling != null) filling.screen = cfg;
   endtask
@@ -779,20 +768,20 @@ class umt_gap2_tests extends umt_edge_tests;
       case (queue_round)
         0: begin
           write_after_jobs(slot, triggers[0], umt_pkg::REG_SCREEN_THRESH, 0);
-          write_after_jobs(slot, triggers[1], umt_pkg::REG_CTRL, ctrl_word(1'b0));
+          write_after_jobs(slot, triggers[1], umt_pkg::REG_CTRL, umt_slot_seq::ctrl_word(1'b1, 1'b0));
           write_after_jobs(slot, triggers[2], umt_pkg::REG_SCREEN_THRESH, THRESH_MAX);
         end
         1: begin
-          write_after_jobs(slot, triggers[0], umt_pkg::REG_CTRL, ctrl_word(1'b1));
+          write_after_jobs(slot, triggers[0], umt_pkg::REG_CTRL, umt_slot_seq::ctrl_word(1'b1, 1'b1));
           write_after_jobs(slot, triggers[1], umt_pkg::REG_SCREEN_THRESH, THRESH_MAX);
           write_after_jobs(slot, triggers[2], umt_pkg::REG_SCREEN_QUALITY,
-                           quality_word(screen_value(0, 255, 0, 0, 1'b0)));
+                           umt_slot_seq::quality_word(screen_value(0, 255, 0, 0, 1'b0)));
         end
         default: begin
           changed = screen_random();
-          write_after_jobs(slot, triggers[0], umt_pkg::REG_SCREEN_QUALITY, quality_word(changed));
+          write_after_jobs(slot, triggers[0], umt_pkg::REG_SCREEN_QUALITY, umt_slot_seq::quality_word(changed));
           write_after_jobs(slot, triggers[1], umt_pkg::REG_SCREEN_THRESH, 32'(changed.thresh));
-          write_after_jobs(slot, triggers[2], umt_pkg::REG_CTRL, ctrl_word(!start.dtx_enable));
+          write_after_jobs(slot, triggers[2], umt_pkg::REG_CTRL, umt_slot_seq::ctrl_word(1'b1, !start.dtx_enable));
         end
       endcase
       wait_slot_end(slot);

@@ -106,21 +106,27 @@ class umt_slot_seq;
     return {21'd0, c.al, c.first_cce};
   endfunction
 
+  static function logic [31:0] ctrl_word(bit enable, bit dtx_enable);
+    logic [31:0] ctrl = '0;
+    ctrl[UMT_CTRL_ENABLE] = enable;
+    ctrl[UMT_CTRL_DTX_EN] = dtx_enable;
+    return ctrl;
+  endfunction
+
+  static function logic [31:0] quality_word(umt_pkg::screen_cfg_t cfg);
+    return {8'd0, cfg.bal_band, cfg.zero_max, cfg.min_mean};
+  endfunction
+
   // static setup, with ENABLE low while the ring is written
   task automatic configure();
-    logic [31:0] ctrl;
-    ctrl = '0;
-    ctrl[UMT_CTRL_DTX_EN] = screen.dtx_enable;
-    axil.write_ok(umt_pkg::REG_CTRL, ctrl);
+    axil.write_ok(umt_pkg::REG_CTRL, ctrl_word(1'b0, screen.dtx_enable));
     axil.write_ok(umt_pkg::REG_RING_BASE_LO, {ring_base[31:5], 5'd0});
     axil.write_ok(umt_pkg::REG_RING_BASE_HI, {24'd0, ring_base[39:32]});
     axil.write_ok(umt_pkg::REG_RING_SIZE, ring_log2);
     axil.write_ok(umt_pkg::REG_SCREEN_THRESH, 32'(screen.thresh));
-    axil.write_ok(umt_pkg::REG_SCREEN_QUALITY, {
-                  8'd0, screen.bal_band, screen.zero_max, screen.min_mean});
+    axil.write_ok(umt_pkg::REG_SCREEN_QUALITY, quality_word(screen));
     axil.write_ok(umt_pkg::REG_IRQ_ENABLE, 32'(irq_enable));
-    ctrl[UMT_CTRL_ENABLE] = 1'b1;
-    axil.write_ok(umt_pkg::REG_CTRL, ctrl);
+    axil.write_ok(umt_pkg::REG_CTRL, ctrl_word(1'b1, screen.dtx_enable));
     read_slot(hw_slot);
   endtask
 
