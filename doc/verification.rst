@@ -73,10 +73,17 @@ decode            active bits, 16-bit metrics, 20-bit offset and the information
                   of the eight slots, bit j being the j-th decided bit
 select            survivors of one 2L-to-L selection from per-path proposals, with
                   parent, rank, normalised metric and the subtracted minimum
-crc_syndrome      the block c in natural order and its 24-bit syndrome
+crc_syndrome      the block c in natural order and its 24-bit syndrome, with or without
+                  the 24 leading ones
 rnti_decide       the winning path of every matching RNTI of a mask
+pbch_gather       the 864 LLRs of a PBCH candidate, its eight CCEs in bank order
+pbch_decide       the matching path of a PBCH decode (zero syndrome without leading
+                  ones, smallest reported metric, lowest slot on a tie)
 screen            fail bits, reliability figure and saturated fraction
 ================= ======================================================================
+
+``gold_sequence`` and ``rate_recover`` take the offset of the first scrambling bit, which
+is 0 for a PDCCH candidate and 864 v for a PBCH decode.
 
 After each decode the model also holds the number of visits per node class and the
 number of selections, which give the node-visit count of the budget. For N = 512 and
@@ -108,6 +115,15 @@ is not its owner. The decode keeps the descriptor of its first pair. Every DCI r
 names the owner of its RNTI and carries its multiple flag in FLAG, and the DTX and
 ABORT records carry DESC_MASK. ``umt_model_slot::dispatch_order`` lists the decodes
 from AL16 down to AL1, in creation order within a level.
+
+A PBCH descriptor gives one pair per set bit of V_MASK, in increasing v, with A = 32,
+AL8 and an empty RNTI mask, and is checked for CELL_OVERLAP, CELL_MODE, CCE_RANGE, ALIGN,
+CCE_MISSING, CLASS_BUDGET and LIST_FULL in that order. A PDCCH pair is checked for
+CELL_MODE right after CELL_OVERLAP. The merge key and the per-cell class add the mode and
+v, and a PDCCH pair has v = 0 whatever its V_MASK holds. PBCH decodes come after every
+PDCCH decode in ``dispatch_order``, in creation order. Each PBCH decode that reaches the
+verdict gives one PBCH record, whatever DTX_EN says, and its SKIP and ABORT records carry
+the PBCH bit and v.
 
 Records that depend on timing are not predicted. The slot-end record is built by
 ``slot_end_record`` once the scoreboard knows which decodes were aborted at the

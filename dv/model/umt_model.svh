@@ -11,6 +11,8 @@ class umt_model_decode;
   umt_pkg::al_e al;
   int unsigned dci_size;
   logic [umt_pkg::CINIT_W-1:0] cinit;
+  bit pbch;
+  int unsigned v;
   int unsigned desc;
   logic [umt_pkg::DESC_MASK_W-1:0] desc_mask;
   logic [umt_pkg::NUM_RNTI-1:0] rnti_mask;
@@ -21,6 +23,7 @@ class umt_model_decode;
   umt_scl_model::quality_t quality;
   umt_scl_model::scl_result_t result;
   umt_scl_model::rnti_result_t decision;
+  umt_scl_model::pbch_decision_t pbch_decision;
   int unsigned best_metric;
   bit cce_zero_any;
   bit cce_sat_any;
@@ -28,10 +31,14 @@ class umt_model_decode;
   umt_pkg::rec_t records[$];
   int unsigned num_dci;
   int unsigned num_dtx;
+  int unsigned num_pbch;
 
+  // the merge key; a PDCCH pair has v = 0
   function bit same_pair(int unsigned cell_index, int unsigned cce, umt_pkg::al_e level, int unsigned size,
-                         logic [umt_pkg::CINIT_W-1:0] init);
-    return cell_index == cell_id && cce == first_cce && level == al && size == dci_size && init == cinit;
+                         logic [umt_pkg::CINIT_W-1:0] init, bit mode = 1'b0,
+                         int unsigned hypothesis = 0);
+    return cell_index == cell_id && cce == first_cce && level == al && size == dci_size && init == cinit &&
+        mode == pbch && hypothesis == v;
   endfunction
 
   function umt_pkg::rec_cand_t cand_field(int unsigned descriptor);
@@ -54,10 +61,15 @@ class umt_model_decode;
     rec.stage = stage;
     rec.rnti_mask = rnti_mask;
     rec.desc_mask = desc_mask;
+    rec.pbch = pbch;
+    rec.v = umt_pkg::V_W'(v);
     return umt_pkg::rec_t'(rec);
   endfunction
 
   function string convert2string();
+    if (pbch)
+      return $sformatf("PBCH decode %0d cell %0d cce %0d N_ID %0d v %0d desc %0d", index, cell_id,
+                       first_cce, cinit, v, desc);
     return $sformatf("decode %0d cell %0d cce %0d al %0d size %0d cinit %08h desc %0d mask %04h",
                      index, cell_id, first_cce, 1 << int'(al), dci_size, cinit, desc, rnti_mask);
   endfunction
@@ -71,15 +83,18 @@ class umt_model_slot;
   umt_pkg::rec_t skips[$];
   int unsigned pairs;
   int unsigned merged;
+  int unsigned merged_pbch;
   logic [7:0] flags;
   bit enum_cut;
 
-  // decode indices in dispatch order, highest aggregation level first
+  // decode indices in dispatch order, highest aggregation level first, then the PBCH
+  // decodes
   function void dispatch_order(ref int unsigned order[$]);
     order.delete();
     for (int level = 4; level >= 0; level--)
       foreach (decodes[k])
-        if (int'(decodes[k].al) == level) order.push_back(decodes[k].index);
+        if (!decodes[k].pbch && int'(decodes[k].al) == level) order.push_back(decodes[k].index);
+    foreach (decodes[k]) if (decodes[k].pbch) order.push_back(decodes[k].index);
   endfunction
 
   // slot-end record for a given outcome of the deadline
@@ -87,11 +102,13 @@ class umt_model_slot;
     umt_pkg::rec_slot_end_t rec;
     int unsigned dcis = 0;
     int unsigned dtxs = 0;
+    int unsigned pbchs = 0;
     rec = '0;
     foreach (decodes[i]) begin
       if (decodes[i].index inside {aborted}) continue;
       dcis += decodes[i].num_dci;
       dtxs += decodes[i].num_dtx;
+      pbchs += decodes[i].num_pbch;
     end
     rec.hdr.rec_type = umt_pkg::REC_SLOT_END;
     rec.hdr.slot = umt_pkg::SLOT_W'(slot);
@@ -102,6 +119,7 @@ class umt_model_slot;
     rec.aborts = 10'(aborted.size());
     rec.pairs = 10'(pairs);
     rec.merged = 10'(merged);
+    rec.pbchs = 10'(pbchs);
     rec.overrun = (overrun > 255) ? 8'd255 : 8'(overrun);
     rec.flags = flags;
     rec.flags[umt_pkg::SE_DEADLINE] = aborted.size() != 0;
@@ -111,6 +129,9 @@ endclass
 
 class umt_model;
   umt_scl_model scl;
+
+  // (mode, v, A, CINIT) class of a pair in its cell
+  localparam int unsigned CLASS_W = 1 + umt_pkg::V_W + umt_pkg::A_W + umt_pkg::CINIT_W;
 
   // decode bank built from the slot's stream
   byte bank[];
@@ -179,28 +200,33 @@ class umt_model;
     end
   endfunction
 
+  // a PBCH pair names v, A = 32 and AL8 in place of the size select and the entry's fields
   static function umt_pkg::rec_t skip_record(int unsigned slot, int unsigned d, umt_pkg::desc_t desc,
                                              int unsigned cand_index, umt_pkg::cand_t cand,
-                                             bit size_sel, umt_pkg::skip_e reason);
+                                             bit size_sel, umt_pkg::skip_e reason,
+                                             int unsigned v = 0);
     umt_pkg::rec_skip_t rec;
     rec = '0;
     rec.hdr.rec_type = umt_pkg::REC_SKIP;
     rec.hdr.slot = umt_pkg::SLOT_W'(slot);
     rec.cand.cell_id = desc.cell_id;
-    rec.cand.al = cand.al;
+    rec.cand.al = desc.pbch ? umt_pkg::PBCH_AL : cand.al;
     rec.cand.first_cce = cand.first_cce;
-    rec.cand.dci_size = size_sel ? desc.dci_size1 : desc.dci_size0;
+    rec.cand.dci_size = desc.pbch ? umt_pkg::A_W'(umt_pkg::PBCH_A) :
+        (size_sel ? desc.dci_size1 : desc.dci_size0);
     rec.cand.desc = umt_pkg::DESC_W'(d);
-    rec.size_sel = size_sel;
+    rec.size_sel = desc.pbch ? 1'b0 : size_sel;
     rec.cand_idx = umt_pkg::CAND_W'(cand_index);
     rec.reason = reason;
+    rec.pbch = desc.pbch;
+    rec.v = umt_pkg::V_W'(v);
     return umt_pkg::rec_t'(rec);
   endfunction
 
   // enumeration, validation and merging in the scheduler's walk order
   function umt_model_slot enumerate(umt_slot_txn txn);
     umt_model_slot outcome = new();
-    logic [umt_pkg::A_W+umt_pkg::CINIT_W-1:0] classes[umt_pkg::NUM_CELLS][$];
+    logic [CLASS_W-1:0] classes[umt_pkg::NUM_CELLS][$];
     bit dropped[umt_pkg::NUM_CELLS];
     bit stop = 1'b0;
     outcome.slot = txn.slot;
@@ -210,6 +236,7 @@ class umt_model;
     outcome.flags[umt_pkg::SE_LATE_COMMIT] = txn.late_commit;
     outcome.pairs = 0;
     outcome.merged = 0;
+    outcome.merged_pbch = 0;
     if (!txn.tables_applied) return outcome;
     dropped_cells(txn, dropped);
 
@@ -223,16 +250,36 @@ class umt_model;
       umt_pkg::desc_t desc = txn.desc[d];
       if (!desc.valid) continue;
       for (int unsigned i = desc.cand_first; i < desc.cand_first + desc.cand_count && !stop; i++) begin
+        int unsigned selects[$];
+        int unsigned hypotheses[$];
         if (i >= umt_pkg::NUM_CAND) break;
-        for (int unsigned sel = 0; sel <= desc.two_sizes; sel++) begin
+
+        // a PDCCH candidate gives a pair per size, a PBCH candidate one per set bit of V_MASK
+        if (desc.pbch) begin
+          for (int unsigned v = 0; v < umt_pkg::NUM_V; v++) begin
+            if (!desc.v_mask[v]) continue;
+            selects.push_back(0);
+            hypotheses.push_back(v);
+          end
+        end else begin
+          for (int unsigned sel = 0; sel <= desc.two_sizes; sel++) begin
+            selects.push_back(sel);
+            hypotheses.push_back(0);
+          end
+        end
+
+        foreach (selects[p]) begin
           umt_pkg::cand_t cand = txn.cand[i];
-          int unsigned size = sel ? desc.dci_size1 : desc.dci_size0;
+          bit sel = selects[p][0];
+          int unsigned v = hypotheses[p];
+          int unsigned size = desc.pbch ? umt_pkg::PBCH_A : (sel ? desc.dci_size1 : desc.dci_size0);
+          umt_pkg::al_e al = desc.pbch ? umt_pkg::PBCH_AL : cand.al;
           int unsigned cces;
           umt_pkg::coreset_t coreset;
           logic [umt_pkg::NUM_RNTI-1:0] mask;
           umt_pkg::skip_e reason = umt_pkg::SKIP_NONE;
           umt_scl_model::code_t code;
-          logic [umt_pkg::A_W+umt_pkg::CINIT_W-1:0] class_key;
+          logic [CLASS_W-1:0] class_key;
           int found = -1;
 
           if (outcome.enum_cut && outcome.pairs == txn.enum_pairs) begin
@@ -248,60 +295,74 @@ class umt_model;
 
           coreset = (desc.cell_id < umt_pkg::NUM_CELLS) ? txn.coreset[desc.cell_id] : '0;
           for (int r = 0; r < umt_pkg::NUM_RNTI; r++)
-            mask[r] = txn.rnti_set[desc.rnti_set][r] && txn.pool[r].valid;
-          cces = 1 << int'(cand.al);
-          class_key = {umt_pkg::A_W'(size), desc.cinit};
+            mask[r] = !desc.pbch && txn.rnti_set[desc.rnti_set][r] && txn.pool[r].valid;
+          cces = 1 << int'(al);
+          class_key = {desc.pbch, umt_pkg::V_W'(v), umt_pkg::A_W'(size), desc.cinit};
 
           // checks in the specification's order
           if (desc.cell_id < umt_pkg::NUM_CELLS && dropped[desc.cell_id])
-            reason = umt_pkg::skip_e'(UMT_SKIP_CELL_OVERLAP);
-          else if (int'(cand.al) > 4) reason = umt_pkg::SKIP_AL_INVALID;
-          else if (desc.cell_id >= umt_pkg::NUM_CELLS || coreset.num_cce == 0 ||
-                   cand.first_cce + cces > coreset.num_cce ||
-                   global_cce(coreset, int'(cand.first_cce)) + cces > umt_pkg::BANK_CCES)
-            reason = umt_pkg::SKIP_CCE_RANGE;
-          else if (cand.first_cce % cces != 0) reason = umt_pkg::SKIP_ALIGN;
-          else if (size == 0 || size > umt_pkg::MAX_A) reason = umt_pkg::SKIP_A_RANGE;
-          else begin
-            code = umt_scl_model::code_params(size, cand.al);
-            if (code.k > code.e) reason = umt_pkg::SKIP_K_GT_E;
-            else if (mask == 0) reason = umt_pkg::SKIP_EMPTY_SET;
+            reason = umt_pkg::SKIP_CELL_OVERLAP;
+          else if (desc.pbch != coreset.pbch) reason = umt_pkg::SKIP_CELL_MODE;
+          else if (desc.pbch) begin
+            if (coreset.num_cce == 0 || cand.first_cce + cces > coreset.num_cce ||
+                global_cce(coreset, int'(cand.first_cce)) + cces > umt_pkg::BANK_CCES)
+              reason = umt_pkg::SKIP_CCE_RANGE;
+            else if (cand.first_cce % cces != 0) reason = umt_pkg::SKIP_ALIGN;
+          end else begin
+            if (int'(cand.al) > 4) reason = umt_pkg::SKIP_AL_INVALID;
+            else if (desc.cell_id >= umt_pkg::NUM_CELLS || coreset.num_cce == 0 ||
+                     cand.first_cce + cces > coreset.num_cce ||
+                     global_cce(coreset, int'(cand.first_cce)) + cces > umt_pkg::BANK_CCES)
+              reason = umt_pkg::SKIP_CCE_RANGE;
+            else if (cand.first_cce % cces != 0) reason = umt_pkg::SKIP_ALIGN;
+            else if (size == 0 || size > umt_pkg::MAX_A) reason = umt_pkg::SKIP_A_RANGE;
             else begin
-              for (int unsigned j = 0; j < cces; j++)
-                if (!cce_valid[global_cce(coreset, cand.first_cce + j)]) reason = umt_pkg::SKIP_CCE_MISSING;
-              if (reason == umt_pkg::SKIP_NONE) begin
-                if (!(class_key inside {classes[desc.cell_id]})) begin
-                  if (classes[desc.cell_id].size() == 8) reason = umt_pkg::SKIP_CLASS_BUDGET;
-                  else classes[desc.cell_id].push_back(class_key);
-                end
-              end
-
-              // a pair that hits an existing decode adds none, so only a miss finds the list full
-              if (reason == umt_pkg::SKIP_NONE) begin
-                foreach (outcome.decodes[k])
-                  if (outcome.decodes[k].same_pair(desc.cell_id, cand.first_cce, cand.al, size, desc.cinit))
-                    found = k;
-                if (found < 0 && outcome.decodes.size() == umt_pkg::NUM_DECODES)
-                  reason = umt_pkg::SKIP_LIST_FULL;
-              end
+              code = umt_scl_model::code_params(size, al);
+              if (code.k > code.e) reason = umt_pkg::SKIP_K_GT_E;
+              else if (mask == 0) reason = umt_pkg::SKIP_EMPTY_SET;
             end
           end
 
+          if (reason == umt_pkg::SKIP_NONE) begin
+            for (int unsigned j = 0; j < cces; j++)
+              if (!cce_valid[global_cce(coreset, cand.first_cce + j)]) reason = umt_pkg::SKIP_CCE_MISSING;
+          end
+          if (reason == umt_pkg::SKIP_NONE) begin
+            if (!(class_key inside {classes[desc.cell_id]})) begin
+              if (classes[desc.cell_id].size() == 8) reason = umt_pkg::SKIP_CLASS_BUDGET;
+              else classes[desc.cell_id].push_back(class_key);
+            end
+          end
+
+          // a pair that hits an existing decode adds none, so only a miss finds the list full
+          if (reason == umt_pkg::SKIP_NONE) begin
+            foreach (outcome.decodes[k])
+              if (outcome.decodes[k].same_pair(desc.cell_id, cand.first_cce, al, size, desc.cinit,
+                                               desc.pbch, v))
+                found = k;
+            if (found < 0 && outcome.decodes.size() == umt_pkg::NUM_DECODES)
+              reason = umt_pkg::SKIP_LIST_FULL;
+          end
+
           if (reason != umt_pkg::SKIP_NONE) begin
-            outcome.skips.push_back(skip_record(txn.slot, d, desc, i, cand, sel, reason));
+            outcome.skips.push_back(skip_record(txn.slot, d, desc, i, cand, sel, reason, v));
             continue;
           end
 
           // merge or append
-          if (found >= 0) outcome.merged++;
-          else begin
+          if (found >= 0) begin
+            outcome.merged++;
+            outcome.merged_pbch += desc.pbch;
+          end else begin
             umt_model_decode dec = new();
             dec.index = outcome.decodes.size();
             dec.cell_id = desc.cell_id;
             dec.first_cce = cand.first_cce;
-            dec.al = cand.al;
+            dec.al = al;
             dec.dci_size = size;
             dec.cinit = desc.cinit;
+            dec.pbch = desc.pbch;
+            dec.v = v;
             dec.desc = d;
             dec.rnti_mask = '0;
             dec.desc_mask = '0;
@@ -335,11 +396,18 @@ class umt_model;
     bit any_dci = 1'b0;
 
     dec.code = umt_scl_model::code_params(dec.dci_size, dec.al);
-    umt_scl_model::gather_llrs(coreset, dec.first_cce, dec.al, bank, rx);
-    umt_scl_model::rate_recover(dec.code, dec.cinit, rx, dec.quality, ch);
+    if (dec.pbch) begin
+      umt_scl_model::pbch_gather(global_cce(coreset, dec.first_cce), bank, rx);
+      umt_scl_model::rate_recover(dec.code, dec.cinit, rx, dec.quality, ch,
+                                  umt_pkg::PBCH_E * dec.v);
+    end else begin
+      umt_scl_model::gather_llrs(coreset, dec.first_cce, dec.al, bank, rx);
+      umt_scl_model::rate_recover(dec.code, dec.cinit, rx, dec.quality, ch);
+    end
     umt_scl_model::frozen_mask(dec.code, frozen);
     dec.result = scl.decode(dec.code.n_log2, dec.code.k, frozen, ch);
-    dec.decision = umt_scl_model::rnti_decide(dec.code.k, dec.result, dec.rnti_mask, txn.pool);
+    if (dec.pbch) dec.pbch_decision = umt_scl_model::pbch_decide(dec.result);
+    else dec.decision = umt_scl_model::rnti_decide(dec.code.k, dec.result, dec.rnti_mask, txn.pool);
 
     dec.cce_zero_any = 1'b0;
     dec.cce_sat_any = 1'b0;
@@ -358,6 +426,12 @@ class umt_model;
     dec.records.delete();
     dec.num_dci = 0;
     dec.num_dtx = 0;
+    dec.num_pbch = 0;
+    if (dec.pbch) begin
+      dec.records.push_back(pbch_record(txn, dec));
+      dec.num_pbch = 1;
+      return;
+    end
     for (int r = 0; r < umt_pkg::NUM_RNTI; r++) begin
       umt_pkg::rec_dci_t rec;
       umt_scl_model::screen_result_t verdict;
@@ -403,6 +477,40 @@ class umt_model;
       dec.records.push_back(umt_pkg::rec_t'(rec));
       dec.num_dtx = 1;
     end
+  endfunction
+
+  // one record whatever DTX_EN says, with the winner's metric or the smallest one
+  function umt_pkg::rec_t pbch_record(umt_slot_txn txn, umt_model_decode dec);
+    umt_pkg::rec_pbch_t rec;
+    umt_scl_model::screen_result_t verdict;
+    int unsigned metric = dec.best_metric;
+    if (dec.pbch_decision.match)
+      metric = umt_scl_model::reported_metric(dec.result, dec.pbch_decision.path);
+    verdict = umt_scl_model::screen(txn.screen, umt_pkg::PBCH_AL, metric, dec.quality);
+    rec = '0;
+    rec.hdr.rec_type = umt_pkg::REC_PBCH;
+    rec.hdr.slot = umt_pkg::SLOT_W'(txn.slot);
+    rec.cand = dec.cand_field(dec.desc);
+    rec.metric = umt_pkg::METRIC_W'(metric);
+    rec.abs_sum = umt_pkg::ABS_SUM_W'(dec.quality.abs_sum);
+    rec.zero_count = umt_pkg::LLR_CNT_W'(dec.quality.zero_count);
+    rec.neg_count = umt_pkg::LLR_CNT_W'(dec.quality.neg_count);
+    rec.fail = verdict.fail;
+    rec.desc_mask = dec.desc_mask;
+    rec.v = umt_pkg::V_W'(dec.v);
+    rec.sat_frac = umt_pkg::SATFRAC_W'(verdict.sat_frac);
+    rec.cce_zero_any = dec.cce_zero_any;
+    rec.cce_sat_any = dec.cce_sat_any;
+    rec.n_id = dec.cinit;
+    if (!dec.pbch_decision.match) rec.result = umt_pkg::PBCH_CRC_FAILED;
+    else if (verdict.fail != 0) rec.result = umt_pkg::PBCH_SCREENED_OUT;
+    else begin
+      rec.result = umt_pkg::PBCH_DECODED;
+      rec.reliability = umt_pkg::RELIAB_W'(verdict.reliability);
+      for (int unsigned i = 0; i < umt_pkg::PBCH_A; i++)
+        rec.payload[i] = dec.pbch_decision.block[dec.pbch_decision.path][i];
+    end
+    return umt_pkg::rec_t'(rec);
   endfunction
 
   // every record of a slot apart from sequence numbers and deadline aborts

@@ -16,6 +16,8 @@ class umt_scl_model;
   //   select          2L-to-L selection
   //   crc_syndrome    syndrome of one path and its block in natural order
   //   rnti_decide     winning path per RNTI
+  //   pbch_gather     a PBCH candidate's 864 LLRs in bank order
+  //   pbch_decide     winning path of a PBCH decode
   //   screen          screen tests, reliability and saturated fraction
 
   localparam int unsigned L = umt_pkg::LIST_SIZE;
@@ -87,6 +89,13 @@ class umt_scl_model;
     int unsigned reliability;
     int unsigned sat_frac;
   } screen_result_t;
+
+  typedef struct {
+    bit match;
+    int unsigned path;
+    logic [23:0] syndrome[L];
+    logic [MAX_K-1:0] block[L];
+  } pbch_decision_t;
 
   // node visit counts of the last decode
   int unsigned visits[umt_pkg::node_class_e];
@@ -265,20 +274,22 @@ class umt_scl_model;
 
   // rate recovery
 
+  // c(offset) to c(offset + length - 1)
   static function void gold_sequence(input logic [30:0] cinit, input int unsigned length,
-                                     output bit c[$]);
+                                     output bit c[$], input int unsigned offset = 0);
     bit x1[$];
     bit x2[$];
+    int start = 1600 + int'(offset);
     c.delete();
     for (int i = 0; i < 31; i++) begin
       x1.push_back(i == 0);
       x2.push_back(cinit[i]);
     end
-    for (int i = 0; i < 1600 + int'(length); i++) begin
+    for (int i = 0; i < start + int'(length); i++) begin
       x1.push_back(x1[i+3] ^ x1[i]);
       x2.push_back(x2[i+3] ^ x2[i+2] ^ x2[i+1] ^ x2[i]);
     end
-    for (int i = 0; i < int'(length); i++) c.push_back(x1[i+1600] ^ x2[i+1600]);
+    for (int i = 0; i < int'(length); i++) c.push_back(x1[i+start] ^ x2[i+start]);
   endfunction
 
   static function int saturate(int value, int limit);
@@ -287,15 +298,17 @@ class umt_scl_model;
     return value;
   endfunction
 
+  // a PBCH starts its scrambling at c(864 v), a PDCCH candidate at c(0)
   static function void rate_recover(input code_t code, input logic [30:0] cinit, input byte rx[$],
-                                    output quality_t quality, output byte ch[MAX_N]);
+                                    output quality_t quality, output byte ch[MAX_N],
+                                    input int unsigned scramble_offset = 0);
     bit scramble[$];
     int y[MAX_N];
     quality = '{default: 0};
     foreach (ch[i]) ch[i] = 0;
     foreach (y[i]) y[i] = 0;
     if (rx.size() != code.e) $error("rate_recover: %0d LLRs for E = %0d", rx.size(), code.e);
-    gold_sequence(cinit, code.e, scramble);
+    gold_sequence(cinit, code.e, scramble, scramble_offset);
     if (code.mode == umt_pkg::RM_SHORTENING)
       for (int unsigned m = code.e; m < code.n; m++) y[m] = umt_pkg::LLR_MAX;
     for (int unsigned i = 0; i < code.e; i++) begin
@@ -633,16 +646,19 @@ class umt_scl_model;
         pattern.push_back(umt_model_tables::IL_PATTERN[i] - (MAX_K - k));
   endfunction
 
-  // decided bits in c' order to the block c and its syndrome, s_0 in bit 23
+  // decided bits in c' order to the block c and its syndrome, s_0 in bit 23; a PBCH block
+  // has no leading ones
   static function void crc_syndrome(input int unsigned k, input logic [MAX_K-1:0] decided,
-                                    output logic [MAX_K-1:0] block, output logic [23:0] syndrome);
+                                    output logic [MAX_K-1:0] block, output logic [23:0] syndrome,
+                                    input bit leading_ones = 1'b1);
     int unsigned pattern[$];
     logic [24:0] remainder = '0;
+    int unsigned ones = leading_ones ? 24 : 0;
     il_pattern(k, pattern);
     block = '0;
     for (int unsigned i = 0; i < k; i++) block[pattern[i]] = decided[i];
-    for (int unsigned i = 0; i < 24 + k; i++) begin
-      remainder = {remainder[23:0], (i < 24) ? 1'b1 : block[i-24]};
+    for (int unsigned i = 0; i < ones + k; i++) begin
+      remainder = {remainder[23:0], (i < ones) ? 1'b1 : block[i-ones]};
       if (remainder[24]) remainder ^= CRC24C_POLY;
     end
     syndrome = remainder[23:0];
@@ -669,6 +685,41 @@ class umt_scl_model;
           decision.match[r] = 1'b1;
           decision.path[r] = l;
         end
+      end
+    end
+    return decision;
+  endfunction
+
+  // pbch
+
+  static function code_t pbch_code();
+    return code_params(umt_pkg::PBCH_A, umt_pkg::PBCH_AL);
+  endfunction
+
+  // the eight CCEs from the global first CCE, each in stream order
+  static function void pbch_gather(input int unsigned global_first, const ref byte bank[],
+                                   output byte rx[$]);
+    rx.delete();
+    for (int unsigned i = 0; i < umt_pkg::PBCH_E; i++)
+      rx.push_back(bank[global_first*umt_pkg::LLRS_PER_CCE+i]);
+  endfunction
+
+  // a path matches on a zero syndrome; the smallest reported metric wins, the lowest slot
+  // on a tie
+  static function pbch_decision_t pbch_decide(input scl_result_t result);
+    pbch_decision_t decision;
+    decision.match = 1'b0;
+    decision.path = 0;
+    for (int unsigned l = 0; l < L; l++) begin
+      decision.syndrome[l] = '0;
+      decision.block[l] = '0;
+      if (!result.active[l]) continue;
+      crc_syndrome(umt_pkg::PBCH_K, result.info[l], decision.block[l], decision.syndrome[l], 1'b0);
+      if (decision.syndrome[l] != '0) continue;
+      if (!decision.match ||
+          reported_metric(result, l) < reported_metric(result, decision.path)) begin
+        decision.match = 1'b1;
+        decision.path = l;
       end
     end
     return decision;

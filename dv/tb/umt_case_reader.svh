@@ -86,6 +86,9 @@ class umt_case_reader;
         "rnti": if (!parse_rnti(text, txn)) return 1'b0;
         "set": if (!parse_set(text, txn)) return 1'b0;
         "tx": if (!parse_tx(text, txn)) return 1'b0;
+        "pbch_cell": if (!parse_pbch_cell(text, txn)) return 1'b0;
+        "pbch_desc": if (!parse_pbch_desc(text, txn)) return 1'b0;
+        "pbch_tx": if (!parse_pbch_tx(text, txn)) return 1'b0;
         "block": if (!parse_block(text, txn)) return 1'b0;
         "end": return 1'b1;
         default: return fail($sformatf("unknown line '%s'", text));
@@ -195,6 +198,57 @@ class umt_case_reader;
       tx.payload.push_back(bits[i] == "1");
     end
     txn.tx.push_back(tx);
+    return 1'b1;
+  endfunction
+
+  local function bit parse_pbch_cell(string text, umt_slot_txn txn);
+    int unsigned cell_index;
+    if ($sscanf(text, "pbch_cell %d", cell_index) != 1) return fail("bad pbch_cell line");
+    if (cell_index >= umt_pkg::NUM_CELLS) return fail("cell out of range");
+    txn.coreset[cell_index].pbch = 1'b1;
+    return 1'b1;
+  endfunction
+
+  local function bit parse_pbch_desc(string text, umt_slot_txn txn);
+    int unsigned v[10];
+    if ($sscanf(text, "pbch_desc %d %d %d %d %d %d %h %d %d %h", v[0], v[1], v[2], v[3], v[4], v[5],
+                v[6], v[7], v[8], v[9]) != 10)
+      return fail("bad pbch_desc line");
+    if (v[0] >= umt_pkg::NUM_DESC) return fail("descriptor out of range");
+    txn.desc[v[0]] = '0;
+    txn.desc[v[0]].valid = 1'b1;
+    txn.desc[v[0]].pbch = 1'b1;
+    txn.desc[v[0]].cell_id = umt_pkg::CELL_W'(v[1]);
+    txn.desc[v[0]].rnti_set = umt_pkg::RNTI_SET_W'(v[2]);
+    txn.desc[v[0]].two_sizes = v[3][0];
+    txn.desc[v[0]].dci_size0 = umt_pkg::A_W'(v[4]);
+    txn.desc[v[0]].dci_size1 = umt_pkg::A_W'(v[5]);
+    txn.desc[v[0]].cinit = umt_pkg::CINIT_W'(v[6]);
+    txn.desc[v[0]].cand_first = umt_pkg::CAND_W'(v[7]);
+    txn.desc[v[0]].cand_count = umt_pkg::CAND_CNT_W'(v[8]);
+    txn.desc[v[0]].v_mask = umt_pkg::V_MASK_W'(v[9]);
+    return 1'b1;
+  endfunction
+
+  local function bit parse_pbch_tx(string text, umt_slot_txn txn);
+    int unsigned v[5];
+    string bits;
+    umt_pbch_tx tx;
+    if ($sscanf(text, "pbch_tx %d %d %d %d %d %s", v[0], v[1], v[2], v[3], v[4], bits) != 6)
+      return fail("bad pbch_tx line");
+    if (bits.len() != umt_pkg::PBCH_A) return fail("PBCH payload is not 32 bits");
+    if (v[3] >= umt_pkg::NUM_V) return fail("PBCH v out of range");
+    tx = new();
+    tx.cell_id = v[0];
+    tx.first_cce = v[1];
+    tx.n_id = umt_pkg::CINIT_W'(v[2]);
+    tx.v = v[3];
+    tx.ref_ok = v[4][0];
+    for (int i = 0; i < bits.len(); i++) begin
+      if (bits[i] != "0" && bits[i] != "1") return fail("payload is not binary");
+      tx.payload.push_back(bits[i] == "1");
+    end
+    txn.pbch_tx.push_back(tx);
     return 1'b1;
   endfunction
 

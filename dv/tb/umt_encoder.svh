@@ -41,12 +41,14 @@ class umt_encoder;
     return SUBBLOCK_PERM[index/size] * size + index % size;
   endfunction
 
-  static function void gold(input logic [30:0] cinit, input int unsigned length, output bit c[$]);
+  static function void gold(input logic [30:0] cinit, input int unsigned length, output bit c[$],
+                            input int unsigned offset = 0);
     logic [30:0] x1 = 31'd1;
     logic [30:0] x2 = cinit;
+    int start = 1600 + int'(offset);
     c.delete();
-    for (int i = 0; i < 1600 + int'(length); i++) begin
-      if (i >= 1600) c.push_back(x1[0] ^ x2[0]);
+    for (int i = 0; i < start + int'(length); i++) begin
+      if (i >= start) c.push_back(x1[0] ^ x2[0]);
       x1 = {x1[3] ^ x1[0], x1[30:1]};
       x2 = {x2[3] ^ x2[2] ^ x2[1] ^ x2[0], x2[30:1]};
     end
@@ -93,6 +95,53 @@ class umt_encoder;
 
     gold(cinit, code.e, scramble);
     foreach (bits[i]) bits[i] ^= scramble[i];
+  endfunction
+
+  // the 864 scrambled bits b~ of one PBCH, TS 38.212 clauses 7.1.3 to 7.1.5 and TS 38.211
+  // clause 7.3.3.1: CRC-24C over a' alone, K = 56, N = 512 by repetition, scrambled from
+  // c(864 v) with c_init = N_ID
+  static function void encode_pbch(input bit payload[$], input logic [30:0] n_id,
+                                   input int unsigned v, output bit bits[$]);
+    umt_scl_model::code_t code = umt_scl_model::pbch_code();
+    logic [23:0] parity = '0;
+    bit frozen[MAX_N];
+    bit c[$];
+    bit u[MAX_N];
+    bit scramble[$];
+    int unsigned pattern[$];
+    int unsigned next;
+
+    for (int i = 0; i < int'(umt_pkg::PBCH_A); i++) begin
+      bit feedback = parity[23] ^ payload[i];
+      parity = {parity[22:0], 1'b0};
+      if (feedback) parity ^= CRC24C_POLY;
+    end
+    c = payload;
+    for (int i = 0; i < 24; i++) c.push_back(parity[23-i]);
+
+    umt_scl_model::il_pattern(code.k, pattern);
+    umt_scl_model::frozen_mask(code, frozen);
+    foreach (u[i]) u[i] = 1'b0;
+    next = 0;
+    for (int unsigned i = 0; i < code.n; i++) begin
+      if (frozen[i]) continue;
+      u[i] = c[pattern[next]];
+      next++;
+    end
+    polar_transform(u, code.n);
+
+    bits.delete();
+    for (int unsigned k = 0; k < code.e; k++) bits.push_back(u[subblock_source(code.n, k % code.n)]);
+    gold(n_id, code.e, scramble, umt_pkg::PBCH_E * v);
+    foreach (bits[i]) bits[i] ^= scramble[i];
+  endfunction
+
+  // a PBCH over the LLRs of its cell's block, CCEs first_cce to first_cce + 7 in stream order
+  static function void place_pbch(umt_pbch_tx tx, real n0, ref byte values[$]);
+    bit bits[$];
+    encode_pbch(tx.payload, tx.n_id, tx.v, bits);
+    foreach (bits[i])
+      values[tx.first_cce*umt_pkg::LLRS_PER_CCE+i] = channel_llr(bits[i] ? -1 : 1, n0);
   endfunction
 
   // stream REG slots (cce x 6 + place in the cce's stream order) of a candidate, in the

@@ -37,6 +37,7 @@ class umt_order_checker;
     counts[umt_pkg::REC_DTX]   = 0;
     counts[umt_pkg::REC_SKIP]  = 0;
     counts[umt_pkg::REC_ABORT] = 0;
+    counts[umt_pkg::REC_PBCH]  = 0;
   endfunction
 
   local function void fail(string text);
@@ -64,7 +65,7 @@ class umt_order_checker;
     seq_known = 1'b1;
 
     if (!(hdr.rec_type inside {umt_pkg::REC_DCI, umt_pkg::REC_DTX, umt_pkg::REC_SKIP,
-                               umt_pkg::REC_ABORT, umt_pkg::REC_SLOT_END})) begin
+                               umt_pkg::REC_ABORT, umt_pkg::REC_SLOT_END, umt_pkg::REC_PBCH})) begin
       fail($sformatf("record %0d has type %0d", hdr.seq, hdr.rec_type));
       return;
     end
@@ -86,7 +87,7 @@ class umt_order_checker;
 
     // engine records, then skip, then abort, then slot end
     case (hdr.rec_type)
-      umt_pkg::REC_DCI, umt_pkg::REC_DTX: rank = 0;
+      umt_pkg::REC_DCI, umt_pkg::REC_DTX, umt_pkg::REC_PBCH: rank = 0;
       umt_pkg::REC_SKIP: rank = 1;
       umt_pkg::REC_ABORT: rank = 2;
       default: rank = 3;
@@ -105,18 +106,21 @@ class umt_order_checker;
       if (slot_end.dcis != 10'(counts[umt_pkg::REC_DCI]) ||
           slot_end.dtxs != 10'(counts[umt_pkg::REC_DTX]) ||
           slot_end.skips != 10'(counts[umt_pkg::REC_SKIP]) ||
-          slot_end.aborts != 10'(counts[umt_pkg::REC_ABORT]))
+          slot_end.aborts != 10'(counts[umt_pkg::REC_ABORT]) ||
+          slot_end.pbchs != 10'(counts[umt_pkg::REC_PBCH]))
         fail($sformatf(
-             "slot %0d end counts dci %0d dtx %0d skip %0d abort %0d, written %0d %0d %0d %0d",
+             "slot %0d end counts dci %0d dtx %0d skip %0d abort %0d pbch %0d, written %0d %0d %0d %0d %0d",
              slot,
              slot_end.dcis,
              slot_end.dtxs,
              slot_end.skips,
              slot_end.aborts,
+             slot_end.pbchs,
              counts[umt_pkg::REC_DCI],
              counts[umt_pkg::REC_DTX],
              counts[umt_pkg::REC_SKIP],
-             counts[umt_pkg::REC_ABORT]
+             counts[umt_pkg::REC_ABORT],
+             counts[umt_pkg::REC_PBCH]
              ));
       if (int'(slot_end.pairs) != int'(slot_end.decodes) + int'(slot_end.skips) + int'(slot_end.merged))
         fail($sformatf(

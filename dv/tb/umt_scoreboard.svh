@@ -99,14 +99,20 @@ class umt_scoreboard;
   int unsigned slots_checked;
   int unsigned dci_matched;
   int unsigned dtx_matched;
+  int unsigned pbch_matched;
   int unsigned skips_matched;
   int unsigned aborts_seen;
   int unsigned tx_total;
   int unsigned tx_found;
   int unsigned tx_reference_ok;
   int unsigned tx_reference_missed;
+  int unsigned pbch_total;
+  int unsigned pbch_found;
+  int unsigned pbch_reference_ok;
+  int unsigned pbch_reference_missed;
   int unsigned jobs_matched;
   int unsigned pairs_merged;
+  int unsigned pbch_pairs_merged;
 
   // records of every closed slot, kept for tests that check them on their own
   bit keep_records;
@@ -184,30 +190,43 @@ class umt_scoreboard;
       );
       umt_pkg::REC_SKIP:
       return $sformatf(
-          "SKIP slot %0d seq %0d %s cand %0d size %0d reason %0d",
+          "SKIP slot %0d seq %0d %s cand %0d size %0d pbch %0b v %0d reason %0d",
           hdr.slot,
           hdr.seq,
           cand,
           skip.cand_idx,
           skip.size_sel,
+          skip.pbch,
+          skip.v,
           skip.reason
       );
       umt_pkg::REC_ABORT:
       return $sformatf(
-          "ABORT slot %0d seq %0d %s stage %0d mask %04h desc_mask %08h",
+          "ABORT slot %0d seq %0d %s stage %0d mask %04h desc_mask %08h pbch %0b v %0d",
           hdr.slot,
           hdr.seq,
           cand,
           abort_rec.stage,
           abort_rec.rnti_mask,
-          abort_rec.desc_mask
+          abort_rec.desc_mask,
+          abort_rec.pbch,
+          abort_rec.v
       );
+      umt_pkg::REC_PBCH: begin
+        umt_pkg::rec_pbch_t pbch = umt_pkg::rec_pbch_t'(rec);
+        return $sformatf(
+            "PBCH slot %0d seq %0d %s N_ID %0d v %0d result %0d metric %0d abs %0d zero %0d neg %0d fail %b rel %0d sat %0d z %0b s %0b desc_mask %08h payload %h",
+            hdr.slot, hdr.seq, cand, pbch.n_id, pbch.v, pbch.result, pbch.metric, pbch.abs_sum,
+            pbch.zero_count, pbch.neg_count, pbch.fail, pbch.reliability, pbch.sat_frac,
+            pbch.cce_zero_any, pbch.cce_sat_any, pbch.desc_mask, pbch.payload);
+      end
       umt_pkg::REC_SLOT_END: begin
         umt_pkg::rec_slot_end_t slot_end = umt_pkg::rec_slot_end_t'(rec);
         return $sformatf(
-            "SLOT_END slot %0d seq %0d decodes %0d dci %0d dtx %0d skip %0d abort %0d pairs %0d merged %0d overrun %0d flags %b",
-            hdr.slot, hdr.seq, slot_end.decodes, slot_end.dcis, slot_end.dtxs, slot_end.skips,
-            slot_end.aborts, slot_end.pairs, slot_end.merged, slot_end.overrun, slot_end.flags);
+            "SLOT_END slot %0d seq %0d decodes %0d dci %0d dtx %0d pbch %0d skip %0d abort %0d pairs %0d merged %0d overrun %0d flags %b",
+            hdr.slot, hdr.seq, slot_end.decodes, slot_end.dcis, slot_end.dtxs, slot_end.pbchs,
+            slot_end.skips, slot_end.aborts, slot_end.pairs, slot_end.merged, slot_end.overrun,
+            slot_end.flags);
       end
       default:
       return $sformatf("type %0d slot %0d seq %0d raw %h", hdr.rec_type, hdr.slot, hdr.seq, rec);
@@ -371,8 +390,11 @@ class umt_scoreboard;
           if (without_seq(verdicts[i]) != outcome.decodes[k].records[j]) continue;
           verdict_seen[i] = 1'b1;
           seen++;
-          if (verdicts[i][2:0] == umt_pkg::REC_DCI) dci_matched++;
-          else dtx_matched++;
+          case (verdicts[i][2:0])
+            umt_pkg::REC_DCI: dci_matched++;
+            umt_pkg::REC_PBCH: pbch_matched++;
+            default: dtx_matched++;
+          endcase
           break;
         end
       end
@@ -415,6 +437,7 @@ class umt_scoreboard;
     check_reports(outcome, txn, verdicts);
     check_payloads(txn, verdicts);
     pairs_merged += outcome.merged;
+    pbch_pairs_merged += outcome.merged_pbch;
     if (keep_records) kept[slot] = records;
     slots_checked++;
     expected.delete(slot);
@@ -440,7 +463,7 @@ class umt_scoreboard;
       umt_model_decode dec = null;
       foreach (outcome.decodes[k])
         if (outcome.decodes[k].same_pair(int'(job.cell_id), int'(job.first_cce), job.al, int'(job.dci_size),
-                                         job.cinit))
+                                         job.cinit, job.pbch, int'(job.v)))
           dec = outcome.decodes[k];
       if (dec == null) begin
         fail($sformatf("slot %0d: job of no decode in the model: %s", outcome.slot, describe_job(job)));
@@ -502,9 +525,9 @@ class umt_scoreboard;
     for (int r = umt_pkg::NUM_RNTI - 1; r >= 0; r--)
       owners = {owners, $sformatf("%0s%0d", (r == umt_pkg::NUM_RNTI - 1) ? "" : ",", job.rnti_owner[r])};
     return $sformatf(
-        "slot %0d dec %0d cell %0d cce %0d al %0d size %0d cinit %08h desc %0d desc_mask %08h mask %04h multi %04h owners %s",
+        "slot %0d dec %0d cell %0d cce %0d al %0d size %0d cinit %08h pbch %0b v %0d desc %0d desc_mask %08h mask %04h multi %04h owners %s",
         job.slot, job.dec_idx, job.cell_id, job.first_cce, 1 << int'(job.al), job.dci_size,
-        job.cinit, job.desc, job.desc_mask, job.rnti_mask, job.rnti_multi, owners);
+        job.cinit, job.pbch, job.v, job.desc, job.desc_mask, job.rnti_mask, job.rnti_multi, owners);
   endfunction
 
   // at most one dci record per decode and rnti, and only for an rnti of the decode's mask
@@ -577,21 +600,48 @@ class umt_scoreboard;
       if (found) tx_found++;
       else if (tx.ref_ok) tx_reference_missed++;
     end
+
+    // a decoded PBCH record of the sent candidate, N_ID and v carries the sent payload
+    foreach (txn.pbch_tx[t]) begin
+      umt_pbch_tx tx = txn.pbch_tx[t];
+      bit found = 1'b0;
+      pbch_total++;
+      if (tx.ref_ok) pbch_reference_ok++;
+      foreach (verdicts[i]) begin
+        umt_pkg::rec_pbch_t pbch = umt_pkg::rec_pbch_t'(verdicts[i]);
+        logic [umt_pkg::PBCH_A-1:0] payload = '0;
+        if (pbch.hdr.rec_type != umt_pkg::REC_PBCH || pbch.result != umt_pkg::PBCH_DECODED) continue;
+        if (int'(pbch.cand.cell_id) != tx.cell_id || int'(pbch.cand.first_cce) != tx.first_cce ||
+            pbch.n_id != tx.n_id || int'(pbch.v) != tx.v)
+          continue;
+        foreach (tx.payload[b]) payload[b] = tx.payload[b];
+        if (pbch.payload != payload)
+          fail($sformatf("slot %0d: payload of %s\n  seen %h\n  sent %h", txn.slot,
+                         tx.convert2string(), pbch.payload, payload));
+        found = 1'b1;
+      end
+      if (found) pbch_found++;
+      else if (tx.ref_ok) pbch_reference_missed++;
+    end
   endfunction
 
   function string summary();
     return $sformatf(
-        "%0d slots, %0d DCI, %0d DTX, %0d SKIP, %0d ABORT, %0d jobs, %0d merged pairs; %0d of %0d sent DCIs found, %0d that the float reference decoded were missed",
+        "%0d slots, %0d DCI, %0d DTX, %0d PBCH, %0d SKIP, %0d ABORT, %0d jobs, %0d merged pairs; %0d of %0d sent DCIs found, %0d that the float reference decoded were missed; %0d of %0d sent PBCHs decoded, %0d clean ones missed",
         slots_checked,
         dci_matched,
         dtx_matched,
+        pbch_matched,
         skips_matched,
         aborts_seen,
         jobs_matched,
         pairs_merged,
         tx_found,
         tx_total,
-        tx_reference_missed
+        tx_reference_missed,
+        pbch_found,
+        pbch_total,
+        pbch_reference_missed
     );
   endfunction
 endclass

@@ -80,7 +80,8 @@ class umt_slot_seq;
 
   static function logic [31:0] coreset_cfg1(umt_pkg::coreset_t cs);
     return {
-      7'd0,
+      cs.pbch,
+      6'd0,
       cs.shift_index,
       1'b0,
       cs.il_size,
@@ -95,8 +96,8 @@ class umt_slot_seq;
 
   static function logic [31:0] desc_word(umt_pkg::desc_t d, int unsigned word);
     case (word)
-      0: return {20'd0, d.rnti_set, 1'b0, d.cell_id, 2'd0, d.two_sizes, d.valid};
-      1: return {16'd0, d.dci_size1, d.dci_size0};
+      0: return {20'd0, d.rnti_set, 1'b0, d.cell_id, 1'b0, d.pbch, d.two_sizes, d.valid};
+      1: return {8'd0, d.v_mask, d.dci_size1, d.dci_size0};
       2: return {1'b0, d.cinit};
       default: return {15'd0, d.cand_count, d.cand_first};
     endcase
@@ -206,6 +207,7 @@ class umt_slot_seq;
 
   task automatic stream(umt_slot_txn txn);
     for (int c = 0; c < umt_pkg::NUM_CELLS && !cancel; c++) begin
+      if (txn.early_llr[c].size() != 0) axis.send_block(c, txn.early_llr[c]);
       if (txn.cell_streamed[c]) axis.send_block(c, txn.stream_llr[c]);
     end
   endtask

@@ -49,6 +49,23 @@ class umt_dci_tx;
   endfunction
 endclass
 
+// a PBCH as sent: a'_0 to a'_31 on the PBCH cell's CCEs from first_cce, scrambled for v
+class umt_pbch_tx;
+  int unsigned cell_id;
+  int unsigned first_cce;
+  logic [umt_pkg::CINIT_W-1:0] n_id;
+  int unsigned v;
+  bit payload[$];
+  bit ref_ok;
+
+  function string convert2string();
+    string bits = "";
+    foreach (payload[i]) bits = {bits, payload[i] ? "1" : "0"};
+    return $sformatf("PBCH cell %0d cce %0d N_ID %0d v %0d ref %0b payload %s", cell_id, first_cce,
+                     n_id, v, ref_ok, bits);
+  endfunction
+endclass
+
 class umt_slot_txn;
   int unsigned slot;
   umt_pkg::coreset_t coreset[umt_pkg::NUM_CELLS];
@@ -64,11 +81,14 @@ class umt_slot_txn;
   int unsigned cces_sent[umt_pkg::NUM_CELLS];
   byte llr[umt_pkg::NUM_CELLS][$];
   umt_dci_tx tx[$];
+  umt_pbch_tx pbch_tx[$];
 
   // stimulus side: raw stream values before clamping, and which cells are streamed
   string name;
   bit cell_streamed[umt_pkg::NUM_CELLS];
   byte stream_llr[umt_pkg::NUM_CELLS][$];
+  // a block streamed ahead of the cell's own in the same slot, which that one overwrites
+  byte early_llr[umt_pkg::NUM_CELLS][$];
 
   function new();
     clear();
@@ -89,9 +109,11 @@ class umt_slot_txn;
       cces_sent[c] = 0;
       llr[c].delete();
       stream_llr[c].delete();
+      early_llr[c].delete();
       cell_streamed[c] = 1'b0;
     end
     tx.delete();
+    pbch_tx.delete();
     name = "";
   endfunction
 
@@ -110,6 +132,20 @@ class umt_slot_txn;
     cell_streamed[cell_id] = 1'b1;
   endfunction
 
+  // two blocks for one cell in the slot: the second overwrites the first from CCE 0, and
+  // CCEs that only the first carried stay valid
+  function void set_cell_blocks(int unsigned cell_id, const ref byte first[$],
+                                const ref byte second[$]);
+    byte merged[$];
+    int unsigned first_cces = 32'(first.size()) / umt_pkg::LLRS_PER_CCE;
+    int unsigned second_cces = 32'(second.size()) / umt_pkg::LLRS_PER_CCE;
+    for (int unsigned i = 0; i < umt_pkg::LLRS_PER_CCE * ((first_cces > second_cces) ? first_cces : second_cces); i++)
+      merged.push_back((i < second_cces * umt_pkg::LLRS_PER_CCE) ? second[i] : first[i]);
+    set_cell_llrs(cell_id, merged);
+    stream_llr[cell_id] = second;
+    early_llr[cell_id] = first;
+  endfunction
+
   function int unsigned cand_cces(int unsigned index);
     return 1 << cand[index].al;
   endfunction
@@ -122,8 +158,9 @@ class umt_slot_txn;
       text = {
         text,
         $sformatf(
-            "  cell %0d base16 %0d cces %0d dur %0d il %0b L %0d R %0d shift %0d sent %0d\n",
+            "  cell %0d%s base16 %0d cces %0d dur %0d il %0b L %0d R %0d shift %0d sent %0d\n",
             c,
+            coreset[c].pbch ? " pbch" : "",
             coreset[c].base16,
             coreset[c].num_cce,
             coreset[c].duration,
@@ -140,13 +177,15 @@ class umt_slot_txn;
       text = {
         text,
         $sformatf(
-            "  desc %0d cell %0d set %0d sizes %0d/%0d two %0b cinit %08h cand %0d+%0d\n",
+            "  desc %0d%s cell %0d set %0d sizes %0d/%0d two %0b v_mask %02h cinit %08h cand %0d+%0d\n",
             d,
+            desc[d].pbch ? " pbch" : "",
             desc[d].cell_id,
             desc[d].rnti_set,
             desc[d].dci_size0,
             desc[d].dci_size1,
             desc[d].two_sizes,
+            desc[d].v_mask,
             desc[d].cinit,
             desc[d].cand_first,
             desc[d].cand_count
@@ -181,6 +220,7 @@ class umt_slot_txn;
       )
     };
     foreach (tx[i]) text = {text, "  tx ", tx[i].convert2string(), "\n"};
+    foreach (pbch_tx[i]) text = {text, "  tx ", pbch_tx[i].convert2string(), "\n"};
     return text;
   endfunction
 
