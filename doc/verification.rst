@@ -490,6 +490,16 @@ Command                                                Output
                                                        repetition_al16_edges cases
 ``gen_vectors.py encoder``                             ``encoder_vectors.txt`` for encoder_check
 ``gen_vectors.py pbch``                                the directed PBCH cases
+A test can ask the builder for PBCH cells (``pbch_percent``, the share of cells drawn as
+PBCH cells) and for random V_MASK bits on PDCCH descriptors (``pdcch_v_mask``). Both are
+off by default, so blind_slot draws the same slots as before. A PBCH cell holds one to
+four PBCHs of eight CCEs and is searched by up to four PBCH descriptors with the cell's
+N_ID, each with a random V_MASK (0 in one of 20), random RNTI_SET, sizes and TWO_SIZES,
+and in one of three an RNTI set with no member. Their candidates sit on PBCH positions,
+with a random AL code, and one in ten anywhere in or just past the cell. A PBCH is sent on
+some asked positions with a hypothesis that a descriptor asks for, and is clean under the
+same rule as a DCI. The cell keeps one N_ID, so it never needs more than eight classes.
+
 ``gen_vectors.py pbch-bler``                           one PBCH BLER summary per Es/N0
                                                        point
 ``gen_vectors.py pbch-noise``                          the noise-only PBCH summary

@@ -204,9 +204,16 @@ class umt_rand_slot_builder;
   // pairs per slot, kept below what the engines finish before the deadline
   int unsigned max_pairs = (umt_pkg::NUM_ENGINES == 4) ? 120 : 36;
 
+  // PBCH cells in percent of the cells drawn, and random V_MASK bits on PDCCH descriptors;
+  // both are off unless a test asks for them
+  int unsigned pbch_percent = 0;
+  bit pdcch_v_mask = 1'b0;
+
   int unsigned slots_built;
   int unsigned pairs;
   int unsigned must_decode;
+  int unsigned pbch_must_decode;
+  int unsigned pbch_empty_sets;
   string error;
 
   local umt_rand_coreset coreset_gen;
@@ -278,6 +285,12 @@ class umt_rand_slot_builder;
     for (int unsigned i = 0; i < cces_sent * umt_pkg::LLRS_PER_CCE; i++)
       values.push_back(umt_encoder::channel_llr(0, n0));
 
+    foreach (txn.pbch_tx[t]) begin
+      if (txn.pbch_tx[t].cell_id != cell_id) continue;
+      if (txn.pbch_tx[t].first_cce + umt_pkg::PBCH_CCES > cces_sent) continue;
+      umt_encoder::place_pbch(txn.pbch_tx[t], n0, values);
+    end
+
     foreach (txn.tx[t]) begin
       umt_dci_tx tx = txn.tx[t];
       bit bits[$];
@@ -311,6 +324,72 @@ class umt_rand_slot_builder;
     txn.set_cell_llrs(cell_id, values);
   endfunction
 
+  // PBCH descriptors of one cell, all with the cell's N_ID, candidates on the PBCH
+  // positions and now and then one off them; RNTI_SET, sizes and AL are drawn although the
+  // block ignores them, and PBCHs are sent on some positions with a hypothesis that a
+  // descriptor asks for
+  local function void pbch_descriptors(umt_slot_txn txn, int unsigned c, logic [30:0] n_id,
+                                       ref int unsigned next_desc, ref int unsigned next_cand,
+                                       ref int unsigned next_set);
+    int unsigned positions = int'(txn.coreset[c].num_cce) / umt_pkg::PBCH_CCES;
+    logic [umt_pkg::V_MASK_W-1:0] asked[int unsigned];
+    for (int unsigned s = 0; s < max_desc_per_cell && next_desc < umt_pkg::NUM_DESC; s++) begin
+      umt_pkg::desc_t desc = '0;
+      int unsigned count = $urandom_range(positions + 1, 1);
+      int unsigned per_cand;
+      desc.valid = 1'b1;
+      desc.pbch = 1'b1;
+      desc.cell_id = umt_pkg::CELL_W'(c);
+      desc.cinit = n_id;
+      desc.v_mask = ($urandom_range(19, 0) == 0) ? '0 : umt_pkg::V_MASK_W'($urandom_range(255, 1));
+      desc.rnti_set = umt_pkg::RNTI_SET_W'($urandom_range(umt_pkg::NUM_RNTI_SETS - 1, 0));
+      desc.two_sizes = 1'($urandom);
+      desc.dci_size0 = umt_pkg::A_W'($urandom);
+      desc.dci_size1 = umt_pkg::A_W'($urandom);
+
+      // a set that exists on no pool entry, which a PDCCH descriptor would skip
+      if (next_set < umt_pkg::NUM_RNTI_SETS && $urandom_range(2, 0) == 0) begin
+        desc.rnti_set = umt_pkg::RNTI_SET_W'(next_set++);
+        txn.rnti_set[desc.rnti_set] = '0;
+        pbch_empty_sets++;
+      end
+      per_cand = $countones(desc.v_mask);
+      desc.cand_first = umt_pkg::CAND_W'(next_cand);
+      for (int unsigned k = 0; k < count; k++) begin
+        int unsigned position = $urandom_range(positions - 1, 0);
+        if (next_cand >= umt_pkg::NUM_CAND || pairs + per_cand > max_pairs) break;
+        txn.cand[next_cand].first_cce = umt_pkg::CCE_W'(umt_pkg::PBCH_CCES * position);
+        if ($urandom_range(9, 0) == 0)
+          txn.cand[next_cand].first_cce = umt_pkg::CCE_W'($urandom_range(int'(txn.coreset[c].num_cce) + 8, 0));
+        txn.cand[next_cand].al = umt_pkg::al_e'($urandom_range(7, 0));
+        if (txn.cand[next_cand].first_cce % umt_pkg::PBCH_CCES == 0) begin
+          int unsigned at = txn.cand[next_cand].first_cce / umt_pkg::PBCH_CCES;
+          if (!asked.exists(at)) asked[at] = '0;
+          asked[at] |= desc.v_mask;
+        end
+        next_cand++;
+        desc.cand_count++;
+        pairs += per_cand;
+      end
+      if (desc.cand_count == 0) continue;
+      txn.desc[next_desc++] = desc;
+    end
+
+    foreach (asked[position]) begin
+      int unsigned hypotheses[$];
+      umt_pbch_tx tx;
+      if (position >= positions || asked[position] == 0 || $urandom_range(99, 0) >= tx_percent) continue;
+      for (int unsigned v = 0; v < umt_pkg::NUM_V; v++) if (asked[position][v]) hypotheses.push_back(v);
+      tx = new();
+      tx.cell_id = c;
+      tx.first_cce = umt_pkg::PBCH_CCES * position;
+      tx.n_id = n_id;
+      tx.v = hypotheses[$urandom_range(hypotheses.size() - 1, 0)];
+      repeat (umt_pkg::PBCH_A) tx.payload.push_back(1'($urandom));
+      txn.pbch_tx.push_back(tx);
+    end
+  endfunction
+
   function umt_slot_txn build();
     umt_slot_txn txn = new();
     umt_rand_channel channels[umt_pkg::NUM_CELLS];
@@ -325,6 +404,7 @@ class umt_rand_slot_builder;
     error = "";
     pairs = 0;
     must_decode = 0;
+    pbch_must_decode = 0;
     if (!this.randomize()) begin
       error = "slot constraints failed";
       return txn;
@@ -345,6 +425,15 @@ class umt_rand_slot_builder;
         return txn;
       end
       txn.coreset[c] = coreset_gen.value(base16);
+
+      // a PBCH cell holds one to four PBCHs of eight CCEs; its mapping fields are ignored
+      if ($urandom_range(99, 0) < pbch_percent && room >= umt_pkg::PBCH_CCES) begin
+        int unsigned most = room / umt_pkg::PBCH_CCES;
+        txn.coreset[c].pbch = 1'b1;
+        txn.coreset[c].num_cce = umt_pkg::CCE_CNT_W'(umt_pkg::PBCH_CCES *
+                                                     $urandom_range((most < 4) ? most : 4, 1));
+        coreset_gen.num_cce = txn.coreset[c].num_cce;
+      end
       channels[c] = new();
       if (!channels[c].randomize()) begin
         error = "channel constraints failed";
@@ -367,6 +456,10 @@ class umt_rand_slot_builder;
       logic [30:0] cell_cinit = 31'($urandom_range(1007, 0));
       int unsigned css_cands[5][$];
       int unsigned css_size = 0;
+      if (txn.coreset[c].pbch) begin
+        pbch_descriptors(txn, c, cell_cinit, next_desc, next_cand, next_set);
+        continue;
+      end
       for (int unsigned s = 0; s < max_desc_per_cell; s++) begin
         bit common = css_present && s == 0;
         umt_pkg::desc_t desc;
@@ -400,6 +493,7 @@ class umt_rand_slot_builder;
         desc.valid = 1'b1;
         desc.cell_id = umt_pkg::CELL_W'(c);
         desc.rnti_set = umt_pkg::RNTI_SET_W'(set_index);
+        if (pdcch_v_mask) desc.v_mask = umt_pkg::V_MASK_W'($urandom);
         desc.two_sizes = space_gen.two_sizes;
         desc.dci_size0 = umt_pkg::A_W'(space_gen.size0);
         desc.dci_size1 = umt_pkg::A_W'(space_gen.two_sizes ? space_gen.size1 : 0);
@@ -446,6 +540,7 @@ class umt_rand_slot_builder;
       umt_pkg::desc_t desc = txn.desc[desc_order[o]];
       logic [umt_pkg::NUM_RNTI-1:0] mask = effective_mask(txn, desc.rnti_set);
       int unsigned members[$];
+      if (desc.pbch) continue;
       foreach (mask[r]) if (mask[r]) members.push_back(r);
       if (members.size() == 0) continue;
       for (int unsigned i = desc.cand_first; i < desc.cand_first + desc.cand_count; i++) begin
@@ -481,6 +576,15 @@ class umt_rand_slot_builder;
       bit special[int unsigned];
       render_cell(txn, c, txn.cces_sent[c], umt_encoder::esn0_to_n0(channels[c].esn0_db()),
                   channels[c].special_percent, special);
+      foreach (txn.pbch_tx[t]) begin
+        bit clean = channels[c].clean();
+        if (txn.pbch_tx[t].cell_id != c) continue;
+        for (int unsigned j = 0; j < umt_pkg::PBCH_CCES; j++)
+          if (special.exists(txn.pbch_tx[t].first_cce + j)) clean = 1'b0;
+        if (txn.pbch_tx[t].first_cce + umt_pkg::PBCH_CCES > txn.cces_sent[c]) clean = 1'b0;
+        txn.pbch_tx[t].ref_ok = clean;
+        pbch_must_decode += clean;
+      end
       foreach (txn.tx[t]) begin
         bit clean = channels[c].clean();
         if (txn.tx[t].cell_id != c) continue;
@@ -498,8 +602,9 @@ class umt_rand_slot_builder;
     int unsigned num_cells = 0;
     foreach (txn.desc[d]) num_desc += txn.desc[d].valid;
     foreach (txn.coreset[c]) num_cells += (txn.coreset[c].num_cce != 0);
-    return $sformatf("%s: %0d cells, %0d descriptors, %0d pairs, %0d DCIs sent, %0d of them clean",
-                     txn.name, num_cells, num_desc, pairs, txn.tx.size(), must_decode);
+    return $sformatf("%s: %0d cells, %0d descriptors, %0d pairs, %0d DCIs sent, %0d of them clean, %0d PBCHs sent, %0d of them clean",
+                     txn.name, num_cells, num_desc, pairs, txn.tx.size(), must_decode,
+                     txn.pbch_tx.size(), pbch_must_decode);
   endfunction
 endclass
 
