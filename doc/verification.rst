@@ -351,6 +351,71 @@ with their suite seeds, as do blind_slot (seeds 11 and 12) and css_uss (seed 6),
 merge_deadline passes with seeds 44 to 48. The
 known-issues list gives the status of merge_deadline and of the large build.
 
+PBCH tests
+~~~~~~~~~~
+
+The PBCH tests are in ``umt_pbch_tests``, which ``umt_tests`` tries last. They build
+their slots in the testbench: a PBCH cell carries its PBCHs back to back, each encoded by
+the testbench transmitter (``encode_pbch``: CRC-24C over a' alone, K = 56, N = 512,
+repetition to 864 bits and scrambling from c(864 v) with c_init = N_ID) and sent at 6 dB
+over noise, so every PBCH sent decodes. The mapping fields of a PBCH cell and the
+RNTI_SET, sizes, TWO_SIZES and candidate AL (0 to 7) of a PBCH descriptor are drawn at
+random, because the block ignores them. The scoreboard compares every record with the
+model and checks the payload of every decoded PBCH record of a sent PBCH (cell,
+FIRST_CCE, N_ID and v) against the transmitter's a'. The case slots run on slots of
+30,000 cycles with random AXI4 backpressure.
+
+================ ========================================================================
+Test             Stimulus and checks
+================ ========================================================================
+pbch_basic       three slots with N_ID 0, 1007 and a random one, each with eight PBCHs on
+                 a cell of 64 CCEs at a random base, PBCH j sent with v = j and asked for
+                 by descriptor j with V_MASK bit j only. Each PBCH gives one decoded
+                 record with its payload, and SLOT_END counts eight pairs, decodes and
+                 PBCH records
+pbch_two_ssb     two SSBs with consecutive v in one block of a 16-CCE PBCH cell, asked
+                 for by a descriptor with both bits on both candidates and a second
+                 descriptor with one of them (five pairs, four decodes, one merged): each
+                 PBCH decodes with its own v and fails the CRC with the other. Then a
+                 second block of eight CCEs over the first in the same slot, and a second
+                 block of 16 CCEs, where no decoded record carries an overwritten payload
+pbch_hypotheses  one PBCH asked for with V_MASK FFh: one decoded record and seven CRC
+                 failures. Then four descriptors on one PBCH, two with overlapping masks
+                 of one N_ID, one of another N_ID and one repeating a hypothesis: one
+                 decode per (N_ID, v), DESC_MASK naming every descriptor that asked for it
+pbch_mixed       six random slots in which half of the cells are PBCH cells (one to four
+                 PBCHs, PBCH descriptors with random V_MASK including 0, random ignored
+                 fields, one RNTI set in three with no member) and PDCCH descriptors carry
+                 random V_MASK bits. Every clean DCI and PBCH must be reported, and the
+                 run must merge at least one PDCCH pair
+pbch_errors      every PBCH skip reason: CELL_MODE for a PBCH descriptor on a PDCCH cell,
+                 on a cell past the build's cells and for a PDCCH descriptor on a PBCH
+                 cell; CCE_RANGE on a cell of seven CCEs, past the bank's end and (large
+                 build) on a PBCH cell with no CCEs; ALIGN at FIRST_CCE 4; CCE_MISSING on
+                 a block shorter than the cell; CLASS_BUDGET for a ninth (N_ID, v) class;
+                 LIST_FULL after NUM_DECODES - 2 PDCCH decodes, with a merged hypothesis
+                 that is not skipped; CELL_OVERLAP for a PBCH cell over a PDCCH cell; a
+                 V_MASK of 0 with no record; ENUM_BUDGET with 2 x NUM_CAND PBCH pairs and
+                 one more. ERR_STATUS must show DESC_INVALID, LIST_FULL and ENUM_BUDGET
+pbch_deadline    slots of 1,500 to 5,000 cycles with 16 PBCH decodes under backpressure,
+                 where a deadline must abort a PBCH decode in its decode stage; a slot of
+                 PDCCH decodes (A = 140, AL8) and 16 PBCH decodes whose deadline is aimed
+                 from a learning run between the last PDCCH verdict and a later PBCH
+                 verdict, so that no PDCCH decode and at least one PBCH decode is
+                 aborted; a reset while PBCH decodes run, accesses in the first cycle
+                 after it and a slot decoded after it; and a slot whose PBCH and PDCCH
+                 cells swap roles, with its tables written while the slot before decodes
+================ ========================================================================
+
+pbch_noise and bler_pbch run outside CI. pbch_noise decodes at least 2,000 noise-only
+PBCH candidates with all eight hypotheses, on every cell of the build with four PBCH
+positions each, drawn as Gaussian noise (sigma 6 to 160), all zero, saturated with random
+sign, all +127 and all -127, and fails on any decoded PBCH record. bler_pbch reads the
+generator's PBCH summaries and frames (section PBCH vectors), scores a frame as
+decoded when a decoded PBCH record of its candidate, N_ID and v carries its payload, and
+fails when the 1% BLER point lies more than 0.25 dB above the reference's or a point has
+fewer than 2,000 frames.
+
 Stimulus
 --------
 

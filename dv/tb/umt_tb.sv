@@ -19,6 +19,7 @@
 `include "umt_gap_tests.svh"
 `include "umt_gap3_tests.svh"
 `include "umt_gap2_tests.svh"
+`include "umt_pbch_tests.svh"
 `include "umt_tests.svh"
 
 // engine instance of the decode-time probe

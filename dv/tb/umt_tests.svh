@@ -83,6 +83,7 @@ class umt_tests;
     if (!known) gaps.run(name, known, test_failed, test_reason);
     if (!known) more_gaps.run(name, known, test_failed, test_reason);
     if (!known) gaps2.run(name, known, test_failed, test_reason);
+    if (!known) umt_pbch_tests::dispatch(this, known, test_failed, test_reason);
     if (!known) fail($sformatf("unknown test '%s'", name));
     else if (test_failed) fail(test_reason);
   endtask
