@@ -2479,8 +2479,24 @@ _stream_beat, _slot_closing     answered, with a stream beat offered, and while
 
 The last column gives the points hit by the run under Results, 117 in all. held_cg.al
 was added after that run and brings the test plan to 122 points, all hit by the later run
-given there. cover_held_verdict_other_k
+given there. The PBCH points marked new (28 bins and properties) bring it to 150 and
+have not yet been run in a coverage build. cover_held_verdict_other_k
 and the bins AL1, AL2 and AL4 of held_cg.al are hit by held_verdict, and the bins AL8 and
+records_cg.record_type, pbch    a PBCH record is written                          new
+pbch_records_cg.result          a PBCH record decoded, CRC failed and screened    new
+                                out
+pbch_records_cg.skip_reason     a PBCH SKIP record with CELL_OVERLAP, CELL_MODE,  new
+                                CCE_RANGE, ALIGN, CCE_MISSING, CLASS_BUDGET and
+                                LIST_FULL
+drawn_pbch_cg.cell              a configured PDCCH cell and a PBCH cell drawn     new
+drawn_mode_cg.mode              a valid PDCCH and PBCH descriptor drawn           new
+drawn_v_cg.v                    each bit 0 to 7 set in a PBCH descriptor's        new
+                                V_MASK
+cover_pbch_abort                an ABORT record of a PBCH decode                  new
+cover_pbch_skip_pdcch_mode      a PDCCH pair skipped with CELL_MODE               new
+cover_pbch_slot_end             a SLOT_END record that counts PBCH records        new
+cover_pbch_empty_v_mask,        a PBCH descriptor with V_MASK 0, and a PDCCH      new
+cover_pbch_pdcch_v_mask         descriptor with V_MASK bits set
 AL16 only by held_verdict_high, so both tests are in the small CI suite. On the
 instrumented small testbench of this revision, held_verdict (seed 54) hit those three
 bins and held_verdict_high (seed 55) the other two, once per round each. The three

@@ -17,6 +17,7 @@ module umt_coverage (
   rec_skip_t skip;
   rec_abort_t abort;
   rec_slot_end_t slot_end;
+  rec_pbch_t pbch;
   logic [2:0] record_type;
   logic beat_fire;
   logic second_beat_q;
@@ -39,6 +40,7 @@ module umt_coverage (
   assign skip = rec_skip_t'(record);
   assign abort = rec_abort_t'(record);
   assign slot_end = rec_slot_end_t'(record);
+  assign pbch = rec_pbch_t'(record);
   assign record_type = dci.hdr.rec_type;
 
   logic is_dci;
@@ -46,7 +48,9 @@ module umt_coverage (
   logic is_skip;
   logic is_abort;
   logic is_slot_end;
+  logic is_pbch;
 
+  assign is_pbch = rst_n && record_valid && record_type == REC_PBCH;
   assign is_dci = rst_n && record_valid && record_type == REC_DCI;
   assign is_dtx = rst_n && record_valid && record_type == REC_DTX;
   assign is_skip = rst_n && record_valid && record_type == REC_SKIP;
@@ -60,6 +64,7 @@ module umt_coverage (
       bins skip = {REC_SKIP};
       bins abort = {REC_ABORT};
       bins slot_end = {REC_SLOT_END};
+      bins pbch = {REC_PBCH};
     }
     dci_al: coverpoint dci.cand.al iff (is_dci) {
       bins al1 = {AL1};
@@ -88,6 +93,26 @@ module umt_coverage (
   endgroup
 
   records_cg records = new;
+
+  // PBCH results and the reasons of PBCH SKIP records
+  covergroup pbch_records_cg @(posedge clk);
+    result: coverpoint pbch.result iff (is_pbch) {
+      bins decoded = {PBCH_DECODED};
+      bins crc_failed = {PBCH_CRC_FAILED};
+      bins screened_out = {PBCH_SCREENED_OUT};
+    }
+    skip_reason: coverpoint skip.reason iff (is_skip && skip.pbch) {
+      bins cell_overlap = {SKIP_CELL_OVERLAP};
+      bins cell_mode = {SKIP_CELL_MODE};
+      bins cce_range = {SKIP_CCE_RANGE};
+      bins align = {SKIP_ALIGN};
+      bins cce_missing = {SKIP_CCE_MISSING};
+      bins class_budget = {SKIP_CLASS_BUDGET};
+      bins list_full = {SKIP_LIST_FULL};
+    }
+  endgroup
+
+  pbch_records_cg pbch_records = new;
 
   // pairs by descriptor size
   covergroup pairs_cg @(posedge clk);
@@ -147,6 +172,45 @@ module umt_coverage (
   drawn_pairs_cg drawn_pairs = new;
   drawn_sets_cg drawn_sets = new;
 
+  // PBCH bit of every configured cell, the mode of every valid descriptor and every set
+  // bit of a PBCH descriptor's V_MASK
+  logic drawn_cell_pbch;
+  logic drawn_desc_pbch;
+  int unsigned drawn_v;
+
+  covergroup drawn_pbch_cg;
+    cell: coverpoint drawn_cell_pbch {
+      bins pdcch = {1'b0};
+      bins pbch = {1'b1};
+    }
+  endgroup
+
+  covergroup drawn_mode_cg;
+    mode: coverpoint drawn_desc_pbch {
+      bins pdcch = {1'b0};
+      bins pbch = {1'b1};
+    }
+  endgroup
+
+  covergroup drawn_v_cg;
+    v: coverpoint drawn_v {
+      bins v0 = {0};
+      bins v1 = {1};
+      bins v2 = {2};
+      bins v3 = {3};
+      bins v4 = {4};
+      bins v5 = {5};
+      bins v6 = {6};
+      bins v7 = {7};
+    }
+  endgroup
+
+  drawn_pbch_cg drawn_cells = new;
+  drawn_mode_cg drawn_modes = new;
+  drawn_v_cg drawn_hypotheses = new;
+  logic drawn_empty_v_mask = 1'b0;
+  logic drawn_pdcch_v_mask = 1'b0;
+
   function automatic size_class_e size_class(int unsigned size);
     if (size <= 12) return SIZE_SHORT;
     if (size <= 70) return SIZE_MEDIUM;
@@ -166,10 +230,27 @@ module umt_coverage (
   endfunction
 
   function automatic void sample_slot(umt_slot_txn txn);
+    for (int c = 0; c < NUM_CELLS; c++) begin
+      if (txn.coreset[c].num_cce == 0) continue;
+      drawn_cell_pbch = txn.coreset[c].pbch;
+      drawn_cells.sample();
+    end
     for (int d = 0; d < NUM_DESC; d++) begin
       desc_t desc = txn.desc[d];
       logic [NUM_RNTI-1:0] members;
       if (!desc.valid) continue;
+      drawn_desc_pbch = desc.pbch;
+      drawn_modes.sample();
+      if (desc.pbch) begin
+        for (int v = 0; v < NUM_V; v++) begin
+          if (!desc.v_mask[v]) continue;
+          drawn_v = v;
+          drawn_hypotheses.sample();
+        end
+        if (desc.v_mask == '0) drawn_empty_v_mask = 1'b1;
+        continue;
+      end
+      if (desc.v_mask != '0) drawn_pdcch_v_mask = 1'b1;
       members = txn.rnti_set[desc.rnti_set];
       drawn_rntis = 0;
       for (int r = 0; r < NUM_RNTI; r++) if (members[r] && txn.pool[r].valid) drawn_rntis++;
@@ -382,6 +463,14 @@ module umt_coverage (
   cover_slot_end_overrun: cover property (@(posedge clk) is_slot_end && slot_end.overrun != '0);
   cover_slot_end_enum_deadline: cover property (@(posedge clk)
       is_slot_end && slot_end.flags[SE_ENUM_DEADLINE]);
+
+  // PBCH records, aborts and skips of PDCCH pairs on PBCH cells
+  cover_pbch_abort: cover property (@(posedge clk) is_abort && abort.pbch);
+  cover_pbch_skip_pdcch_mode: cover property (@(posedge clk)
+      is_skip && !skip.pbch && skip.reason == SKIP_CELL_MODE);
+  cover_pbch_slot_end: cover property (@(posedge clk) is_slot_end && slot_end.pbchs != '0);
+  cover_pbch_empty_v_mask: cover property (@(posedge clk) drawn_empty_v_mask);
+  cover_pbch_pdcch_v_mask: cover property (@(posedge clk) drawn_pdcch_v_mask);
 
   // merge hit and miss
   cover_merge_miss: cover property (@(posedge clk) disable iff (!rst_n)
