@@ -484,6 +484,16 @@ raw bit error rate is below 1e-8, so even the uncoded worst case (AL1, K = E = 1
 decodes, and blind_slot fails when a clean DCI is not reported. This keeps a broken
 transmitter from passing on noise alone. Every other expectation comes from the model.
 
+A test can ask the builder for PBCH cells (``pbch_percent``, the share of cells drawn as
+PBCH cells) and for random V_MASK bits on PDCCH descriptors (``pdcch_v_mask``). Both are
+off by default, so blind_slot draws the same slots as before. A PBCH cell holds one to
+four PBCHs of eight CCEs and is searched by up to four PBCH descriptors with the cell's
+N_ID, each with a random V_MASK (0 in one of 20), random RNTI_SET, sizes and TWO_SIZES,
+and in one of three an RNTI set with no member. Their candidates sit on PBCH positions,
+with a random AL code, and one in ten anywhere in or just past the cell. A PBCH is sent on
+some asked positions with a hypothesis that a descriptor asks for, and is clean under the
+same rule as a DCI. The cell keeps one N_ID, so it never needs more than eight classes.
+
 The builder prints each slot's configuration and DCIs, and the traffic of every slot, in
 the log.
 
@@ -555,16 +565,6 @@ Command                                                Output
                                                        repetition_al16_edges cases
 ``gen_vectors.py encoder``                             ``encoder_vectors.txt`` for encoder_check
 ``gen_vectors.py pbch``                                the directed PBCH cases
-A test can ask the builder for PBCH cells (``pbch_percent``, the share of cells drawn as
-PBCH cells) and for random V_MASK bits on PDCCH descriptors (``pdcch_v_mask``). Both are
-off by default, so blind_slot draws the same slots as before. A PBCH cell holds one to
-four PBCHs of eight CCEs and is searched by up to four PBCH descriptors with the cell's
-N_ID, each with a random V_MASK (0 in one of 20), random RNTI_SET, sizes and TWO_SIZES,
-and in one of three an RNTI set with no member. Their candidates sit on PBCH positions,
-with a random AL code, and one in ten anywhere in or just past the cell. A PBCH is sent on
-some asked positions with a hypothesis that a descriptor asks for, and is clean under the
-same rule as a DCI. The cell keeps one N_ID, so it never needs more than eight classes.
-
 ``gen_vectors.py pbch-bler``                           one PBCH BLER summary per Es/N0
                                                        point
 ``gen_vectors.py pbch-noise``                          the noise-only PBCH summary
@@ -2475,13 +2475,6 @@ cover_table_write_closing       a table is written while the previous slot is   
 cover_reset_records_in_flight,  a reset arrives with records issued but not       3 of 3
 _stream_beat, _slot_closing     answered, with a stream beat offered, and while
                                 a slot closes
-=============================== ================================================= ========
-
-The last column gives the points hit by the run under Results, 117 in all. held_cg.al
-was added after that run and brings the test plan to 122 points, all hit by the later run
-given there. The PBCH points marked new (28 bins and properties) bring it to 150 and
-have not yet been run in a coverage build. cover_held_verdict_other_k
-and the bins AL1, AL2 and AL4 of held_cg.al are hit by held_verdict, and the bins AL8 and
 records_cg.record_type, pbch    a PBCH record is written                          new
 pbch_records_cg.result          a PBCH record decoded, CRC failed and screened    new
                                 out
@@ -2497,6 +2490,13 @@ cover_pbch_skip_pdcch_mode      a PDCCH pair skipped with CELL_MODE             
 cover_pbch_slot_end             a SLOT_END record that counts PBCH records        new
 cover_pbch_empty_v_mask,        a PBCH descriptor with V_MASK 0, and a PDCCH      new
 cover_pbch_pdcch_v_mask         descriptor with V_MASK bits set
+=============================== ================================================= ========
+
+The last column gives the points hit by the run under Results, 117 in all. held_cg.al
+was added after that run and brings the test plan to 122 points, all hit by the later run
+given there. The PBCH points marked new (28 bins and properties) bring it to 150 and
+have not yet been run in a coverage build. cover_held_verdict_other_k
+and the bins AL1, AL2 and AL4 of held_cg.al are hit by held_verdict, and the bins AL8 and
 AL16 only by held_verdict_high, so both tests are in the small CI suite. On the
 instrumented small testbench of this revision, held_verdict (seed 54) hit those three
 bins and held_verdict_high (seed 55) the other two, once per round each. The three
