@@ -407,6 +407,12 @@ pbch_deadline    slots of 1,500 to 5,000 cycles with 16 PBCH decodes under backp
                  cells swap roles, with its tables written while the slot before decodes
 ================ ========================================================================
 
+slot_throughput and decode_time also run a second full slot built in the testbench:
+192 (large) or 40 (small) PDCCH decodes of A = 140 at AL4 to AL16 over every cell but
+the last, which is a PBCH cell with one PBCH and a descriptor with V_MASK FFh. Both tests
+fail when a decode of that slot is aborted, when the last verdict falls at or after cycle
+71,875 or when any decode time, PBCH decodes included, exceeds the build's target.
+
 pbch_noise and bler_pbch run outside CI. pbch_noise decodes at least 2,000 noise-only
 PBCH candidates with all eight hypotheses, on every cell of the build with four PBCH
 positions each, drawn as Gaussian noise (sigma 6 to 160), all zero, saturated with random

@@ -322,6 +322,8 @@ class umt_tests;
     umt_perf_tests perf = new(env);
     umt_slot_txn txn = perf.load_slot();
     umt_slot_timing timing;
+    int unsigned pbch_worst;
+    int unsigned pbch_count;
     worst = 0;
     if (perf.failed) begin
       fail(perf.reason);
@@ -340,6 +342,17 @@ class umt_tests;
       fail($sformatf("%0d of %0d decodes of the full slot reported no decode time",
                      timing.jobs - timing.decode_time.size(), timing.jobs));
     if (worst > target) fail($sformatf("decode time %0d cycles in a full slot, target %0d", worst, target));
+
+    // the full slot with eight PBCH decodes, each timed from its first recovered LLR
+    txn = perf.pbch_slot();
+    perf.run_throughput_slot(txn, timing);
+    perf.judge_slot("decode time in a full slot with PBCH", timing, perf.slot_decodes() + umt_pkg::NUM_V,
+                    0);
+    if (perf.failed) fail(perf.reason);
+    pbch_worst = timing.worst_pbch(pbch_count);
+    if (pbch_count != umt_pkg::NUM_V)
+      fail($sformatf("%0d PBCH decode times in the full slot, %0d PBCH decodes", pbch_count, umt_pkg::NUM_V));
+    if (timing.worst() > worst) worst = timing.worst();
   endtask
 
   // first-cycle accesses after a reset ends
