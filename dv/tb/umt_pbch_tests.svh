@@ -205,6 +205,11 @@ class umt_pbch_tests;
 
   // records
 
+  static function int lowest_desc(logic [umt_pkg::DESC_MASK_W-1:0] mask);
+    for (int d = 0; d < umt_pkg::DESC_MASK_W; d++) if (mask[d]) return d;
+    return -1;
+  endfunction
+
   static function umt_pkg::rec_hdr_t header(umt_pkg::rec_t rec);
     return rec[$bits(umt_pkg::rec_hdr_t)-1:0];
   endfunction
@@ -560,7 +565,7 @@ class umt_pbch_tests;
           logic [umt_pkg::DESC_MASK_W-1:0] askers = '0;
           if (!share_mask[d][w] || !find_pbch(plan[1], records, 0, share_id[d], w, pbch)) continue;
           foreach (share_mask[e]) if (share_mask[e][w] && share_id[e] == share_id[d]) askers[e] = 1'b1;
-          if (pbch.desc_mask != askers || pbch.cand.desc != umt_pkg::DESC_W'(d) && !askers[pbch.cand.desc])
+          if (pbch.desc_mask != askers || int'(pbch.cand.desc) != lowest_desc(askers))
             fail($sformatf("%s: %s, descriptors asking %08h", plan[1].name,
                            umt_scoreboard::describe(pbch), askers));
         end
@@ -979,6 +984,7 @@ class umt_pbch_tests;
     env.mem.max_resp_delay = 2;
     env.fw_min_delay = 10;
     env.fw_max_delay = 100;
+    env.seq.ring_log2 = umt_pkg::RING_LOG2_MAX;
     learned = deadline_slot("pbch_deadline_learn", pdcch_descs);
     plan.delete();
     plan.push_back(learned);
