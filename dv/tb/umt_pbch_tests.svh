@@ -1197,6 +1197,10 @@ class umt_pbch_tests;
         if (pbch.hdr.rec_type != umt_pkg::REC_PBCH) continue;
         verdicts++;
         key = $sformatf("%0d/%0d/%0d", s, pbch.cand.cell_id, int'(pbch.cand.first_cce) / umt_pkg::PBCH_CCES);
+        if (!position_kind.exists(key) || int'(pbch.result) > 2) begin
+          fail($sformatf("PBCH record of no noise position: %s", umt_scoreboard::describe(records[i])));
+          continue;
+        end
         per_kind[position_kind[key]]++;
         results[pbch.result]++;
         if (pbch.result == umt_pkg::PBCH_DECODED) begin
