@@ -389,8 +389,8 @@ pbch_mixed       six random slots in which half of the cells are PBCH cells (one
                  random V_MASK bits. Every clean DCI and PBCH must be reported, and the
                  run must merge at least one PDCCH pair
 pbch_errors      every PBCH skip reason: CELL_MODE for a PBCH descriptor on a PDCCH cell,
-                 on a cell past the build's cells and for a PDCCH descriptor on a PBCH
-                 cell; CCE_RANGE on a cell of seven CCEs, past the bank's end and (large
+                 on a cell past the build's cells (small build) or an unconfigured one
+                 (large build) and for a PDCCH descriptor on a PBCH cell; CCE_RANGE on a cell of seven CCEs, past the bank's end and (large
                  build) on a PBCH cell with no CCEs; ALIGN at FIRST_CCE 4; CCE_MISSING on
                  a block shorter than the cell; CLASS_BUDGET for a ninth (N_ID, v) class;
                  LIST_FULL after NUM_DECODES - 2 PDCCH decodes, with a merged hypothesis
