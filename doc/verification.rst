@@ -2487,7 +2487,7 @@ pbch_records_cg.result          a PBCH record decoded, CRC failed and screened  
 pbch_records_cg.skip_reason     a PBCH SKIP record with CELL_OVERLAP, CELL_MODE,  new
                                 CCE_RANGE, ALIGN, CCE_MISSING, CLASS_BUDGET and
                                 LIST_FULL
-drawn_pbch_cg.cell              a configured PDCCH cell and a PBCH cell drawn     new
+drawn_pbch_cg.pbch_cell         a configured PDCCH cell and a PBCH cell drawn     new
 drawn_mode_cg.mode              a valid PDCCH and PBCH descriptor drawn           new
 drawn_v_cg.v                    each bit 0 to 7 set in a PBCH descriptor's        new
                                 V_MASK

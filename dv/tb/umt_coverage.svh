@@ -179,7 +179,7 @@ module umt_coverage (
   int unsigned drawn_v;
 
   covergroup drawn_pbch_cg;
-    cell: coverpoint drawn_cell_pbch {
+    pbch_cell: coverpoint drawn_cell_pbch {
       bins pdcch = {1'b0};
       bins pbch = {1'b1};
     }
