@@ -2720,9 +2720,14 @@ css_uss                6    25 s   scrambling and the merge key are the same in 
 reset_alone            8    23 s   reset with the block idle, reset_mid_traffic stays
 overrun_at_close       48   42 s   ring and slot counter rules, the same in both builds
 coreset_duration0      50   22 s   a CORESET register rule, the same in both builds
+pbch_two_ssb           62          PBCH placement and block overwrite, the same in both
+                                   builds, while pbch_basic and pbch_mixed stay
+pbch_hypotheses        63          hypotheses and their merging, the same in both builds,
+                                   while pbch_errors and pbch_mixed stay
 ====================== ==== ====== =========================================================
 
-The CPU time is that of the large build in the measurement under Step times.
+The CPU time is that of the large build in the measurement under Step times. The PBCH
+tests joined the suites after that measurement, so they have no figure there.
 
 ``dv/unit/units.txt`` names for each unit testbench the builds whose CI suite runs it.
 Only the sched, nodes and scl_core testbenches depend on the build's sizes (engines,
