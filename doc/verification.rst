@@ -73,10 +73,17 @@ decode            active bits, 16-bit metrics, 20-bit offset and the information
                   of the eight slots, bit j being the j-th decided bit
 select            survivors of one 2L-to-L selection from per-path proposals, with
                   parent, rank, normalised metric and the subtracted minimum
-crc_syndrome      the block c in natural order and its 24-bit syndrome
+crc_syndrome      the block c in natural order and its 24-bit syndrome, with or without
+                  the 24 leading ones
 rnti_decide       the winning path of every matching RNTI of a mask
+pbch_gather       the 864 LLRs of a PBCH candidate, its eight CCEs in bank order
+pbch_decide       the matching path of a PBCH decode (zero syndrome without leading
+                  ones, smallest reported metric, lowest slot on a tie)
 screen            fail bits, reliability figure and saturated fraction
 ================= ======================================================================
+
+``gold_sequence`` and ``rate_recover`` take the offset of the first scrambling bit, which
+is 0 for a PDCCH candidate and 864 v for a PBCH decode.
 
 After each decode the model also holds the number of visits per node class and the
 number of selections, which give the node-visit count of the budget. For N = 512 and
@@ -108,6 +115,15 @@ is not its owner. The decode keeps the descriptor of its first pair. Every DCI r
 names the owner of its RNTI and carries its multiple flag in FLAG, and the DTX and
 ABORT records carry DESC_MASK. ``umt_model_slot::dispatch_order`` lists the decodes
 from AL16 down to AL1, in creation order within a level.
+
+A PBCH descriptor gives one pair per set bit of V_MASK, in increasing v, with A = 32,
+AL8 and an empty RNTI mask, and is checked for CELL_OVERLAP, CELL_MODE, CCE_RANGE, ALIGN,
+CCE_MISSING, CLASS_BUDGET and LIST_FULL in that order. A PDCCH pair is checked for
+CELL_MODE right after CELL_OVERLAP. The merge key and the per-cell class add the mode and
+v, and a PDCCH pair has v = 0 whatever its V_MASK holds. PBCH decodes come after every
+PDCCH decode in ``dispatch_order``, in creation order. Each PBCH decode that reaches the
+verdict gives one PBCH record, whatever DTX_EN says, and its SKIP and ABORT records carry
+the PBCH bit and v.
 
 Records that depend on timing are not predicted. The slot-end record is built by
 ``slot_end_record`` once the scoreboard knows which decodes were aborted at the
@@ -335,6 +351,77 @@ with their suite seeds, as do blind_slot (seeds 11 and 12) and css_uss (seed 6),
 merge_deadline passes with seeds 44 to 48. The
 known-issues list gives the status of merge_deadline and of the large build.
 
+PBCH tests
+~~~~~~~~~~
+
+The PBCH tests are in ``umt_pbch_tests``, which ``umt_tests`` tries last. They build
+their slots in the testbench: a PBCH cell carries its PBCHs back to back, each encoded by
+the testbench transmitter (``encode_pbch``: CRC-24C over a' alone, K = 56, N = 512,
+repetition to 864 bits and scrambling from c(864 v) with c_init = N_ID) and sent at 6 dB
+over noise, so every PBCH sent decodes. The mapping fields of a PBCH cell and the
+RNTI_SET, sizes, TWO_SIZES and candidate AL (0 to 7) of a PBCH descriptor are drawn at
+random, because the block ignores them. The scoreboard compares every record with the
+model and checks the payload of every decoded PBCH record of a sent PBCH (cell,
+FIRST_CCE, N_ID and v) against the transmitter's a'. The case slots run on slots of
+30,000 cycles with random AXI4 backpressure.
+
+================ ========================================================================
+Test             Stimulus and checks
+================ ========================================================================
+pbch_basic       three slots with N_ID 0, 1007 and a random one, each with eight PBCHs on
+                 a cell of 64 CCEs at a random base, PBCH j sent with v = j and asked for
+                 by descriptor j with V_MASK bit j only. Each PBCH gives one decoded
+                 record with its payload, and SLOT_END counts eight pairs, decodes and
+                 PBCH records
+pbch_two_ssb     two SSBs with consecutive v in one block of a 16-CCE PBCH cell, asked
+                 for by a descriptor with both bits on both candidates and a second
+                 descriptor with one of them (five pairs, four decodes, one merged): each
+                 PBCH decodes with its own v and fails the CRC with the other. Then a
+                 second block of eight CCEs over the first in the same slot, and a second
+                 block of 16 CCEs, where no decoded record carries an overwritten payload
+pbch_hypotheses  one PBCH asked for with V_MASK FFh: one decoded record and seven CRC
+                 failures. Then four descriptors on one PBCH, two with overlapping masks
+                 of one N_ID, one of another N_ID and one repeating a hypothesis: one
+                 decode per (N_ID, v), DESC_MASK naming every descriptor that asked for it
+pbch_mixed       six random slots in which half of the cells are PBCH cells (one to four
+                 PBCHs, PBCH descriptors with random V_MASK including 0, random ignored
+                 fields, one RNTI set in three with no member) and PDCCH descriptors carry
+                 random V_MASK bits. Every clean DCI and PBCH must be reported, and the
+                 run must merge at least one PDCCH pair
+pbch_errors      every PBCH skip reason: CELL_MODE for a PBCH descriptor on a PDCCH cell,
+                 on a cell past the build's cells (small build) or an unconfigured one
+                 (large build) and for a PDCCH descriptor on a PBCH cell; CCE_RANGE on a cell of seven CCEs, past the bank's end and (large
+                 build) on a PBCH cell with no CCEs; ALIGN at FIRST_CCE 4; CCE_MISSING on
+                 a block shorter than the cell; CLASS_BUDGET for a ninth (N_ID, v) class;
+                 LIST_FULL after NUM_DECODES - 2 PDCCH decodes, with a merged hypothesis
+                 that is not skipped; CELL_OVERLAP for a PBCH cell over a PDCCH cell; a
+                 V_MASK of 0 with no record; ENUM_BUDGET with 2 x NUM_CAND PBCH pairs and
+                 one more. ERR_STATUS must show DESC_INVALID, LIST_FULL and ENUM_BUDGET
+pbch_deadline    slots of 1,500 to 5,000 cycles with 16 PBCH decodes under backpressure,
+                 where a deadline must abort a PBCH decode in its decode stage; a slot of
+                 PDCCH decodes (A = 140, AL8) and 16 PBCH decodes whose deadline is aimed
+                 from a learning run between the last PDCCH verdict and a later PBCH
+                 verdict, so that no PDCCH decode and at least one PBCH decode is
+                 aborted; a reset while PBCH decodes run, accesses in the first cycle
+                 after it and a slot decoded after it; and a slot whose PBCH and PDCCH
+                 cells swap roles, with its tables written while the slot before decodes
+================ ========================================================================
+
+slot_throughput and decode_time also run a second full slot built in the testbench:
+192 (large) or 40 (small) PDCCH decodes of A = 140 at AL4 to AL16 over every cell but
+the last, which is a PBCH cell with one PBCH and a descriptor with V_MASK FFh. Both tests
+fail when a decode of that slot is aborted, when the last verdict falls at or after cycle
+71,875 or when any decode time, PBCH decodes included, exceeds the build's target.
+
+pbch_noise and bler_pbch run outside CI. pbch_noise decodes at least 2,000 noise-only
+PBCH candidates with all eight hypotheses, on every cell of the build with four PBCH
+positions each, drawn as Gaussian noise (sigma 6 to 160), all zero, saturated with random
+sign, all +127 and all -127, and fails on any decoded PBCH record. bler_pbch reads the
+generator's PBCH summaries and frames (section PBCH vectors), scores a frame as
+decoded when a decoded PBCH record of its candidate, N_ID and v carries its payload, and
+fails when the 1% BLER point lies more than 0.25 dB above the reference's or a point has
+fewer than 2,000 frames.
+
 Stimulus
 --------
 
@@ -402,6 +489,16 @@ is clean when its cell is at 12 dB or more and none of its CCEs is special. At 1
 raw bit error rate is below 1e-8, so even the uncoded worst case (AL1, K = E = 108)
 decodes, and blind_slot fails when a clean DCI is not reported. This keeps a broken
 transmitter from passing on noise alone. Every other expectation comes from the model.
+
+A test can ask the builder for PBCH cells (``pbch_percent``, the share of cells drawn as
+PBCH cells) and for random V_MASK bits on PDCCH descriptors (``pdcch_v_mask``). Both are
+off by default, so blind_slot draws the same slots as before. A PBCH cell holds one to
+four PBCHs of eight CCEs and is searched by up to four PBCH descriptors with the cell's
+N_ID, each with a random V_MASK (0 in one of 20), random RNTI_SET, sizes and TWO_SIZES,
+and in one of three an RNTI set with no member. Their candidates sit on PBCH positions,
+with a random AL code, and one in ten anywhere in or just past the cell. A PBCH is sent on
+some asked positions with a hypothesis that a descriptor asks for, and is clean under the
+same rule as a DCI. The cell keeps one N_ID, so it never needs more than eight classes.
 
 The builder prints each slot's configuration and DCIs, and the traffic of every slot, in
 the log.
@@ -2391,11 +2488,27 @@ cover_table_write_closing       a table is written while the previous slot is   
 cover_reset_records_in_flight,  a reset arrives with records issued but not       3 of 3
 _stream_beat, _slot_closing     answered, with a stream beat offered, and while
                                 a slot closes
+records_cg.record_type, pbch    a PBCH record is written                          new
+pbch_records_cg.result          a PBCH record decoded, CRC failed and screened    new
+                                out
+pbch_records_cg.skip_reason     a PBCH SKIP record with CELL_OVERLAP, CELL_MODE,  new
+                                CCE_RANGE, ALIGN, CCE_MISSING, CLASS_BUDGET and
+                                LIST_FULL
+drawn_pbch_cg.pbch_cell         a configured PDCCH cell and a PBCH cell drawn     new
+drawn_mode_cg.mode              a valid PDCCH and PBCH descriptor drawn           new
+drawn_v_cg.v                    each bit 0 to 7 set in a PBCH descriptor's        new
+                                V_MASK
+cover_pbch_abort                an ABORT record of a PBCH decode                  new
+cover_pbch_skip_pdcch_mode      a PDCCH pair skipped with CELL_MODE               new
+cover_pbch_slot_end             a SLOT_END record that counts PBCH records        new
+cover_pbch_empty_v_mask,        a PBCH descriptor with V_MASK 0, and a PDCCH      new
+cover_pbch_pdcch_v_mask         descriptor with V_MASK bits set
 =============================== ================================================= ========
 
 The last column gives the points hit by the run under Results, 117 in all. held_cg.al
 was added after that run and brings the test plan to 122 points, all hit by the later run
-given there. cover_held_verdict_other_k
+given there. The PBCH points marked new (28 bins and properties) bring it to 150 and
+have not yet been run in a coverage build. cover_held_verdict_other_k
 and the bins AL1, AL2 and AL4 of held_cg.al are hit by held_verdict, and the bins AL8 and
 AL16 only by held_verdict_high, so both tests are in the small CI suite. On the
 instrumented small testbench of this revision, held_verdict (seed 54) hit those three
@@ -2614,9 +2727,14 @@ css_uss                6    25 s   scrambling and the merge key are the same in 
 reset_alone            8    23 s   reset with the block idle, reset_mid_traffic stays
 overrun_at_close       48   42 s   ring and slot counter rules, the same in both builds
 coreset_duration0      50   22 s   a CORESET register rule, the same in both builds
+pbch_two_ssb           62          PBCH placement and block overwrite, the same in both
+                                   builds, while pbch_basic and pbch_mixed stay
+pbch_hypotheses        63          hypotheses and their merging, the same in both builds,
+                                   while pbch_errors and pbch_mixed stay
 ====================== ==== ====== =========================================================
 
-The CPU time is that of the large build in the measurement under Step times.
+The CPU time is that of the large build in the measurement under Step times. The PBCH
+tests joined the suites after that measurement, so they have no figure there.
 
 ``dv/unit/units.txt`` names for each unit testbench the builds whose CI suite runs it.
 Only the sched, nodes and scl_core testbenches depend on the build's sizes (engines,

@@ -80,7 +80,8 @@ class umt_slot_seq;
 
   static function logic [31:0] coreset_cfg1(umt_pkg::coreset_t cs);
     return {
-      7'd0,
+      cs.pbch,
+      6'd0,
       cs.shift_index,
       1'b0,
       cs.il_size,
@@ -95,8 +96,8 @@ class umt_slot_seq;
 
   static function logic [31:0] desc_word(umt_pkg::desc_t d, int unsigned word);
     case (word)
-      0: return {20'd0, d.rnti_set, 1'b0, d.cell_id, 2'd0, d.two_sizes, d.valid};
-      1: return {16'd0, d.dci_size1, d.dci_size0};
+      0: return {20'd0, d.rnti_set, 1'b0, d.cell_id, 1'b0, d.pbch, d.two_sizes, d.valid};
+      1: return {8'd0, d.v_mask, d.dci_size1, d.dci_size0};
       2: return {1'b0, d.cinit};
       default: return {15'd0, d.cand_count, d.cand_first};
     endcase
@@ -106,21 +107,27 @@ class umt_slot_seq;
     return {21'd0, c.al, c.first_cce};
   endfunction
 
+  static function logic [31:0] ctrl_word(bit enable, bit dtx_enable);
+    logic [31:0] ctrl = '0;
+    ctrl[UMT_CTRL_ENABLE] = enable;
+    ctrl[UMT_CTRL_DTX_EN] = dtx_enable;
+    return ctrl;
+  endfunction
+
+  static function logic [31:0] quality_word(umt_pkg::screen_cfg_t cfg);
+    return {8'd0, cfg.bal_band, cfg.zero_max, cfg.min_mean};
+  endfunction
+
   // static setup, with ENABLE low while the ring is written
   task automatic configure();
-    logic [31:0] ctrl;
-    ctrl = '0;
-    ctrl[UMT_CTRL_DTX_EN] = screen.dtx_enable;
-    axil.write_ok(umt_pkg::REG_CTRL, ctrl);
+    axil.write_ok(umt_pkg::REG_CTRL, ctrl_word(1'b0, screen.dtx_enable));
     axil.write_ok(umt_pkg::REG_RING_BASE_LO, {ring_base[31:5], 5'd0});
     axil.write_ok(umt_pkg::REG_RING_BASE_HI, {24'd0, ring_base[39:32]});
     axil.write_ok(umt_pkg::REG_RING_SIZE, ring_log2);
     axil.write_ok(umt_pkg::REG_SCREEN_THRESH, 32'(screen.thresh));
-    axil.write_ok(umt_pkg::REG_SCREEN_QUALITY, {
-                  8'd0, screen.bal_band, screen.zero_max, screen.min_mean});
+    axil.write_ok(umt_pkg::REG_SCREEN_QUALITY, quality_word(screen));
     axil.write_ok(umt_pkg::REG_IRQ_ENABLE, 32'(irq_enable));
-    ctrl[UMT_CTRL_ENABLE] = 1'b1;
-    axil.write_ok(umt_pkg::REG_CTRL, ctrl);
+    axil.write_ok(umt_pkg::REG_CTRL, ctrl_word(1'b1, screen.dtx_enable));
     read_slot(hw_slot);
   endtask
 
@@ -200,6 +207,7 @@ class umt_slot_seq;
 
   task automatic stream(umt_slot_txn txn);
     for (int c = 0; c < umt_pkg::NUM_CELLS && !cancel; c++) begin
+      if (txn.early_llr[c].size() != 0) axis.send_block(c, txn.early_llr[c]);
       if (txn.cell_streamed[c]) axis.send_block(c, txn.stream_llr[c]);
     end
   endtask

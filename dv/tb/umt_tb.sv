@@ -5,6 +5,7 @@
 `include "umt_case_reader.svh"
 `include "umt_slot_seq.svh"
 `include "umt_model.svh"
+`include "umt_encoder.svh"
 `include "umt_order_checker.svh"
 `include "umt_scoreboard.svh"
 `include "umt_env.svh"
@@ -14,11 +15,11 @@
 `include "umt_acc_tests.svh"
 `include "umt_merge_tests.svh"
 `include "umt_bank_end_tests.svh"
-`include "umt_encoder.svh"
 `include "umt_rand_slot.svh"
 `include "umt_gap_tests.svh"
 `include "umt_gap3_tests.svh"
 `include "umt_gap2_tests.svh"
+`include "umt_pbch_tests.svh"
 `include "umt_tests.svh"
 
 // engine instance of the decode-time probe
