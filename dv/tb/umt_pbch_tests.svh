@@ -273,10 +273,12 @@ class umt_pbch_tests;
                      what, env.scoreboard.pbch_reference_missed, env.scoreboard.pbch_reference_ok));
   endfunction
 
-  function void check_sent(string what, int unsigned total_before, int unsigned found_before);
+  // counts since the given snapshot, because earlier parts of a test miss PBCHs on purpose
+  function void check_sent(string what, int unsigned total_before, int unsigned found_before,
+                           int unsigned missed_before);
     int unsigned sent = env.scoreboard.pbch_total - total_before;
     int unsigned found = env.scoreboard.pbch_found - found_before;
-    if (env.scoreboard.pbch_reference_missed != 0 || found != sent)
+    if (env.scoreboard.pbch_reference_missed != missed_before || found != sent)
       fail($sformatf("%s: %0d of %0d PBCHs sent were decoded", what, found, sent));
   endfunction
 
@@ -1043,6 +1045,7 @@ class umt_pbch_tests;
     longint unsigned waited = 0;
     int unsigned sent_before;
     int unsigned found_before;
+    int unsigned missed_before;
     runner_slots.delete();
     for (int r = 0; r < 3; r++) runner_slots.push_back(deadline_slot($sformatf("pbch_reset_%0d", r), 0));
     tests.randomize_traffic(1'b1);
@@ -1080,8 +1083,9 @@ class umt_pbch_tests;
     env.seq.slot_cycles = CASE_SLOT_CYCLES;
     sent_before = env.scoreboard.pbch_total;
     found_before = env.scoreboard.pbch_found;
+    missed_before = env.scoreboard.pbch_reference_missed;
     tests.run_slots(plan);
-    check_sent("pbch_deadline after the reset", sent_before, found_before);
+    check_sent("pbch_deadline after the reset", sent_before, found_before, missed_before);
   endtask
 
   // the next slot's PBCH and PDCCH cells swap roles and its tables are written while the
