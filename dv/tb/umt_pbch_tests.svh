@@ -18,6 +18,7 @@ class umt_pbch_tests;
   localparam int unsigned DEADLINE_ROUNDS = 4;
   localparam int unsigned MIN_DEADLINE_GAP = 40;
   localparam longint unsigned DRAIN_CYCLES = 4 * 71875;
+  localparam int unsigned FULL_SLOT_CYCLES = 71875;
 
   // noise runs
   localparam int unsigned NOISE_DECODES = 2000;
@@ -314,11 +315,12 @@ class umt_pbch_tests;
     end
   endfunction
 
-  task automatic run_case_slots(umt_slot_txn slots[$], bit backpressure);
+  task automatic run_case_slots(umt_slot_txn slots[$], bit backpressure,
+                                int unsigned slot_cycles = CASE_SLOT_CYCLES);
     model_decodes_sent(slots);
     if (failed) return;
     tests.randomize_traffic(backpressure);
-    env.seq.slot_cycles = CASE_SLOT_CYCLES;
+    env.seq.slot_cycles = slot_cycles;
     env.scoreboard.keep_records = 1'b1;
     tests.bring_up();
     tests.run_slots(slots);
@@ -828,7 +830,10 @@ class umt_pbch_tests;
     plan.push_back(overlap_slot());
     foreach (plan[s]) plan[s].print();
     env.seq.screen.dtx_enable = 1'b1;
-    run_case_slots(plan, 1'b1);
+
+    // the list slot fills the decode list on the small build's one engine, which takes
+    // longer than the short case slot, and its PBCH decodes are dispatched last
+    run_case_slots(plan, 1'b1, FULL_SLOT_CYCLES);
     if (failed) return;
 
     foreach (plan[s]) begin
