@@ -21,78 +21,46 @@ Features not yet built
    * - Item
      - Reason
    * - Layout
-     - ``make pnr BUILD=small`` fails over the whole list (layout chapter, section
-       Results). On the release revision's RTL every one of the 32 entries has a run, and
-       23 of them pass, routed with no DRC violation and no negative slack at either
-       corner. These miss after two runs, each with its best figure: umt_regs_tables
-       (-9.1 ps at WC between two ports) and umt_llr_in (5,203 router violations after
-       one pass, -32.8 ps after global route), below; umt_crc_paths (1,970 overflowed
-       edges in global route) and umt_sched (global route congestion, GRT-0232), at the
-       pins of their widest buses; umt_scl_pe_chan (-10.7 ps at WC from ``read_chunk_i``
-       to ``read_b_o``, between two ports, and -18.9 ps after global route in the second
-       run on a smaller die); umt_scl_pe at four path slices (58 router violations at the
-       die edge between pins one track apart, and -78.5 ps at WC between two ports after
-       global route); umt_engine (hold repair at its buffer limit in the clock tree step,
-       -75.1 ps of hold slack left). umt_scl_core misses after one run, killed for memory
-       in detailed route at 23.2 GB with 11,651 violations after the first pass, alone on
-       the machine; a second run cannot fit the machine's 24 GB, because its 21,680 pins
-       fix its die and it takes no parameter that sizes it. umt_sched_merge also misses after
-       two runs (-14.2 ps at WC from ``dec_rdata_i`` to ``dec_wdata_o``, between two
-       ports, routed with no DRC violation). The misses are in the timing and routing of unit runs, whose ports are
-       constrained with 600 ps at each end and a minimum input delay of 50 ps, while
-       whole-block synthesis has no register path under 150 ps. They change no logic, so
-       they are neither a data corruption nor a hang of the design, and the release needs
-       ``make pnr`` to pass before a layout is handed over. The paths between two ports of
-       umt_regs_tables, umt_scl_pe_chan, umt_sched_merge and the glue of umt_scl_pe have
-       since been registered (register unit, scheduler and SCL core chapters), and those
-       four entries have not been laid out again on that RTL.
+     - ``make pnr BUILD=small`` has not passed over the whole list. Since release 1.0 the
+       port delays of a run refer to the run's own clock tree, hold repair keeps a 20 ps
+       margin (layout chapter, sections Constraints and Flow settings), parents bound by
+       their pins are laid out hierarchically from their units' abstracts (section
+       Hierarchical runs), and the five paths that ran between two ports of a unit run are
+       registered (register unit, scheduler and SCL core chapters). Every entry of the list
+       therefore runs again. The layout of the next release is made on the RTL of revision
+       893f931 (the registered paths, before the PBCH mode) or on trees whose unit RTL is
+       the same. Four entries pass there: umt_screen, umt_out, umt_regs_cand and
+       umt_regs_desc. umt_llr_in routed with no DRC violation and +60.8 ps of setup slack,
+       but missed hold by -10.6 ps at BC into a RAM macro, in the run that led to the hold
+       margin. umt_crc_paths at 28% utilization got through global route, where both of its
+       earlier runs failed for congestion, and was stopped in its first detailed-route pass
+       (6,268 violations) to give the machine's memory to CI. umt_codecfg was stopped in
+       detailed route for the same reason. umt_engine ENGINE_RESULT The other entries have
+       not run under these settings, and no hierarchical parent has passed (layout
+       chapter, section Results). The misses of release 1.0 and their best figures are in
+       the same section. They are misses of unit-run timing and routing and change no
+       logic, so they are neither a data corruption nor a hang, and a release needs
+       ``make pnr`` to pass before a layout is handed over.
    * - Layout of umt_top
      - Not laid out, and it has no entry in the list. Its own logic is 18 cells (the slot
-       tick register, the OR of the error flags and a tie cell), and the flow's synthesis
-       of its glue adds 4,056 buffers on the nets between its units behind 7,662 pins,
-       like the sorter's glue at list 8, which ran out of memory at 13.7 GB. The block
-       takes no parameter that brings it under the run limit. Its paths are timed in
-       ``make synth BUILD=small``, in which umt_top is the top part. It is a sign-off gap
-       of 18 cells and changes no logic, so it is neither a data corruption nor a hang.
-   * - Layout of umt_llr_in
-     - Misses after two runs. The first was killed for memory in detailed route at
-       10.5 GB. The second, on a die of 65% utilization with the eight RAM macros in
-       facing pairs, had -32.8 ps of setup slack at WC after the repair that follows
-       global route, on input paths that carry hold buffers, and left 5,203 router
-       violations after its first detailed-route pass (45 minutes, 10.3 GB), when it was
-       stopped. Best figures: -32.8 ps after global route and 5,203 violations after one
-       pass. The inputs' hold buffers come from the 50 ps minimum input delay of every
-       unit run (weakness Hold at unit ports). Like the other layout entries, this is a
-       physical sign-off item and neither a data corruption nor a hang.
-   * - Layout of umt_regs_tables
-     - Misses after two runs. The first, on the pre-release RTL, failed setup at WC by
-       -15.5 ps (TNS -137.1 ps) on paths from ``rd_index_i`` to ``rd_data_o`` between two
-       ports. The register port now reads the tables in two cycles (register unit
-       chapter), so that path starts at a register. The second run, on this revision
-       (``make pnr BUILD=small UNIT=umt_regs_tables``, 14,692 cells, 24 min 53 s, 4.8 GB),
-       routed with no DRC violation and met hold (+19.1 ps at BC), but failed setup at WC
-       by -9.1 ps (TNS -53.9 ps) on the scheduler's read of the active table, from
-       ``active_copy_i`` through the copy multiplexer to ``rnti_set_o``, again between two
-       ports of the run. Best figure: -9.1 ps. In the block this path runs from the copy
-       pointer register of umt_regs into the scheduler's registers, and whole-block
-       synthesis passes. umt_regs_tables now registers the active RNTI tables and the
-       candidate read after the copy multiplexer (register unit chapter, section Table
-       copies), so the path ends at a register of the unit. The entry has not been laid
-       out again since. The path carries table reads, and the miss is one of unit-run
-       timing, so it is neither a data corruption nor a hang of the design.
-   * - Scheduler read of the tables between two ports
-     - ``cand_idx_i`` to ``cand_o`` (``act_index_i`` to ``act_cand_o`` in umt_regs_cand)
-       runs between two ports of the register unit's runs through the 256-entry candidate
-       multiplexer of the large build: -0.5 ps in ``make synth-unit UNIT=umt_regs_tables
-       UNIT_PARTS="umt_regs_cand umt_regs_desc" BUILD=large`` and -6.3 ps in ``make
-       synth-unit UNIT=umt_regs UNIT_PARTS=umt_regs_tables BUILD=large``, +93.2 ps in
-       umt_regs_cand alone. The small build passes these (+79.4 ps and +57.8 ps). Only the
-       small build is laid out. The enumerator now presents its index a cycle ahead, and
-       umt_regs_tables registers the active read after the copy multiplexer (register unit
-       chapter, section Table copies), so in umt_regs_tables and umt_regs the path ends at
-       a register. umt_regs_cand alone keeps it between two ports. The two runs above have
-       not been made again on that RTL. It is unit-run timing of the large build, so it is
-       neither a data corruption nor a hang.
+       tick register, the OR of the error flags and a tie cell), and its synthesis adds
+       4,056 buffers on the nets between its units behind 7,662 pins. A hierarchical entry
+       would need five levels of blocks, and the platform's seven metal layers give three
+       (layout chapter, section Hierarchical runs). Its paths are timed in ``make synth
+       BUILD=small``, in which umt_top is the top part. It is a sign-off gap of 18 cells
+       and changes no logic, so it is neither a data corruption nor a hang.
+   * - PBCH decode mode, closure
+     - The mode is built in every unit, its top-level tests run in the CI suites of both
+       builds, and slot_throughput and decode_time measure it in CI. The closure runs of
+       the mode have not run: ``make synth`` of both builds, ``make pnr BUILD=small`` of the
+       entries whose units changed, ``make test-full`` of both builds, ``make coverage
+       BUILD=large``, the whole ``make formal``, ``make mutants`` with new rows drawn on
+       the changed lines, the gate-level checks, noise_only, bler_awgn, pbch_noise and
+       bler_pbch. The PBCH accuracy and false-alarm targets are therefore not measured
+       (below). In ``make synth-unit BUILD=small`` of the changed units (umt_sched,
+       umt_regs, umt_crc, umt_screen, umt_out, umt_ratercv_order and umt_ratercv_scram)
+       no register path is under 150 ps. It is a release that has not been closed, and no
+       test shows a data corruption or a hang.
 
 Targets not met or not measured in full
 ---------------------------------------
@@ -103,13 +71,18 @@ Targets not met or not measured in full
 
    * - Target
      - Status
+   * - PBCH accuracy and false alarms
+     - Not measured. bler_pbch (PBCH BLER at 1% within 0.25 dB of the floating-point
+       list-8 reference, 2,000 frames per point) and pbch_noise (no decoded PBCH record in
+       2,000 noise-only PBCH decodes with all eight hypotheses, none from all-zero or
+       saturated input) are written and stay outside CI, like bler_awgn and noise_only,
+       and have not run. The reference crosses 1% at -8.0 dB Es/N0 (verification chapter).
+       All-zero PBCH input passes CRC-24C, because with no leading ones and no RNTI the
+       all-zero word is a codeword, so only the screen's zero test keeps it from a decoded
+       record. pbch_noise sends all-zero PBCH cells, but has not run. No false PBCH
+       record is known, so this is neither a known data corruption nor a hang.
    * - CI time
-     - ``.ci/run`` on a clean clone of the release revision with an empty HOME passed on
-       eight cores in 1,841 s (31 minutes, 91 runs), while one layout run shared the
-       machine. On two cores it passed in 2,726 s (45 minutes, 82 runs) on the pre-release
-       tests, before nine tests joined the small CI suite, and has not been measured
-       since. The requirements aim CI at half an hour. The time of the checks changes
-       nothing in the design, so it is neither a data corruption nor a hang.
+     - CI_TIME_TEXT
 
 Formal
 ------
@@ -187,18 +160,27 @@ Formal
 Failing tests
 -------------
 
-No test is known to fail, so ``dv/tests/known_failures.txt`` is empty. On the release
-revision ``make test-full BUILD=small`` passed all 54 runs (45 tests and nine unit
-testbenches, 1,000 s with two jobs), and ``make test-full BUILD=large`` passed 54 of its
-55 runs (2,957 s with two jobs). The one failure, bler_awgn_short, could not open its
-frames, because ``make test-full`` did not build them first in an empty build folder. The
-make file now builds them, and ``make test BUILD=large TEST=bler_awgn_short SEED=33`` in
-the same folder then passed. The tests bank_end, stream_ready, clear_meets_event,
-rnti_duplicates, overrun_saturation, ring_config, axil_timing, screen_settings and
-cand_window_end were added after those runs with the check that ``s_axis_tready_o`` stays
-high while enabled, and run in the small CI suite. The long runs ``make test BUILD=large
-TEST=noise_only SHARDS=3`` and ``make test BUILD=large TEST=bler_awgn SHARDS=5`` passed
-on the release revision (verification chapter, section Accuracy and false-alarm tests).
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Reason
+   * - pbch_deadline, large
+     - Its first part runs three slots of random length (1,500 to 5,000 cycles) under
+       backpressure and requires that a deadline abort a PBCH decode in its decode stage.
+       On the large build, seed 1, none did. The cause has not been analysed. With four
+       engines a PBCH decode of such a slot can finish, or still wait for setup, when the
+       deadline comes. Every record
+       matched the model, and the test stops before its reset and table parts run, which
+       pass in the small build. The stimulus needs a deadline aimed at a PBCH decode, as
+       the test's second part does. It is listed in ``dv/tests/known_failures.txt``. No
+       record differs from the model, so it shows no data corruption or hang.
+
+The release 1.0 runs of ``make test-full`` passed all 54 runs of the small build and 54
+of the 55 of the large build, whose one failure (bler_awgn_short, for want of its frames)
+was a make rule, since fixed. Those runs and the long accuracy runs were made on the RTL
+of release 1.0.
 
 Weaknesses
 ----------
@@ -217,9 +199,7 @@ Weaknesses
        same cell in one slot, where the second overwrites part of the first (the model
        keeps one LLR array per cell); two errors raised in one cycle, and ERR_FIRST's slot
        in the tick's cycle; register reads and stream beats in the cycles around a tick.
-       The scheduler unit testbench's own model still takes global CCEs modulo 256, so
-       it has no candidate past the end of the bank. The review's other findings became
-       the tests bank_end, stream_ready, clear_meets_event, rnti_duplicates,
+       The review's other findings became the tests bank_end, stream_ready, clear_meets_event, rnti_duplicates,
        overrun_saturation, ring_config, axil_timing, screen_settings and
        cand_window_end, which pass. No fault is known in the behaviours above, but none
        is excluded by a test either.
@@ -255,9 +235,25 @@ Weaknesses
        a netlist that differs from its RTL, so it is neither a data corruption nor a
        hang.
    * - Hold at unit ports
-     - Every registered input of a unit laid out alone needs hold buffers behind the
-       clock tree, because the block's minimum input delay is 50 ps (umt_screen: 2,872
-       buffers, 13.6% more area). The buffer limit of hold repair was raised for the
-       unit runs. The port delays were not changed. The cost is area and, at umt_llr_in,
-       setup slack, which the layout entries above carry. It changes no logic, so it is
-       neither a data corruption nor a hang.
+     - Before the port delays referred to the run's clock tree, every registered input of
+       a unit laid out alone needed hold buffers for the whole insertion delay (umt_screen
+       2,872 buffers, 13.6% more area). With the present constraints umt_screen needs 435
+       and umt_llr_in 1,903 (layout chapter, section Constraints). The port clock latency
+       is the smallest clock arrival at a register of the run, so registers that the tree
+       reaches later still need hold buffers for the difference. It costs area and changes
+       no logic, so it is neither a data corruption nor a hang.
+   * - Merge write context at a tick
+     - The merge writes a decode two cycles after its lookup, into the context of the
+       cycle before (``write_buf_q`` in umt_sched), so that the last pair before a tick
+       still writes its own slot. A probe that wrote into the context of the new slot
+       instead passed the scheduler unit testbench in both builds, because that testbench
+       never cuts an enumeration short. Whether deadline_in_enum or a proof catches it was
+       not checked. The assertion ``merge_written_before_close`` and the scoreboard of every
+       top-level test guard the records, and no failure is known, so this is neither a
+       known data corruption nor a hang.
+   * - PBCH abort records
+     - An ABORT record of a PBCH decode carries PBCH and v but no N_ID, so two PBCH decodes
+       of the same cell, FIRST_CCE and v that differ only in N_ID are told apart by DESC
+       and DESC_MASK alone. A PBCH descriptor's CINIT is taken as c_init whatever its value,
+       also above the 1,007 of TS 38.211. Both are properties of the specification, not
+       faults of the design.
