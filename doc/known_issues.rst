@@ -177,6 +177,16 @@ Failing tests
        the test's second part does. It is listed in ``dv/tests/known_failures.txt``. No
        record differs from the model, so it shows no data corruption or hang.
 
+   * - pbch_mixed, large
+     - It requires that at least one PDCCH pair of its six random slots merge, to show
+       that random V_MASK bits on PDCCH descriptors leave merging as it was. With the
+       large suite's seed 64 the random slots gave no PDCCH candidate shared between
+       descriptors, so no merge happened and the test fails. Every record matched the
+       model, and every DCI and PBCH that the reference decoded was reported. The random
+       slots need a shared PDCCH candidate by construction. It is listed in
+       ``dv/tests/known_failures.txt``. No record differs from the model, so it shows no
+       data corruption or hang.
+
 The release 1.0 runs of ``make test-full`` passed all 54 runs of the small build and 54
 of the 55 of the large build, whose one failure (bler_awgn_short, for want of its frames)
 was a make rule, since fixed. Those runs and the long accuracy runs were made on the RTL

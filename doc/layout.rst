@@ -522,6 +522,49 @@ fails the unit. ``make pnr`` fails when any unit fails.
 Results
 -------
 
+Runs with the port clock latency
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The port reference of section Constraints, the hold margin of section Flow settings, the
+hierarchical entries and the registered feedthroughs (register unit, scheduler and SCL
+core chapters) make every earlier result below out of date, so every entry of the list
+runs again. The runs of the next release are made on the RTL of revision 893f931, which
+has the registered feedthroughs and not the PBCH mode, or on clean clones of trees whose
+unit RTL is the same. They were made with ``make pnr BUILD=small UNIT=<run>``, three cores
+each, two or three at a time beside other work on an eight-core machine. The summary
+judges them with the present figures (section Reported figures).
+
+================ ========== ====== ====== ======= ====== ======= ======= =============================
+Run              Tree       Cells  DRC    Setup   Hold   Port    Wall    Verdict
+                                                         latency
+================ ========== ====== ====== ======= ====== ======= ======= =============================
+umt_llr_in       108942a    18,177 0      +60.8   -10.6  215.8   0:57:55 fail, hold into a RAM macro
+umt_screen       c8b7eb0    12,214 0      +491.9  +22.4  97.1    0:18:01 pass
+umt_out          c8b7eb0    16,091 0      +119.3  +25.7  104.8   0:20:54 pass
+umt_regs_cand    893f931    5,589  0      +15.2   +23.6  78.5    0:10:59 pass
+umt_regs_desc    893f931    4,674  0      +124.7  +22.9  77.4    0:06:35 pass
+umt_crc_paths    af51c7f    none   none   none    none   171.0   none    stopped in detailed route
+umt_codecfg      c8b7eb0    none   none   none    none   none    none    stopped in detailed route
+umt_engine       108942a    ENGINE_ROW
+================ ========== ====== ====== ======= ====== ======= ======= =============================
+
+Setup and hold are the worst of both corners in ps, and the port latency is the one in
+the run's final constraints, in ps. umt_llr_in ran with its list settings of release 1.0
+(65% utilization) and before the hold margin. It routed with no DRC violation, and its
+one hold failure runs from a register (``carry_q``) into a RAM macro's input, where
+detailed route moved the parasitics after the last repair. That run led to the 20 ps
+hold margin. umt_crc_paths ran at 28% utilization with its pins two tracks apart: its
+global route completed, where both earlier runs failed for congestion at the pins of
+``surv_bits_i``, with 2,755 hold buffers after the clock tree, and its detailed route was
+stopped in the first pass (6,268 violations) to free memory for CI. umt_codecfg was
+stopped in detailed route for the same reason. These two have no completed run under the
+present settings. umt_regs_cand and umt_regs_desc ran as blocks on M2 to M5 (section
+Hierarchical runs).
+
+Earlier runs
+~~~~~~~~~~~~
+
+
 The runs below were made one unit at a time with ``make pnr BUILD=small UNIT=<run>`` on
 an eight-core machine that other work shared. The first table holds every run whose
 unit has the RTL of this revision. The runs of this revision were made on a clean clone

@@ -329,8 +329,8 @@ class umt_dir_tests;
   endfunction
 
   localparam logic [31:0] CORESET0_MASK = 32'h0001_FF0F;
-  localparam logic [31:0] CORESET1_MASK = 32'h01FF_7713;
-  localparam logic [31:0] DESC_MASK[4] = '{32'h0000_0F73, 32'h0000_FFFF, 32'h7FFF_FFFF,
+  localparam logic [31:0] CORESET1_MASK = 32'h81FF_7713;
+  localparam logic [31:0] DESC_MASK[4] = '{32'h0000_0F77, 32'h00FF_FFFF, 32'h7FFF_FFFF,
                                            32'h0001_FFFF};
   localparam logic [31:0] CAND_MASK = 32'h0000_07FF;
   localparam logic [31:0] RNTI_MASK = 32'h0001_FFFF;

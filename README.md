@@ -1,18 +1,28 @@
 # Umtata-SCL
 
-Umtata-SCL is a 5G NR PDCCH blind decoder for a carrier-aggregation handset modem. It takes
+Umtata-SCL is a 5G NR PDCCH blind decoder for a carrier-aggregation handset modem, which
+also decodes the PBCH on the same engines. It takes
 the demodulator's CCE-ordered LLRs, enumerates each slot's search-space candidates, decodes
 every (CCE set, DCI size) pair with a CRC-aided list-8 polar SCL decoder with fast nodes,
 checks the CRC against up to 16 RNTIs in one pass, screens false alarms, and writes DCI
 records into a memory ring over AXI4. It targets ASAP7 at 575 MHz (1.74 ns) on one clock.
 
 Release 1.0 holds the RTL of both builds, the testbench and reference model, the proofs,
-the synthesis and layout scripts and the specification in `doc/`. Every unit is built and
-no test is known to fail. The release runs (`make test-full` and `make synth` of both
-builds, `make coverage BUILD=large`, `make formal`, `make mutants`, the gate-level checks
-and the two long accuracy runs) passed on the release revision. The layout does not pass:
-`make pnr BUILD=small` meets its criteria for 23 of its 32 entries, and the Known issues
-chapter lists each miss with its best figure.
+the synthesis and layout scripts and the specification in `doc/`. The release runs
+(`make test-full` and `make synth` of both builds, `make coverage BUILD=large`, `make
+formal`, `make mutants`, the gate-level checks and the two long accuracy runs) passed on
+the release revision. Its layout did not pass: `make pnr BUILD=small` met its criteria
+for 23 of its 32 entries.
+
+Since release 1.0 the RTL registers the five paths that ran between two ports of a unit
+layout run, the layout times each run's ports against its own clock tree and lays out
+parents bound by their pins from their units' abstracts, and the PBCH decode mode has been
+added (interface specification, section PBCH decoding). The PBCH mode passes its
+top-level tests in the CI suites but one (Known issues), and its closure runs
+(synthesis, layout, coverage, the whole formal and mutant runs, the gate-level checks
+and the PBCH accuracy and false-alarm runs) have not run, so it is not a release yet.
+The layout under the new constraints has run for a few entries only. The Known issues
+chapter lists what is missed, not measured or not built.
 
 ```
               AXI4-Lite                                   slot_tick_i
@@ -52,6 +62,10 @@ chapter lists each miss with its best figure.
   `sw/umt_regs.h`.
 - A 128-bit AXI4-Stream input into ping-pong banks of 256 CCEs, and a 128-bit AXI4 ring
   writer whose backpressure stalls the engines and never drops a record.
+- A PBCH decode mode (TS 38.212 clause 7.1): PBCH cells and descriptors whose 8-bit
+  hypothesis mask gives one decode per SSB index hypothesis v, the Gold sequence started at
+  bit 864 v, CRC-24C without RNTI, and one PBCH record per decode with the payload a' of
+  clause 7.1.3. PBCH decodes are dispatched after the slot's PDCCH decodes.
 
 | Parameter | large | small |
 |---|---|---|
@@ -73,6 +87,8 @@ make unit UNIT=pm_sort BUILD=large
 make coverage BUILD=small                  # small CI suite on the instrumented testbench, judged
 make test BUILD=large TEST=bler_awgn       # BLER per Es/N0 beside the floating-point reference
 make test BUILD=large TEST=noise_only      # 20,000 pure-noise decodes; prints every false DCI
+make test BUILD=large TEST=bler_pbch       # PBCH BLER per Es/N0 beside the floating-point reference
+make test BUILD=large TEST=pbch_noise      # 2,000 noise-only PBCH decodes; no decoded record allowed
 make formal                                # sorter and scheduler proofs, small build
 make mutants                               # the whole mutant table
 make synth BUILD=large                     # whole block in parts, SYNTH_JOBS at a time
@@ -126,20 +142,23 @@ stream of a PBCH cell, which the script does itself in NumPy.
 
 ## Results
 
-"Release" figures were measured on the release revision, from clean clones. "CI" figures
-come from `.ci/run` on a clean clone of the release revision with the tests of this
-README, made with an empty HOME. The layout figures are those of the last run of
-each entry, on the release revision's RTL.
+"Release" figures were measured on the revision of release 1.0, from clean clones, and so
+predate the registered feedthroughs and the PBCH mode. "CI" figures come from `.ci/run` on
+a clean clone of this revision, made with an empty HOME.
 
 | Figure | Result | Target | Measured by | Tree |
 |---|---|---|---|---|
 | Slot throughput and decode time, large, 192 decodes of N = 512, A = 140 | last verdict at cycle 57,309, 48 decodes per engine, none aborted; decode time 1,228 cycles worst | 71,875 cycles; 1,400 cycles | `make test BUILD=large` (slot_throughput, decode_time) | CI |
 | Slot throughput and decode time, small, 40 such decodes | last verdict at cycle 48,193; decode time 1,248 cycles worst | 71,875 cycles; 1,700 cycles | `make coverage BUILD=small` (slot_throughput, decode_time) | CI |
+| Throughput with PBCH, large, 192 such decodes and eight PBCH decodes | last verdict at cycle 58,512, 50 decodes per engine, none aborted; PBCH decode time 675 cycles worst, PDCCH 1,228 | none aborted within 71,875 cycles; 1,400 cycles | `make test BUILD=large` (slot_throughput, decode_time) | CI |
+| Throughput with PBCH, small, 40 such decodes and eight PBCH decodes | last verdict at cycle 54,047, none aborted; PBCH decode time 693 cycles worst, PDCCH 1,248 | none aborted within 71,875 cycles; 1,700 cycles | `make coverage BUILD=small` (slot_throughput, decode_time) | CI |
+| PBCH BLER at 1% and false PBCH records | not measured (Known issues) | within 0.25 dB of the reference; none in 2,000 noise-only decodes | `make test BUILD=large TEST=bler_pbch`, `TEST=pbch_noise` | none |
 | False DCIs in noise-only decodes against 16 RNTIs, large | 0 in 20,028, none from all-zero or saturated input, every record matching the model | at most 2, none from all-zero or saturated input | `make test BUILD=large TEST=noise_only SHARDS=3` | release |
 | BLER at 1%, QPSK over AWGN, 2,000 frames per point, large | -0.92, -2.97 and -4.29 dB at AL2, AL4 and AL8 against the reference's -0.88, -3.02 and -4.28 dB | within 0.25 dB of the reference | `make test BUILD=large TEST=bler_awgn SHARDS=5` | release |
 | Synthesis, small, slow corner, 1.74 ns | 997,641 cells, 158,391 um2, worst setup slack +235.2 ps, no register path under 150 ps | met with 150 ps to spare | `make synth BUILD=small` | release |
 | Synthesis, large, same | 4,614,855 cells, 609,665 um2, worst setup slack +291.9 ps, no register path under 150 ps | met with 150 ps to spare | `make synth BUILD=large` | release |
-| Layout, small, unit by unit | 23 of 32 entries routed with no DRC violation and no negative slack at either corner; 9 miss after their runs, listed with their best figures (known issues) | every entry passes | `make pnr BUILD=small UNIT=<run>` | release RTL |
+| Layout, small, unit by unit, release 1.0 | 23 of 32 entries routed with no DRC violation and no negative slack at either corner; 9 missed after their runs | every entry passes | `make pnr BUILD=small UNIT=<run>` | release |
+| Layout, small, unit by unit, with the port clock latency and the registered feedthroughs | 4 of 32 entries pass (umt_screen, umt_out, umt_regs_cand, umt_regs_desc); the others have no completed run yet (Known issues) | every entry passes | `make pnr BUILD=small UNIT=<run>` | revision 893f931 RTL |
 | Gate-level checks, whole small netlist | control outputs known in reset and for 200 cycles after it; merge_sizes passed | known; pass | `make gate-reset BUILD=small`, `make gate-test BUILD=small` | release |
 | Tests of both builds | small 54 of 54 runs passed; large 54 of 55, bler_awgn_short failed for want of its frames (make rule fixed) and then passed | all pass | `make test-full BUILD=small`, `make test-full BUILD=large` | release |
 | Coverage, large | lines 98.2%, branches 97.0% of `rtl/`, 122 of 122 test plan points, 55 runs passed | 90%, 90%, all | `make coverage BUILD=large JOBS=2` | release |
