@@ -344,13 +344,31 @@ class umt_pbch_tests;
     return txn;
   endfunction
 
+  // an all-zero PBCH cell passes CRC-24C, which has no leading ones, so only the screen
+  // keeps it from a decoded record
+  function umt_slot_txn zero_slot(logic [30:0] n_id);
+    umt_slot_txn txn = new();
+    int unsigned cell_index = $urandom_range(umt_pkg::NUM_CELLS - 1, 0);
+    byte values[$];
+    txn.name = "pbch_basic_zero";
+    random_pool(txn);
+    txn.coreset[cell_index] = pbch_coreset($urandom_range(12, 0), umt_pkg::PBCH_CCES);
+    txn.desc[0] = pbch_desc(cell_index, n_id, '1, 0, 1);
+    txn.cand[0] = pbch_cand(0);
+    repeat (umt_pkg::PBCH_E) values.push_back(8'sd0);
+    txn.set_cell_llrs(cell_index, values);
+    return txn;
+  endfunction
+
   task automatic pbch_basic();
     logic [30:0] ids[3];
+    int unsigned screened = 0;
     ids[0] = 0;
     ids[1] = 31'(MAX_N_ID);
     ids[2] = 31'($urandom_range(MAX_N_ID - 1, 1));
     plan.delete();
     foreach (ids[n]) plan.push_back(basic_slot(ids[n]));
+    plan.push_back(zero_slot(ids[2]));
     tests.load_cases('{"pbch_basic"}, plan);
     if (tests.failed) return;
     run_case_slots(plan, 1'b1);
@@ -363,9 +381,23 @@ class umt_pbch_tests;
                       plan[s].pbch_tx[t].v, umt_pkg::PBCH_DECODED);
       expect_counts(plan[s], records, umt_pkg::NUM_V, umt_pkg::NUM_V, 0, umt_pkg::NUM_V, 0);
     end
+    begin
+      umt_pkg::rec_t records[$];
+      if (slot_records(plan[3], records)) begin
+        foreach (records[i]) begin
+          umt_pkg::rec_pbch_t pbch = umt_pkg::rec_pbch_t'(records[i]);
+          if (pbch.hdr.rec_type != umt_pkg::REC_PBCH) continue;
+          if (pbch.result == umt_pkg::PBCH_DECODED)
+            fail($sformatf("%s: a decoded PBCH from all-zero input: %s", plan[3].name,
+                           umt_scoreboard::describe(records[i])));
+          if (pbch.result == umt_pkg::PBCH_SCREENED_OUT) screened++;
+        end
+      end
+    end
     check_reference("pbch_basic");
-    note = $sformatf("N_ID %0d, %0d and %0d, v 0 to 7, and the generator's cases: %0d of %0d PBCHs decoded with their payloads",
-                     ids[0], ids[1], ids[2], env.scoreboard.pbch_found, env.scoreboard.pbch_total);
+    note = $sformatf("N_ID %0d, %0d and %0d, v 0 to 7, and the generator's cases: %0d of %0d PBCHs decoded with their payloads; all-zero cell: %0d of 8 hypotheses screened out",
+                     ids[0], ids[1], ids[2], env.scoreboard.pbch_found, env.scoreboard.pbch_total,
+                     screened);
   endtask
 
   // pbch_two_ssb: two SSBs of one cell in one block, and a second block over the first
