@@ -35,7 +35,11 @@ Features not yet built
        margin. umt_crc_paths at 28% utilization got through global route, where both of its
        earlier runs failed for congestion, and was stopped in its first detailed-route pass
        (6,268 violations) to give the machine's memory to CI. umt_codecfg was stopped in
-       detailed route for the same reason. umt_engine ENGINE_RESULT The other entries have
+       detailed route for the same reason. umt_engine, on its release 1.0 settings, met hold after the clock tree with 3,040 buffers (the
+       earlier runs stopped at a buffer limit of 100%), and was killed for memory in its
+       53rd detailed-route iteration, after 2 h 49 min of detailed route at up to 11.6 GB,
+       with 6 violations left (4 shorts on M4 and M6, 2 spacings on M5).
+       The other entries have
        not run under these settings, and no hierarchical parent has passed (layout
        chapter, section Results). The misses of release 1.0 and their best figures are in
        the same section. They are misses of unit-run timing and routing and change no

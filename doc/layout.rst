@@ -545,7 +545,7 @@ umt_regs_cand    893f931    5,589  0      +15.2   +23.6  78.5    0:10:59 pass
 umt_regs_desc    893f931    4,674  0      +124.7  +22.9  77.4    0:06:35 pass
 umt_crc_paths    af51c7f    none   none   none    none   171.0   none    stopped in detailed route
 umt_codecfg      c8b7eb0    none   none   none    none   none    none    stopped in detailed route
-umt_engine       108942a    ENGINE_ROW
+umt_engine       108942a    none   6      none    none   161.9   none    killed in detailed route
 ================ ========== ====== ====== ======= ====== ======= ======= =============================
 
 Setup and hold are the worst of both corners in ps, and the port latency is the one in
@@ -558,7 +558,13 @@ global route completed, where both earlier runs failed for congestion at the pin
 ``surv_bits_i``, with 2,755 hold buffers after the clock tree, and its detailed route was
 stopped in the first pass (6,268 violations) to free memory for CI. umt_codecfg was
 stopped in detailed route for the same reason. These two have no completed run under the
-present settings. umt_regs_cand and umt_regs_desc ran as blocks on M2 to M5 (section
+present settings. umt_engine's clock tree step met hold with 3,040 buffers, where its
+release 1.0 runs stopped at a buffer limit of 100% of the instances, and the repair after
+global route found no hold violation. Its detailed route was killed by the kernel for
+memory in its 53rd iteration, after 2 h 49 min at up to 11.6 GB, while CI and other runs
+shared the machine, with 6 violations left (four shorts on M4 and M6, two spacings on
+M5), the count it had held since its 33rd iteration at the latest. Its port latency is that of
+the clock tree step. umt_regs_cand and umt_regs_desc ran as blocks on M2 to M5 (section
 Hierarchical runs).
 
 Earlier runs

@@ -15,14 +15,15 @@ the release revision. Its layout did not pass: `make pnr BUILD=small` met its cr
 for 23 of its 32 entries.
 
 Since release 1.0 the RTL registers the five paths that ran between two ports of a unit
-layout run, the layout times each run's ports against its own clock tree and lays out
-parents bound by their pins from their units' abstracts, and the PBCH decode mode has been
-added (interface specification, section PBCH decoding). The PBCH mode passes its
-top-level tests in the CI suites but one (Known issues), and its closure runs
-(synthesis, layout, coverage, the whole formal and mutant runs, the gate-level checks
-and the PBCH accuracy and false-alarm runs) have not run, so it is not a release yet.
-The layout under the new constraints has run for a few entries only. The Known issues
-chapter lists what is missed, not measured or not built.
+layout run, the layout times each run's ports against its own clock tree and has entries
+that place a parent's units as macros from their abstracts (none of them has passed yet),
+and the PBCH decode mode has been
+added (interface specification, section PBCH decoding). The PBCH mode passes its top-level
+tests in the CI suites, but for two of the large build (Known issues). Its closure runs
+(synthesis, layout, the large build's coverage, the whole formal and mutant runs, the
+gate-level checks and the PBCH accuracy and false-alarm runs) have not run, so it is not
+a release yet. The layout under the new constraints has run for a few entries only. The
+Known issues chapter lists what is missed, not measured or not built.
 
 ```
               AXI4-Lite                                   slot_tick_i
