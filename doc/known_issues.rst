@@ -86,7 +86,12 @@ Targets not met or not measured in full
        record. pbch_noise sends all-zero PBCH cells, but has not run. No false PBCH
        record is known, so this is neither a known data corruption nor a hang.
    * - CI time
-     - CI_TIME_TEXT
+     - ``.ci/run`` on a clean clone of revision cfc54af with an empty HOME passed on eight
+       cores in 1,650 s (28 minutes, 99 runs, two known failures), while other work shared
+       the machine. On two cores it has not been measured since nine tests joined the small
+       CI suite, and the PBCH tests have joined both suites since (45 minutes on the
+       pre-release tests). The requirements aim CI at half an hour. The time of the checks
+       changes nothing in the design, so it is neither a data corruption nor a hang.
 
 Formal
 ------

@@ -163,10 +163,10 @@ a clean clone of this revision, made with an empty HOME.
 | Gate-level checks, whole small netlist | control outputs known in reset and for 200 cycles after it; merge_sizes passed | known; pass | `make gate-reset BUILD=small`, `make gate-test BUILD=small` | release |
 | Tests of both builds | small 54 of 54 runs passed; large 54 of 55, bler_awgn_short failed for want of its frames (make rule fixed) and then passed | all pass | `make test-full BUILD=small`, `make test-full BUILD=large` | release |
 | Coverage, large | lines 98.2%, branches 97.0% of `rtl/`, 122 of 122 test plan points, 55 runs passed | 90%, 90%, all | `make coverage BUILD=large JOBS=2` | release |
-| Coverage, small | lines 98.2% (3,727 of 3,797), branches 97.3% (1,421 of 1,460) of `rtl/`, 122 of 122 test plan points | 90%, 90%, all | `make coverage BUILD=small` | CI |
+| Coverage, small | lines 98.4% (3,857 of 3,921), branches 97.4% (1,467 of 1,506) of `rtl/`, 150 of 150 test plan points | 90%, 90%, all | `make coverage BUILD=small` | CI |
 | Formal | every task passed, 1,061 s with two jobs | pass | `make formal FORMAL_JOBS=2 JOBS=2` | release |
 | Mutants, 38 rows | 35 killed, m42 proved equivalent, m01 and m32 waived as equivalent; 48 minutes with two jobs | all killed, at most two waived | `make mutants MUTANT_JOBS=2` | release |
-| CI, clean clone, empty HOME | passed, 91 runs, 1,841 s on eight cores shared with one layout run; two cores not measured since the small suite grew | 90 minutes on two cores; the requirements aim at half an hour | `.ci/run` | CI |
+| CI, clean clone, empty HOME | passed, 99 runs with two known failures, 1,650 s on eight cores shared with other work; two cores not measured since the suites grew | 90 minutes on two cores; the requirements aim at half an hour | `.ci/run` | CI |
 
 The per-unit layout figures are in the layout chapter (section Results), the gate-level
 figures in its section Gate-level checks, the coverage of both builds and the CI times in
