@@ -2745,35 +2745,53 @@ take far longer than their runs. The instrumented nodes testbench of the small b
 the slowest to build, took 199 s to build and 44 s to run at ``-O0`` against 331 s and
 3 s at ``-O1`` (two jobs on two cores at a load of about 14).
 
-On the release revision ``make test-full BUILD=small JOBS=2`` passed all 54 runs in
-1,000 s, and ``make test-full BUILD=large JOBS=2`` passed 54 of its 55 runs in 2,957 s,
-each from an empty build folder on a clean clone, on an eight-core machine shared with
-the other release runs. bler_awgn_short failed there because it could not open its
-frames, which ``make test-full`` did not build in an empty folder. The make file now
-builds them first, and ``make test BUILD=large TEST=bler_awgn_short SEED=33`` in the same
-folder then passed in 160 s with the frames. The table below gives the tests of the full
-lists from an earlier measurement, one ``make test BUILD=<build> TEST=<name>
-SEED=<seed> JOBS=2`` at a time, at a load average of 9 to 12.
+On revision a205319, the RTL with the registered feedthroughs and the PBCH mode,
+``make test-full BUILD=small JOBS=2`` passed all 69 runs (60 tests and nine unit
+testbenches) in 818 s. ``make test-full BUILD=large JOBS=2`` made 61 runs (52 tests and
+nine unit testbenches) in 3,426 s, and 59 passed. The other two are the known failures
+pbch_mixed (seed 64) and pbch_deadline (seed 66), which failed as the known-issues list
+describes, so the target passed. Both runs started from an empty build folder on a clean
+clone, one after the other, on an eight-core machine shared with layout, synthesis,
+mutant and accuracy runs at a load average of 9 to 13. The large run was stopped for
+memory for 759 s during its testbench build, which is left out, and it built the frames
+of bler_awgn_short first. The table below gives the tests of the full lists in these
+runs.
 
-===== ====================== ==== ====== ===========================================
+===== ====================== ==== ====== ===================================================
 Build Test                   Seed Wall   Decode records
-===== ====================== ==== ====== ===========================================
-small blind_slot             11   28 s   16 DCI, 38 SKIP, 16 of 16 sent DCIs found
-large coreset_shapes         5    205 s  40 DCI, 32 DTX, 40 of 40 sent DCIs found
-large clipped                7    33 s   5 DCI, 4 DTX, 5 of 5 sent DCIs found
-large regs_access            21   5 s    no decode
-large commit_races           22   55 s   12 DCI, 12 DTX, 12 of 12 sent DCIs found
-large coreset_commit         23   32 s   4 DCI, 4 DTX, 4 of 4 sent DCIs found
-large stream_framing         24   37 s   6 DCI, 8 DTX, 2 SKIP, 2 of 2 sent DCIs found
-large overrun                27   14 s   no decode
-large reset_alone_regs       28   38 s   4 DCI, 4 DTX, 4 of 4 sent DCIs found
-large reset_mid_traffic_regs 29   46 s   4 DCI, 4 DTX, 2 of 2 sent DCIs found
-large irq                    30   1 s    no decode
-large early_close_tick       52   240 s  316 DCI, 1,178 DTX, 474 SKIP, 86 ABORT
-===== ====================== ==== ====== ===========================================
+===== ====================== ==== ====== ===================================================
+small blind_slot             11   12 s   10 DCI, 11 SKIP, 10 of 24 sent DCIs found, every
+                                         one that the reference decoded
+large coreset_shapes         5    126 s  40 DCI, 32 DTX, 40 of 40 sent DCIs found
+large clipped                7    14 s   5 DCI, 4 DTX, 5 of 5 sent DCIs found
+large regs_access            21   2 s    no decode
+large commit_races           22   25 s   12 DCI, 12 DTX, 12 of 12 sent DCIs found
+large coreset_commit         23   15 s   4 DCI, 4 DTX, 4 of 4 sent DCIs found
+large stream_framing         24   15 s   6 DCI, 8 DTX, 2 SKIP, 2 of 2 sent DCIs found
+large overrun                27   7 s    no decode
+large reset_alone_regs       28   16 s   4 DCI, 4 DTX, 4 of 4 sent DCIs found
+large reset_mid_traffic_regs 29   20 s   4 DCI, 4 DTX, 2 of 2 sent DCIs found
+large irq                    30   0 s    no decode
+large early_close_tick       52   150 s  316 DCI, 1,178 DTX, 474 SKIP, 86 ABORT
+large held_verdict           54   15 s   48 DCI, 72 DTX, 48 of 48 sent DCIs found
+large held_verdict_high      55   9 s    21 DCI, 59 DTX, 21 of 21 sent DCIs found
+large blind_slot             11   133 s  42 DCI, 67 SKIP, 4 merged pairs, 40 of 63 sent
+                                         DCIs found, every one that the reference decoded
+large encoder_check          1    0 s    no decode
+large punct_sizes            3    104 s  70 DCI, 50 DTX, 2 SKIP, 70 of 70 sent DCIs found
+large repetition_al16        4    50 s   13 DCI, 9 of 9 sent DCIs found
+large css_uss                6    49 s   4 DCI, 4 DTX, 4 of 4 sent DCIs found
+large reset_alone            8    41 s   4 DCI, 4 DTX, 4 of 4 sent DCIs found
+large overrun_at_close       48   52 s   no decode
+large coreset_duration0      50   28 s   20 DCI, 16 DTX, 20 of 20 sent DCIs found
+large pbch_two_ssb           62   37 s   16 PBCH, 3 merged pairs, 10 of 10 sent PBCHs
+                                         decoded
+large pbch_hypotheses        63   32 s   24 PBCH, 16 merged pairs, 3 of 3 sent PBCHs
+                                         decoded
+===== ====================== ==== ====== ===================================================
 
-The wall time is that of the simulation. The large testbench took 612 s to build and
-the small one 273 s, each once before its first run.
+The wall time is that of the simulation. The large testbench took 768 s to build and
+the small one 157 s, each once before its first run.
 
 Every mutant needs its own testbench build at ``-O0`` with one compile job, 224 s for the
 small top-level testbench and 37 s to 102 s for a unit testbench in ``make mutants`` on
