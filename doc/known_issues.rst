@@ -57,14 +57,13 @@ Features not yet built
      - The mode is built in every unit, its top-level tests run in the CI suites of both
        builds, and slot_throughput and decode_time measure it in CI. The closure runs of
        the mode have not run: ``make synth`` of both builds, ``make pnr BUILD=small`` of the
-       entries whose units changed, ``make coverage BUILD=large``, the whole ``make
-       formal``, ``make mutants`` with new rows drawn on the changed lines, the gate-level
-       checks, noise_only, bler_awgn, pbch_noise and bler_pbch. The PBCH accuracy and
-       false-alarm targets are therefore not measured (below). In ``make synth-unit
-       BUILD=small`` of the changed units (umt_sched, umt_regs, umt_crc, umt_screen,
-       umt_out, umt_ratercv_order and umt_ratercv_scram) no register path is under 150 ps.
-       It is a release that has not been closed, and no test shows a data corruption or a
-       hang.
+       entries whose units changed, the whole ``make formal``, ``make mutants`` with new
+       rows drawn on the changed lines, the gate-level checks, noise_only, bler_awgn,
+       pbch_noise and bler_pbch. The PBCH accuracy and false-alarm targets are therefore
+       not measured (below). In ``make synth-unit BUILD=small`` of the changed units
+       (umt_sched, umt_regs, umt_crc, umt_screen, umt_out, umt_ratercv_order and
+       umt_ratercv_scram) no register path is under 150 ps. It is a release that has not
+       been closed, and no test shows a data corruption or a hang.
 
 Targets not met or not measured in full
 ---------------------------------------
@@ -85,6 +84,15 @@ Targets not met or not measured in full
        all-zero word is a codeword, so only the screen's zero test keeps it from a decoded
        record. pbch_noise sends all-zero PBCH cells, but has not run. No false PBCH
        record is known, so this is neither a known data corruption nor a hang.
+   * - Test plan cover points, large build
+     - ``make coverage BUILD=large`` on revision a205319 hit 149 of the 150 test plan
+       points and failed on ``cover_pbch_abort``, an ABORT record of a PBCH decode. No
+       run of the large build aborted a PBCH decode. pbch_deadline is the test that aims
+       a deadline at one, and in the large build its first part fails (Failing tests)
+       and ends it before the aimed deadline. Lines (98.4%) and branches (97.1%) meet
+       their targets, and the small build's coverage hits the point. Every record of the
+       run matched the model, so this is a gap in what the large build's tests reach and
+       neither a data corruption nor a hang.
    * - CI time
      - ``.ci/run`` on a clean clone of revision cfc54af with an empty HOME passed on eight
        cores in 1,650 s (28 minutes, 99 runs, two known failures), while other work shared

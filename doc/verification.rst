@@ -2507,8 +2507,8 @@ cover_pbch_pdcch_v_mask         descriptor with V_MASK bits set
 
 The last column gives the points hit by the run under Results, 117 in all. held_cg.al
 was added after that run and brings the test plan to 122 points, all hit by the later run
-given there. The PBCH points marked new (28 bins and properties) bring it to 150 and
-have not yet been run in a coverage build. cover_held_verdict_other_k
+given there. The PBCH points marked new (28 bins and properties) bring it to 150. The
+large build's run (section Large build) hit 27 of them. cover_held_verdict_other_k
 and the bins AL1, AL2 and AL4 of held_cg.al are hit by held_verdict, and the bins AL8 and
 AL16 only by held_verdict_high, so both tests are in the small CI suite. On the
 instrumented small testbench of this revision, held_verdict (seed 54) hit those three
@@ -2631,41 +2631,58 @@ state before the first reset, so a point can be hit once by that alone.
 Large build
 ~~~~~~~~~~~
 
-``make coverage BUILD=large JOBS=2`` passed on a clean clone of the release revision, with
-no earlier build in its folder, in 10,452 s (2 h 54 min) on an eight-core machine shared
-with the other release runs and layout runs, which also held most of the memory. It ran
-the tests of the large CI suite, those of ``dv/tests/full_large.txt`` and the nine unit
-testbenches, and all 55 runs passed and left their coverage files. bler_awgn_short read
-the frames that the target built for it. The instrumented top-level testbench took 959 s
-to build, the top-level runs 8,549 s one after another (early_close_tick the longest at
-1,179 s), and the unit testbenches 529 s to build and 304 s to run. On the pre-release
-RTL the same target took 4,678 s on a less loaded machine.
+``make coverage BUILD=large JOBS=2 TEST_SLOTS=2`` ran on a clean clone of revision
+a205319, the RTL with the registered feedthroughs and the PBCH mode, on an eight-core
+machine shared with layout, synthesis, mutant and accuracy runs at a load average of 10
+to 14. It ran the tests of the large CI suite, those of ``dv/tests/full_large.txt`` and
+the nine unit testbenches, two simulations at a time as a CI lane runs them. Of the 61
+runs 59 passed, and the other two are the known failures pbch_mixed and pbch_deadline.
+Every run left its coverage file, and bler_awgn_short read the frames that the target
+built for it. The target failed, because the test plan point ``cover_pbch_abort`` was
+not hit (below, and known issues).
+
+The target took 3,523 s (59 minutes). A first attempt in the same folder had built the
+unit testbenches (244 s) when the compiler of its instrumented top-level testbench was
+killed for memory after 835 s. The run given here reused that model and its finished
+objects, so its testbench build took 402 s and its unit builds no time. The top-level
+runs took 5,988 s in all (early_close_tick the longest at 520 s), and the unit runs
+163 s.
 
 ========================================== ========================= ==========
 Figure                                     Large build               Target
 ========================================== ========================= ==========
-lines of ``rtl/``                          3,727 of 3,797 (98.2%)    90%
-branches of ``rtl/``                       1,416 of 1,460 (97.0%)    90%
-test plan cover points                     122 of 122 hit            all
+lines of ``rtl/``                          3,857 of 3,921 (98.4%)    90%
+branches of ``rtl/``                       1,462 of 1,506 (97.1%)    90%
+test plan cover points                     149 of 150 hit            all
 unreachable test plan cover points         8, none hit               none hit
 design cover points (``UMT_COVER``)        23 of 25 hit
-runs judged                                55 passed, 0 failed       all pass
+runs judged                                59 passed, 2 known        all pass
+                                           failures, 0 failed
 ========================================== ========================= ==========
 
-The four test plan points that the large CI suite does not reach are hit by tests of the
+The ten test plan points that the large CI suite does not reach are hit by tests of the
 full list: ``cover_axil_read_error`` by regs_access (23 times), ``cover_stream_stall`` by
-stream_framing and reset_mid_traffic_regs, and ``cover_reset_stream_beat`` and
-``cover_reset_slot_closing`` by reset_mid_traffic_regs, once each. The points hit exactly
-once are these two reset points, ``cover_error_enum_budget``,
-``cover_slot_end_enum_budget``, the CLASS_BUDGET bin of ``skip_reason`` and the bin of
-one merged pair of ``records_cg.merged``. The design cover points not hit are
-``count_with_clear`` and ``error_with_clear`` in umt_regs_status, as in the small build.
-The 70 lines not hit fall in the files and groups of the small build's list above, with
-the same count in each file.
+stream_framing and reset_mid_traffic_regs, ``cover_reset_stream_beat`` and
+``cover_reset_slot_closing`` by reset_mid_traffic_regs, once each, and
+``cover_held_verdict_other_k`` and the five bins of ``held_cg.al`` by held_verdict and
+held_verdict_high. The points hit exactly once are these two reset points, and
+``cover_pbch_skip_pdcch_mode`` and the CLASS_BUDGET bin of
+``pbch_records_cg.skip_reason``, both by pbch_errors. The design cover points not hit
+are ``count_with_clear`` and ``error_with_clear`` in umt_regs_status, as in the small
+build.
 
-An earlier run on the revision before the last timing changes of the SCL core and the PE
-array ran the CI suite only and failed. Its bler_awgn_short run found no frames, and the
-four points above were not hit.
+Of the 28 PBCH points, 27 were hit. ``cover_pbch_abort`` needs an ABORT record of a PBCH
+decode. The test that aims a deadline at a PBCH decode is pbch_deadline, whose first
+part fails in the large build and ends the test before its aimed deadline runs. In this
+run it wrote 64 PBCH records and no ABORT record in five slots, and no other run of the
+large build aborted a PBCH decode.
+
+The 64 lines not hit fall in the files and groups of the small build's list above, with
+the same count in each file except umt_ratercv_scram, which leaves 18 lines of its
+Gold-sequence step functions rather than 24. Besides the arms of those lines, the 44
+branches not hit include the side of the row select in umt_ram_1r1w that the build's
+constants never select, and the out-of-range arms of the descriptor and candidate index
+checks in umt_regs_tables.
 
 Continuous integration
 ----------------------
