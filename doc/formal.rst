@@ -292,7 +292,9 @@ cycle, within these assumptions:
 
 The reference merge runs two cycles behind the take, so that it decides each pair in step
 with the stage, and its decode word is compared with the stage's write one cycle later.
-The tasks use 8 decodes, 32 bank CCEs and 8 classes, and RNTIs below 4.
+The tasks use 8 decodes, 32 bank CCEs and 8 classes, and RNTIs below 4. The stage
+registers its decode read (scheduler chapter, section Merging), which moves each decode
+write one cycle later, so merge_stage runs to depth 9.
 
 =========== ==========================================================================
 Property    Statement
@@ -389,34 +391,32 @@ slot.
 to four SKIP records (the pair budget of the instance) and two ABORT records, each slowed
 by ``READY_BOUND`` 1, and the closing pipeline.
 
-The results below come from the scheduler tasks with PBCH pairs, run one at a time with
-``make formal FORMAL_TASKS=umt_sched:<task> JOBS=2``, and from ``make formal-ci JOBS=2``,
-on an eight-core machine shared with layout runs and simulations. Every time is a wall
-time. safety_prove, merge, merge_stage, merge_stage_cover and the simulations were run on
-this revision. The other tasks were run on the revision before, which differs only in
-the stage of umt_sched_merge that registers the decode read. The scheduler simulations
-also check walker_not_held and its six invariants.
+The results below come from one run of ``make formal FORMAL_JOBS=2 JOBS=2`` on a clean
+clone of revision a205319 (section Run time). That RTL holds the PBCH pairs, the read
+register of umt_sched_merge and the registered table reads. Every time is a wall time,
+with two tasks running at once on an eight-core machine shared with layout and synthesis
+runs. The scheduler simulations also check walker_not_held and its six invariants.
 
 =================== =====================================================================
 Run                 Result
 =================== =====================================================================
-safety_prove        PASS in 9 s, all five properties proved
-safety              PASS, bounded at depth 28, in 544 s, within its limit of 2,700 s
-progress            PASS, bounded at depth 44, in 39 s
-merge               PASS, bounded at depth 19, in 37 s
-cover               PASS in 194 s, within its limit of 1,200 s: pbch_abort at step 13,
+safety_prove        PASS in 18 s, all five properties proved
+safety              PASS, bounded at depth 28, in 626 s, within its limit of 2,700 s
+progress            PASS, bounded at depth 44, in 58 s
+merge               PASS, bounded at depth 19, in 45 s
+cover               PASS in 186 s, within its limit of 1,200 s: pbch_abort at step 13,
                     end_with_skip at step 14, merged_end at step 16, two_slots at step
                     19, pbch_end at step 21, end_with_abort at step 25
-slot_cover          PASS in 28 s, next_after_abort at step 27
-merge_cover         PASS in 20 s, merged_job and merged_pbch_job at step 17
-merge_stage         PASS, bounded at depth 9, in 265 s
-merge_stage_cover   PASS in 9 s, index forward and pbch_pdcch_apart at step 4, decode
+slot_cover          PASS in 42 s, next_after_abort at step 27
+merge_cover         PASS in 18 s, merged_job and merged_pbch_job at step 17
+merge_stage         PASS, bounded at depth 9, in 340 s
+merge_stage_cover   PASS in 11 s, index forward and pbch_pdcch_apart at step 4, decode
                     forward at step 5, older decode forward at step 6, three descriptors
                     at step 7
-hold_prove          PASS in 4 s, base case and induction step of length 12 both pass
-hold_cover          FAIL as expected in 164 s, within its limit of 900 s, walker_held
+hold_prove          PASS in 10 s, base case and induction step of length 12 both pass
+hold_cover          FAIL as expected in 244 s, within its limit of 900 s, walker_held
                     unreached at every step up to 27, the last of depth 28
-stall_cover         PASS in 221 s, within its limit of 600 s: store_stalled at step 26
+stall_cover         PASS in 284 s, within its limit of 600 s: store_stalled at step 26
                     and store_near_stall at step 28
 simulation,         PASS, 400,000 cycles, 433 SLOT_END records, 365 PBCH jobs and 185
 scheduler           ABORT records of PBCH decodes
@@ -469,16 +469,16 @@ sorter cover      full, short and saturated   list 4, 6-bit metrics, from     sm
 ================= =========================== =============================== ========== =====
 
 The results below come from the run of ``make formal FORMAL_JOBS=2 JOBS=2`` in section
-Scheduler tasks, at a load of about 10 to 12. Every time is a wall time.
+Scheduler tasks, on revision a205319 at a load of 11 to 14. Every time is a wall time.
 
 ========================== ============================================================
 Run                        Result
 ========================== ============================================================
-sorter list2               PASS in 1 s, within its limit of 120 s, base case and
+sorter list2               PASS in 2 s, within its limit of 120 s, base case and
                            induction step both pass
-sorter list4               PASS in 100 s, within its limit of 1,800 s: 8 s of Yosys,
-                           then abc bmc3, nearly all of it in step 9
-sorter cover               PASS in 5 s, within its limit of 300 s, all three covers
+sorter list4               PASS in 74 s, within its limit of 1,800 s: 3 s of Yosys,
+                           then abc bmc3, all but a fraction of a second in step 9
+sorter cover               PASS in 4 s, within its limit of 300 s, all three covers
                            at step 10
 simulation, sorter         PASS, 20,000 cycles
 simulation, sorter list 4  PASS, 20,000 cycles
@@ -523,38 +523,23 @@ Run time
 --------
 
 ``make formal FORMAL_JOBS=2 JOBS=2`` ran the twelve scheduler tasks, the three sorter
-tasks and the six wrapper simulations from an empty build folder on a clean clone of the
-release revision in 1,061 s (18 minutes) and passed, on an eight-core machine that it
-shared with synthesis, layout and the mutant table. Its largest process peaked at 0.4 GB
-of resident memory. The scheduler safety task took 434 s, stall_cover 361 s, hold_cover
-336 s (it fails as expected, section Enumeration hold) and cover 243 s, and the other tasks
-ran beside them two at a time. stall_cover, at 361 s of its 600 s limit, has the least
-margin, and a time-out fails the target (known issues). On the pre-release RTL the same
-target took 1,124 s at a load of about 10 to 12, and an earlier tree 1,969 s at a load of
-about 20, so the times follow the load of the machine far more than the task list.
+tasks and the six wrapper simulations from an empty build folder on a clean clone of
+revision a205319 in 1,083 s (18 minutes) and passed, on an eight-core machine that it
+shared with synthesis and layout runs at a load of 11 to 14. Its largest process, a Yosys
+step, was seen at 0.4 GB of resident memory. The scheduler safety task took 626 s,
+merge_stage 340 s, stall_cover 284 s, hold_cover 244 s (it fails as expected, section
+Enumeration hold) and cover 186 s, and the other tasks ran beside them two at a time.
+stall_cover, at 284 s of its 600 s limit, has the least margin, and a time-out fails the
+target (known issues). On the pre-release RTL the same target took 1,124 s at a load of
+about 10 to 12, and an earlier tree 1,969 s at a load of about 20, so the times follow the
+load of the machine far more than the task list.
 
 ``make formal-ci`` runs the sorter's list2 and cover tasks, the scheduler's
 merge_stage, safety_prove and merge_stage_cover tasks and the pm_sort_list2 and
-sched_merge_stage simulations. Run alone with ``make formal-ci JOBS=2`` from an empty
-build folder, at a load of about 11, it passed in 83 s with a peak of 0.3 GB in its largest
-process, and merge_stage (79 s) was its longest task. It passed in 256 s as a step of the
-clean-clone run of ``.ci/run`` on this revision (two jobs, four lanes), with merge_stage
-(248 s) as its longest task.
-
-The merge stage has since gained its read register (scheduler chapter, section Merging),
-which moves each decode write one cycle later, so merge_stage now runs to depth 9 to check
-the same writes as depth 8 did before. On that RTL ``make formal-ci JOBS=2`` passed in
-282 s on the shared machine, with merge_stage bounded at depth 9 in 279 s and
-merge_stage_cover reaching the index forward at step 4, the two decode forwards at steps 5
-and 6 and three descriptors at step 7. On the same RTL, with the registered candidate read
-of the register tables and the channel and crossbar registers of the PE array, the merge,
-slot_cover, merge_cover and hold_prove tasks and the two scheduler simulations also passed,
-with the same depths, cover steps (next_after_abort at step 27, merged_job at step 17) and
-397 SLOT_END records as in the table. The safety, progress, cover, hold_cover and
-stall_cover tasks and the sorter's list-4 task have not been run on it, and the results
-table above is that of the release revision.
-With PBCH pairs and eight classes in the merge stage tasks ``make formal-ci JOBS=2``
-passed in 267 s, with merge_stage in 265 s (section Scheduler tasks).
+sched_merge_stage simulations. Run alone with ``make formal-ci JOBS=2`` on the shared
+machine, on scheduler, sorter and wrapper sources that are the same as those of revision
+a205319, it passed in 267 s, with merge_stage (265 s) as its longest task. merge_stage
+took 340 s in the run above.
 
 Counterexamples
 ---------------

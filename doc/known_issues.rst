@@ -58,9 +58,8 @@ Features not yet built
        builds, and slot_throughput and decode_time measure it in CI. The closure runs of
        the mode have not run: ``make synth`` of both builds, ``make pnr BUILD=small`` of the
        entries whose units changed, ``make test-full`` of both builds, ``make coverage
-       BUILD=large``, the whole ``make formal``, ``make mutants`` with new rows drawn on
-       the changed lines, the gate-level checks, noise_only, bler_awgn, pbch_noise and
-       bler_pbch. The PBCH accuracy and false-alarm targets are therefore not measured
+       BUILD=large``, ``make mutants`` with new rows drawn on the changed lines, the
+       gate-level checks, noise_only, bler_awgn, pbch_noise and bler_pbch. The PBCH accuracy and false-alarm targets are therefore not measured
        (below). In ``make synth-unit BUILD=small`` of the changed units (umt_sched,
        umt_regs, umt_crc, umt_screen, umt_out, umt_ratercv_order and umt_ratercv_scram)
        no register path is under 150 ps. It is a release that has not been closed, and no
@@ -137,7 +136,7 @@ Formal
        each stopped in step 19, where solver time grew about fourfold per step. The best
        result is bounded at depth 19, the first job of the first slot. Later jobs and the
        next slot rest on the merge simulation and the merge stage task (bounded at depth
-       8). A duplicate or missing report would differ from the model's records, which
+       9). A duplicate or missing report would differ from the model's records, which
        every top-level test compares, and the scheduler unit testbench checks merges of
        random shared tables, so no data corruption is known. Merging never stalls the
        enumeration, and dispatch waits for it only until the last pair has left its three
@@ -155,13 +154,13 @@ Formal
        rate that the targets bound.
    * - make formal run time
      - ``make formal FORMAL_JOBS=2 JOBS=2`` passed with every task, the three hold tasks
-       included, in 1,124 s from an empty build folder at a load of about 11 from other
-       builds, on the pre-release RTL (formal chapter, section Run time). It stays
-       outside CI, which runs ``make formal-ci``. This concerns when the proofs run, not
-       what they find, so it is neither a data corruption nor a hang.
+       included, in 1,083 s from an empty build folder at a load of 11 to 14 from other
+       builds, on a clean clone of revision a205319 (formal chapter, section Run time).
+       It stays outside CI, which runs ``make formal-ci``. This concerns when the proofs
+       run, not what they find, so it is neither a data corruption nor a hang.
    * - stall_cover time limit
-     - stall_cover took 407 s of its 600 s time limit in that run, the least margin of any
-       task (hold_cover 379 s of 900 s, safety 432 s of 2,700 s). On a busier machine it
+     - stall_cover took 284 s of its 600 s time limit in that run, the least margin of any
+       task (hold_cover 244 s of 900 s, safety 626 s of 2,700 s). On a busier machine it
        can time out, which fails ``make formal`` although the cover is reached. A time-out
        is a failure of the check, not of the design, so it is neither a data corruption
        nor a hang.
