@@ -1662,6 +1662,9 @@ merged result and the wall time. When a shard has failed, the merged table holds
 other shards' counts only, so it is printed after a line saying so and with every line
 marked ``partial``, and the run still fails. ``TEST_TIMEOUT`` applies to each shard.
 
+pbch_noise and bler_pbch take no shards. Neither prints ``ACC`` lines, so
+``run_tests.sh`` fails either test when it is run with ``SHARDS`` above 1.
+
 Short runs in the suite
 ~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1683,16 +1686,58 @@ bler_awgn_short reads frames that ``make test`` regenerates for those three poin
 Results
 ~~~~~~~
 
-Both full-length runs below were made on a clean clone of the release revision with
-``JOBS=3``, one after the other, on an eight-core machine shared with layout, coverage
-and test runs at a load average of 6 to 11.
+The four full-length runs below were made in the large build on a clean clone of
+revision a205319 with ``JOBS=2``, one or two at a time, on an eight-core machine shared
+with coverage, mutant, formal and test runs at a load average of 9 to 12. All four
+passed. Every record matched the model, no decode was aborted and no run wrote a SKIP
+record. The four tests run with a longer ``TEST_TIMEOUT`` (Makefile) and
+``+UMT_MAX_CYCLES`` (``run_tests.sh``) than the defaults. The wall times below are those
+of the simulations. The testbench build took 366 s, and regenerating the bler_awgn frames
+147 s.
 
-``make test BUILD=large TEST=noise_only SHARDS=3`` ran 20,028 noise-only decodes through
-the block in 765 s of wall time, 408 s of it building the testbench (shards of 349 s to
-356 s). No decode gave a
-false DCI or a CRC match that the screen rejected, none was aborted, every decode ended
-in a DTX record, and every record matched the model. The counts per input are the same
-as those of the earlier runs, because each shard plans its decodes from its seed.
+================================================== ====== ===============================
+Command                                            Result Wall time
+================================================== ====== ===============================
+``make test BUILD=large TEST=pbch_noise``          passed 66 s
+``make test BUILD=large TEST=bler_pbch``           passed 567 s
+``make test BUILD=large TEST=noise_only SHARDS=3`` passed 319 s (shards of 311 s to 319 s)
+``make test BUILD=large TEST=bler_awgn SHARDS=3``  passed 862 s (shards of 828 s to 862 s)
+================================================== ====== ===============================
+
+pbch_noise (seed 1) ran 8 slots of 32 noise-only PBCHs, 2,048 PBCH decodes with all eight
+hypotheses. No decode gave a decoded PBCH record. 1,784 failed the CRC and 264 were
+screened out, which is the number of all-zero decodes.
+
+=========================== ======= ===============
+Input                       Decodes Decoded records
+=========================== ======= ===============
+Gaussian, sigma 6 to 160    1,184   0
+All zero                    264     0
+Saturated, random sign      184     0
+All +127                    216     0
+All -127                    200     0
+=========================== ======= ===============
+
+bler_pbch (seed 1) decoded 2,000 frames at each of the seven points, 14,000 in all. No
+decoded record carried a wrong payload. The block crosses 1% BLER at -7.97 dB, 0.03 dB
+above the reference's -8.00 dB. Over all points the block missed 55 frames that the
+reference decoded and decoded 52 that the reference missed.
+
+============ ============ ========== ================ ==============
+Es/N0 (dB)   Block errors Block BLER Reference errors Reference BLER
+============ ============ ========== ================ ==============
+-9.5         520          26.0%      518              25.9%
+-9.0         240          12.0%      240              12.0%
+-8.5         94           4.70%      95               4.75%
+-8.0         22           1.10%      20               1.00%
+-7.5         5            0.25%      5                0.25%
+-7.0         0            0          0                0
+-6.5         0            0          0                0
+============ ============ ========== ================ ==============
+
+noise_only ran 20,028 noise-only decodes through the block. No decode gave a false DCI
+or a CRC match that the screen rejected, and every decode ended in a DTX record. Each
+shard plans its decodes from its seed, so the counts per input repeat from run to run.
 
 =========================== ======= ===========
 Input                       Decodes False DCIs
@@ -1711,12 +1756,8 @@ All +127                    2,044   0
 All -127                    1,858   0
 =========================== ======= ===========
 
-``make test BUILD=large TEST=bler_awgn SHARDS=5`` ran 2,000 frames per Es/N0 point, seven
-points per level, 42,000 frames in all, through the block in 767 s of wall time
-(shards of 710 s to 767 s), after about five minutes in which ``make`` built the frames
-(1,057 s in all). Every record matched the model, no frame passed the CRC with a wrong
-payload and none was aborted. The 1% points are those of the pre-release run. The Makefile gives
-both tests a longer ``TEST_TIMEOUT`` and ``+UMT_MAX_CYCLES`` than the defaults.
+bler_awgn ran 2,000 frames per Es/N0 point, seven points per level, 42,000 frames in
+all. No frame passed the CRC with a wrong payload.
 
 ============ ========= ============== ============== ===========
 Level        A         1% point       reference      difference
@@ -1731,12 +1772,6 @@ the same 1% points.
 
 noise_only through the model planned 20,061 decodes in 129 slots. None gave a DCI and
 none had a CRC match for any of the 16 RNTIs.
-
-Shortened runs through the block in the large build, seed 1, agreed with the model on
-every record: noise_only with 601 decodes (5 slots, 7 minutes) gave 601 DTX records and
-no false DCI, and bler_awgn at -3 dB with 64 frames per level (5 slots, 6 minutes) gave
-3 frame errors at AL4 and none at AL8. Both runs also reported a ready or valid output
-that was not low in reset at cycle 0.
 
 Scheduler unit testbench
 ------------------------
