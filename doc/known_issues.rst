@@ -59,12 +59,12 @@ Features not yet built
        the mode have not run: ``make synth`` of both builds, ``make pnr BUILD=small`` of the
        entries whose units changed, ``make test-full`` of both builds, ``make coverage
        BUILD=large``, the whole ``make formal``, ``make mutants`` with new rows drawn on
-       the changed lines, the gate-level checks, noise_only, bler_awgn, pbch_noise and
-       bler_pbch. The PBCH accuracy and false-alarm targets are therefore not measured
-       (below). In ``make synth-unit BUILD=small`` of the changed units (umt_sched,
-       umt_regs, umt_crc, umt_screen, umt_out, umt_ratercv_order and umt_ratercv_scram)
-       no register path is under 150 ps. It is a release that has not been closed, and no
-       test shows a data corruption or a hang.
+       the changed lines and the gate-level checks. noise_only, bler_awgn, pbch_noise and
+       bler_pbch passed in the large build on revision a205319 (verification chapter,
+       section Accuracy and false-alarm tests). In ``make synth-unit BUILD=small`` of the
+       changed units (umt_sched, umt_regs, umt_crc, umt_screen, umt_out, umt_ratercv_order
+       and umt_ratercv_scram) no register path is under 150 ps. It is a release that has
+       not been closed, and no test shows a data corruption or a hang.
 
 Targets not met or not measured in full
 ---------------------------------------
@@ -76,15 +76,18 @@ Targets not met or not measured in full
    * - Target
      - Status
    * - PBCH accuracy and false alarms
-     - Not measured. bler_pbch (PBCH BLER at 1% within 0.25 dB of the floating-point
-       list-8 reference, 2,000 frames per point) and pbch_noise (no decoded PBCH record in
-       2,000 noise-only PBCH decodes with all eight hypotheses, none from all-zero or
-       saturated input) are written and stay outside CI, like bler_awgn and noise_only,
-       and have not run. The reference crosses 1% at -8.0 dB Es/N0 (verification chapter).
-       All-zero PBCH input passes CRC-24C, because with no leading ones and no RNTI the
-       all-zero word is a codeword, so only the screen's zero test keeps it from a decoded
-       record. pbch_noise sends all-zero PBCH cells, but has not run. No false PBCH
-       record is known, so this is neither a known data corruption nor a hang.
+     - Met in the large build on revision a205319 (verification chapter, section
+       Accuracy and false-alarm tests). bler_pbch crosses 1% BLER at -7.97 dB, 0.03 dB
+       above the reference's -8.00 dB, with 2,000 frames per point. pbch_noise gave no
+       decoded PBCH record in 2,048 noise-only decodes with all eight hypotheses, 264 of
+       them from all-zero and 600 from saturated input. Neither test has run in the small
+       build. All-zero PBCH input passes CRC-24C, because with no leading ones and no RNTI
+       the all-zero word is a codeword, so only the screen's zero test keeps it from a
+       decoded record. The screen rejected 264 decodes of that run, as many as it had
+       all-zero decodes. pbch_noise draws its input in the testbench and does not read the
+       generator's noise frames, so the reference's CRC passes in the noise summary are
+       not compared with the block, and all -128 input is not sent. No false PBCH record
+       is known, so this is neither a known data corruption nor a hang.
    * - CI time
      - ``.ci/run`` on a clean clone of revision cfc54af with an empty HOME passed on eight
        cores in 1,650 s (28 minutes, 99 runs, two known failures), while other work shared
