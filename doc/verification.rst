@@ -1718,7 +1718,7 @@ All +127                    216     0
 All -127                    200     0
 =========================== ======= ===============
 
-bler_pbch (seed 1) decoded 2,000 frames at each of the seven points, 14,000 in all. No
+bler_pbch (seed 1) ran 2,000 frames at each of the seven points, 14,000 in all. No
 decoded record carried a wrong payload. The block crosses 1% BLER at -7.97 dB, 0.03 dB
 above the reference's -8.00 dB. Over all points the block missed 55 frames that the
 reference decoded and decoded 52 that the reference missed.
