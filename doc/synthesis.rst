@@ -21,7 +21,8 @@ Technology mapping          the flow's abc speed script, clock period 1,740 ps
 RAM                         fakeram and fakeregfile macros behind the RAM wrappers
 Timing corner               WC (slow) NLDM libraries and the macro libraries
 Constraints                 one clock ``clk_i`` at 1,740 ps, 600 ps input and output
-                            delay (50 ps and -20 ps minimum)
+                            delay (50 ps and -20 ps minimum) on the virtual clock
+                            ``clk_port``, whose latency is zero in synthesis
 Exceptions                  paths from ``rst_ni`` are false before placement, because
                             the reset net is not buffered until placement
 =========================== ==========================================================
@@ -201,27 +202,28 @@ table, one figure for each modelled part.
 Results
 -------
 
-Both builds were synthesized and timed with the parts flow on a clean clone of the
-release revision, one after the other, on an eight-core machine shared with layout,
-coverage and test runs, so the wall times are upper bounds. The peak memory is that of
-the largest single process. Up to three part runs (small) or two (large) and their
-timing runs go at once.
+Both builds were synthesized and timed with the parts flow on a clean clone of revision
+a205319, which holds the registered feedthroughs and the PBCH decode mode. The two runs
+were made one after the other with ``SYNTH_JOBS=2`` on an eight-core machine shared with
+layout and test runs, so the wall times are upper bounds. The peak memory is that of the
+largest single process.
 
 ============================  ==========================  ==========================
 Figure                        ``make synth BUILD=small``  ``make synth BUILD=large``
 ============================  ==========================  ==========================
-Cells                         997,641                     4,614,855
-Area                          158,391 um2                 609,665 um2
-Flops                         118,187                     466,605
+
+Cells                         1,005,078                   4,652,233
+Area                          159,595 um2                 614,967 um2
+Flops                         120,137                     473,685
 RAM macros                    20                          40
-Worst setup slack             +235.2 ps                   +291.9 ps
+Worst setup slack             +221.7 ps                   +206.3 ps
 Total negative slack          0 ps                        0 ps
 Failing endpoints             0                           0
 Register paths under 150 ps   0                           0
-Worst input port path         +681.2 ps                   +600.1 ps
-Worst output port path        +691.6 ps                   +663.6 ps
-Wall time                     26 min 38 s (SYNTH_JOBS 3)  35 min 8 s (SYNTH_JOBS 2)
-Peak memory, largest process  3.2 GB                      4.0 GB
+Worst input port path         +665.2 ps                   +605.8 ps
+Worst output port path        +664.3 ps                   +664.3 ps
+Wall time, SYNTH_JOBS 2       16 min 9 s                  23 min 15 s
+Peak memory, largest process  3.2 GB                      3.9 GB
 ============================  ==========================  ==========================
 
 Parts
@@ -233,11 +235,11 @@ Cells are those of one instance without its sub-parts.
 Part             Small: instances, cells  Large: instances, cells  Worst slack, small  Worst slack, large
 ===============  =======================  =======================  ==================  ==================
 umt_scl_pe_path  8, 42,208                32, 58,112               +791.5 ps           +824.2 ps
-umt_scl_pe       1, 103,125               4, 176,075               +791.5 ps           +824.2 ps
+umt_scl_pe       1, 103,094               4, 177,919               +791.5 ps           +824.2 ps
 umt_psum_group   8, 10,272                32, 10,599               +1,032.3 ps         +1,039.2 ps
 umt_psum         1, 31,634                4, 31,572                +766.3 ps           +800.7 ps
-umt_engine       1, 325,884               4, 331,004               +299.6 ps           +291.9 ps
-umt_top          1, 117,158               1, 261,499               +235.2 ps           +302.8 ps
+umt_engine       1, 328,136               4, 335,137               +221.7 ps           +221.3 ps
+umt_top          1, 122,374               1, 274,969               +254.9 ps           +206.3 ps
 ===============  =======================  =======================  ==================  ==================
 
 Units
@@ -249,21 +251,21 @@ Cells, area and flops of engine 0, and the cells of all engines of the large bui
 Unit             Small    Small area  Small   Small   Large    Large area  Large   Large cells,
                  cells    (um2)       flops   macros  cells    (um2)       flops   all engines
 ===============  =======  ==========  ======  ======  =======  ==========  ======  ============
-scl pe           440,789  56,361      52,881  0       640,971  78,224      60,552  2,563,884
+scl pe           440,758  56,484      53,417  0       642,815  78,638      61,600  2,571,260
 scl ctrl         6,608    594         34      0       6,606    615         33      26,424
-scl nodes        52,767   6,738       4,302   0       58,319   7,329       4,339   233,276
-scl pm_sort      66,599   9,041       7,910   0       65,959   8,984       7,910   263,836
+scl nodes        52,910   6,715       4,302   0       58,803   7,316       4,339   235,212
+scl pm_sort      66,432   9,028       7,910   0       66,274   9,015       7,910   265,096
 scl psum         113,810  12,682      5,664   0       116,364  12,908      5,920   465,456
-scl core, other  47,401   5,642       4,299   0       47,710   5,678       4,299   190,840
-crc              39,525   5,162       4,653   0       39,447   5,150       4,653   157,788
-screen           10,722   1,415       1,383   0       10,570   1,398       1,383   42,280
-ratercv          50,852   7,185       8,234   0       50,940   7,122       8,234   203,760
-codecfg          27,769   3,527       3,365   0       27,812   3,520       3,365   111,248
-engine, other    23,641   3,839       6,361   0       23,641   3,839       6,361   94,564
-sched            45,637   9,780       8,087   12      102,520  22,869      15,213  102,520
-regs             42,705   5,677       6,390   0       127,540  16,708      18,366  127,540
-llr_in           13,496   28,690      2,132   8       14,453   28,809      2,334   14,453
-out              15,302   2,055       2,491   0       16,968   2,211       2,495   16,968
+scl core, other  47,609   5,662       4,299   0       47,436   5,646       4,299   189,744
+crc              39,396   5,152       4,654   0       40,441   5,245       4,654   161,764
+screen           10,949   1,427       1,385   0       10,949   1,427       1,385   43,796
+ratercv          52,920   7,460       8,380   0       53,074   7,425       8,380   212,296
+codecfg          27,560   3,516       3,365   0       27,802   3,533       3,365   111,208
+engine, other    23,752   3,863       6,406   0       23,752   3,863       6,406   95,008
+sched            48,058   10,125      8,509   12      106,046  23,430      15,861  106,046
+regs             45,388   6,119       7,176   0       135,828  17,814      19,812  135,828
+llr_in           13,532   28,699      2,134   8       15,964   28,969      2,342   15,964
+out              15,378   2,068       2,501   0       17,113   2,226       2,505   17,113
 top, other       18       2           1       0       18       2           1       18
 ===============  =======  ==========  ======  ======  =======  ==========  ======  ============
 
@@ -275,66 +277,75 @@ Modules
 
 Every kept module with its instances, the cells of one instance without its kept
 submodules, and the worst setup slack into it (section Module table), from the same
-runs. No kept module has more than 36,000 cells. The largest are umt_scl_pe_lanes
-(35,805 large) and umt_ratercv_ybuf (35,578 large).
+runs. No kept module has more than 38,000 cells. The largest are umt_sched_merge (37,436
+large), umt_scl_pe_lanes (35,805 large) and umt_ratercv_ybuf (35,625 large).
 
-===================  ======  ==============  ======================  ======  ================  ======================
-Module               Small   Small cells     Small worst slack       Large   Large cells       Large worst slack
-===================  ======  ==============  ======================  ======  ================  ======================
-umt_arb_rr           2       1               no register             2       40                at least +868.0 ps
-umt_codecfg          1       27,769          +676.8 ps               4       27,812            +673.4 ps
-umt_crc              1       16,447          at least +861.9 ps      4       16,347            at least +791.3 ps
-umt_crc_paths        1       23,078          at least +861.9 ps      4       23,100            at least +791.3 ps
-umt_engine           1       16,597          +812.0 ps               4       16,597            at least +791.3 ps
-umt_engine_verdict   1       1,719           at least +861.9 ps      4       1,719             at least +791.3 ps
-umt_fifo             5       209 to 10,922   +235.2 ps               8       209 to 10,922     +328.0 ps
-umt_llr_in           1       13,485          +816.2 ps               1       14,403            +717.1 ps
-umt_nodes            1       3,434           at least +861.9 ps      4       3,434             at least +791.3 ps
-umt_nodes_least      1       18,963          +490.0 ps               4       18,963            +490.0 ps
-umt_nodes_pattern    1       13,258          +299.6 ps               4       13,383            +291.9 ps
-umt_nodes_sum        1       17,112          +406.3 ps               4       22,539            +391.1 ps
-umt_out              1       3,198           +402.9 ps               1       4,825             +302.8 ps
-umt_pm_sort          1       37              at least +861.9 ps      4       37                at least +791.3 ps
-umt_pm_sort_merge    7       5,381 to 6,260  at least +861.9 ps      28      5,381 to 6,260    at least +791.3 ps
-umt_pm_sort_order    1       28,016          +832.0 ps               4       27,376            at least +791.3 ps
-umt_psum             1       1,571           +767.4 ps               4       1,509             +678.9 ps
-umt_psum_group       8       10,272          +412.2 ps               32      10,599            +428.9 ps
-umt_psum_info        1       30,063          +681.3 ps               4       30,063            +743.0 ps
-umt_ram_1p           2       1               no register             2       1                 no register
-umt_ram_1r1w         4       1 to 450        at least +1,282.2 ps    4       480 to 695        +777.2 ps
-umt_ram_macro_1p     8       1               +1,017.2 ps             8       1                 at least +868.0 ps
-umt_ram_macro_2p     12      2               +773.1 ps               32      2                 +658.0 ps
-umt_ratercv          1       6,531           +849.1 ps               4       6,396             at least +791.3 ps
-umt_ratercv_order    1       8,244           +741.6 ps               4       8,418             +729.3 ps
-umt_ratercv_scram    1       548             +741.2 ps               4       548               +741.2 ps
-umt_ratercv_ybuf     1       35,529          +647.2 ps               4       35,578            +606.2 ps
-umt_regs             1       2,022           +798.4 ps               1       4,308             +774.7 ps
-umt_regs_axil        1       359             +925.5 ps               1       359               at least +868.0 ps
-umt_regs_cand        3       4,997           +740.9 ps               3       20,282            +632.6 ps
-umt_regs_desc        3       3,972 to 3,977  +812.4 ps               3                         16,127 to 16,468 +753.9 ps
-umt_regs_rnti        3       3,130 to 3,131  +820.1 ps               3       3,130             +853.8 ps
-umt_regs_status      1       1,214           +730.0 ps               1       1,201             +581.8 ps
-umt_regs_tables      1       2,802           +1,278.2 ps             1       2,714             at least +868.0 ps
-umt_sched            1       5,202           +659.7 ps               1       27,292            +636.8 ps
-umt_sched_close      1       1,750           +549.8 ps               1       4,988             +488.9 ps
-umt_sched_dispatch   1       7,631           +617.6 ps               1       25,954            +573.9 ps
-umt_sched_enum       1       5,020           +624.0 ps               1       5,684             +615.2 ps
-umt_sched_merge      1       23,200          +799.9 ps               1       34,089            +687.4 ps
-umt_scl_core         1       11,821          +805.7 ps               4       12,130            at least +791.3 ps
-umt_scl_core_beta    4       8,895           +705.4 ps               16      8,895             +705.4 ps
-umt_scl_ctrl         1       6,608           +597.7 ps               4       6,606             +684.1 ps
-umt_scl_pe           1       3,320           at least +861.9 ps      4       3,338             at least +791.3 ps
-umt_scl_pe_chan      1       26,397          at least +861.9 ps      4       25,929            at least +791.3 ps
-umt_scl_pe_lanes     8       18,131          +394.6 ps               32      35,805            +503.3 ps
-umt_scl_pe_mem       8       24,077          +512.2 ps               32      22,307            +591.0 ps
-umt_scl_pe_path      8       0               no register             32      0                 no register
-umt_scl_pe_xbar      8       9,176           no register             32      18,351            no register
-umt_screen           1       10,722          at least +861.9 ps      4       10,570            at least +791.3 ps
-umt_top              1       18              +1,110.0 ps             1       18                at least +868.0 ps
-===================  ======  ==============  ======================  ======  ================  ======================
+The port delays refer to the virtual clock ``clk_port``, so the top's list of worst
+endpoints holds two path groups, and ``make synth`` takes no bound from it. It prints
+``not reported`` for the modules that only the top times and for the paths into the
+engine model. The ``clk_port`` group holds only the paths to output ports (216 in each
+build) and is listed whole. The 20,000th path of the ``clk_i`` group therefore bounds
+every endpoint that the list leaves out (+1,335.7 ps small, +867.2 ps large), and the
+slacks of those modules below were taken from the same timing logs with that bound.
+
+==================  =====  ==============  ==================  =====  ================  ==================
+Module              Small  Small cells     Small worst slack   Large  Large cells       Large worst slack
+==================  =====  ==============  ==================  =====  ================  ==================
+umt_arb_rr          2      1               no register         2      40                at least +867.2 ps
+umt_codecfg         1      27,560          +681.8 ps           4      27,802            +685.6 ps
+umt_crc             1      16,473          at least +877.5 ps  4      16,444            at least +890.6 ps
+umt_crc_paths       1      22,923          at least +877.5 ps  4      23,997            at least +890.6 ps
+umt_engine          1      16,595          at least +877.5 ps  4      16,595            +807.3 ps
+umt_engine_verdict  1      1,832           at least +877.5 ps  4      1,832             at least +890.6 ps
+umt_fifo            5      209 to 10,922   +254.9 ps           8      209 to 10,922     +206.3 ps
+umt_llr_in          1      13,521          +815.1 ps           1      15,914            +760.2 ps
+umt_nodes           1      3,434           at least +877.5 ps  4      3,434             at least +890.6 ps
+umt_nodes_least     1      18,963          +490.0 ps           4      18,963            +490.0 ps
+umt_nodes_pattern   1      13,375          +288.2 ps           4      13,270            +287.9 ps
+umt_nodes_sum       1      17,138          +426.9 ps           4      23,136            +332.9 ps
+umt_out             1      3,274           +412.7 ps           1      4,970             +317.8 ps
+umt_pm_sort         1      37              at least +877.5 ps  4      37                at least +890.6 ps
+umt_pm_sort_merge   7      5,381 to 6,260  at least +877.5 ps  28     5,381 to 6,260    at least +890.6 ps
+umt_pm_sort_order   1      27,849          +841.8 ps           4      27,691            +860.9 ps
+umt_psum            1      1,571           +767.4 ps           4      1,509             +678.9 ps
+umt_psum_group      8      10,272          +412.9 ps           32     10,599            +421.9 ps
+umt_psum_info       1      30,063          +681.6 ps           4      30,063            +661.4 ps
+umt_ram_1p          2      1               no register         2      1                 no register
+umt_ram_1r1w        4      0 to 450        +1,311.9 ps         4      489 to 695        +745.0 ps
+umt_ram_macro_1p    8      1               +1,016.4 ps         8      1                 at least +867.2 ps
+umt_ram_macro_2p    12     2               +822.6 ps           32     2                 +656.6 ps
+umt_ratercv         1      6,319           +860.7 ps           4      6,396             at least +890.6 ps
+umt_ratercv_order   1      8,342           +695.5 ps           4      8,323             +665.2 ps
+umt_ratercv_scram   1      2,730           +642.7 ps           4      2,730             +609.8 ps
+umt_ratercv_ybuf    1      35,529          +647.2 ps           4      35,625            +612.7 ps
+umt_regs            1      2,088           +761.4 ps           1      4,478             +841.9 ps
+umt_regs_axil       1      359             +786.9 ps           1      359               at least +867.2 ps
+umt_regs_cand       3      4,997           +750.6 ps           3      20,282            +552.7 ps
+umt_regs_desc       3      4,450 to 4,452  +833.0 ps           3      18,564 to 18,567  +682.0 ps
+umt_regs_rnti       3      3,130           +830.0 ps           3      3,130             +781.9 ps
+umt_regs_status     1      1,214           +607.2 ps           1      1,201             +547.5 ps
+umt_regs_tables     1      3,994           +543.2 ps           1      3,856             +272.9 ps
+umt_sched           1      5,242           +717.3 ps           1      27,083            +637.9 ps
+umt_sched_close     1      1,738           +608.9 ps           1      4,893             +560.6 ps
+umt_sched_dispatch  1      7,956           +672.4 ps           1      26,245            +489.8 ps
+umt_sched_enum      1      5,172           +575.5 ps           1      5,810             +621.4 ps
+umt_sched_merge     1      25,109          +863.8 ps           1      37,436            +677.8 ps
+umt_scl_core        1      12,029          +787.3 ps           4      11,856            +782.5 ps
+umt_scl_core_beta   4      8,895           +705.4 ps           16     8,895             +705.4 ps
+umt_scl_ctrl        1      6,608           +584.6 ps           4      6,606             +675.6 ps
+umt_scl_pe          1      3,776           +221.7 ps           4      3,695             +221.3 ps
+umt_scl_pe_chan     1      25,910          +507.0 ps           4      27,416            +537.4 ps
+umt_scl_pe_lanes    8      18,131          +511.5 ps           32     35,805            +603.5 ps
+umt_scl_pe_mem      8      24,077          +498.3 ps           32     22,307            +581.9 ps
+umt_scl_pe_path     8      0               no register         32     0                 no register
+umt_scl_pe_xbar     8      9,176           no register         32     18,351            no register
+umt_screen          1      10,949          at least +877.5 ps  4      10,949            at least +890.6 ps
+umt_top             1      18              +1,110.0 ps         1      18                at least +867.2 ps
+==================  =====  ==============  ==================  =====  ================  ==================
 
 The paths from outside umt_engine end at its timing model's inputs and are not counted
-in the modules inside it. Their worst slack is +532.2 ps (small) and +486.7 ps (large).
+in the modules inside it. Their worst slack is +298.5 ps (small) and +358.3 ps (large),
+both from the engine model's ``job_ready_o`` to its ``job_valid_i``.
 
 Worst paths
 ~~~~~~~~~~~
@@ -345,45 +356,50 @@ as ``syn/synth_summary.py`` lists them. Slacks are at the slow corner at 1.74 ns
 =====  =========  =====  ==========================================================================
 Build  Slack      Depth  Path
 =====  =========  =====  ==========================================================================
-small  +235.2 ps  29     umt_out issue index to the write FIFO ready
-small  +299.6 ps  30     umt_nodes pattern keys to the pattern penalty
-small  +394.6 ps  23     umt_scl_ctrl node stage to the PE operand registers
-small  +406.3 ps  24     engine abort register to the umt_nodes pair sums
-small  +412.2 ps  21     engine abort register to the umt_psum groups
+small  +221.7 ps  22     umt_scl_ctrl node register to the PE crossbar pointers (``read_ptr_q``)
+small  +254.9 ps  30     umt_out issue index to the write FIFO ready
+small  +288.2 ps  30     umt_nodes pattern keys to the pattern penalty
+small  +298.5 ps  4      engine model ``job_ready_o`` to its ``job_valid_i``
+small  +412.9 ps  21     engine abort register to the umt_psum groups
+small  +426.9 ps  25     engine abort register to the umt_nodes pair sums
+small  +432.4 ps  21     engine record output (model) to the umt_out DTX count
 small  +496.3 ps  22     umt_scl_ctrl node register to the umt_psum groups
-small  +512.3 ps  24     SCL core selection landing (``sel_done``) to the umt_psum groups
-small  +532.2 ps  2      engine model ``job_ready_o`` to its ``job_valid_i``
-small  +549.8 ps  22     umt_sched enumeration buffer to the skip write pointer of umt_sched_close
-small  +554.2 ps  17     engine record output (model) to the umt_out sequence number
-large  +291.9 ps  30     umt_nodes pattern keys to the pattern penalty
-large  +302.8 ps  25     engine record output (model) to the umt_out DCI count
-large  +328.0 ps  28     umt_out ring size to the write FIFO ready
-large  +391.1 ps  26     engine abort register to the umt_nodes pair sums
-large  +428.9 ps  24     SCL core selection landing (``sel_done``) to the umt_psum groups
-large  +484.7 ps  19     umt_scl_ctrl node stage to the umt_psum groups
-large  +486.7 ps  15     engine record output (model) to another engine's ``rec_ready_i``
-large  +488.9 ps  24     umt_sched enumeration buffer to the skip write pointer of umt_sched_close
-large  +503.3 ps  20     umt_scl_ctrl node stage to the PE operand registers
-large  +516.7 ps  20     engine abort register to the umt_psum groups
+small  +512.5 ps  23     SCL core selection landing (``sel_done``) to the umt_psum groups
+small  +543.2 ps  26     umt_sched_close skip count to the active candidate table of umt_regs
+large  +206.3 ps  29     umt_out ring size to the write FIFO ready
+large  +221.3 ps  21     umt_scl_ctrl node register to the PE crossbar pointers (``read_ptr_q``)
+large  +272.9 ps  32     umt_sched_close skip count to the active candidate table of umt_regs
+large  +287.9 ps  30     umt_nodes pattern keys to the pattern penalty
+large  +317.8 ps  23     engine record output (model) to the umt_out PBCH count
+large  +332.9 ps  26     engine abort register to the umt_nodes pair sums
+large  +358.3 ps  1      engine model ``job_ready_o`` to its ``job_valid_i``
+large  +421.9 ps  26     SCL core selection landing (``sel_done``) to the umt_psum groups
+large  +480.6 ps  18     umt_scl_ctrl node stage to the umt_psum groups
+large  +489.8 ps  24     umt_sched_merge lookup address (``p1_addr_q``) to the dispatch list links
+                         of umt_sched_dispatch (``next_q``)
 =====  =========  =====  ==========================================================================
 
-No register path of either build has less than 150 ps. The worst port paths are +681.2
-ps (small) and +600.1 ps (large) from ``m_axi_wready_i`` into umt_out, and +691.6 ps
-(small) and +663.6 ps (large) from the write FIFO's read pointer to ``m_axi_wlast_o``.
-OpenSTA found no path from an input port to an output port in either build.
+No register path of either build has less than 150 ps. The worst port paths are +665.2
+ps (small) and +605.8 ps (large) from ``m_axi_wready_i`` into the record FIFO count of
+umt_out, and +664.3 ps in both builds from the write FIFO's read pointer to
+``m_axi_wlast_o``. OpenSTA found no path from an input port to an output port in either
+build.
 
 ===================  ===================  ===================
 Named group          Small                Large
 ===================  ===================  ===================
-scl_read_stage       +394.6 ps, depth 23  +503.3 ps, depth 20
+scl_read_stage       +825.9 ps, depth 18  +825.8 ps, depth 18
 scl_calc_stage       +791.5 ps, depth 18  +824.2 ps, depth 18
-slot_tick_to_tables  +893.0 ps, depth 15  +867.2 ps, depth 17
+slot_tick_to_tables  +918.6 ps, depth 14  +912.4 ps, depth 14
 ===================  ===================  ===================
 
-The read stage is the step from umt_scl_ctrl's node stage into the PE operand
-registers of every path slice, the calc stage the step from the operand registers
-through the f and g lanes into the stage memories, and slot_tick_to_tables the path
-from ``slot_tick_i``'s port register to the table write enables of umt_regs.
+The read stage is the step into the PE operand registers of every path slice, the calc
+stage the step from the operand registers through the f and g lanes into the stage
+memories, and slot_tick_to_tables the path from ``slot_tick_i``'s port register to the
+table write enables of umt_regs. umt_scl_pe registers the crossbar pointers of its path
+slices (``read_ptr_q``), so the step from umt_scl_ctrl's node stage ends there and is
+the worst register path of the engine in both builds. The worst path into the operand
+registers starts at an operand register.
 
 Timing fixes
 ~~~~~~~~~~~~
@@ -483,7 +499,7 @@ Before that change the unit missed by 104 ps from ``ring_rd_idx_i`` through the
 ring-space check and the burst issue to the write FIFO count (209 endpoints failed,
 -14,819 ps in total).
 
-The units below were synthesized on this revision with the parts flow, by ``make
+The units below were synthesized before release 1.0 with the parts flow, by ``make
 synth-unit UNIT=<unit> BUILD=small`` and, for umt_sched, ``make synth-unit UNIT=umt_sched
 UNIT_PARTS=umt_sched_merge BUILD=small``. They ran one at a time with two jobs beside
 other builds, so the wall times are upper bounds. The slacks are the worst of each kind
