@@ -55,16 +55,16 @@ Features not yet built
        and changes no logic, so it is neither a data corruption nor a hang.
    * - PBCH decode mode, closure
      - The mode is built in every unit, its top-level tests run in the CI suites of both
-       builds, and slot_throughput and decode_time measure it in CI. The closure runs of
-       the mode have not run: ``make synth`` of both builds, ``make pnr BUILD=small`` of the
-       entries whose units changed, ``make test-full`` of both builds, ``make coverage
-       BUILD=large``, the whole ``make formal``, ``make mutants`` with new rows drawn on
-       the changed lines, the gate-level checks, noise_only, bler_awgn, pbch_noise and
-       bler_pbch. The PBCH accuracy and false-alarm targets are therefore not measured
-       (below). In ``make synth-unit BUILD=small`` of the changed units (umt_sched,
-       umt_regs, umt_crc, umt_screen, umt_out, umt_ratercv_order and umt_ratercv_scram)
-       no register path is under 150 ps. It is a release that has not been closed, and no
-       test shows a data corruption or a hang.
+       builds, and slot_throughput and decode_time measure it in CI. These closure runs
+       of the mode have not run: ``make pnr BUILD=small`` of the entries whose units
+       changed, ``make test-full`` of both builds, ``make coverage BUILD=large``, the whole
+       ``make formal``, ``make mutants`` with new rows drawn on the changed lines,
+       noise_only, bler_awgn, pbch_noise and bler_pbch. The PBCH accuracy and false-alarm
+       targets are therefore not measured (below). ``make synth`` of both builds on
+       revision a205319 has no register path under 150 ps (+221.7 ps small, +206.3 ps
+       large), and the gate-level checks pass on its small netlist (synthesis chapter,
+       section Results, and layout chapter, section Gate-level checks). It is a release
+       that has not been closed, and no test shows a data corruption or a hang.
 
 Targets not met or not measured in full
 ---------------------------------------
@@ -238,8 +238,8 @@ Weaknesses
        hang.
    * - Reach of the gate-level checks
      - ``make gate-test BUILD=small`` (merge_sizes, seed 1) and ``make gate-reset
-       BUILD=small`` passed on the whole netlist of ``make synth BUILD=small`` of the
-       release revision (997,641 cells). The reset check needs about 10 GB. Only merge_sizes
+       BUILD=small`` passed on the whole netlist of ``make synth BUILD=small`` of
+       revision a205319 (1,005,078 cells). The reset check needs about 10 GB. Only merge_sizes
        has run on a netlist. Tests that judge decode times or verdict timing cannot run
        there, because those probes read zero in the gate build. The SCL core testbench
        (``GATE_BENCH=scl_core``) has run only on an earlier netlist of the SCL core, where

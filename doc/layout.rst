@@ -987,56 +987,44 @@ matched in every cycle: 300 jobs (266 done, 34 aborted, 18,703 cycles, 8 minutes
 Measured runs
 ~~~~~~~~~~~~~
 
-Both checks ran on the netlist of ``make synth BUILD=small`` of the release revision
-(997,641 cells), on a clean clone, beside layout runs and other release runs, the test
-with ``JOBS=2``.
+Both checks ran on the netlist of ``make synth BUILD=small`` of revision a205319
+(1,005,078 cells), on a clean clone, beside layout runs and other runs, the test with
+``JOBS=2``.
 
 =============================== ================================== ========== =============
 Command                         Result                             Wall time  Peak memory
 =============================== ================================== ========== =============
-``make gate-test BUILD=small``  merge_sizes (seed 1) passed: two   3,632 s    3.5 GB
+``make gate-test BUILD=small``  merge_sizes (seed 1) passed: two   1,762 s    3.5 GB
                                 slots, 5 DCI and 6 DTX records and
                                 11 jobs as the model predicts, 5
                                 of 5 sent DCIs found
-``make gate-reset BUILD=small`` passed: all ten control outputs    360 s      10.1 GB
+``make gate-reset BUILD=small`` passed: all ten control outputs    201 s      10.2 GB
                                 unknown before reset, known in
                                 reset and for 200 cycles after it
 =============================== ================================== ========== =============
 
-The 3,632 s of ``make gate-test`` are the build of the part libraries and the testbench
-from nothing (3,467 s) and the run (165 s). Its peak memory is that of the largest
-process, as ``/usr/bin/time`` gives it. On the pre-release netlist (998,423 cells) the
-same checks passed in 4,831 s and 441 s. ``make gate-reset`` needs about 10 GB, so it
-was started when the layout runs beside it were in their early steps.
+The 1,762 s of ``make gate-test`` are the build of the part libraries and the testbench
+from nothing (1,725 s) and the run (37 s for 39,285 cycles). Its peak memory is that of
+the largest process, as ``/usr/bin/time`` gives it, which was Verilator on the
+umt_scl_core library. The testbench itself was verilated in 451 s at 2.5 GB.
+``make gate-reset`` needs about 10 GB, so it was started only when 13 GB were available
+beside the layout runs.
 
-An earlier netlist (1,014,475 cells, before the last timing change of the SCL core and
-before the partial sums were divided by bit position) also passed merge_sizes, in 932 s
-with every library already built: the testbench build (710 s, of which 331 s in
-Verilator) and the run (222 s for about 39,000 cycles, 176 cycles a second). Building the libraries took 2,550 s more, so the check takes
-about an hour from nothing. The peak memory is that of every process of the build
-together, Verilator alone reaching 2.4 GB.
-
-The libraries of that earlier run were built from the part netlists as the parts of its
-synthesis run finished, and the test found every one of them up to date. The two partial-sum
-libraries came from an earlier synthesis of the same RTL, whose netlists differ only in
-attribute lines. Their verilation and compilation ran in one step.
+The libraries were built as follows in the same run. A library is compiled with one job
+while the next is verilated, and the last with two. The cells of a library are its own,
+without the libraries below it.
 
 =============== ================== ============= ============= ==========
 Library         Cells              Verilated     Compiled      Verilator
                                                                memory
 =============== ================== ============= ============= ==========
-umt_psum_path   6,583              23 s in all                 0.3 GB
-umt_psum        78,659             211 s         99 s          1.6 GB
-umt_scl_pe_path 42,208             48 s          176 s         0.8 GB
-umt_scl_pe      103,125            253 s         153 s         2.1 GB
-umt_scl_core    174,185            715 s         760 s         3.5 GB
-umt_engine      152,383            781 s         236 s         2.8 GB
+umt_psum_group  10,272             7 s           30 s          0.2 GB
+umt_psum        31,634             34 s          95 s          0.7 GB
+umt_scl_pe_path 42,208             55 s          111 s         0.8 GB
+umt_scl_pe      103,094            214 s         157 s         2.1 GB
+umt_scl_core    173,559            336 s         357 s         3.5 GB
+umt_engine      154,577            450 s         134 s         2.9 GB
 =============== ================== ============= ============= ==========
-
-A library is compiled with one job while the next is verilated, and the last with two.
-The cells of a library are its own, without the libraries below it. The partial sums
-were then divided by path (umt_psum_path), and their libraries are now umt_psum_group
-and umt_psum, which have not been built.
 
 The SCL core testbench was run once before, on the netlist of ``make synth-unit
 UNIT=umt_scl_core UNIT_PARTS="umt_scl_pe_path umt_scl_pe umt_psum_path umt_psum"
