@@ -936,17 +936,17 @@ Unit netlist against its RTL
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The netlist of umt_codecfg from ``make synth-unit UNIT=umt_codecfg BUILD=small``
-(27,149 cells, 3,365 flip-flops) was checked as follows on this revision. The first row
-was run with the sequential models of ``dv/gate/umt_gate_cells.sv``. The rows with the
-project's models below it were run with an earlier file of flip-flop and latch models
-that the present file replaced, and were not repeated.
+(27,149 cells, 3,365 flip-flops) was checked as follows. The first row was run on
+revision a205319 with the sequential models of ``dv/gate/umt_gate_cells.sv``. The rows
+with the project's models below it were run with an earlier file of flip-flop and latch
+models that the present file replaced, and were not repeated.
 
 ============================================================= =========================================
 Run                                                           Result
 ============================================================= =========================================
 ``make gate-lockstep UNIT=umt_codecfg BUILD=small``           Passed: 17,662 jobs done and 2,338
                                                               aborted, 1,276,611 cycles compared with
-                                                              no difference. Build and run 151 s.
+                                                              no difference. Build and run 124 s.
 ``make gate-lockstep UNIT=umt_codecfg BUILD=small``           Failed in the first job, at cycle 59,
 with ``GATE_LOCKSTEP_JOBS=3000`` and the platform's           and differed in 192,478 of 192,591
 sequential file (``asap7sc7p5t_SEQ_RVT_TT_220101.v``) in      cycles. ``k_o`` agreed while the
