@@ -140,8 +140,9 @@ A flop is a cell whose name starts with DFF, ASYNC_DFF, DHL, DLL or SDF, and a R
 fakeram or fakeregfile cell. A pin of a path is placed in the unit of the instance that
 holds its cell. A pin on a model is placed in the modelled part. A failed part run, a
 missing netlist, report or section, a line that does not parse, a pin outside every
-known instance, a path table out of slack order, a module with area but no cell count and
-a named group without a path end the target with an error. So does an empty register
+known instance, a path table out of slack order, a module with area but no cell count, a
+named group without a path and a module whose slack has neither a figure nor a bound
+(section Module table) end the target with an error. So does an empty register
 path table or a missing port-to-port path, unless OpenSTA's own report in the top's
 timing run states that the set is empty (``No paths found.``).
 ``make synth-report`` prints the figures of the last ``make synth`` run of the build
@@ -173,23 +174,32 @@ cells, which is accepted only if its area is zero as well (umt_scl_pe_path holds
 its two submodules).
 
 The endpoints of a module are timed in the run of its part and in the runs of the parts
-above it, up to the first modelled part or the top. Each run lists only its worst
-``STA_PATHS`` endpoints, one path each, sorted by slack. The slack column therefore
-holds one of the following:
+above it, up to the first modelled part or the top. Each run lists the worst
+``STA_PATHS`` endpoints of each path group, one path each, sorted by slack. OpenSTA
+groups a path by the clock that captures it. Paths into registers, RAM macros and model
+inputs are in the ``clk_i`` group, from a port or not. Paths to output ports are in the
+``clk_port`` group, which only the top's run has, because the other runs set their ports
+false. The last listed path of the ``clk_i`` group therefore bounds every endpoint of a
+module that the run leaves out, and the slack column holds one of the following:
 
 ===================  ===========================================================================
 Value                Meaning
 ===================  ===========================================================================
 a slack              the worst slack of the module's listed endpoints. It is exact, because it
-                     is no larger than the last listed slack of any run that times the module.
-``at least`` slack   the module has endpoints that some run leaves out, and that run's last
-                     listed slack bounds them from below. A larger ``STA_PATHS`` that lists
-                     them gives the exact figure.
+                     is no larger than the last listed ``clk_i`` slack of any run that times
+                     the module.
+``at least`` slack   the module has endpoints that some run leaves out, and the last listed
+                     ``clk_i`` slack of that run bounds them from below. A larger
+                     ``STA_PATHS`` that lists them gives the exact figure.
 ``no register``      the module contains no flop and no RAM macro, and no path ends in it
-``not reported``     a run that times the module reports more than one path group, so its path
-                     list gives no bound for the endpoints it leaves out
 ``unconstrained``    no run that times the module lists a path
 ===================  ===========================================================================
+
+The path groups are taken from the first report of each timing log, which shows the worst
+path of every group. A group of any other clock leaves no bound, because its paths cannot
+be told from those of ``clk_i``. The target then ends with an error that names every
+module and model without a figure. A ``clk_port`` group whose worst path does not end at
+an output port, or a ``clk_i`` group whose worst path does, is an error as well.
 
 OpenSTA sorts the unrounded slacks, so neighbouring lines of a path list can be out of
 order by 0.1 ps. A larger step ends the target with an error. A bound is taken from the
@@ -276,17 +286,15 @@ Modules
 ~~~~~~~
 
 Every kept module with its instances, the cells of one instance without its kept
-submodules, and the worst setup slack into it (section Module table), from the same
-runs. No kept module has more than 38,000 cells. The largest are umt_sched_merge (37,436
-large), umt_scl_pe_lanes (35,805 large) and umt_ratercv_ybuf (35,625 large).
+submodules, and the worst setup slack into it (section Module table), as
+``make synth-report BUILD=small`` and ``make synth-report BUILD=large`` print them from
+the reports of the same runs. No kept module has more than 38,000 cells. The largest are
+umt_sched_merge (37,436 large), umt_scl_pe_lanes (35,805 large) and umt_ratercv_ybuf
+(35,625 large).
 
-The port delays refer to the virtual clock ``clk_port``, so the top's list of worst
-endpoints holds two path groups, and ``make synth`` takes no bound from it. It prints
-``not reported`` for the modules that only the top times and for the paths into the
-engine model. The ``clk_port`` group holds only the paths to output ports (216 in each
-build) and is listed whole. The 20,000th path of the ``clk_i`` group therefore bounds
-every endpoint that the list leaves out (+1,335.7 ps small, +867.2 ps large), and the
-slacks of those modules below were taken from the same timing logs with that bound.
+The top's timing run lists the 216 paths to output ports in its ``clk_port`` group and
+20,000 paths in its ``clk_i`` group. The last of these bounds the modules that only the
+top times (+1,335.7 ps small, +867.2 ps large).
 
 ==================  =====  ==============  ==================  =====  ================  ==================
 Module              Small  Small cells     Small worst slack   Large  Large cells       Large worst slack
@@ -344,14 +352,15 @@ umt_top             1      18              +1,110.0 ps         1      18        
 ==================  =====  ==============  ==================  =====  ================  ==================
 
 The paths from outside umt_engine end at its timing model's inputs and are not counted
-in the modules inside it. Their worst slack is +298.5 ps (small) and +358.3 ps (large),
-both from the engine model's ``job_ready_o`` to its ``job_valid_i``.
+in the modules inside it. ``make synth-report`` gives their worst slack as +298.5 ps
+(small) and +358.3 ps (large), both from the engine model's ``job_ready_o`` to its
+``job_valid_i``.
 
 Worst paths
 ~~~~~~~~~~~
 
 The ten worst register paths of each build, one for each pair of start and end unit,
-as ``syn/synth_summary.py`` lists them. Slacks are at the slow corner at 1.74 ns.
+as ``make synth`` lists them. Slacks are at the slow corner at 1.74 ns.
 
 =====  =========  =====  ==========================================================================
 Build  Slack      Depth  Path

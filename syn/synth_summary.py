@@ -2,9 +2,9 @@
 """Synthesis figures of one flow run, from the parts' statistics and timing logs.
 
 A missing report, section or line, a line that does not parse, a path pin outside every
-known instance, a path list out of slack order, a named path group without a path or an
-empty register path table that the top's timing run does not report as empty gives exit
-code 1.
+known instance, a path list out of slack order, a named path group without a path, an
+empty register path table that the top's timing run does not report as empty or a module
+whose worst slack has neither a figure nor a bound gives exit code 1.
 """
 
 import argparse
@@ -17,6 +17,11 @@ MACRO = re.compile(r"^fake(ram|regfile)")
 NUMBER = r"[0-9][0-9.eE+-]*"
 GROUPS = ("scl_read_stage", "scl_calc_stage", "slot_tick_to_tables")
 CLOSE_SLACK_PS = 150.0
+
+# OpenSTA groups paths by the clock that captures them. The port delays refer to the virtual
+# clock, so its group holds exactly the paths to output ports.
+REGISTER_GROUP = "clk_i"
+PORT_GROUP = "clk_port"
 
 # instance path of a unit below umt_top, deepest first
 ENGINE_UNITS = [
@@ -143,7 +148,8 @@ def parse_sta(path):
     run = None
     count = None
     register_count = None
-    path_groups = set()
+    path_groups = {}
+    endpoint = None
     # sections of the log whose report states that STA found no path
     section = None
     empty = set()
@@ -151,8 +157,16 @@ def parse_sta(path):
         if line.startswith("Warning") and re.match(r"^Warning (19[89]|20[01]):", line):
             fail(f"{path}: unlinked instance or port: {line}")
         fields = line.split()
+        if line.startswith("Endpoint:"):
+            endpoint = line
+        elif endpoint is not None and not line.startswith("Path Group:"):
+            endpoint += line
         if line.startswith("Path Group:") and timing is None:
-            path_groups.add(line)
+            if len(fields) != 3 or endpoint is None:
+                fail(f"{path}: unparsed line: {line}")
+            path_groups[fields[2]] = "output port" in endpoint
+        if line.startswith("Path Group:"):
+            endpoint = None
         if line.startswith("UMT_CHECKS "):
             if len(fields) != 2 or section is not None:
                 fail(f"{path}: unparsed line: {line}")
@@ -211,13 +225,26 @@ def parse_sta(path):
         fail(f"{path} lists {len(register_paths)} register paths, not {register_count}")
     if register_count == 0 and "register" not in empty:
         fail(f"{path}: empty register path list without a report that states it")
-    # the path list is sorted by slack and cut at a count per path group, so with one group an
-    # endpoint it leaves out has at least the slack of the last path listed. The sort uses the
-    # unrounded slacks, so neighbours can be out of order by the last printed digit.
+    # the sort uses the unrounded slacks, so neighbours can be out of order by the last
+    # printed digit
     for listed in (paths, register_paths):
         if any(later[0] < earlier[0] - 0.11 for earlier, later in zip(listed, listed[1:])):
             fail(f"{path}: path list not sorted by slack")
-    floor = float("inf") if not paths else paths[-1][0] if len(path_groups) == 1 else -float("inf")
+
+    # The path list is cut at a count per path group. An endpoint left out of the register
+    # group has at least the slack of that group's last listed path, and the port group can
+    # leave out only output ports. A group of another clock would leave no bound.
+    for group, to_port in path_groups.items():
+        if (group == PORT_GROUP and not to_port) or (group == REGISTER_GROUP and to_port):
+            fail(f"{path}: path group {group} has a worst path to the wrong kind of endpoint")
+    if paths and not path_groups:
+        fail(f"{path}: a path list without a worst path of its group")
+    if set(path_groups) - {REGISTER_GROUP, PORT_GROUP}:
+        floor = -float("inf")
+    else:
+        in_group = [entry for entry in paths
+                    if PORT_GROUP not in path_groups or "/" in entry[3]]
+        floor = in_group[-1][0] if in_group else float("inf")
     return {"timing": timing, "paths": paths, "register_paths": register_paths,
             "register_count": register_count, "groups": groups, "ports": ports, "run": run,
             "floor": floor, "empty": empty}
@@ -462,7 +489,7 @@ def main():
             return "no register"
         if bound == float("inf"):
             return "unconstrained"
-        return f"at least {bound:.1f}" if bound > -float("inf") else "not reported"
+        return f"at least {bound:.1f}" if bound > -float("inf") else None
 
     def spread(values, form):
         low, high = min(values), max(values)
@@ -478,15 +505,24 @@ def main():
                     + [spread([entry[key] for entry in figures], form)
                        for key, form in forms.items()]
                     + [slack_text(module, bound, sequential)])
+    model_rows = []
+    for model in args.models:
+        if model != top:
+            bound = min(floor(part) for part in parents[model])
+            model_rows.append((model, slack_text(model + " model", bound, True)))
+
+    unbounded = [row[0] for row in rows if row[-1] is None]
+    unbounded += [f"the inputs of the {model} model" for model, text in model_rows if text is None]
+    if unbounded:
+        fail("no worst slack and no bound, because a timing run that times it has a path "
+             f"group of another clock: {', '.join(unbounded)}")
+
     print("\nper module, one instance without its kept submodules, and the worst setup slack "
           "into its registers and RAM macros")
     table(rows, ("module", "instances", "cells", "area um2", "flops", "macros",
                  "worst slack ps"))
-    for model in args.models:
-        if model != top:
-            bound = min(floor(part) for part in parents[model])
-            print(f"paths into {model} from outside end at its model inputs: worst slack "
-                  f"{slack_text(model + ' model', bound, True)} ps")
+    for model, text in model_rows:
+        print(f"paths into {model} from outside end at its model inputs: worst slack {text} ps")
 
     print(f"\nregister paths under {CLOSE_SLACK_PS:.0f} ps: {len(close)}")
     if close:
