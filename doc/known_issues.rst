@@ -47,11 +47,12 @@ Features not yet built
        ``make pnr`` to pass before a layout is handed over.
    * - Layout of umt_top
      - Not laid out, and it has no entry in the list. Its own logic is 18 cells (the slot
-       tick register, the OR of the error flags and a tie cell), and its synthesis adds
-       4,056 buffers on the nets between its units behind 7,662 pins. A hierarchical entry
-       would need five levels of blocks, and the platform's seven metal layers give three
-       (layout chapter, section Hierarchical runs). Its paths are timed in ``make synth
-       BUILD=small``, in which umt_top is the top part. It is a sign-off gap of 18 cells
+       tick register, the OR of the error flags and a tie cell) on revision a205319. The
+       layout flow's synthesis of its glue has not run on that revision. Its last run, of
+       release 1.0, added 4,056 buffers on the nets between its units behind 7,662 pins.
+       A hierarchical entry would need five levels of blocks, and the platform's seven
+       metal layers give three (layout chapter, section Hierarchical runs). Its paths are
+       timed in ``make synth BUILD=small``, in which umt_top is the top part. It is a sign-off gap of 18 cells
        and changes no logic, so it is neither a data corruption nor a hang.
    * - PBCH decode mode, closure
      - The mode is built in every unit, its top-level tests run in the CI suites of both

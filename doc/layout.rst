@@ -2,9 +2,9 @@ Layout
 ======
 
 The small build is laid out unit by unit with the OpenROAD flow for ASAP7, because the
-whole block (997,641 cells after ``make synth BUILD=small``) is far past what the flow
-places and routes in the memory and time of one run. Every unit is its own run of the
-stock flow with the module as ``DESIGN_NAME``, the project's one configuration
+whole block (1,005,078 cells after ``make synth BUILD=small`` on revision a205319) is far
+past what the flow places and routes in the memory and time of one run. Every unit is its
+own run of the stock flow with the module as ``DESIGN_NAME``, the project's one configuration
 (``syn/config_small.mk``) and one constraint file (``syn/constraint.sdc``). A run
 goes from synthesis through floorplan, placement, clock tree, global and detailed route
 to the final report, and is then timed at both corners from the extracted parasitics.

@@ -157,8 +157,8 @@ a clean clone of this revision, made with an empty HOME.
 | Decoded PBCH records in noise-only PBCH decodes, large | 0 in 2,048 decodes with all eight hypotheses, 264 of them all zero and 600 saturated, every record matching the model | none in 2,000, none from all-zero or saturated input | `make test BUILD=large TEST=pbch_noise` | revision a205319 |
 | False DCIs in noise-only decodes against 16 RNTIs, large | 0 in 20,028, none from all-zero or saturated input, every record matching the model | at most 2, none from all-zero or saturated input | `make test BUILD=large TEST=noise_only SHARDS=3` | revision a205319 |
 | BLER at 1%, QPSK over AWGN, 2,000 frames per point, large | -0.92, -2.97 and -4.29 dB at AL2, AL4 and AL8 against the reference's -0.88, -3.02 and -4.28 dB | within 0.25 dB of the reference | `make test BUILD=large TEST=bler_awgn SHARDS=3` | revision a205319 |
-| Synthesis, small, slow corner, 1.74 ns | 997,641 cells, 158,391 um2, worst setup slack +235.2 ps, no register path under 150 ps | met with 150 ps to spare | `make synth BUILD=small` | release |
-| Synthesis, large, same | 4,614,855 cells, 609,665 um2, worst setup slack +291.9 ps, no register path under 150 ps | met with 150 ps to spare | `make synth BUILD=large` | release |
+| Synthesis, small, slow corner, 1.74 ns | 1,005,078 cells, 159,595 um2, worst setup slack +221.7 ps, no register path under 150 ps | met with 150 ps to spare | `make synth BUILD=small` | revision a205319 |
+| Synthesis, large, same | 4,652,233 cells, 614,967 um2, worst setup slack +206.3 ps, no register path under 150 ps | met with 150 ps to spare | `make synth BUILD=large` | revision a205319 |
 | Layout, small, unit by unit, release 1.0 | 23 of 32 entries routed with no DRC violation and no negative slack at either corner; 9 missed after their runs | every entry passes | `make pnr BUILD=small UNIT=<run>` | release |
 | Layout, small, unit by unit, with the port clock latency and the registered feedthroughs | 4 of 32 entries pass (umt_screen, umt_out, umt_regs_cand, umt_regs_desc); the others have no completed run yet (Known issues) | every entry passes | `make pnr BUILD=small UNIT=<run>` | revision 893f931 RTL |
 | Gate-level checks, whole small netlist | control outputs known in reset and for 200 cycles after it; merge_sizes passed | known; pass | `make gate-reset BUILD=small`, `make gate-test BUILD=small` | release |
