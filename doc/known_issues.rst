@@ -47,23 +47,27 @@ Features not yet built
        ``make pnr`` to pass before a layout is handed over.
    * - Layout of umt_top
      - Not laid out, and it has no entry in the list. Its own logic is 18 cells (the slot
-       tick register, the OR of the error flags and a tie cell), and its synthesis adds
-       4,056 buffers on the nets between its units behind 7,662 pins. A hierarchical entry
-       would need five levels of blocks, and the platform's seven metal layers give three
-       (layout chapter, section Hierarchical runs). Its paths are timed in ``make synth
-       BUILD=small``, in which umt_top is the top part. It is a sign-off gap of 18 cells
+       tick register, the OR of the error flags and a tie cell) on revision a205319. The
+       layout flow's synthesis of its glue has not run on that revision. Its last run, of
+       release 1.0, added 4,056 buffers on the nets between its units behind 7,662 pins.
+       A hierarchical entry would need five levels of blocks, and the platform's seven
+       metal layers give three (layout chapter, section Hierarchical runs). Its paths are
+       timed in ``make synth BUILD=small``, in which umt_top is the top part. It is a sign-off gap of 18 cells
        and changes no logic, so it is neither a data corruption nor a hang.
    * - PBCH decode mode, closure
      - The mode is built in every unit, its top-level tests run in the CI suites of both
-       builds, and slot_throughput and decode_time measure it in CI. The closure runs of
-       the mode have not run: ``make synth`` of both builds, ``make pnr BUILD=small`` of the
-       entries whose units changed, the whole ``make formal``, ``make mutants`` with new
-       rows drawn on the changed lines, the gate-level checks, noise_only, bler_awgn,
-       pbch_noise and bler_pbch. The PBCH accuracy and false-alarm targets are therefore
-       not measured (below). In ``make synth-unit BUILD=small`` of the changed units
-       (umt_sched, umt_regs, umt_crc, umt_screen, umt_out, umt_ratercv_order and
-       umt_ratercv_scram) no register path is under 150 ps. It is a release that has not
-       been closed, and no test shows a data corruption or a hang.
+       builds, and slot_throughput and decode_time measure it in CI. These closure runs
+       of the mode have not run: ``make pnr BUILD=small`` of the entries whose units
+       changed and ``make mutants`` with new rows drawn on the changed lines. ``make
+       synth`` of both builds on revision a205319 has no register path under 150 ps
+       (+221.7 ps small, +206.3 ps large), and the gate-level checks pass on its small
+       netlist (synthesis chapter, section Results, and layout chapter, section
+       Gate-level checks). noise_only, bler_awgn, pbch_noise and bler_pbch passed in the
+       large build on the same revision (verification chapter, section Accuracy and
+       false-alarm tests). ``make test-full`` of both builds passed there, the large
+       build with the two known failures below, and ``make coverage BUILD=large`` missed
+       one cover point (below). It is a release that has not been closed, and no test
+       shows a data corruption or a hang.
 
 Targets not met or not measured in full
 ---------------------------------------
@@ -75,15 +79,18 @@ Targets not met or not measured in full
    * - Target
      - Status
    * - PBCH accuracy and false alarms
-     - Not measured. bler_pbch (PBCH BLER at 1% within 0.25 dB of the floating-point
-       list-8 reference, 2,000 frames per point) and pbch_noise (no decoded PBCH record in
-       2,000 noise-only PBCH decodes with all eight hypotheses, none from all-zero or
-       saturated input) are written and stay outside CI, like bler_awgn and noise_only,
-       and have not run. The reference crosses 1% at -8.0 dB Es/N0 (verification chapter).
-       All-zero PBCH input passes CRC-24C, because with no leading ones and no RNTI the
-       all-zero word is a codeword, so only the screen's zero test keeps it from a decoded
-       record. pbch_noise sends all-zero PBCH cells, but has not run. No false PBCH
-       record is known, so this is neither a known data corruption nor a hang.
+     - Met in the large build on revision a205319 (verification chapter, section
+       Accuracy and false-alarm tests). bler_pbch crosses 1% BLER at -7.97 dB, 0.03 dB
+       above the reference's -8.00 dB, with 2,000 frames per point. pbch_noise gave no
+       decoded PBCH record in 2,048 noise-only decodes with all eight hypotheses, 264 of
+       them from all-zero and 600 from saturated input. Neither test has run in the small
+       build. All-zero PBCH input passes CRC-24C, because with no leading ones and no RNTI
+       the all-zero word is a codeword, so only the screen's zero test keeps it from a
+       decoded record. The screen rejected 264 decodes of that run, as many as it had
+       all-zero decodes. pbch_noise draws its input in the testbench and does not read the
+       generator's noise frames, so the reference's CRC passes in the noise summary are
+       not compared with the block, and all -128 input is not sent. No false PBCH record
+       is known, so this is neither a known data corruption nor a hang.
    * - Test plan cover points, large build
      - ``make coverage BUILD=large`` on revision a205319 hit 149 of the 150 test plan
        points and failed on ``cover_pbch_abort``, an ABORT record of a PBCH decode. No
@@ -145,7 +152,7 @@ Formal
        each stopped in step 19, where solver time grew about fourfold per step. The best
        result is bounded at depth 19, the first job of the first slot. Later jobs and the
        next slot rest on the merge simulation and the merge stage task (bounded at depth
-       8). A duplicate or missing report would differ from the model's records, which
+       9). A duplicate or missing report would differ from the model's records, which
        every top-level test compares, and the scheduler unit testbench checks merges of
        random shared tables, so no data corruption is known. Merging never stalls the
        enumeration, and dispatch waits for it only until the last pair has left its three
@@ -163,13 +170,13 @@ Formal
        rate that the targets bound.
    * - make formal run time
      - ``make formal FORMAL_JOBS=2 JOBS=2`` passed with every task, the three hold tasks
-       included, in 1,124 s from an empty build folder at a load of about 11 from other
-       builds, on the pre-release RTL (formal chapter, section Run time). It stays
-       outside CI, which runs ``make formal-ci``. This concerns when the proofs run, not
-       what they find, so it is neither a data corruption nor a hang.
+       included, in 1,083 s from an empty build folder at a load of 11 to 14 from other
+       builds, on a clean clone of revision a205319 (formal chapter, section Run time).
+       It stays outside CI, which runs ``make formal-ci``. This concerns when the proofs
+       run, not what they find, so it is neither a data corruption nor a hang.
    * - stall_cover time limit
-     - stall_cover took 407 s of its 600 s time limit in that run, the least margin of any
-       task (hold_cover 379 s of 900 s, safety 432 s of 2,700 s). On a busier machine it
+     - stall_cover took 284 s of its 600 s time limit in that run, the least margin of any
+       task (hold_cover 244 s of 900 s, safety 626 s of 2,700 s). On a busier machine it
        can time out, which fails ``make formal`` although the cover is reached. A time-out
        is a failure of the check, not of the design, so it is neither a data corruption
        nor a hang.
@@ -246,8 +253,8 @@ Weaknesses
        hang.
    * - Reach of the gate-level checks
      - ``make gate-test BUILD=small`` (merge_sizes, seed 1) and ``make gate-reset
-       BUILD=small`` passed on the whole netlist of ``make synth BUILD=small`` of the
-       release revision (997,641 cells). The reset check needs about 10 GB. Only merge_sizes
+       BUILD=small`` passed on the whole netlist of ``make synth BUILD=small`` of
+       revision a205319 (1,005,078 cells). The reset check needs about 10 GB. Only merge_sizes
        has run on a netlist. Tests that judge decode times or verdict timing cannot run
        there, because those probes read zero in the gate build. The SCL core testbench
        (``GATE_BENCH=scl_core``) has run only on an earlier netlist of the SCL core, where
