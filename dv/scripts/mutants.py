@@ -244,6 +244,17 @@ def read_table():
     return rows
 
 
+def changed_lines(revision, file_name):
+    """Line numbers of a file that were added or changed since a revision."""
+    diff = subprocess.run(["git", "diff", "-U0", revision, "--", "rtl/" + file_name], cwd=ROOT,
+                          capture_output=True, text=True, check=True).stdout
+    numbers = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.MULTILINE):
+        start, count = int(match.group(1)), int(match.group(2) or 1)
+        numbers.update(range(start, start + count))
+    return numbers
+
+
 def draw(args):
     rows = read_table()
     taken = {(row["file"], row["line"]) for row in rows}
@@ -256,8 +267,10 @@ def draw(args):
         if unit not in UNITS:
             sys.exit(f"mutants: unknown unit {unit}")
         for file_name in UNITS[unit][0]:
+            changed = changed_lines(args.since, file_name) if args.since else None
             pool += [item for item in candidates(unit, file_name)
-                     if (item["file"], item["line"]) not in taken]
+                     if (item["file"], item["line"]) not in taken
+                     and (changed is None or int(item["line"]) in changed)]
 
     # a draw of one class restores the balance after rows of the other class left the table
     kinds = [args.kind] if args.kind else ["control", "datapath"]
@@ -271,6 +284,7 @@ def draw(args):
     if not TABLE.exists():
         lines.append("id\t" + "\t".join(COLUMNS[1:]))
     only = f", {args.kind} only" if args.kind else ""
+    only += f", lines changed since {args.since}" if args.since else ""
     lines.append(f"# draw seed {args.seed}{only}: {' '.join(args.units)}")
     for item in picked:
         test = UNITS[item["unit"]][1]
@@ -598,6 +612,7 @@ def main():
     drawing.add_argument("--seed", required=True)
     drawing.add_argument("--count", type=int, required=True)
     drawing.add_argument("--class", dest="kind", choices=["control", "datapath"])
+    drawing.add_argument("--since", help="only lines added or changed since this revision")
     drawing.add_argument("units", nargs="+")
     running = commands.add_parser("run")
     running.add_argument("--jobs", type=int, default=2)
