@@ -58,13 +58,12 @@ Features not yet built
        builds, and slot_throughput and decode_time measure it in CI. The closure runs of
        the mode have not run: ``make synth`` of both builds, ``make pnr BUILD=small`` of the
        entries whose units changed, ``make test-full`` of both builds, ``make coverage
-       BUILD=large``, the whole ``make formal``, ``make mutants`` with new rows drawn on
-       the changed lines, the gate-level checks, noise_only, bler_awgn, pbch_noise and
-       bler_pbch. The PBCH accuracy and false-alarm targets are therefore not measured
-       (below). In ``make synth-unit BUILD=small`` of the changed units (umt_sched,
-       umt_regs, umt_crc, umt_screen, umt_out, umt_ratercv_order and umt_ratercv_scram)
-       no register path is under 150 ps. It is a release that has not been closed, and no
-       test shows a data corruption or a hang.
+       BUILD=large``, the whole ``make formal``, the gate-level checks, noise_only,
+       bler_awgn, pbch_noise and bler_pbch. The PBCH accuracy and false-alarm targets are
+       therefore not measured (below). In ``make synth-unit BUILD=small`` of the changed
+       units (umt_sched, umt_regs, umt_crc, umt_screen, umt_out, umt_ratercv_order and
+       umt_ratercv_scram) no register path is under 150 ps. It is a release that has not
+       been closed, and no test shows a data corruption or a hang.
 
 Targets not met or not measured in full
 ---------------------------------------

@@ -1885,8 +1885,10 @@ when it assigns a state, handshake, count or index signal, and datapath otherwis
 class is shuffled by ``shuf`` with a random source derived from the seed, and half of
 the rows are taken from the head of each class, so a draw can be repeated. With
 ``--class control`` or ``--class datapath`` all N rows come from one class, which is
-used to restore the balance when rows of one class have left the table. Lines already in
-the table are not drawn again.
+used to restore the balance when rows of one class have left the table. With ``--since
+REV`` only the lines that ``git diff REV`` shows as added or changed are drawn, which is
+how a draw is confined to the RTL changed after an earlier draw. Lines already in the
+table are not drawn again.
 
 These files make up the units of a draw.
 
@@ -2010,36 +2012,50 @@ machine described under Results.
 Results
 ~~~~~~~
 
-The table holds 38 rows from seven draws: seed 1 over pm_sort, ratercv, crc, screen, out
+The table holds 50 rows from eight draws: seed 1 over pm_sort, ratercv, crc, screen, out
 and llr_in (m01 to m20), seed 2 over sched, nodes, codecfg and regs (m21 to m32), seed 3
 over the redesigned node unit (m33, m34), three control-only draws over every unit, seed
-4 (m35 to m38), seed 5 (m39) and seed 6 (m40), and seed 7 over crc (m41 to m44), drawn
-when the crc unit testbench was added. m22, m24 and m26 left the table because the area
-redesign of the node unit removed their lines, m35 because the step pipeline of the SCL
-core removed its line, and m23 and m36 because they do not build (an enum assigned
-``'1`` or ``'0``). The control-only draws replaced the control rows that had left, so 19
-of the 38 rows are control.
+4 (m35 to m38), seed 5 (m39) and seed 6 (m40), seed 7 over crc (m41 to m44), drawn
+when the crc unit testbench was added, and seed 8 (m45 to m56). m22, m24 and m26 left the
+table because the area redesign of the node unit removed their lines, m35 because the
+step pipeline of the SCL core removed its line, and m23 and m36 because they do not build
+(an enum assigned ``'1`` or ``'0``).
+
+Seed 8 was drawn with ``--since cdd208e`` over regs, sched, scl_core, ratercv, crc,
+screen, engine and out, the units that the registered feedthroughs and the PBCH decode
+mode changed after release 1.0. It took six control and six datapath rows, so 25 of the
+50 rows are control. The changed lines of umt_engine and umt_engine_verdict are port
+connections and assertions, which the draw leaves out, and the draw took none of the
+five changed lines of umt_scl_pe and umt_scl_pe_chan. Every earlier row still stands on
+its recorded line. The rows of ratercv, crc, screen and out and rows m25, m28 and m30
+had been renumbered to their unchanged lines after the RTL moved them, and the line
+numbers below are those of the present RTL.
 
 The whole table ran as one ``make mutants MUTANT_JOBS=2`` (``MUTANT_BUILD_JOBS=1``) on a
-clean clone of the release revision, in 48 minutes (2,867 s) of wall time, on an
-eight-core machine that it shared with synthesis, formal, coverage and layout runs, at a
-peak of 2.1 GB for its largest process. Every row applied its old text on its recorded
-line. The run first built and ran the unchanged RTL against each of the eleven
-testbenches of the table (unit testbenches 37 s to 115 s to build, the small top-level
-testbench 271 s), and every reference run passed. A unit testbench row then took 39 s to
-127 s and a top-level row 185 s to 324 s to build and run.
+clean clone of revision 3ad3634, whose RTL is that of the PBCH decode mode, in 45 minutes
+(2,708 s) of wall time. The eight-core machine was shared with coverage, full-suite and
+accuracy runs at a load average of 8 to 13. Every row applied its old text on its
+recorded line. The reference runs of the eleven testbenches all passed (unit testbenches
+30 s to 65 s to build, the small top-level testbench 170 s). A unit testbench row then
+took 23 s to 83 s and a top-level row 135 s to 616 s to build and run, the longest while
+the machine was most loaded.
 
 ======================== ====== =========== ===================================================
 Run                      Rows   Wall time   Result
 ======================== ====== =========== ===================================================
-``make mutants``         38     48 min      35 killed, m42 survived and is proved equivalent,
-                                            m01 and m32 survived (waived), passed
+``make mutants``,        38     48 min      35 killed, m42 survived and is proved equivalent,
+release 1.0                                 m01 and m32 survived (waived), passed
+``make mutants``,        50     45 min      45 killed, m42 survived and is proved equivalent,
+3ad3634                                     m01 and m32 survived (waived), m48 and m56
+                                            survived, failed
 ``MUTANT_SET=ci``        7      23 min      7 killed, passed (the mutant step of an earlier
                                             CI run, sharing its lane)
 ======================== ====== =========== ===================================================
 
-No row was gone, timed out, crashed or failed to build, and every kill message in the
-table below is the one that run printed.
+No row was gone, timed out, crashed or failed to build, and every result in the table
+below is the one that the 3ad3634 run printed. Six rows of the earlier draws (m10, m17,
+m37, m41, m43 and m44) were killed by another first error than on release 1.0, because
+their unit testbenches gained PBCH jobs since.
 
 Both waived survivors are equivalent, each with its reason in the table. m01 extends a loop
 by one iteration that writes only past the ends of its arrays, which SystemVerilog and
@@ -2053,8 +2069,28 @@ rest on argument, and no further row may be waived, so any new survivor needs a 
 m42 in umt_crc is proved equivalent, not waived: ``mutants.py prove --jobs 1 m42`` proved
 all 2,198 eqy partitions of umt_crc equal to the unchanged module in 1,057 s.
 
-``MUTANT_SET=ci`` takes m03, m08, m10, m25, m29, m33 and m41, the first killed row of each
-unit testbench, as listed under Mutants in CI.
+m48 changes the busy output of the merge stage so that a pair alone in its first or
+second stage no longer counts. That output drives only busy_o of umt_sched, where it is
+ORed with the live slot contexts, and the assertion ``merge_done_before_dispatch``. A pair
+is merged only for a slot whose context is live, from its tick until its SLOT_END is
+written, so busy_o of umt_sched is expected not to change. Only the assertion is weaker,
+and it can fire only on a fault elsewhere in the scheduler, so no test can see m48 at the
+ports of umt_sched. This rests on argument. PROVE_TEXT
+
+m56 holds the RNTI pool of the active tables at zero, so every RNTI reads as invalid and
+no PDCCH candidate has an RNTI to check. Its test, regs_access (seed 21), sees the RNTI
+table only through register read-back, which comes from the shadow copies, and decodes
+nothing. Any decoding test sees it: blind_slot (seed 11) on the same mutated copy,
+run by hand through the test runner, failed with "2 of 2 clean DCIs sent were not
+reported". A row keeps its test, so m56 shows a gap in the register test and stands in
+the known-issues list as a weakness. It is killed once regs_access checks that a
+committed RNTI entry reaches a decode.
+
+Both new survivors stay in the table without a waiver, so ``make mutants`` ends with a
+non-zero status until each has a test that kills it or a proof. Neither is in
+``MUTANT_SET=ci``, which takes only killed rows. The new rows add no unit to that set, and
+the first killed row of each unit testbench is unchanged, so it still takes m03, m08, m10,
+m25, m29, m33 and m41, as listed under Mutants in CI.
 
 .. list-table::
    :header-rows: 1
@@ -2073,25 +2109,25 @@ unit testbench, as listed under Mutants in CI.
      - unit ratercv
      - survived, waived as equivalent by argument (eqy did not finish)
    * - m02
-     - umt_out.sv:418
+     - umt_out.sv:423
      - invert_cond: ``if (!(m_axi_bresp_i[1])) begin``
      - control
      - write_error, seed 26
      - killed: RING_ERR_IDX after write errors: 0068 reads 80000000, expected 80000002
    * - m03
-     - umt_ratercv_order.sv:221
+     - umt_ratercv_order.sv:226
      - eq_ne: ``if (state_q != ST_DIVIDE) begin``
      - control
      - unit ratercv
      - killed: setup timed out: D=1 il=0 L=6 R=1 shift=0 cces=48 base16=2 first=47 AL=1 A=1
    * - m04
-     - umt_ratercv.sv:402
+     - umt_ratercv.sv:406
      - relation: ``for (int unsigned l = 0; l <= BEAT_LLRS; l++) begin``
      - control
      - unit ratercv
      - killed: code position 20 is 0, expected 2 (mode RM_PUNCTURING): D=1 il=0 L=6 R=1 shift=0 cces=48 base16=2 first=47 AL=1 A=1
    * - m05
-     - umt_ratercv_order.sv:224
+     - umt_ratercv_order.sv:229
      - stuck_1: ``step_q <= '1;``
      - control
      - unit ratercv
@@ -2110,24 +2146,24 @@ unit testbench, as listed under Mutants in CI.
      - killed: assertion umt_tb.dut.u_llr_in.valid_after_grant failed (1 assertion or model errors by cycle 20601)
    * - m08
      - umt_pm_sort.sv:141
-     - relation: ``for (int unsigned entry = 1; entry <= LIST_SIZE; entry++) begin``
+     - relation: ``for (int unsigned entry = 1; entry <= PATH_COUNT; entry++) begin``
      - control
      - unit pm_sort
      - killed: assertion umt_pm_sort_tb.dut.gen_request_check[0].proposals_contiguous failed (3 assertion or model errors)
    * - m09
-     - umt_ratercv.sv:293
+     - umt_ratercv.sv:297
      - stuck_1: ``zero_count_q <= '1;``
      - control
      - unit ratercv
      - killed: sums 6730 2047 55 0, expected 6730 0 55 0: D=1 il=0 L=6 R=1 shift=0 cces=48 base16=2 first=47 AL=1 A=1
    * - m10
-     - umt_screen.sv:84
+     - umt_screen.sv:88
      - invert_cond: ``if (!(start_i)) begin``
      - control
      - unit screen
-     - killed: 21 errors, first: job 0 (AL2, 1 records): no record offered 8 cycles after start_i
+     - killed: assertion umt_screen_tb.dut.a_match_in_mask_order failed (1 assertion or model errors)
    * - m11
-     - umt_out.sv:275
+     - umt_out.sv:280
      - and_or: ``assign pos = issue_idx_q | pos_mask;``
      - datapath
      - ring_full, seed 25
@@ -2139,7 +2175,7 @@ unit testbench, as listed under Mutants in CI.
      - stream_framing, seed 24
      - killed: assertion umt_tb.dut.u_llr_in.g_bank[0].u_ram.addr_in_range failed (1 assertion or model errors by cycle 20599)
    * - m13
-     - umt_ratercv.sv:190
+     - umt_ratercv.sv:194
      - stuck_0: ``k_base_q <= '0;``
      - datapath
      - unit ratercv
@@ -2151,7 +2187,7 @@ unit testbench, as listed under Mutants in CI.
      - unit pm_sort
      - killed: assertion umt_pm_sort_tb.dut.gen_layer[2].gen_list[0].gen_merge.u_merge.merge_output_ascending failed (4 assertion or model errors)
    * - m15
-     - umt_out.sv:267
+     - umt_out.sv:272
      - stuck_1: ``assign pos_mask = '1;``
      - datapath
      - ring_full, seed 25
@@ -2163,12 +2199,11 @@ unit testbench, as listed under Mutants in CI.
      - stream_framing, seed 24
      - killed: slot 1: decode 0 cell 0 cce 0 al 4 size 41 cinit 000001f5 desc 0 mask ffff gave 0 of its 1 records
    * - m17
-     - umt_screen.sv:229
+     - umt_screen.sv:242
      - and_or: ``assign out_free = !rec_valid_q && rec_ready_i;``
      - datapath
      - unit screen
-     - killed: 20 errors, first: job 0 (AL2, 1 records): no done_o in the cycle after the last record was accepted
-       was accepted
+     - killed: 20 errors, first: job 0 (AL16, 1 records): no done_o in the cycle after the last record was accepted
    * - m18
      - umt_llr_in.sv:346
      - stuck_1: ``cce_zero_q[dec_bank_q]  <= '1;``
@@ -2176,13 +2211,13 @@ unit testbench, as listed under Mutants in CI.
      - stream_framing, seed 24
      - killed: assertion umt_tb.dut.u_llr_in.flags_need_valid failed (1 assertion or model errors by cycle 504)
    * - m19
-     - umt_out.sv:282
+     - umt_out.sv:287
      - stuck_0: ``assign unissued = '0;``
      - datapath
      - ring_full, seed 25
      - killed: after the first record: ring holds 0 records, expected 1
    * - m20
-     - umt_ratercv_order.sv:245
+     - umt_ratercv_order.sv:250
      - stuck_1: ``emit_rank_q <= '1;``
      - datapath
      - unit ratercv
@@ -2194,7 +2229,7 @@ unit testbench, as listed under Mutants in CI.
      - regs_access, seed 21
      - killed: assertion umt_tb.dut.u_regs.u_axil.ar_held_stable failed (1 assertion or model errors by cycle 20)
    * - m25
-     - umt_sched.sv:400
+     - umt_sched.sv:436
      - invert_cond: ``if (!(job_fire)) begin``
      - control
      - unit sched
@@ -2206,7 +2241,7 @@ unit testbench, as listed under Mutants in CI.
      - regs_access, seed 21
      - killed: table read-back: 0804 reads 000b2703, expected 000b2701
    * - m28
-     - umt_regs.sv:643
+     - umt_regs.sv:644
      - stuck_1: ``rd_data[14:12] = '1;``
      - datapath
      - regs_access, seed 21
@@ -2218,7 +2253,7 @@ unit testbench, as listed under Mutants in CI.
      - unit codecfg
      - killed: assertion umt_codecfg_tb.dut.a_k_fits failed (1 assertion or model errors)
    * - m30
-     - umt_sched_merge.sv:186
+     - umt_sched_merge.sv:202
      - stuck_1: ``p1_addr_q <= '1;``
      - datapath
      - unit sched
@@ -2252,7 +2287,7 @@ unit testbench, as listed under Mutants in CI.
      - and_or: ``next.rate0 = frozen_q[2*pos] || frozen_q[2*pos+1];``
      - control
      - unit codecfg
-     - killed: 18305 mismatches
+     - killed: 18625 mismatches
    * - m38
      - umt_regs.sv:420
      - invert_cond: ``if (!(!wr_fire)) begin``
@@ -2272,29 +2307,101 @@ unit testbench, as listed under Mutants in CI.
      - stream_framing, seed 24
      - killed: beats with no start-of-block: ERR_STATUS 000, expected 040
    * - m41
-     - umt_crc.sv:62
+     - umt_crc.sv:64
      - invert_cond: ``if (!(start_i)) begin``
      - control
      - unit crc
-     - killed: 87766 errors, first: job 0 A 128 K 152 at done: best overall metric 718655, expected 775
+     - killed: 82024 errors, first: job 0 A 25 K 49 at done: match 0000, expected 8000
    * - m42
-     - umt_crc.sv:219
+     - umt_crc.sv:227
      - relation: ``for (int unsigned rnti = 0; rnti <= NUM_RNTI; rnti++) begin``
      - control
      - unit crc
      - survived, proved equivalent by eqy
    * - m43
-     - umt_crc.sv:233
+     - umt_crc.sv:241
      - stuck_1: ``assign payload_o = '1;``
      - datapath
      - unit crc
-     - killed: 9459 errors, first: job 1 A 89 K 113: payload of slot 2 is fffffffffffffffffffffffffffffffffff, expected 0000000000000a74c07942635064ba9d9e0
+     - killed: 9255 errors, first: job 0 A 128 K 152: payload of slot 0 is fffffffffffffffffffffffffffffffffff, expected 000f9432a0e401315b09d9a13718b3dbf4f
    * - m44
-     - umt_crc.sv:135
+     - umt_crc.sv:138
      - stuck_1: ``k_kept_q   <= '1;``
      - datapath
      - unit crc
-     - killed: 45592 errors, first: job 2 A 36 K 60 at done: match 0000, expected 2000
+     - killed: 43325 errors, first: job 0 A 25 K 49 at done: match 0000, expected 8000
+   * - m45
+     - umt_sched_close.sv:151
+     - stuck_1: ``abort_rec.pbch = '1;``
+     - control
+     - unit sched
+     - killed: 545 errors, first at cycle 6103: slot 58233 record 8 (ABORT record with pbch 1, expected 0)
+   * - m46
+     - umt_out.sv:195
+     - stuck_1: ``slot_end_rec.pbchs = '1;``
+     - control
+     - ring_full, seed 25
+     - killed: slot 0 end counts dci 0 dtx 0 skip 0 abort 0 pbch 1023, written 0 0 0 0 0
+   * - m47
+     - umt_screen.sv:351
+     - off_by_one: ``pending_d = pbch_q ? NUM_RNTI'(2) : pass_q;``
+     - control
+     - unit screen
+     - killed: assertion umt_screen_tb.dut.a_pbch_lane_zero failed (1 assertion or model errors)
+   * - m48
+     - umt_sched_merge.sv:379
+     - and_or: ``assign busy_o = p1_valid_q && p2_valid_q || p3_valid_q;``
+     - control
+     - unit sched
+     - survived, not waived
+   * - m49
+     - umt_ratercv_scram.sv:78
+     - invert_cond: ``if (!(load_i)) begin``
+     - control
+     - unit ratercv
+     - killed: code position 20 is -2, expected 2 (mode RM_PUNCTURING): D=1 il=0 L=6 R=1 shift=0 cces=48 base16=2 first=47 AL=1 A=1
+   * - m50
+     - umt_sched_merge.sv:350
+     - invert_cond: ``if (!(!p3_old_q.entry.rnti_mask[r])) begin``
+     - control
+     - unit sched
+     - killed: 97 errors, first at cycle 11176: slot 58240 dispatch 2 to engine 0 (rnti owners differ)
+   * - m51
+     - umt_ratercv_scram.sv:35
+     - stuck_1: ``m[j] = '1;``
+     - datapath
+     - unit ratercv
+     - killed: code position 36 is 14, expected -14 (mode RM_PUNCTURING): D=1 il=0 L=6 R=1 shift=0 cces=48 base16=2 first=47 AL=1 A=1
+   * - m52
+     - umt_sched_dispatch.sv:144
+     - stuck_0: ``list_q <= '0;``
+     - datapath
+     - unit sched
+     - killed: assertion umt_sched_tb.dut.dispatch_listed failed (1 assertion or model errors)
+   * - m53
+     - umt_ratercv_scram.sv:46
+     - stuck_0: ``m[j] = '0;``
+     - datapath
+     - unit ratercv
+     - killed: code position 36 is 14, expected -14 (mode RM_PUNCTURING): D=1 il=0 L=6 R=1 shift=0 cces=48 base16=2 first=47 AL=1 A=1
+   * - m54
+     - umt_sched_enum.sv:317
+     - and_or: ``check.entry.cce_sat_any = al_ok || sat_red[al_ok ? al : AL1][group];``
+     - datapath
+     - unit sched
+     - killed: 635 errors, first at cycle 169: slot 58232 dispatch 2 to engine 0 (sat 1, expected 0)
+   * - m55
+     - umt_ratercv_scram.sv:44
+     - off_by_one: ``m[j] = state_t'(2) << j;``
+     - datapath
+     - unit ratercv
+     - killed: code position 37 is -75, expected 75 (mode RM_PUNCTURING): D=1 il=0 L=6 R=1 shift=0 cces=48 base16=2 first=47 AL=1 A=1
+   * - m56
+     - umt_regs_tables.sv:218
+     - stuck_0: ``assign rnti_pool_o = '0;``
+     - datapath
+     - regs_access, seed 21
+     - survived, not waived
 
 Coverage
 --------
