@@ -269,6 +269,22 @@ Weaknesses
        not checked. The assertion ``merge_written_before_close`` and the scoreboard of every
        top-level test guard the records, and no failure is known, so this is neither a
        known data corruption nor a hang.
+   * - Register test and the active RNTI pool
+     - Mutant m56, which holds ``rnti_pool_o`` of umt_regs_tables at zero, survives its
+       test, regs_access (seed 21). That test reads the RNTI table back from the shadow
+       copies and decodes nothing, so it does not check that a committed RNTI entry
+       reaches the scheduler. blind_slot (seed 11) fails on the same mutant, and every
+       decoding test compares its records with the model, so the suite sees the fault and
+       this is neither a data corruption nor a hang. Until regs_access checks a decode
+       after a commit, ``make mutants`` does not pass.
+   * - Mutant m48 not proved
+     - Mutant m48 weakens the busy output of the scheduler's merge stage and survives the
+       scheduler unit testbench. By the argument in the verification chapter (section
+       Mutants) it changes no port of umt_sched, but it is not proved, and the table
+       already holds its two waivers, so ``make mutants`` does not pass. Through the
+       scheduler's busy_o the output reaches only the BUSY bit of TABLE_STATUS and the
+       refusal of ring writes while busy, and it bears on no record, so it is neither a
+       data corruption nor a hang.
    * - PBCH abort records
      - An ABORT record of a PBCH decode carries PBCH and v but no N_ID, so two PBCH decodes
        of the same cell, FIRST_CCE and v that differ only in N_ID are told apart by DESC

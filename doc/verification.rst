@@ -2032,7 +2032,7 @@ had been renumbered to their unchanged lines after the RTL moved them, and the l
 numbers below are those of the present RTL.
 
 The whole table ran as one ``make mutants MUTANT_JOBS=2`` (``MUTANT_BUILD_JOBS=1``) on a
-clean clone of revision 3ad3634, whose RTL is that of the PBCH decode mode, in 45 minutes
+clean clone of revision 3ad3634, whose RTL is that of revision a205319, in 45 minutes
 (2,708 s) of wall time. The eight-core machine was shared with coverage, full-suite and
 accuracy runs at a load average of 8 to 13. Every row applied its old text on its
 recorded line. The reference runs of the eleven testbenches all passed (unit testbenches
@@ -2069,13 +2069,14 @@ rest on argument, and no further row may be waived, so any new survivor needs a 
 m42 in umt_crc is proved equivalent, not waived: ``mutants.py prove --jobs 1 m42`` proved
 all 2,198 eqy partitions of umt_crc equal to the unchanged module in 1,057 s.
 
-m48 changes the busy output of the merge stage so that a pair alone in its first or
-second stage no longer counts. That output drives only busy_o of umt_sched, where it is
-ORed with the live slot contexts, and the assertion ``merge_done_before_dispatch``. A pair
-is merged only for a slot whose context is live, from its tick until its SLOT_END is
-written, so busy_o of umt_sched is expected not to change. Only the assertion is weaker,
-and it can fire only on a fault elsewhere in the scheduler, so no test can see m48 at the
-ports of umt_sched. This rests on argument. PROVE_TEXT
+m48 changes the busy output of the merge stage so that, while its third stage is empty, a
+pair in only one of the first two stages no longer counts. That output drives only busy_o
+of umt_sched (the BUSY bit of TABLE_STATUS and the refusal of ring writes while busy),
+where it is ORed with the live slot contexts, and the assertion
+``merge_done_before_dispatch``. A pair is merged only for a slot whose context is live,
+from its tick until its SLOT_END is written, so busy_o of umt_sched is expected not to
+change. Only the assertion is weaker, and it can fire only on a fault elsewhere in the
+scheduler, so no test can see m48 at the ports of umt_sched. This rests on argument, because ``mutants.py prove m48`` has not run.
 
 m56 holds the RNTI pool of the active tables at zero, so every RNTI reads as invalid and
 no PDCCH candidate has an RNTI to check. Its test, regs_access (seed 21), sees the RNTI
