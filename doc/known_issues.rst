@@ -280,8 +280,10 @@ Weaknesses
    * - Mutant m48 not proved
      - Mutant m48 weakens the busy output of the scheduler's merge stage and survives the
        scheduler unit testbench. By the argument in the verification chapter (section
-       Mutants) it changes no port of umt_sched, but it is not proved, and the table
-       already holds its two waivers, so ``make mutants`` does not pass. Through the
+       Mutants) it changes no port of umt_sched. The invariant behind it (a pair in the
+       merge stages belongs to a live slot context) held as an assertion in five tests,
+       but it is not proved, and the table already holds its two waivers, so ``make
+       mutants`` does not pass. Through the
        scheduler's busy_o the output reaches only the BUSY bit of TABLE_STATUS and the
        refusal of ring writes while busy, and it bears on no record, so it is neither a
        data corruption nor a hang.

@@ -2076,7 +2076,16 @@ where it is ORed with the live slot contexts, and the assertion
 ``merge_done_before_dispatch``. A pair is merged only for a slot whose context is live,
 from its tick until its SLOT_END is written, so busy_o of umt_sched is expected not to
 change. Only the assertion is weaker, and it can fire only on a fault elsewhere in the
-scheduler, so no test can see m48 at the ports of umt_sched. This rests on argument, because ``mutants.py prove m48`` has not run.
+scheduler, so no test can see m48 at the ports of umt_sched. This rests on argument.
+``mutants.py prove --jobs 2 m48`` takes umt_sched_merge alone as its top, where busy_o is
+an output port, and eqy found the busy_o partition not equivalent 6 minutes into the run,
+which was then stopped. An eqy run with umt_sched as its top would cut the same
+registers into partitions and lose the relation between the merge stages and the slot
+contexts, so a proof needs that relation as an invariant, and no formal task states it.
+As a check of the argument, the invariant was added as an assertion (``merge_busy |->
+(|ctx_live)``) to a copy of umt_sched, and the scheduler unit testbench (seed 1),
+deadline_in_enum (seed 47), merge_deadline (seed 44), early_close_tick (seed 52) and
+blind_slot (seed 11) passed on that copy in the small build.
 
 m56 holds the RNTI pool of the active tables at zero, so every RNTI reads as invalid and
 no PDCCH candidate has an RNTI to check. Its test, regs_access (seed 21), sees the RNTI
