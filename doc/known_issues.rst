@@ -56,17 +56,17 @@ Features not yet built
        and changes no logic, so it is neither a data corruption nor a hang.
    * - PBCH decode mode, closure
      - The mode is built in every unit, its top-level tests run in the CI suites of both
-       builds, and slot_throughput and decode_time measure it in CI. These closure runs
-       of the mode have not run: ``make pnr BUILD=small`` of the entries whose units
-       changed and ``make mutants`` with new rows drawn on the changed lines. ``make
-       synth`` of both builds on revision a205319 has no register path under 150 ps
+       builds, and slot_throughput and decode_time measure it in CI. Of its closure runs,
+       ``make pnr BUILD=small`` of the entries whose units changed has not completed
+       (layout above). ``make synth`` of both builds on revision a205319 has no register path under 150 ps
        (+221.7 ps small, +206.3 ps large), and the gate-level checks pass on its small
        netlist (synthesis chapter, section Results, and layout chapter, section
        Gate-level checks). noise_only, bler_awgn, pbch_noise and bler_pbch passed in the
        large build on the same revision (verification chapter, section Accuracy and
        false-alarm tests). ``make test-full`` of both builds passed there, the large
        build with the two known failures below, and ``make coverage BUILD=large`` missed
-       one cover point (below). It is a release that has not been closed, and no test
+       one cover point (below). ``make mutants`` with twelve new rows on the changed lines
+       left two survivors (below). It is a release that has not been closed, and no test
        shows a data corruption or a hang.
 
 Targets not met or not measured in full
@@ -285,6 +285,24 @@ Weaknesses
        not checked. The assertion ``merge_written_before_close`` and the scoreboard of every
        top-level test guard the records, and no failure is known, so this is neither a
        known data corruption nor a hang.
+   * - Register test and the active RNTI pool
+     - Mutant m56, which holds ``rnti_pool_o`` of umt_regs_tables at zero, survives its
+       test, regs_access (seed 21). That test reads the RNTI table back from the shadow
+       copies and decodes nothing, so it does not check that a committed RNTI entry
+       reaches the scheduler. blind_slot (seed 11) fails on the same mutant, and every
+       decoding test compares its records with the model, so the suite sees the fault and
+       this is neither a data corruption nor a hang. Until regs_access checks a decode
+       after a commit, ``make mutants`` does not pass.
+   * - Mutant m48 not proved
+     - Mutant m48 weakens the busy output of the scheduler's merge stage and survives the
+       scheduler unit testbench. By the argument in the verification chapter (section
+       Mutants) it changes no port of umt_sched. The invariant behind it (a pair in the
+       merge stages belongs to a live slot context) held as an assertion in five tests,
+       but it is not proved, and the table already holds its two waivers, so ``make
+       mutants`` does not pass. Through the
+       scheduler's busy_o the output reaches only the BUSY bit of TABLE_STATUS and the
+       refusal of ring writes while busy, and it bears on no record, so it is neither a
+       data corruption nor a hang.
    * - PBCH abort records
      - An ABORT record of a PBCH decode carries PBCH and v but no N_ID, so two PBCH decodes
        of the same cell, FIRST_CCE and v that differ only in N_ID are told apart by DESC
