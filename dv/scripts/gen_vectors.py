@@ -895,16 +895,23 @@ def merge_sizes(build, seed):
     return [slot]
 
 
-def make_merge_cases(out_dir, command):
+def write_case_files(out_dir, command, makers, describe):
+    """The slots of each (prefix, maker, seed) in one case file per build, in maker order."""
     os.makedirs(out_dir, exist_ok=True)
     for build in ("large", "small"):
-        for prefix, maker, seed in (("merge_shared", merge_shared, 700), ("merge_cinit", merge_cinit, 710),
-                                    ("merge_sizes", merge_sizes, 720)):
+        for prefix, maker, seed in makers:
             path = os.path.join(out_dir, f"{prefix}_{build}.case")
             for index, slot in enumerate(maker(build, seed)):
                 slot.write(path, command, "w" if index == 0 else "a")
-                print(f"{slot.name}: {len(slot.desc)} descriptors, {len(slot.cand)} candidates, "
-                      f"{len(slot.tx)} dcis")
+                print(describe(slot))
+
+
+def make_merge_cases(out_dir, command):
+    makers = (("merge_shared", merge_shared, 700), ("merge_cinit", merge_cinit, 710),
+              ("merge_sizes", merge_sizes, 720))
+    write_case_files(out_dir, command, makers,
+                     lambda slot: f"{slot.name}: {len(slot.desc)} descriptors, {len(slot.cand)} candidates, "
+                                  f"{len(slot.tx)} dcis")
 
 
 # rate-matching boundaries, TS 38.212 clauses 5.3.1 and 5.4.1.1
@@ -1120,16 +1127,11 @@ def pbch_hypotheses(build, seed):
 
 
 def make_pbch_cases(out_dir, command):
-    os.makedirs(out_dir, exist_ok=True)
-    for build in ("large", "small"):
-        for prefix, maker, seed in (("pbch_basic", pbch_basic, 1100), ("pbch_two_ssb", pbch_two_ssb, 1110),
-                                    ("pbch_hypotheses", pbch_hypotheses, 1120)):
-            path = os.path.join(out_dir, f"{prefix}_{build}.case")
-            for index, slot in enumerate(maker(build, seed)):
-                slot.write(path, command, "w" if index == 0 else "a")
-                decided = sum(slot.pbch_decisions())
-                print(f"{slot.name}: {len(slot.desc)} descriptors, {len(slot.pbch_tx)} pbchs, "
-                      f"{decided} decoded by the reference")
+    makers = (("pbch_basic", pbch_basic, 1100), ("pbch_two_ssb", pbch_two_ssb, 1110),
+              ("pbch_hypotheses", pbch_hypotheses, 1120))
+    write_case_files(out_dir, command, makers,
+                     lambda slot: f"{slot.name}: {len(slot.desc)} descriptors, {len(slot.pbch_tx)} pbchs, "
+                                  f"{sum(slot.pbch_decisions())} decoded by the reference")
 
 
 def pbch_bler_slots(esn0_db, frames, build, seed):
