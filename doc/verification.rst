@@ -386,8 +386,11 @@ pbch_hypotheses  one PBCH asked for with V_MASK FFh: one decoded record and seve
 pbch_mixed       six random slots in which half of the cells are PBCH cells (one to four
                  PBCHs, PBCH descriptors with random V_MASK including 0, random ignored
                  fields, one RNTI set in three with no member) and PDCCH descriptors carry
-                 random V_MASK bits. Every clean DCI and PBCH must be reported, and the
-                 run must merge at least one PDCCH pair
+                 random V_MASK bits. One slot, drawn at random, also has a PDCCH
+                 candidate shared by two descriptors of one cell, which the model must
+                 merge before the run, and another a clean PBCH.
+                 Every clean DCI and PBCH must be reported, and the run must merge at
+                 least one PDCCH pair
 pbch_errors      every PBCH skip reason: CELL_MODE for a PBCH descriptor on a PDCCH cell,
                  on a cell past the build's cells (small build) or an unconfigured one
                  (large build) and for a PDCCH descriptor on a PBCH cell; CCE_RANGE on a cell of seven CCEs, past the bank's end and (large
@@ -397,8 +400,12 @@ pbch_errors      every PBCH skip reason: CELL_MODE for a PBCH descriptor on a PD
                  that is not skipped; CELL_OVERLAP for a PBCH cell over a PDCCH cell; a
                  V_MASK of 0 with no record; ENUM_BUDGET with 2 x NUM_CAND PBCH pairs and
                  one more. ERR_STATUS must show DESC_INVALID, LIST_FULL and ENUM_BUDGET
-pbch_deadline    slots of 1,500 to 5,000 cycles with 16 PBCH decodes under backpressure,
-                 where a deadline must abort a PBCH decode in its decode stage; a slot of
+pbch_deadline    three slots under backpressure, each with 12 (large) or 4 (small) PDCCH
+                 decodes (A = 140, AL8) dispatched ahead of 16 PBCH decodes. The next
+                 slot's tables are written first, then the deadline comes 0 to 64 cycles
+                 after the job monitor sees one of the first three PBCH decodes that
+                 start from then on (its engine accepts the next job), and must abort
+                 that decode in its decode stage; a slot of
                  PDCCH decodes (A = 140, AL8) and 16 PBCH decodes whose deadline is aimed
                  from a learning run between the last PDCCH verdict and a later PBCH
                  verdict, so that no PDCCH decode and at least one PBCH decode is
@@ -499,6 +506,19 @@ and in one of three an RNTI set with no member. Their candidates sit on PBCH pos
 with a random AL code, and one in ten anywhere in or just past the cell. A PBCH is sent on
 some asked positions with a hypothesis that a descriptor asks for, and is clean under the
 same rule as a DCI. The cell keeps one N_ID, so it never needs more than eight classes.
+
+A test can also ask for a shared PDCCH candidate in a slot (``shared_pdcch``, off by
+default). The cells are then drawn again until one is a PDCCH cell with a streamed CCE,
+and two descriptors of that cell come first in the tables. Both hold one candidate on
+streamed CCEs, with a size that fits it, the same c_init and RNTI sets of valid pool
+entries, so both pairs pass every check and the second is merged into the first. Each of
+them has up to two more random candidates of that size, and both get V_MASK bits when
+``pdcch_v_mask`` is set. The cell then takes at most three further sets, which keeps it
+within eight classes. A test can likewise ask for a clean PBCH (``clean_pbch``). The cells
+are then drawn again until one is a PBCH cell, which is given 12 to 20 dB, no special CCE
+and its whole block, and gets its descriptors first. Its first descriptor has V_MASK bits
+and its first candidate on a PBCH position, and a PBCH is always sent on the first such
+position that a descriptor asks for.
 
 The builder prints each slot's configuration and DCIs, and the traffic of every slot, in
 the log.

@@ -15,8 +15,13 @@ class umt_pbch_tests;
   localparam real CLEAN_ESN0 = 6.0;
   localparam int unsigned CASE_SLOT_CYCLES = 30000;
   localparam int unsigned MAX_N_ID = 1007;
-  localparam int unsigned DEADLINE_ROUNDS = 4;
+  localparam int unsigned DEADLINE_ROUNDS = 3;
   localparam int unsigned MIN_DEADLINE_GAP = 40;
+
+  // a PBCH decode stays in its decode stage for about 600 cycles, so a tick at most 64
+  // cycles after its start always finds it there
+  localparam int unsigned AIM_WINDOW = 64;
+  localparam int unsigned MAX_AIM_SKIP = 2;
   localparam longint unsigned DRAIN_CYCLES = 4 * 71875;
   localparam int unsigned FULL_SLOT_CYCLES = 71875;
 
@@ -616,23 +621,43 @@ class umt_pbch_tests;
 
   localparam int unsigned MIXED_SLOTS = 6;
 
+  function int unsigned predicted_pdcch_merges(umt_slot_txn txn);
+    umt_model model = new();
+    umt_model_slot outcome;
+    bit applied = txn.tables_applied;
+    txn.tables_applied = 1'b1;
+    model.fill_bank(txn);
+    outcome = model.enumerate(txn);
+    txn.tables_applied = applied;
+    return outcome.merged - outcome.merged_pbch;
+  endfunction
+
   task automatic pbch_mixed();
     umt_rand_slot_builder builder = new();
     int unsigned clean = 0;
     int unsigned pbch_clean = 0;
     int unsigned pbch_descs = 0;
     int unsigned pdcch_masked = 0;
+    int unsigned shared_slot = $urandom_range(MIXED_SLOTS - 1, 0);
+    int unsigned pbch_slot = (shared_slot + $urandom_range(MIXED_SLOTS - 1, 1)) % MIXED_SLOTS;
     builder.pbch_percent = 50;
     builder.pdcch_v_mask = 1'b1;
     plan.delete();
     for (int i = 0; i < MIXED_SLOTS; i++) begin
-      umt_slot_txn txn = builder.build();
+      umt_slot_txn txn;
+      builder.shared_pdcch = (i == shared_slot);
+      builder.clean_pbch = (i == pbch_slot);
+      txn = builder.build();
       if (builder.error != "") begin
         fail(builder.error);
         return;
       end
       $display("pbch_mixed: %s", builder.summary(txn));
       txn.print();
+      if (builder.shared_pdcch && predicted_pdcch_merges(txn) == 0) begin
+        fail($sformatf("%s: the model merges no PDCCH pair of the shared candidate", txn.name));
+        return;
+      end
       clean += builder.must_decode;
       pbch_clean += builder.pbch_must_decode;
       foreach (txn.desc[d]) begin
@@ -920,6 +945,83 @@ class umt_pbch_tests;
     return txn;
   endfunction
 
+  // PDCCH decodes that the model dispatches ahead of the first PBCH decode, and the PBCH
+  // decodes
+  function void dispatch_counts(umt_slot_txn txn, output int unsigned ahead,
+                                output int unsigned pbch_decodes);
+    umt_model model = new();
+    umt_model_slot outcome;
+    int unsigned order[$];
+    bit pbch_of[int unsigned];
+    bit applied = txn.tables_applied;
+    txn.tables_applied = 1'b1;
+    model.fill_bank(txn);
+    outcome = model.enumerate(txn);
+    txn.tables_applied = applied;
+    foreach (outcome.decodes[k]) pbch_of[outcome.decodes[k].index] = outcome.decodes[k].pbch;
+    outcome.dispatch_order(order);
+    ahead = 0;
+    pbch_decodes = 0;
+    foreach (order[i]) begin
+      if (pbch_of[order[i]]) pbch_decodes++;
+      else if (pbch_decodes == 0) ahead++;
+    end
+  endfunction
+
+  // An engine accepts a job only after the job before it has moved to the decode stage and
+  // its transfer has ended. The next job accepted on an engine behind a PBCH job of the slot
+  // therefore marks a PBCH decode that has just started. Returns the job and the cycle of
+  // the (skip + 1)-th such start from now on, or a cycle of 0 when the slot has none left.
+  task automatic next_pbch_decode(umt_slot_txn txn, int unsigned pbch_decodes, int unsigned skip,
+                                  output umt_pkg::job_t job, output longint unsigned started);
+    umt_pkg::slot_t slot = umt_pkg::SLOT_W'(txn.slot);
+    int unsigned next = umt_job_log::entries.size();
+    int unsigned accepted = 0;
+    int unsigned found = 0;
+    longint unsigned waited = 0;
+    job = '0;
+    started = 0;
+    foreach (umt_job_log::entries[i])
+      if (umt_job_log::entries[i].job.slot == slot && umt_job_log::entries[i].job.pbch) accepted++;
+    while (waited < FULL_SLOT_CYCLES) begin
+      while (next < umt_job_log::entries.size()) begin
+        umt_job_entry_t entry = umt_job_log::entries[next];
+        if (entry.job.slot == slot && entry.job.pbch) accepted++;
+        for (int i = int'(next) - 1; i >= 0; i--) begin
+          umt_job_entry_t previous = umt_job_log::entries[i];
+          if (previous.engine != entry.engine) continue;
+          if (previous.job.slot == slot && previous.job.pbch) begin
+            if (found == skip) begin
+              job = previous.job;
+              started = entry.cycle;
+              return;
+            end
+            found++;
+          end
+          break;
+        end
+        next++;
+      end
+
+      // the last PBCH job of each engine is followed by no job of this slot
+      if (accepted >= pbch_decodes) return;
+      @(posedge env.sif.clk);
+      waited++;
+    end
+  endtask
+
+  // the PBCH decode that the deadline was aimed at must be aborted in its decode stage
+  function bit aborted_in_decode(umt_pkg::rec_t records[$], umt_pkg::job_t job);
+    foreach (records[i]) begin
+      umt_pkg::rec_abort_t abort_rec = umt_pkg::rec_abort_t'(records[i]);
+      if (abort_rec.hdr.rec_type == umt_pkg::REC_ABORT && abort_rec.pbch &&
+          abort_rec.stage == umt_pkg::ABORT_DECODE && abort_rec.cand.cell_id == job.cell_id &&
+          abort_rec.cand.first_cce == job.first_cce && abort_rec.v == job.v)
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   // tick of the slot's start, and the verdict starts of its PDCCH and PBCH decodes
   function void verdict_starts(int unsigned slot, output longint unsigned tick,
                                ref longint unsigned pdcch[$], ref longint unsigned pbch[$]);
@@ -986,34 +1088,63 @@ class umt_pbch_tests;
     longint unsigned pdcch_starts[$];
     longint unsigned pbch_starts[$];
     longint unsigned offset = 0;
+    umt_pkg::job_t aimed[DEADLINE_ROUNDS];
+    umt_slot_txn closing;
     umt_slot_txn learned;
 
-    // a deadline in the middle of PBCH decodes, on slots of random length under backpressure
+    // Deadlines in the middle of PBCH decodes, under backpressure. The PDCCH decodes go first,
+    // so the engines reach the PBCH decodes only after the next slot's tables are written,
+    // and each tick is aimed from the job port a few cycles after a PBCH decode has started.
     plan.delete();
-    for (int r = 0; r < DEADLINE_ROUNDS; r++) plan.push_back(deadline_slot($sformatf("pbch_deadline_%0d", r), 0));
+    for (int r = 0; r < DEADLINE_ROUNDS; r++)
+      plan.push_back(deadline_slot($sformatf("pbch_deadline_%0d", r), pdcch_descs));
+    closing = new();
+    closing.name = "pbch_deadline_close";
+    closing.coreset = plan[DEADLINE_ROUNDS-1].coreset;
+    plan.push_back(closing);
     tests.randomize_traffic(1'b1);
     env.seq.screen.dtx_enable = 1'b1;
     env.scoreboard.keep_records = 1'b1;
+
+    // The aimed ticks come about 5,000 cycles apart, less than two of the longest firmware
+    // poll delays, so a small ring could keep a slot closing until the next tick and overrun
+    // it. The ring is made large enough for several slots' records instead.
+    env.seq.ring_log2 = $urandom_range(umt_pkg::RING_LOG2_MAX, 7);
     tests.bring_up();
     tests.expect_enable_slot();
+    env.seq.slot_cycles = 1;
     env.seq.start(plan[0]);
-    foreach (plan[r]) begin
-      env.seq.slot_cycles = $urandom_range(5000, 1500);
-      env.seq.run_slot(plan[r], (r + 1 < plan.size()) ? plan[r+1] : null);
+    env.seq.run_slot(plan[0], plan[1]);
+    for (int r = 0; r < DEADLINE_ROUNDS; r++) begin
+      int unsigned ahead;
+      int unsigned pbch_decodes;
+      int unsigned skip = $urandom_range(MAX_AIM_SKIP, 0);
+      int unsigned delay = $urandom_range(AIM_WINDOW, 0);
+      longint unsigned started;
+      dispatch_counts(plan[r], ahead, pbch_decodes);
+      env.seq.fill_slot(plan[r+1], (r + 2 < plan.size()) ? plan[r+2] : null);
+      next_pbch_decode(plan[r], pbch_decodes, skip, aimed[r], started);
+      if (started == 0) begin
+        fail($sformatf("%s: no PBCH decode started after the next slot's tables (%0d PDCCH decodes ahead of %0d PBCH decodes)",
+                       plan[r].name, ahead, pbch_decodes));
+        return;
+      end
+      while (umt_job_log::now < started + delay) @(posedge env.sif.clk);
+      $display("pbch_deadline: slot %0d, %0d PDCCH decodes ahead of %0d PBCH decodes, tick at cycle %0d, %0d cycles after PBCH decode v %0d at CCE %0d started",
+               plan[r].slot, ahead, pbch_decodes, umt_job_log::now, umt_job_log::now - started,
+               aimed[r].v, aimed[r].first_cce);
+      env.seq.end_slot(plan[r+1]);
     end
     env.seq.slot_cycles = CASE_SLOT_CYCLES;
     env.drain(DRAIN_CYCLES);
-    foreach (plan[r]) begin
+    for (int r = 0; r < DEADLINE_ROUNDS; r++) begin
       umt_pkg::rec_t records[$];
       if (!slot_records(plan[r], records)) continue;
-      foreach (records[i]) begin
-        umt_pkg::rec_abort_t abort_rec = umt_pkg::rec_abort_t'(records[i]);
-        if (abort_rec.hdr.rec_type == umt_pkg::REC_ABORT && abort_rec.pbch &&
-            abort_rec.stage == umt_pkg::ABORT_DECODE)
-          decode_aborts++;
-      end
+      if (aborted_in_decode(records, aimed[r])) decode_aborts++;
+      else
+        fail($sformatf("%s: the deadline did not abort PBCH decode v %0d at CCE %0d in its decode stage",
+                       plan[r].name, aimed[r].v, aimed[r].first_cce));
     end
-    if (decode_aborts == 0) fail("no deadline met a PBCH decode in its decode stage");
     if (failed) return;
 
     // the PDCCH decodes complete and the deadline aborts PBCH decodes: the slot is learned
@@ -1080,6 +1211,7 @@ class umt_pbch_tests;
   // reset while PBCH decodes run, an access in the first cycle after, then a slot decoded
   task automatic pbch_reset_traffic();
     longint unsigned waited = 0;
+    int unsigned reset_cycles;
     int unsigned sent_before;
     int unsigned found_before;
     int unsigned missed_before;
@@ -1098,7 +1230,9 @@ class umt_pbch_tests;
     wait (env.seq.hw_slot >= 2 || runner_done);
     repeat ($urandom_range(6000, 200)) @(posedge env.sif.clk);
     env.seq.cancel = 1'b1;
-    env.reset($urandom_range(40, 1));
+    reset_cycles = $urandom_range(40, 1);
+    $display("pbch_deadline: reset at cycle %0d for %0d cycles", umt_job_log::now, reset_cycles);
+    env.reset(reset_cycles);
     while (!runner_done && waited < 1000) begin
       @(posedge env.sif.clk);
       waited++;

@@ -209,6 +209,14 @@ class umt_rand_slot_builder;
   int unsigned pbch_percent = 0;
   bit pdcch_v_mask = 1'b0;
 
+  // a PDCCH candidate shared by two descriptors of one cell, so that the slot merges at
+  // least one pair, off unless a test asks for it
+  bit shared_pdcch = 1'b0;
+
+  // a PBCH cell on a clean channel, fully streamed, that carries at least one PBCH that a
+  // descriptor asks for, off unless a test asks for it
+  bit clean_pbch = 1'b0;
+
   int unsigned slots_built;
   int unsigned pairs;
   int unsigned must_decode;
@@ -330,9 +338,10 @@ class umt_rand_slot_builder;
   // descriptor asks for
   local function void pbch_descriptors(umt_slot_txn txn, int unsigned c, logic [30:0] n_id,
                                        ref int unsigned next_desc, ref int unsigned next_cand,
-                                       ref int unsigned next_set);
+                                       ref int unsigned next_set, input bit sure = 1'b0);
     int unsigned positions = int'(txn.coreset[c].num_cce) / umt_pkg::PBCH_CCES;
     logic [umt_pkg::V_MASK_W-1:0] asked[int unsigned];
+    bit sent = 1'b0;
     for (int unsigned s = 0; s < max_desc_per_cell && next_desc < umt_pkg::NUM_DESC; s++) begin
       umt_pkg::desc_t desc = '0;
       int unsigned count = $urandom_range(positions + 1, 1);
@@ -346,6 +355,7 @@ class umt_rand_slot_builder;
       desc.two_sizes = 1'($urandom);
       desc.dci_size0 = umt_pkg::A_W'($urandom);
       desc.dci_size1 = umt_pkg::A_W'($urandom);
+      if (sure && s == 0 && desc.v_mask == 0) desc.v_mask = umt_pkg::V_MASK_W'($urandom_range(255, 1));
 
       // a set that exists on no pool entry, which a PDCCH descriptor would skip
       if (next_set < umt_pkg::NUM_RNTI_SETS && $urandom_range(2, 0) == 0) begin
@@ -359,7 +369,7 @@ class umt_rand_slot_builder;
         int unsigned position = $urandom_range(positions - 1, 0);
         if (next_cand >= umt_pkg::NUM_CAND || pairs + per_cand > max_pairs) break;
         txn.cand[next_cand].first_cce = umt_pkg::CCE_W'(umt_pkg::PBCH_CCES * position);
-        if ($urandom_range(9, 0) == 0)
+        if ($urandom_range(9, 0) == 0 && !(sure && s == 0 && k == 0))
           txn.cand[next_cand].first_cce = umt_pkg::CCE_W'($urandom_range(int'(txn.coreset[c].num_cce) + 8, 0));
         txn.cand[next_cand].al = umt_pkg::al_e'($urandom_range(7, 0));
         if (txn.cand[next_cand].first_cce % umt_pkg::PBCH_CCES == 0) begin
@@ -378,7 +388,10 @@ class umt_rand_slot_builder;
     foreach (asked[position]) begin
       int unsigned hypotheses[$];
       umt_pbch_tx tx;
-      if (position >= positions || asked[position] == 0 || $urandom_range(99, 0) >= tx_percent) continue;
+      if (position >= positions || asked[position] == 0 ||
+          ($urandom_range(99, 0) >= tx_percent && !(sure && !sent)))
+        continue;
+      sent = 1'b1;
       for (int unsigned v = 0; v < umt_pkg::NUM_V; v++) if (asked[position][v]) hypotheses.push_back(v);
       tx = new();
       tx.cell_id = c;
@@ -387,6 +400,68 @@ class umt_rand_slot_builder;
       tx.v = hypotheses[$urandom_range(hypotheses.size() - 1, 0)];
       repeat (umt_pkg::PBCH_A) tx.payload.push_back(1'($urandom));
       txn.pbch_tx.push_back(tx);
+    end
+  endfunction
+
+  // a fresh RNTI set of one to six valid pool entries
+  local function int unsigned valid_set(umt_slot_txn txn, ref int unsigned next_set);
+    int unsigned valid[$];
+    int unsigned set_index = next_set++;
+    foreach (txn.pool[r]) if (txn.pool[r].valid) valid.push_back(r);
+    repeat ($urandom_range(6, 1)) txn.rnti_set[set_index][valid[$urandom_range(valid.size() - 1, 0)]] = 1'b1;
+    return set_index;
+  endfunction
+
+  // Two descriptors of one PDCCH cell that both hold a candidate on streamed CCEs, with one
+  // size that fits it, one c_init and RNTI sets with valid members. Every check passes for
+  // both pairs, so the second merges into the first. Each descriptor has up to two more
+  // random candidates of that size. With V_MASK bits asked for, both carry some.
+  local function void shared_descriptors(umt_slot_txn txn, int unsigned c, ref int unsigned next_desc,
+                                         ref int unsigned next_cand, ref int unsigned next_set);
+    int unsigned num_cce = txn.coreset[c].num_cce;
+    int unsigned most = (num_cce < 3) ? num_cce : 3;
+    logic [30:0] cinit = 31'($urandom_range(1007, 0));
+    int unsigned al;
+    int unsigned first;
+    int unsigned size;
+    umt_scl_model::code_t code;
+    do al = $urandom_range(4, 0); while ((1 << al) > txn.cces_sent[c]);
+    first = $urandom_range(txn.cces_sent[c] / (1 << al) - 1, 0) << al;
+    do begin
+      size = $urandom_range(umt_pkg::MAX_A, umt_pkg::MIN_A);
+      code = umt_scl_model::code_params(size, umt_pkg::al_e'(al));
+    end while (code.k > code.e);
+
+    repeat (2) begin
+      umt_pkg::desc_t desc = '0;
+      int unsigned count = $urandom_range(most, 1);
+      int unsigned shared_at = $urandom_range(count - 1, 0);
+      int unsigned taken[$];
+      desc.valid = 1'b1;
+      desc.cell_id = umt_pkg::CELL_W'(c);
+      desc.rnti_set = umt_pkg::RNTI_SET_W'(valid_set(txn, next_set));
+      if (pdcch_v_mask) desc.v_mask = umt_pkg::V_MASK_W'($urandom_range(255, 1));
+      desc.dci_size0 = umt_pkg::A_W'(size);
+      desc.cinit = cinit;
+      desc.cand_first = umt_pkg::CAND_W'(next_cand);
+      desc.cand_count = umt_pkg::CAND_CNT_W'(count);
+      taken.push_back(first);
+      for (int unsigned k = 0; k < count; k++) begin
+        int unsigned level = al;
+        int unsigned position = first;
+        if (k != shared_at) begin
+          do begin
+            do level = $urandom_range(4, 0); while ((1 << level) > num_cce);
+            position = $urandom_range(num_cce / (1 << level) - 1, 0) << level;
+          end while (position inside {taken});
+          taken.push_back(position);
+        end
+        txn.cand[next_cand].first_cce = umt_pkg::CCE_W'(position);
+        txn.cand[next_cand].al = umt_pkg::al_e'(level);
+        next_cand++;
+        pairs++;
+      end
+      txn.desc[next_desc++] = desc;
     end
   endfunction
 
@@ -399,6 +474,10 @@ class umt_rand_slot_builder;
     int unsigned next_cand;
     int unsigned next_set;
     int unsigned desc_order[$];
+    int unsigned shared_cells[$];
+    int unsigned shared_cell;
+    int unsigned pbch_cells[$];
+    int unsigned clean_cell;
     bit used[int unsigned][int unsigned];
 
     error = "";
@@ -412,55 +491,89 @@ class umt_rand_slot_builder;
     txn.name = $sformatf("random_%0d", slots_built++);
     random_pool(txn);
 
-    // coresets at bases kept apart
-    base16 = $urandom_range(1, 0);
-    for (int unsigned c = 0; c < num_cells; c++) begin
-      int unsigned room = umt_pkg::BANK_CCES - 16 * base16;
-      if (room > max_cce_per_cell) room = max_cce_per_cell;
-      if (16 * base16 >= umt_pkg::BANK_CCES || room < 6) break;
-      coreset_gen.max_cce = room;
-      coreset_gen.min_cce = (room >= 12) ? 6 : 1;
-      if (!coreset_gen.randomize()) begin
-        error = "coreset constraints failed";
-        return txn;
+    // coresets at bases kept apart, drawn again while a shared candidate has no PDCCH cell
+    // with a streamed CCE or a clean PBCH has no PBCH cell
+    do begin
+      foreach (txn.coreset[c]) begin
+        txn.coreset[c] = '0;
+        txn.cces_sent[c] = 0;
       end
-      txn.coreset[c] = coreset_gen.value(base16);
+      cells.delete();
+      base16 = $urandom_range(1, 0);
+      for (int unsigned c = 0; c < num_cells; c++) begin
+        int unsigned room = umt_pkg::BANK_CCES - 16 * base16;
+        if (room > max_cce_per_cell) room = max_cce_per_cell;
+        if (16 * base16 >= umt_pkg::BANK_CCES || room < 6) break;
+        coreset_gen.max_cce = room;
+        coreset_gen.min_cce = (room >= 12) ? 6 : 1;
+        if (!coreset_gen.randomize()) begin
+          error = "coreset constraints failed";
+          return txn;
+        end
+        txn.coreset[c] = coreset_gen.value(base16);
 
-      // a PBCH cell holds one to four PBCHs of eight CCEs; its mapping fields are ignored
-      if ($urandom_range(99, 0) < pbch_percent && room >= umt_pkg::PBCH_CCES) begin
-        int unsigned most = room / umt_pkg::PBCH_CCES;
-        txn.coreset[c].pbch = 1'b1;
-        txn.coreset[c].num_cce = umt_pkg::CCE_CNT_W'(umt_pkg::PBCH_CCES *
-                                                     $urandom_range((most < 4) ? most : 4, 1));
-        coreset_gen.num_cce = txn.coreset[c].num_cce;
+        // a PBCH cell holds one to four PBCHs of eight CCEs; its mapping fields are ignored
+        if ($urandom_range(99, 0) < pbch_percent && room >= umt_pkg::PBCH_CCES) begin
+          int unsigned most = room / umt_pkg::PBCH_CCES;
+          txn.coreset[c].pbch = 1'b1;
+          txn.coreset[c].num_cce = umt_pkg::CCE_CNT_W'(umt_pkg::PBCH_CCES *
+                                                       $urandom_range((most < 4) ? most : 4, 1));
+          coreset_gen.num_cce = txn.coreset[c].num_cce;
+        end
+        channels[c] = new();
+        if (!channels[c].randomize()) begin
+          error = "channel constraints failed";
+          return txn;
+        end
+        txn.cces_sent[c] = coreset_gen.num_cce;
+        if (channels[c].partial) txn.cces_sent[c] = $urandom_range(coreset_gen.num_cce - 1, 0);
+        cells.push_back(c);
+        base16 += (coreset_gen.num_cce + 15) / 16 + $urandom_range(1, 0);
       end
-      channels[c] = new();
-      if (!channels[c].randomize()) begin
-        error = "channel constraints failed";
-        return txn;
+      shared_cells.delete();
+      pbch_cells.delete();
+      foreach (cells[i]) begin
+        if (txn.coreset[cells[i]].pbch) pbch_cells.push_back(cells[i]);
+        else if (txn.cces_sent[cells[i]] != 0) shared_cells.push_back(cells[i]);
       end
-      txn.cces_sent[c] = coreset_gen.num_cce;
-      if (channels[c].partial) txn.cces_sent[c] = $urandom_range(coreset_gen.num_cce - 1, 0);
-      cells.push_back(c);
-      base16 += (coreset_gen.num_cce + 15) / 16 + $urandom_range(1, 0);
-    end
+    end while ((shared_pdcch && shared_cells.size() == 0) || (clean_pbch && pbch_cells.size() == 0));
 
     // search-space sets per cell: a common set and UE-specific sets, which may reuse the
     // common set's c_init and candidates
     next_desc = 0;
     next_cand = 0;
     next_set = 0;
+    if (shared_pdcch) begin
+      shared_cell = shared_cells[$urandom_range(shared_cells.size() - 1, 0)];
+      shared_descriptors(txn, shared_cell, next_desc, next_cand, next_set);
+    end
+
+    // the clean PBCH cell gets its descriptors first, so the pair budget cannot run out
+    if (clean_pbch) begin
+      clean_cell = pbch_cells[$urandom_range(pbch_cells.size() - 1, 0)];
+      channels[clean_cell].esn0_tenths = $urandom_range(200, umt_rand_channel::CLEAN_TENTHS);
+      channels[clean_cell].special_percent = 0;
+      channels[clean_cell].partial = 1'b0;
+      txn.cces_sent[clean_cell] = txn.coreset[clean_cell].num_cce;
+      pbch_descriptors(txn, clean_cell, 31'($urandom_range(1007, 0)), next_desc, next_cand, next_set,
+                       1'b1);
+    end
     foreach (cells[i]) begin
       int unsigned c = cells[i];
       int unsigned num_cce = txn.coreset[c].num_cce;
       logic [30:0] cell_cinit = 31'($urandom_range(1007, 0));
       int unsigned css_cands[5][$];
       int unsigned css_size = 0;
+      int unsigned sets = max_desc_per_cell;
       if (txn.coreset[c].pbch) begin
-        pbch_descriptors(txn, c, cell_cinit, next_desc, next_cand, next_set);
+        if (!(clean_pbch && c == clean_cell)) pbch_descriptors(txn, c, cell_cinit, next_desc, next_cand, next_set);
         continue;
       end
-      for (int unsigned s = 0; s < max_desc_per_cell; s++) begin
+
+      // the shared pair takes one class of the cell, so three sets of two sizes keep it
+      // within eight
+      if (shared_pdcch && c == shared_cell && sets > 3) sets = 3;
+      for (int unsigned s = 0; s < sets; s++) begin
         bit common = css_present && s == 0;
         umt_pkg::desc_t desc;
         int unsigned count = 0;
