@@ -201,8 +201,7 @@ The PBCH decode mode changes the architecture, so its plan was reviewed in the s
 before design work. pbch_basic, pbch_mixed, pbch_errors and pbch_deadline run in the CI
 suites of both builds, pbch_two_ssb and pbch_hypotheses in the small build's CI suite and
 the large build's full list, and decode_time and slot_throughput measure eight PBCH
-decodes in both CI suites. pbch_deadline fails in the large build and is a known
-failure (Known issues). pbch_noise and bler_pbch run outside CI and have not run yet.
+decodes in both CI suites. pbch_noise and bler_pbch run outside CI and have not run yet.
 
 .. list-table::
    :header-rows: 1
@@ -298,9 +297,9 @@ Where the tests run
        builds
      - ratercv, codecfg and crc
    * - CI suites of both builds, for the PBCH rows
-     - pbch_basic, pbch_mixed, pbch_errors, pbch_deadline (a known failure in the large
-       build), decode_time and slot_throughput; pbch_two_ssb and pbch_hypotheses in the
-       small build, and in the large build's full list
+     - pbch_basic, pbch_mixed, pbch_errors, pbch_deadline, decode_time and
+       slot_throughput; pbch_two_ssb and pbch_hypotheses in the small build, and in the
+       large build's full list
    * - Long runs outside CI
      - ``make test BUILD=large TEST=noise_only SHARDS=3`` and ``make test BUILD=large
        TEST=bler_awgn SHARDS=5``; pbch_noise and bler_pbch, which have not run

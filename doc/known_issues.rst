@@ -175,26 +175,17 @@ Failing tests
 
    * - Test
      - Reason
-   * - pbch_deadline, large
-     - Its first part runs three slots of random length (1,500 to 5,000 cycles) under
-       backpressure and requires that a deadline abort a PBCH decode in its decode stage.
-       On the large build, seed 1, none did. The cause has not been analysed. With four
-       engines a PBCH decode of such a slot can finish, or still wait for setup, when the
-       deadline comes. Every record
-       matched the model, and the test stops before its reset and table parts run, which
-       pass in the small build. The stimulus needs a deadline aimed at a PBCH decode, as
-       the test's second part does. It is listed in ``dv/tests/known_failures.txt``. No
-       record differs from the model, so it shows no data corruption or hang.
-
-   * - pbch_mixed, large
-     - It requires that at least one PDCCH pair of its six random slots merge, to show
-       that random V_MASK bits on PDCCH descriptors leave merging as it was. With the
-       large suite's seed 64 the random slots gave no PDCCH candidate shared between
-       descriptors, so no merge happened and the test fails. Every record matched the
-       model, and every DCI and PBCH that the reference decoded was reported. The random
-       slots need a shared PDCCH candidate by construction. It is listed in
-       ``dv/tests/known_failures.txt``. No record differs from the model, so it shows no
-       data corruption or hang.
+   * - pbch_deadline, small, seed 71
+     - The design assertion ``valid_after_grant`` of umt_llr_in fails at cycle 134,136.
+       The test holds the reset low for one cycle from cycle 134,132, while PBCH decodes
+       read the decode bank, so the assertion fires three cycles after the reset, which
+       suggests that a read granted before the reset is still expected to return. The
+       cause in the RTL has not been analysed. The suite seed 66 and seeds 67 to 70, 72
+       and 73 pass. The run ends at the assertion, so the slot decoded after the reset is
+       not checked. Every record before the reset matched the model, and the stream port
+       and the ready and valid outputs behaved as specified in reset, so no data
+       corruption or hang is known, but the slot after this reset is not covered. It is
+       listed in ``dv/tests/known_failures.txt``.
 
 The release 1.0 runs of ``make test-full`` passed all 54 runs of the small build and 54
 of the 55 of the large build, whose one failure (bler_awgn_short, for want of its frames)
