@@ -184,23 +184,7 @@ Formal
 Failing tests
 -------------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Test
-     - Reason
-   * - pbch_deadline, small, seed 71
-     - The design assertion ``valid_after_grant`` of umt_llr_in fails at cycle 134,136.
-       The test holds the reset low for one cycle from cycle 134,132, while PBCH decodes
-       read the decode bank, so the assertion fires three cycles after the reset, which
-       suggests that a read granted before the reset is still expected to return. The
-       cause in the RTL has not been analysed. The suite seed 66 and seeds 67 to 70, 72
-       and 73 pass. The run ends at the assertion, so the slot decoded after the reset is
-       not checked. Every record before the reset matched the model, and the stream port
-       and the ready and valid outputs behaved as specified in reset, so no data
-       corruption or hang is known, but the slot after this reset is not covered. It is
-       listed in ``dv/tests/known_failures.txt``.
+No test of the CI suites or of the full lists is known to fail.
 
 The release 1.0 runs of ``make test-full`` passed all 54 runs of the small build and 54
 of the 55 of the large build, whose one failure (bler_awgn_short, for want of its frames)

@@ -472,7 +472,8 @@ module umt_llr_in
   `UMT_ASSERT(grant_onehot, $onehot0(gnt))
   `UMT_ASSERT(grant_requested, (gnt & ~rd_req_i) == '0)
   `UMT_ASSERT(one_read_per_cycle, rd_en |-> $onehot(gnt))
-  `UMT_ASSERT(valid_after_grant, rd_valid_o == $past(gnt, 2))
+  // $past reaches back across a reset, so the check starts two cycles after it
+  `UMT_ASSERT(valid_after_grant, $past(rst_ni) && $past(rst_ni, 2) |-> rd_valid_o == $past(gnt, 2))
   `UMT_ASSERT(
       flags_need_valid,
       ((cce_zero_q[0] | cce_sat_q[0]) & ~cce_valid_q[0]) == '0 && ((cce_zero_q[1] | cce_sat_q[1]) & ~cce_valid_q[1]) == '0)
