@@ -848,6 +848,107 @@ class umt_dir_tests;
     end
     wr_expect(umt_pkg::REG_RING_SIZE, 4, 0, "RING_SIZE");
     rd_expect(umt_pkg::REG_RING_RD_IDX, 0, '1, "RING_RD_IDX after a ring size write");
+
+    committed_decode();
+  endtask
+
+  // the css case decoded with committed tables
+  task automatic committed_decode();
+    umt_slot_txn base;
+    umt_slot_txn committed;
+    umt_dci_tx listed;
+    umt_dci_tx unlisted;
+    logic [umt_pkg::RNTI_W-1:0] stranger;
+    int listed_index = -1;
+    int unlisted_index = -1;
+    int unsigned slot;
+    int unsigned listed_seen = 0;
+    umt_pkg::rec_t records[$];
+
+    base = load_case("css_uss_css");
+    if (base == null) return;
+    if (base.tx.size() != 2) begin
+      fail($sformatf("case css_uss_css sends %0d DCIs, expected 2", base.tx.size()));
+      return;
+    end
+    listed = base.tx[0];
+    unlisted = base.tx[1];
+    stranger = ~unlisted.rnti;
+
+    // pool rotated, the second DCI's RNTI replaced
+    committed = new();
+    copy_tables(committed, base);
+    foreach (committed.pool[r]) begin
+      committed.pool[r] = base.pool[(r + 5) % umt_pkg::NUM_RNTI];
+      if (committed.pool[r].value == listed.rnti) listed_index = r;
+      if (committed.pool[r].value == unlisted.rnti) unlisted_index = r;
+      if (committed.pool[r].value == stranger) begin
+        fail($sformatf("case css_uss_css already holds RNTI %04h", stranger));
+        return;
+      end
+    end
+    if (listed_index < 0 || unlisted_index < 0 || !committed.pool[listed_index].valid) begin
+      fail("case css_uss_css does not hold the RNTIs of its DCIs");
+      return;
+    end
+    committed.pool[unlisted_index].value = stranger;
+
+    // The block is not reset here, so the shadow tables and CORESET registers keep the
+    // values written above until they are rewritten.
+    env.seq.slot_cycles = 20000;
+    env.seq.screen.dtx_enable = 1'b1;
+    env.seq.configure();
+    env.ring_configured();
+    ring_restart(env.ring_size(), env.seq.ring_base);
+    filling = new_slot();
+    closed = null;
+    issue_slots = 1'b1;
+    env.scoreboard.keep_records = 1'b1;
+
+    // CORESET commit
+    write_coresets(base.coreset);
+    commit_coresets(base.coreset, env.seq.hw_slot + 1);
+    wait_ticks_apart(300);
+    tick_slot();
+    wait_cycles(4);
+    rd_expect(umt_pkg::REG_CORESET_COMMIT, 0, 32'h8000_0000, "CORESET commit applied");
+    expect_status(0, 32'h4, "CORESET commit applied");
+
+    // table commit and the slot's LLRs
+    slot = env.seq.hw_slot;
+    late_tables(committed);
+    rd_expect(umt_pkg::REG_COMMIT, 32'h8000_0000 | slot, 32'h8000_FFFF, "table commit armed");
+    filling.tx.push_back(listed);
+    send_cell(0, base.stream_llr[0]);
+    wait_ticks_apart(2000);
+    tick_slot();
+
+    // the shadow entry takes the unlisted RNTI while the slot decodes
+    wr_expect(16'(umt_pkg::RNTI_POOL_BASE + 4 * listed_index), {15'd0, 1'b1, unlisted.rnti}, 0,
+              "RNTI write while the slot decodes");
+    rd_expect(16'(umt_pkg::RNTI_POOL_BASE + 4 * listed_index), {15'd0, 1'b1, unlisted.rnti}, '1,
+              "shadow RNTI read-back");
+    settle();
+
+    // one DCI record, of the listed RNTI under its committed index
+    if (!env.scoreboard.kept.exists(slot)) fail($sformatf("slot %0d gave no records", slot));
+    else records = env.scoreboard.kept[slot];
+    foreach (records[i]) begin
+      umt_pkg::rec_dci_t dci = umt_pkg::rec_dci_t'(records[i]);
+      if (dci.hdr.rec_type != umt_pkg::REC_DCI) continue;
+      if (dci.rnti == listed.rnti && int'(dci.rnti_idx) == listed_index &&
+          int'(dci.cand.cell_id) == listed.cell_id && int'(dci.cand.first_cce) == listed.first_cce &&
+          dci.cand.al == listed.al)
+        listed_seen++;
+      else
+        fail($sformatf("committed tables: slot %0d: %s", slot,
+                       umt_scoreboard::describe(records[i])));
+    end
+    if (listed_seen != 1)
+      fail($sformatf("committed tables: slot %0d: %0d DCI records of RNTI %04h at index %0d, expected 1",
+                     slot, listed_seen, listed.rnti, listed_index));
+    env.scoreboard.keep_records = 1'b0;
+    check_errors(0, "after the decode with committed tables");
   endtask
 
   // tables with no valid descriptor, written as DESC0 only
