@@ -66,8 +66,8 @@ Features not yet built
        false-alarm tests). ``make test-full`` of both builds passed there, the large
        build with the two known failures below, and ``make coverage BUILD=large`` missed
        one cover point (below). ``make mutants`` with twelve new rows on the changed lines
-       left two survivors (below). It is a release that has not been closed, and no test
-       shows a data corruption or a hang.
+       left two survivors, m48 (below) and m56, which regs_access has killed since. It is
+       a release that has not been closed, and no test shows a data corruption or a hang.
 
 Targets not met or not measured in full
 ---------------------------------------
@@ -285,14 +285,6 @@ Weaknesses
        not checked. The assertion ``merge_written_before_close`` and the scoreboard of every
        top-level test guard the records, and no failure is known, so this is neither a
        known data corruption nor a hang.
-   * - Register test and the active RNTI pool
-     - Mutant m56, which holds ``rnti_pool_o`` of umt_regs_tables at zero, survives its
-       test, regs_access (seed 21). That test reads the RNTI table back from the shadow
-       copies and decodes nothing, so it does not check that a committed RNTI entry
-       reaches the scheduler. blind_slot (seed 11) fails on the same mutant, and every
-       decoding test compares its records with the model, so the suite sees the fault and
-       this is neither a data corruption nor a hang. Until regs_access checks a decode
-       after a commit, ``make mutants`` does not pass.
    * - Mutant m48 not proved
      - Mutant m48 weakens the busy output of the scheduler's merge stage and survives the
        scheduler unit testbench. By the argument in the verification chapter (section

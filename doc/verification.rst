@@ -905,7 +905,12 @@ regs_access            reset value of every register and table entry, read-back 
                        write-one-to-clear and ERR_FIRST, AW before W and W before AW, a read
                        and a write of one register, candidate entry or descriptor word
                        accepted in the same cycle or a few cycles apart, an access in the
-                       first cycle after reset
+                       first cycle after reset. Then, with no reset, the CSS case decoded
+                       after a CORESET commit and a late table commit. The committed pool
+                       is rotated and holds the RNTI of one of the case's two DCIs and not
+                       the other's, and while the slot decodes the shadow entry of the
+                       held RNTI is rewritten with the other one. Exactly one DCI record
+                       must come back, for the held RNTI at its committed index
 commit_races           late and early commits, a commit for a slot with pending tables, a
                        table write and a second commit while armed, commits refused at
                        once with the tables still writable, a commit accepted before, in
@@ -2083,14 +2088,19 @@ release 1.0                                 m01 and m32 survived (waived), passe
 ``make mutants``,        50     45 min      45 killed, m42 survived and is proved equivalent,
 3ad3634                                     m01 and m32 survived (waived), m48 and m56
                                             survived, failed
+``MUTANTS=m56``,         1      9 min       killed, passed
+4960b89
 ``MUTANT_SET=ci``        7      23 min      7 killed, passed (the mutant step of an earlier
                                             CI run, sharing its lane)
+``MUTANT_SET=ci``,       7      6 min       7 killed with the messages the table records,
+4960b89                                     passed (on the clone of the m56 run, after it)
 ======================== ====== =========== ===================================================
 
 No row was gone, timed out, crashed or failed to build, and every result in the table
-below is the one that the 3ad3634 run printed. Six rows of the earlier draws (m10, m17,
-m37, m41, m43 and m44) were killed by another first error than on release 1.0, because
-their unit testbenches gained PBCH jobs since.
+below is the one that the 3ad3634 run printed, except that of m56, which is from its own
+run on 4960b89. Six rows of the earlier draws (m10, m17, m37, m41, m43 and m44) were
+killed by another first error than on release 1.0, because their unit testbenches gained
+PBCH jobs since.
 
 Both waived survivors are equivalent, each with its reason in the table. m01 extends a loop
 by one iteration that writes only past the ends of its arrays, which SystemVerilog and
@@ -2123,19 +2133,22 @@ deadline_in_enum (seed 47), merge_deadline (seed 44), early_close_tick (seed 52)
 blind_slot (seed 11) passed on that copy in the small build.
 
 m56 holds the RNTI pool of the active tables at zero, so every RNTI reads as invalid and
-no PDCCH candidate has an RNTI to check. Its test, regs_access (seed 21), sees the RNTI
-table only through register read-back, which comes from the shadow copies, and decodes
-nothing. Any decoding test sees it: blind_slot (seed 11) on the same mutated copy,
-run by hand through the test runner, failed with "2 of 2 clean DCIs sent were not
-reported". A row keeps its test, so m56 shows a gap in the register test and stands in
-the known-issues list as a weakness. It is killed once regs_access checks that a
-committed RNTI entry reaches a decode.
+no PDCCH candidate has an RNTI to check. On 3ad3634 its test, regs_access (seed 21), saw
+the RNTI table only through register read-back, which comes from the shadow copies, and
+decoded nothing, so m56 survived. blind_slot (seed 11) on the same mutated copy, run by
+hand through the test runner, failed with "2 of 2 clean DCIs sent were not reported".
+regs_access now ends with a decode of the CSS case with committed tables (section
+Directed top-level tests). ``make mutants MUTANTS=m56`` on a clean clone of revision
+4960b89, whose RTL is that of revision a205319, killed the row. Every pair of the slot was
+skipped, the scoreboard found four SKIP records where the model had none, and the test
+failed on its own check of the DCI record. The reference testbench took 312 s to build
+and 13 s to run, and the mutant row 231 s.
 
-Both new survivors stay in the table without a waiver, so ``make mutants`` ends with a
-non-zero status until each has a test that kills it or a proof. Neither is in
-``MUTANT_SET=ci``, which takes only killed rows. The new rows add no unit to that set, and
-the first killed row of each unit testbench is unchanged, so it still takes m03, m08, m10,
-m25, m29, m33 and m41, as listed under Mutants in CI.
+m48 stays in the table without a waiver, so ``make mutants`` ends with a non-zero status
+until it has a test that kills it or a proof. ``MUTANT_SET=ci`` takes only killed rows
+whose test is a unit testbench, so neither m48 nor m56 is in it. The first killed row of
+each unit testbench is unchanged, so it still takes m03, m08, m10, m25, m29, m33 and m41,
+as listed under Mutants in CI.
 
 .. list-table::
    :header-rows: 1
@@ -2446,7 +2459,7 @@ m25, m29, m33 and m41, as listed under Mutants in CI.
      - stuck_0: ``assign rnti_pool_o = '0;``
      - datapath
      - regs_access, seed 21
-     - survived, not waived
+     - killed: committed tables: slot 1: 0 DCI records of RNTI ef19 at index 14, expected 1
 
 Coverage
 --------
@@ -2933,7 +2946,7 @@ small blind_slot             11   12 s   10 DCI, 11 SKIP, 10 of 24 sent DCIs fou
                                          one that the reference decoded
 large coreset_shapes         5    126 s  40 DCI, 32 DTX, 40 of 40 sent DCIs found
 large clipped                7    14 s   5 DCI, 4 DTX, 5 of 5 sent DCIs found
-large regs_access            21   2 s    no decode
+large regs_access            21   5 s    1 DCI, 3 DTX, 1 of 1 sent DCIs found
 large commit_races           22   25 s   12 DCI, 12 DTX, 12 of 12 sent DCIs found
 large coreset_commit         23   15 s   4 DCI, 4 DTX, 4 of 4 sent DCIs found
 large stream_framing         24   15 s   6 DCI, 8 DTX, 2 SKIP, 2 of 2 sent DCIs found
@@ -2960,7 +2973,11 @@ large pbch_hypotheses        63   32 s   24 PBCH, 16 merged pairs, 3 of 3 sent P
 ===== ====================== ==== ====== ===================================================
 
 The wall time is that of the simulation. The large testbench took 768 s to build and
-the small one 157 s, each once before its first run.
+the small one 157 s, each once before its first run. The regs_access row is from a run of
+revision 4960b89, after the test gained its decode with committed tables. The test counts
+as sent only the DCI whose RNTI the committed pool holds. On that revision it passed with
+seeds 21, 1, 7 and 33 in both builds and with seeds 104 and 9001 in the small build, and
+took 1 s in the small build.
 
 Every mutant needs its own testbench build at ``-O0`` with one compile job, 224 s for the
 small top-level testbench and 37 s to 102 s for a unit testbench in ``make mutants`` on
