@@ -22,9 +22,11 @@ class umt_pbch_tests;
 
   // noise runs
   localparam int unsigned NOISE_DECODES = 2000;
-  localparam int unsigned NOISE_POSITIONS = 4;
-  localparam int unsigned NUM_SIGMAS = 6;
-  localparam int unsigned NOISE_SIGMA[NUM_SIGMAS] = '{6, 16, 28, 51, 90, 160};
+  localparam int unsigned NOISE_KINDS = 6;
+  localparam string NOISE_KIND[NOISE_KINDS] = '{"gauss", "zero", "saturated", "plus", "minus", "min"};
+  localparam string NOISE_INPUT[NOISE_KINDS] = '{
+      "gaussian", "all zero", "saturated, random sign", "all +127", "all -127", "all -128"
+  };
 
   // bler runs
   localparam int unsigned BLER_FRAMES = 2000;
@@ -1150,116 +1152,180 @@ class umt_pbch_tests;
     tests.run_slots(plan);
   endtask
 
-  // pbch_noise: PBCH cells of noise, all zero and saturated input, every hypothesis
+  // pbch_noise: the generator's noise-only PBCH cells, every hypothesis
 
-  typedef enum int unsigned {
-    KIND_GAUSS,
-    KIND_ZERO,
-    KIND_SAT_RANDOM,
-    KIND_PLUS,
-    KIND_MINUS
-  } noise_kind_e;
+  // groups of the noise summary, in the order in which the frame file holds them
+  string group_kind[$];
+  int unsigned group_pbchs[$];
+  int unsigned group_n_id[$];
+  int unsigned group_false[$];
 
-  int noise_seed;
-  int unsigned position_kind[string];
-
-  function byte noise_value(int unsigned kind, int unsigned sigma);
-    int value;
-    case (kind)
-      KIND_ZERO: return 0;
-      KIND_PLUS: return 127;
-      KIND_MINUS: return -127;
-      KIND_SAT_RANDOM: return ($urandom_range(1, 0) != 0) ? byte'(127) : byte'(-128);
-      default: begin
-        value = $dist_normal(noise_seed, 0, int'(sigma));
-        if (value > 127) value = 127;
-        if (value < -128) value = -128;
-        return byte'(value);
+  function void load_noise_summary(string path, output int unsigned decodes,
+                                   output int unsigned false_total);
+    int file = $fopen(path, "r");
+    bit ended = 1'b0;
+    int unsigned pbchs = 0;
+    decodes = 0;
+    false_total = 0;
+    group_kind.delete();
+    group_pbchs.delete();
+    group_n_id.delete();
+    group_false.delete();
+    if (file == 0) begin
+      fail($sformatf("cannot open %s", path));
+      return;
+    end
+    while ($feof(file) == 0) begin
+      string text;
+      string word;
+      string kind;
+      int unsigned field[5];
+      real esn0;
+      if ($fgets(text, file) == 0) break;
+      if ($sscanf(text, "%s", word) != 1 || word[0] == "#" || word == "seed" || word == "scale") continue;
+      if (word == "group" && $sscanf(text, "group %d %s %f %d %d %d", field[0], kind, esn0, field[1],
+                                     field[2], field[3]) == 6 && field[0] == group_kind.size() &&
+          kind_index(kind) >= 0) begin
+        group_kind.push_back(kind);
+        group_pbchs.push_back(field[1]);
+        group_n_id.push_back(field[2]);
+        group_false.push_back(field[3]);
+      end else if (word == "noise" && $sscanf(text, "noise %d %d %d", field[0], decodes,
+                                              false_total) == 3) begin
+        ended = 1'b1;
+      end else begin
+        fail($sformatf("%s: unparsed line '%s'", path, text));
       end
-    endcase
+    end
+    $fclose(file);
+    if (!ended) fail($sformatf("%s has no noise line", path));
+    foreach (group_pbchs[g]) pbchs += group_pbchs[g];
+    if (ended && pbchs * umt_pkg::NUM_V != decodes)
+      fail($sformatf("%s: its groups hold %0d PBCHs, its noise line %0d decodes", path, pbchs, decodes));
   endfunction
 
-  // every cell a PBCH cell of four positions, one descriptor per position with all eight
-  // hypotheses and its own kind of input
-  function umt_slot_txn noise_slot(int unsigned index);
-    umt_slot_txn txn = new();
-    int unsigned next = 0;
-    txn.name = $sformatf("pbch_noise_%0d", index);
-    random_pool(txn);
-    for (int unsigned c = 0; c < umt_pkg::NUM_CELLS; c++) begin
-      byte values[$];
-      logic [30:0] n_id = random_n_id();
-      txn.coreset[c] = pbch_coreset(2 * c, NOISE_POSITIONS * umt_pkg::PBCH_CCES);
-      for (int unsigned p = 0; p < NOISE_POSITIONS; p++) begin
-        int unsigned draw = $urandom_range(99, 0);
-        int unsigned kind;
-        int unsigned sigma = NOISE_SIGMA[$urandom_range(NUM_SIGMAS - 1, 0)];
-        if (draw < 60) kind = KIND_GAUSS;
-        else kind = KIND_ZERO + (draw - 60) / 10;
-        if (index == 0 && c == 0) kind = (p == 0) ? KIND_GAUSS : KIND_ZERO + p - 1;
-        if (index == 0 && c == 1 % umt_pkg::NUM_CELLS && p == 0) kind = KIND_MINUS;
-        position_kind[$sformatf("%0d/%0d/%0d", index, c, p)] = kind;
-        repeat (umt_pkg::PBCH_E) values.push_back(noise_value(kind, sigma));
-      end
-      txn.desc[c] = pbch_desc(c, n_id, '1, next, NOISE_POSITIONS);
-      for (int unsigned p = 0; p < NOISE_POSITIONS; p++) txn.cand[next++] = pbch_cand(umt_pkg::PBCH_CCES * p);
-      txn.set_cell_llrs(c, values);
-    end
-    return txn;
+  static function int kind_index(string kind);
+    foreach (NOISE_KIND[k]) if (NOISE_KIND[k] == kind) return k;
+    return -1;
   endfunction
 
   task automatic pbch_noise();
-    int unsigned per_slot = umt_pkg::NUM_CELLS * NOISE_POSITIONS * umt_pkg::NUM_V;
-    int unsigned slots = (NOISE_DECODES + per_slot - 1) / per_slot;
+    umt_acc_tests accuracy = new(env);
+    string frames_dir;
+    string path;
+    umt_case_reader reader = new();
+    int unsigned planned;
+    int unsigned reference_false;
+    int unsigned group_of[string];
+    int unsigned next_group = 0;
     int unsigned results[3] = '{0, 0, 0};
-    int unsigned special = 0;
-    int unsigned per_kind[5] = '{0, 0, 0, 0, 0};
+    int unsigned kind_decodes[NOISE_KINDS];
+    int unsigned kind_reference[NOISE_KINDS];
+    int unsigned kind_passes[NOISE_KINDS];
+    int unsigned kind_decoded[NOISE_KINDS];
     int unsigned verdicts = 0;
-    umt_acc_tests accuracy;
-    noise_seed = tests.seed;
+    int unsigned special = 0;
+
+    if (!$value$plusargs("UMT_FRAMES=%s", frames_dir)) begin
+      fail("no frame directory, give +UMT_FRAMES");
+      return;
+    end
+    load_noise_summary($sformatf("%s/pbch_noise.ref", tests.cases_dir), planned, reference_false);
+    if (failed) return;
+    foreach (kind_decodes[k]) begin
+      kind_decodes[k] = 0;
+      kind_reference[k] = 0;
+      kind_passes[k] = 0;
+      kind_decoded[k] = 0;
+    end
+
+    // every PBCH descriptor of a slot is the next group of the summary
+    path = $sformatf("%s/pbch_noise.case", frames_dir);
     plan.delete();
-    for (int unsigned s = 0; s < slots; s++) plan.push_back(noise_slot(s));
-    $display("pbch_noise: %0d slots, %0d PBCH decodes with every hypothesis", slots, slots * per_slot);
+    if (!reader.open(path)) begin
+      fail($sformatf("%s; the frames come from gen_vectors.py pbch-noise --frames-only", reader.error));
+      return;
+    end
+    forever begin
+      umt_slot_txn txn = new();
+      if (!reader.next(txn)) break;
+      foreach (txn.desc[d]) begin
+        umt_pkg::desc_t desc = txn.desc[d];
+        int kind;
+        if (!desc.valid) continue;
+        if (next_group >= group_kind.size() || !desc.pbch || desc.v_mask != '1 ||
+            int'(desc.cinit) != group_n_id[next_group] ||
+            int'(desc.cand_count) != group_pbchs[next_group]) begin
+          fail($sformatf("%s: descriptor %0d of %s does not match group %0d of the summary", path, d,
+                         txn.name, next_group));
+          break;
+        end
+        kind = kind_index(group_kind[next_group]);
+        group_of[$sformatf("%0d/%0d", plan.size(), desc.cell_id)] = next_group;
+        kind_decodes[kind] += group_pbchs[next_group] * umt_pkg::NUM_V;
+        kind_reference[kind] += group_false[next_group];
+        next_group++;
+      end
+      plan.push_back(txn);
+    end
+    if (reader.error != "") fail(reader.error);
+    reader.close();
+    if (next_group != group_kind.size())
+      fail($sformatf("%s holds %0d groups, the summary %0d", path, next_group, group_kind.size()));
+    if (failed) return;
+    $display("pbch_noise: %0d slots, %0d PBCH decodes with every hypothesis", plan.size(), planned);
+
     env.scoreboard.keep_records = 1'b1;
-    accuracy = new(env);
-    if (!accuracy.watchdog_allows(slots)) begin
+    if (!accuracy.watchdog_allows(plan.size())) begin
       fail(accuracy.reason);
       return;
     end
     accuracy.bring_up();
     accuracy.run_slots(plan);
     if (accuracy.failed) fail(accuracy.reason);
+
     foreach (plan[s]) begin
       umt_pkg::rec_t records[$];
       if (!slot_records(plan[s], records)) continue;
       foreach (records[i]) begin
         umt_pkg::rec_pbch_t pbch = umt_pkg::rec_pbch_t'(records[i]);
         string key;
+        int kind;
         if (pbch.hdr.rec_type != umt_pkg::REC_PBCH) continue;
         verdicts++;
-        key = $sformatf("%0d/%0d/%0d", s, pbch.cand.cell_id, int'(pbch.cand.first_cce) / umt_pkg::PBCH_CCES);
-        if (!position_kind.exists(key) || int'(pbch.result) > 2) begin
-          fail($sformatf("PBCH record of no noise position: %s", umt_scoreboard::describe(records[i])));
+        key = $sformatf("%0d/%0d", s, pbch.cand.cell_id);
+        if (!group_of.exists(key) || int'(pbch.result) > 2) begin
+          fail($sformatf("PBCH record of no noise group: %s", umt_scoreboard::describe(records[i])));
           continue;
         end
-        per_kind[position_kind[key]]++;
+        kind = kind_index(group_kind[group_of[key]]);
         results[pbch.result]++;
+        if (pbch.result != umt_pkg::PBCH_CRC_FAILED) kind_passes[kind]++;
         if (pbch.result == umt_pkg::PBCH_DECODED) begin
-          $display("false PBCH: %s", umt_scoreboard::describe(records[i]));
-          if (position_kind[key] != KIND_GAUSS) special++;
+          $display("false PBCH: %s, group %0d, input %s", umt_scoreboard::describe(records[i]),
+                   group_of[key], NOISE_INPUT[kind]);
+          kind_decoded[kind]++;
+          if (kind != 0) special++;
         end
       end
     end
+
     $display("pbch_noise: %0d PBCH records: %0d decoded, %0d CRC failed, %0d screened out", verdicts,
-             results[0], results[1], results[2]);
-    $display("pbch_noise: by input: gaussian %0d, all zero %0d, saturated %0d, all +127 %0d, all -127 %0d",
-             per_kind[0], per_kind[1], per_kind[2], per_kind[3], per_kind[4]);
-    if (verdicts < NOISE_DECODES)
-      fail($sformatf("%0d PBCH records, %0d noise decodes planned", verdicts, NOISE_DECODES));
+             results[umt_pkg::PBCH_DECODED], results[umt_pkg::PBCH_CRC_FAILED],
+             results[umt_pkg::PBCH_SCREENED_OUT]);
+    $display("pbch_noise:   input                    decodes  reference CRC passes  CRC passes  decoded");
+    foreach (kind_decodes[k])
+      $display("pbch_noise:   %-24s %7d  %20d  %10d  %7d", NOISE_INPUT[k], kind_decodes[k],
+               kind_reference[k], kind_passes[k], kind_decoded[k]);
+    if (verdicts != planned)
+      fail($sformatf("%0d PBCH records, %0d noise decodes planned", verdicts, planned));
+    if (kind_decodes[0] < NOISE_DECODES)
+      fail($sformatf("%0d Gaussian noise decodes, the specification's count is %0d", kind_decodes[0],
+                     NOISE_DECODES));
     if (results[umt_pkg::PBCH_DECODED] != 0)
       fail($sformatf("%0d decoded PBCH records from noise, %0d of them from all-zero or saturated input",
                      results[umt_pkg::PBCH_DECODED], special));
-    foreach (per_kind[k]) if (per_kind[k] == 0) fail($sformatf("no decode of noise kind %0d", k));
+    foreach (kind_decodes[k]) if (kind_decodes[k] == 0) fail($sformatf("no decode of %s input", NOISE_INPUT[k]));
     note = $sformatf("%0d noise PBCH decodes, %0d decoded, %0d screened out", verdicts,
                      results[umt_pkg::PBCH_DECODED], results[umt_pkg::PBCH_SCREENED_OUT]);
   endtask
