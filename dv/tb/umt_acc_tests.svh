@@ -261,9 +261,28 @@ class umt_acc_tests;
     return 1'b0;
   endfunction
 
+  // a plusarg that shortened the run is named in the verdict by umt_tests, so only a
+  // count that fell short without one fails here
   function void note_shortened(string what);
-    if (model_only) fail($sformatf("model-only run, the block was not simulated (%s)", what));
-    else fail($sformatf("shortened run (%s), not the specification's count", what));
+    if (shortening() == "") fail($sformatf("%s, not the specification's count", what));
+  endfunction
+
+  static function bit is_accuracy(string name);
+    return name inside {"noise_only", "bler_awgn", "noise_only_short", "bler_awgn_short", "pbch_noise",
+                        "bler_pbch"};
+  endfunction
+
+  // the plusargs given that shorten an accuracy run or leave the block out
+  static function string shortening();
+    string given[$];
+    string value;
+    string text = "";
+    if ($test$plusargs("UMT_MODEL_ONLY")) given.push_back("+UMT_MODEL_ONLY");
+    if ($value$plusargs("UMT_ACC_DECODES=%s", value)) given.push_back({"+UMT_ACC_DECODES=", value});
+    if ($value$plusargs("UMT_ACC_FRAMES=%s", value)) given.push_back({"+UMT_ACC_FRAMES=", value});
+    if ($value$plusargs("UMT_ACC_ESN0=%s", value)) given.push_back({"+UMT_ACC_ESN0=", value});
+    foreach (given[i]) text = (i == 0) ? given[i] : {text, " and ", given[i]};
+    return text;
   endfunction
 
   // noise only
@@ -634,7 +653,7 @@ class umt_acc_tests;
     if (short_run)
       note = $sformatf("short run of %0d noise decodes, not the specification's count of %0d",
                        noise_verdicts, NOISE_DECODES);
-    else if (model_only || noise_verdicts < NOISE_DECODES)
+    else if (noise_verdicts < NOISE_DECODES)
       note_shortened($sformatf("%0d noise decodes", noise_verdicts));
   endfunction
 

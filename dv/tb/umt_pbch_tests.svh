@@ -60,9 +60,20 @@ class umt_pbch_tests;
 
   task automatic run(input string name, output bit known, output bit failed_o,
                      output string reason_o);
+    int unsigned shards;
     known = 1'b1;
     failed = 1'b0;
     reason = "";
+    if (name inside {"pbch_noise", "bler_pbch"}) begin
+      if ($value$plusargs("UMT_SHARDS=%d", shards) && shards > 1)
+        fail($sformatf("%s takes no shards (+UMT_SHARDS=%0d)", name, shards));
+      else if ($test$plusargs("UMT_MODEL_ONLY")) fail($sformatf("%s has no model-only form", name));
+      if (failed) begin
+        failed_o = failed;
+        reason_o = reason;
+        return;
+      end
+    end
     case (name)
       "pbch_basic": pbch_basic();
       "pbch_two_ssb": pbch_two_ssb();

@@ -74,6 +74,7 @@ class umt_tests;
     bit known;
     bit test_failed;
     string test_reason;
+    string given;
     directed.run(name, known, test_failed, test_reason);
     if (!known) corner.run(name, known, test_failed, test_reason);
     if (!known) edge_cases.run(name, known, test_failed, test_reason);
@@ -84,8 +85,21 @@ class umt_tests;
     if (!known) more_gaps.run(name, known, test_failed, test_reason);
     if (!known) gaps2.run(name, known, test_failed, test_reason);
     if (!known) umt_pbch_tests::dispatch(this, known, test_failed, test_reason);
-    if (!known) fail($sformatf("unknown test '%s'", name));
-    else if (test_failed) fail(test_reason);
+    if (!known) begin
+      fail($sformatf("unknown test '%s'", name));
+      return;
+    end
+
+    // a shortened accuracy run never passes, and its verdict names the plusarg first
+    given = umt_acc_tests::is_accuracy(name) ? umt_acc_tests::shortening() : "";
+    if (given != "" && (failed || test_failed)) begin
+      if (!failed) fail(test_reason);
+      reason = {given, " given, and ", reason};
+    end else if (given != "") begin
+      fail({given, " given, so the run is not the specification's"});
+    end else if (test_failed) begin
+      fail(test_reason);
+    end
   endtask
 
   // cases
