@@ -98,7 +98,7 @@ Plan review
        UNIT=umt_nodes BUILD=large`` (sorter and fast node chapters), run on an earlier
        tree whose sorter and node RTL is unchanged; ``decode_time`` at AL4, AL8 and
        AL16; ``bler_awgn_short`` checks AWGN decodes against the model. The BLER figures
-       come from ``make test BUILD=large TEST=bler_awgn SHARDS=5``, which is in no suite.
+       come from ``make test BUILD=large TEST=bler_awgn SHARDS=3``, which is in no suite.
    * - 9
      - The split count was about 124, not 70, and the per-node ordering was not budgeted.
      - medium
@@ -202,7 +202,8 @@ before design work. pbch_basic, pbch_mixed, pbch_errors and pbch_deadline run in
 suites of both builds, pbch_two_ssb and pbch_hypotheses in the small build's CI suite and
 the large build's full list, and decode_time and slot_throughput measure eight PBCH
 decodes in both CI suites. pbch_deadline fails in the large build and is a known
-failure (Known issues). pbch_noise and bler_pbch run outside CI and have not run yet.
+failure (Known issues). pbch_noise and bler_pbch run outside CI, unsharded, and have
+passed in both builds (verification chapter, section Accuracy and false-alarm tests).
 
 .. list-table::
    :header-rows: 1
@@ -266,9 +267,10 @@ failure (Known issues). pbch_noise and bler_pbch run outside CI and have not run
      - low
      - The reliability figure and the payload are 0 unless the result is decoded. The
        metric is 20 bits, as in DTX.
-     - ``pbch_noise`` (``make test BUILD=large TEST=pbch_noise``, 2,000 noise-only PBCH
-       decodes with all eight hypotheses and all-zero and saturated PBCH cells, no
-       decoded record, every record compared with the model); ``pbch_errors`` and
+     - ``pbch_noise`` (``make test BUILD=large TEST=pbch_noise`` and ``BUILD=small``, the
+       generator's 2,000 Gaussian noise PBCH decodes and 160 of all-zero, saturated, all
+       +127, all -127 and all -128 cells, all eight hypotheses, no decoded record, every
+       record compared with the model); ``pbch_errors`` and
        ``pbch_hypotheses`` (CRC-failed records compared with the model)
 
 Where the tests run
@@ -303,7 +305,7 @@ Where the tests run
        small build, and in the large build's full list
    * - Long runs outside CI
      - ``make test BUILD=large TEST=noise_only SHARDS=3`` and ``make test BUILD=large
-       TEST=bler_awgn SHARDS=5``; pbch_noise and bler_pbch, which have not run
+       TEST=bler_awgn SHARDS=3``; pbch_noise and bler_pbch in both builds, unsharded
    * - Other runs outside CI
      - ``make formal``, ``make synth`` of both builds and ``make synth-unit``
 

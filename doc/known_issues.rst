@@ -60,11 +60,12 @@ Features not yet built
        entries whose units changed, ``make test-full`` of both builds, ``make coverage
        BUILD=large``, ``make mutants`` with new rows drawn on the changed lines and the
        gate-level checks. noise_only, bler_awgn, pbch_noise and bler_pbch passed in the
-       large build on revision a205319 (verification chapter, section Accuracy and
-       false-alarm tests). In ``make synth-unit BUILD=small`` of the changed units
-       (umt_sched, umt_regs, umt_crc, umt_screen, umt_out, umt_ratercv_order and
-       umt_ratercv_scram) no register path is under 150 ps. It is a release that has not
-       been closed, and no test shows a data corruption or a hang.
+       large build, and pbch_noise and bler_pbch in the small build, on the RTL of
+       revision a205319 (verification chapter, section Accuracy and false-alarm tests).
+       In ``make synth-unit BUILD=small`` of the changed units (umt_sched, umt_regs,
+       umt_crc, umt_screen, umt_out, umt_ratercv_order and umt_ratercv_scram) no register
+       path is under 150 ps. It is a release that has not been closed, and no test shows
+       a data corruption or a hang.
 
 Targets not met or not measured in full
 ---------------------------------------
@@ -75,19 +76,6 @@ Targets not met or not measured in full
 
    * - Target
      - Status
-   * - PBCH accuracy and false alarms
-     - Met in the large build on revision a205319 (verification chapter, section
-       Accuracy and false-alarm tests). bler_pbch crosses 1% BLER at -7.97 dB, 0.03 dB
-       above the reference's -8.00 dB, with 2,000 frames per point. pbch_noise gave no
-       decoded PBCH record in 2,048 noise-only decodes with all eight hypotheses, 264 of
-       them from all-zero and 600 from saturated input. Neither test has run in the small
-       build. All-zero PBCH input passes CRC-24C, because with no leading ones and no RNTI
-       the all-zero word is a codeword, so only the screen's zero test keeps it from a
-       decoded record. The screen rejected 264 decodes of that run, as many as it had
-       all-zero decodes. pbch_noise draws its input in the testbench and does not read the
-       generator's noise frames, so the reference's CRC passes in the noise summary are
-       not compared with the block, and all -128 input is not sent. No false PBCH record
-       is known, so this is neither a known data corruption nor a hang.
    * - CI time
      - ``.ci/run`` on a clean clone of revision cfc54af with an empty HOME passed on eight
        cores in 1,650 s (28 minutes, 99 runs, two known failures), while other work shared
@@ -273,6 +261,15 @@ Weaknesses
        not checked. The assertion ``merge_written_before_close`` and the scoreboard of every
        top-level test guard the records, and no failure is known, so this is neither a
        known data corruption nor a hang.
+   * - All-zero PBCH input
+     - All-zero PBCH input passes CRC-24C under every hypothesis, because with no leading
+       ones and no RNTI the all-zero word is a codeword, so only the screen keeps it from
+       a decoded record. In pbch_noise the 32 all-zero decodes passed the
+       CRC and were screened out in both builds, as the reference's 32 CRC passes
+       predict, and no decode of noise, saturated, all +127, all -127 or all -128 input
+       passed the CRC. The zeros test (256 zero_count <= ZERO_MAX x E) fails all-zero
+       input at every ZERO_MAX, because the field is at most 255, and no false PBCH
+       record is known, so this is neither a data corruption nor a hang.
    * - PBCH abort records
      - An ABORT record of a PBCH decode carries PBCH and v but no N_ID, so two PBCH decodes
        of the same cell, FIRST_CCE and v that differ only in N_ID are told apart by DESC
