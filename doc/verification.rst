@@ -413,14 +413,19 @@ the last, which is a PBCH cell with one PBCH and a descriptor with V_MASK FFh. B
 fail when a decode of that slot is aborted, when the last verdict falls at or after cycle
 71,875 or when any decode time, PBCH decodes included, exceeds the build's target.
 
-pbch_noise and bler_pbch run outside CI. pbch_noise decodes at least 2,000 noise-only
-PBCH candidates with all eight hypotheses, on every cell of the build with four PBCH
-positions each, drawn as Gaussian noise (sigma 6 to 160), all zero, saturated with random
-sign, all +127 and all -127, and fails on any decoded PBCH record. bler_pbch reads the
-generator's PBCH summaries and frames (section PBCH vectors), scores a frame as
-decoded when a decoded PBCH record of its candidate, N_ID and v carries its payload, and
-fails when the 1% BLER point lies more than 0.25 dB above the reference's or a point has
-fewer than 2,000 frames.
+pbch_noise and bler_pbch run outside CI. pbch_noise runs the generator's noise-only PBCH
+cells (section PBCH vectors) with all eight hypotheses: 2,000 decodes of Gaussian noise
+and 160 of all-zero, saturated, all +127, all -127 and all -128 input. It prints, per
+input, the decodes, the reference's CRC passes from the summary, the block's CRC passes
+(decoded and screened-out records) and the decoded records. It fails on any decoded
+PBCH record, on a count of PBCH records other than the summary's decodes, on fewer than
+2,000 Gaussian decodes, on a frame file whose groups differ from the summary's or on an
+input with no decode.
+
+bler_pbch reads the generator's PBCH summaries and frames (section PBCH vectors), scores
+a frame as decoded when a decoded PBCH record of its candidate, N_ID and v carries its
+payload, and fails when the 1% BLER point lies more than 0.25 dB above the reference's or
+a point has fewer than 2,000 frames.
 
 Stimulus
 --------
@@ -667,10 +672,15 @@ BLER summaries
 the AL, A, the number of frames, the frames the reference decoded wrongly or not at all,
 the BLER, the seed and the first 16 hex digits of the SHA-256 of the streamed LLRs. The
 points are AL2 with A = 40, AL4 with A = 60 and AL8 with A = 100, 2,000 frames each, at
-Es/N0 steps of 0.5 dB that bracket each 1% point. The frame files are not committed.
-``--frames-only`` regenerates them, one multi-case file per point and AL in which every
-case fills one cell with AL-aligned candidates of one descriptor, and fails when a
-digest differs from the summary.
+Es/N0 steps of 0.5 dB that bracket each 1% point. Each ``point`` line is followed by a
+``decoded AL BITS`` line with the reference's decision on every frame of that level, one
+bit per frame in frame order, 1 when decoded, written as hex with frame 0 in the top bit
+of the first digit. The frame files are not committed. ``--frames-only`` regenerates
+them, one multi-case file per point and AL in which every case fills one cell with
+AL-aligned candidates of one descriptor, fails when a digest differs from the summary,
+and sets the OK field of every ``tx`` line from the ``decoded`` line. The scoreboard
+therefore counts a frame that the block missed against the reference only when the
+reference decoded it.
 
 PBCH vectors
 ~~~~~~~~~~~~
@@ -749,13 +759,12 @@ fails when a digest differs from the summary, and gives the frames the reference
 decisions. ``run_tests.sh`` passes that folder in ``+UMT_FRAMES``.
 
 ``pbch_bler_esn0_X.ref`` holds a ``point`` line with the fields of the PDCCH summaries
-(AL 8, A 32) and a ``decoded`` line with the reference's decision on every frame, one bit
-per frame in frame order, 1 when decoded, written as hex with frame 0 in the top bit of
-the first digit. The points run from -9.5 dB to -6.5 dB in 0.5 dB steps with 2,000
-frames each. The frame file ``pbch_bler_esn0_X.case`` holds one case per 32 frames (the
-last one 16): one PBCH cell at base 0 holding one PBCH per frame, a random N_ID, one
-descriptor with one candidate per PBCH, and v equal to the case index modulo 8, the
-only bit of V_MASK.
+(AL 8, A 32) and a ``decoded`` line with the reference's decision on every frame, written
+as in the BLER summaries but without the AL field. The points run from -9.5 dB to
+-6.5 dB in 0.5 dB steps with 2,000 frames each. The frame file
+``pbch_bler_esn0_X.case`` holds one case per 32 frames (the last one 16): one PBCH cell
+at base 0 holding one PBCH per frame, a random N_ID, one descriptor with one candidate
+per PBCH, and v equal to the case index modulo 8, the only bit of V_MASK.
 
 The committed summaries hold these reference results. Interpolated on a log scale
 between -8.0 dB and -7.5 dB, as bler_awgn interpolates, the reference BLER reaches 1% at
@@ -786,7 +795,8 @@ and min (-128), whose ESN0 field is 0. FALSE counts the reference's CRC passes o
 eight hypotheses of the group's PBCHs. The frame file ``pbch_noise.case`` gives every
 group a PBCH cell of its own, four cells per case at base16 0, 2, 4 and 6 in the large
 build and one in the small build, with one descriptor of V_MASK FF and one candidate
-per PBCH.
+per PBCH. pbch_noise takes the descriptors of the frame file, in order, as the groups of
+the summary, and checks the N_ID and PBCH count of each against its ``group`` line.
 
 Note that the reference passes the CRC of the all-zero group under every hypothesis. With
 no leading ones and no RNTI, the all-zero block is a codeword whose CRC is zero, and an
@@ -1627,7 +1637,12 @@ Shortened runs
 ~~~~~~~~~~~~~~
 
 These plusargs shorten the tests, or leave the block out, while it is brought up. Any of
-them makes the test fail with a reason that names it, so a shortened run never passes.
+them makes every accuracy test fail, sharded or not and whether the test reads it or not,
+with a reason that starts with the plusarg (for example ``TEST noise_only FAILED:
++UMT_ACC_DECODES=480 given, so the run is not the specification's``). A shortened run
+therefore never passes. The accuracy tests are noise_only, bler_awgn, their short forms,
+pbch_noise and bler_pbch. The PBCH tests read none of the plusargs, and they fail at once
+under ``+UMT_MODEL_ONLY``, for which they have no form.
 
 ====================== ==================================================================
 Plusarg                Effect
@@ -1662,8 +1677,9 @@ merged result and the wall time. When a shard has failed, the merged table holds
 other shards' counts only, so it is printed after a line saying so and with every line
 marked ``partial``, and the run still fails. ``TEST_TIMEOUT`` applies to each shard.
 
-pbch_noise and bler_pbch take no shards. Neither prints ``ACC`` lines, so
-``run_tests.sh`` fails either test when it is run with ``SHARDS`` above 1.
+pbch_noise and bler_pbch always run unsharded, in one simulation. Neither reads
+``SHARDS``, and the testbench fails either test at once when it is given ``+UMT_SHARDS``
+above 1, so ``make test`` fails them when it is run with ``SHARDS`` above 1.
 
 Short runs in the suite
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -1686,42 +1702,50 @@ bler_awgn_short reads frames that ``make test`` regenerates for those three poin
 Results
 ~~~~~~~
 
-The four full-length runs below were made in the large build on a clean clone of
-revision a205319 with ``JOBS=2``, one or two at a time, on an eight-core machine shared
-with coverage, mutant, formal and test runs at a load average of 9 to 12. All four
-passed. Every record matched the model, no decode was aborted and no run wrote a SKIP
-record. The four tests run with a longer ``TEST_TIMEOUT`` (Makefile) and
-``+UMT_MAX_CYCLES`` (``run_tests.sh``) than the defaults. The wall times below are those
-of the simulations. The testbench build took 366 s, and regenerating the bler_awgn frames
-147 s.
+Every run below passed. Every record matched the model, no decode was aborted and no run
+wrote a SKIP record. The four tests run with a longer ``TEST_TIMEOUT`` (Makefile) and
+``+UMT_MAX_CYCLES`` (``run_tests.sh``) than the defaults. Every run used the RTL of
+revision a205319 and ``JOBS=2``, on an eight-core machine shared with coverage, mutant,
+formal, layout and test runs. noise_only and the large build's bler_pbch ran on a clean
+clone of that revision. pbch_noise, bler_awgn and the small build's bler_pbch ran later
+with the present testbench and generator, in which pbch_noise runs the generator's
+frames and the bler_awgn frames carry the reference's decisions. The wall times below
+are those of the simulations.
 
 ================================================== ====== ===============================
 Command                                            Result Wall time
 ================================================== ====== ===============================
-``make test BUILD=large TEST=pbch_noise``          passed 66 s
+``make test BUILD=large TEST=pbch_noise``          passed 90 s
+``make test BUILD=small TEST=pbch_noise``          passed 136 s
 ``make test BUILD=large TEST=bler_pbch``           passed 567 s
+``make test BUILD=small TEST=bler_pbch``           passed 495 s
 ``make test BUILD=large TEST=noise_only SHARDS=3`` passed 319 s (shards of 311 s to 319 s)
-``make test BUILD=large TEST=bler_awgn SHARDS=3``  passed 862 s (shards of 828 s to 862 s)
+``make test BUILD=large TEST=bler_awgn SHARDS=3``  passed 1,270 s (shards of 1,227 s to 1,270 s)
 ================================================== ====== ===============================
 
-pbch_noise (seed 1) ran 8 slots of 32 noise-only PBCHs, 2,048 PBCH decodes with all eight
-hypotheses. No decode gave a decoded PBCH record. 1,784 failed the CRC and 264 were
-screened out, which is the number of all-zero decodes.
+pbch_noise (seed 1) ran the 68 groups of the noise summary, in 17 slots in the large build
+and 68 in the small one, 2,160 PBCH decodes with all eight hypotheses. Both builds gave
+the same counts. No decode gave a decoded PBCH record. 2,128 decodes failed the CRC, and
+the 32 of the all-zero group passed it and were screened out, as many CRC passes as the
+reference has for each input in the summary.
 
-=========================== ======= ===============
-Input                       Decodes Decoded records
-=========================== ======= ===============
-Gaussian, sigma 6 to 160    1,184   0
-All zero                    264     0
-Saturated, random sign      184     0
-All +127                    216     0
-All -127                    200     0
-=========================== ======= ===============
+============================== ======= ============== ========== ===============
+Input                          Decodes Reference CRC  Block CRC  Decoded records
+                                       passes         passes
+============================== ======= ============== ========== ===============
+Gaussian, Es/N0 -14 to 20 dB   2,000   0              0          0
+All zero                       32      32             32         0
+Saturated, random sign         32      0              0          0
+All +127                       32      0              0          0
+All -127                       32      0              0          0
+All -128                       32      0              0          0
+============================== ======= ============== ========== ===============
 
-bler_pbch (seed 1) ran 2,000 frames at each of the seven points, 14,000 in all. No
-decoded record carried a wrong payload. The block crosses 1% BLER at -7.97 dB, 0.03 dB
-above the reference's -8.00 dB. Over all points the block missed 55 frames that the
-reference decoded and decoded 52 that the reference missed.
+bler_pbch (seed 1) ran 2,000 frames at each of the seven points, 14,000 in all, and both
+builds gave the same frame errors at every point. No decoded record carried a wrong
+payload. The block crosses 1% BLER at -7.97 dB, 0.03 dB above the reference's -8.00 dB.
+Over all points the block missed 55 frames that the reference decoded and decoded 52
+that the reference missed.
 
 ============ ============ ========== ================ ==============
 Es/N0 (dB)   Block errors Block BLER Reference errors Reference BLER
@@ -1757,7 +1781,9 @@ All -127                    1,858   0
 =========================== ======= ===========
 
 bler_awgn ran 2,000 frames per Es/N0 point, seven points per level, 42,000 frames in
-all. No frame passed the CRC with a wrong payload.
+all. No frame passed the CRC with a wrong payload. The block was in error on 1,281
+frames and the reference on 1,269. The block missed 79 frames that the reference decoded
+(26, 34 and 19 in the three shards) and decoded 67 that the reference missed.
 
 ============ ========= ============== ============== ===========
 Level        A         1% point       reference      difference
@@ -1772,6 +1798,12 @@ the same 1% points.
 
 noise_only through the model planned 20,061 decodes in 129 slots. None gave a DCI and
 none had a CRC match for any of the 16 RNTIs.
+
+With the present testbench, every accuracy test was also run with shortening plusargs
+(section Shortened runs), in shards and alone, in the large build, and noise_only,
+noise_only_short and the PBCH tests in the small build. Every one of these runs ended
+FAILED with a reason that names its plusarg, and the PBCH tests failed under
+``+UMT_SHARDS=3`` with a reason that names the shards.
 
 Scheduler unit testbench
 ------------------------

@@ -154,9 +154,10 @@ a clean clone of this revision, made with an empty HOME.
 | Throughput with PBCH, large, 192 such decodes and eight PBCH decodes | last verdict at cycle 58,512, 50 decodes per engine, none aborted; PBCH decode time 675 cycles worst, PDCCH 1,228 | none aborted within 71,875 cycles; 1,400 cycles | `make test BUILD=large` (slot_throughput, decode_time) | CI |
 | Throughput with PBCH, small, 40 such decodes and eight PBCH decodes | last verdict at cycle 54,047, none aborted; PBCH decode time 693 cycles worst, PDCCH 1,248 | none aborted within 71,875 cycles; 1,700 cycles | `make coverage BUILD=small` (slot_throughput, decode_time) | CI |
 | PBCH BLER at 1%, 2,000 frames per point, large | -7.97 dB against the reference's -8.00 dB | within 0.25 dB of the reference | `make test BUILD=large TEST=bler_pbch` | revision a205319 |
-| Decoded PBCH records in noise-only PBCH decodes, large | 0 in 2,048 decodes with all eight hypotheses, 264 of them all zero and 600 saturated, every record matching the model | none in 2,000, none from all-zero or saturated input | `make test BUILD=large TEST=pbch_noise` | revision a205319 |
+| PBCH BLER at 1%, same, small | -7.97 dB against the reference's -8.00 dB, the frame errors of the large build at every point | within 0.25 dB of the reference | `make test BUILD=small TEST=bler_pbch` | revision a205319 RTL |
+| Decoded PBCH records in noise-only PBCH decodes, large and small | 0 in 2,160 decodes with all eight hypotheses in each build, 2,000 of them Gaussian noise and 32 each all zero, saturated, all +127, all -127 and all -128, every record matching the model | none in 2,000, none from all-zero or saturated input | `make test BUILD=large TEST=pbch_noise`, `make test BUILD=small TEST=pbch_noise` | revision a205319 RTL |
 | False DCIs in noise-only decodes against 16 RNTIs, large | 0 in 20,028, none from all-zero or saturated input, every record matching the model | at most 2, none from all-zero or saturated input | `make test BUILD=large TEST=noise_only SHARDS=3` | revision a205319 |
-| BLER at 1%, QPSK over AWGN, 2,000 frames per point, large | -0.92, -2.97 and -4.29 dB at AL2, AL4 and AL8 against the reference's -0.88, -3.02 and -4.28 dB | within 0.25 dB of the reference | `make test BUILD=large TEST=bler_awgn SHARDS=3` | revision a205319 |
+| BLER at 1%, QPSK over AWGN, 2,000 frames per point, large | -0.92, -2.97 and -4.29 dB at AL2, AL4 and AL8 against the reference's -0.88, -3.02 and -4.28 dB; 79 frames that the reference decoded were missed | within 0.25 dB of the reference | `make test BUILD=large TEST=bler_awgn SHARDS=3` | revision a205319 RTL |
 | Synthesis, small, slow corner, 1.74 ns | 997,641 cells, 158,391 um2, worst setup slack +235.2 ps, no register path under 150 ps | met with 150 ps to spare | `make synth BUILD=small` | release |
 | Synthesis, large, same | 4,614,855 cells, 609,665 um2, worst setup slack +291.9 ps, no register path under 150 ps | met with 150 ps to spare | `make synth BUILD=large` | release |
 | Layout, small, unit by unit, release 1.0 | 23 of 32 entries routed with no DRC violation and no negative slack at either corner; 9 missed after their runs | every entry passes | `make pnr BUILD=small UNIT=<run>` | release |
