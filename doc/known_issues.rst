@@ -62,7 +62,7 @@ Features not yet built
        (+221.7 ps small, +206.3 ps large), and the gate-level checks pass on its small
        netlist (synthesis chapter, section Results, and layout chapter, section
        Gate-level checks). noise_only, bler_awgn, pbch_noise and bler_pbch passed in the
-       large build on the same revision (verification chapter, section Accuracy and
+       large build, and pbch_noise and bler_pbch in the small build, on the RTL of the same revision (verification chapter, section Accuracy and
        false-alarm tests). ``make test-full`` of both builds passed there, the large
        build with the two known failures below, and ``make coverage BUILD=large`` missed
        one cover point (below). ``make mutants`` with twelve new rows on the changed lines
@@ -78,19 +78,6 @@ Targets not met or not measured in full
 
    * - Target
      - Status
-   * - PBCH accuracy and false alarms
-     - Met in the large build on revision a205319 (verification chapter, section
-       Accuracy and false-alarm tests). bler_pbch crosses 1% BLER at -7.97 dB, 0.03 dB
-       above the reference's -8.00 dB, with 2,000 frames per point. pbch_noise gave no
-       decoded PBCH record in 2,048 noise-only decodes with all eight hypotheses, 264 of
-       them from all-zero and 600 from saturated input. Neither test has run in the small
-       build. All-zero PBCH input passes CRC-24C, because with no leading ones and no RNTI
-       the all-zero word is a codeword, so only the screen's zero test keeps it from a
-       decoded record. The screen rejected 264 decodes of that run, as many as it had
-       all-zero decodes. pbch_noise draws its input in the testbench and does not read the
-       generator's noise frames, so the reference's CRC passes in the noise summary are
-       not compared with the block, and all -128 input is not sent. No false PBCH record
-       is known, so this is neither a known data corruption nor a hang.
    * - Test plan cover points, large build
      - ``make coverage BUILD=large`` on revision a205319 hit 149 of the 150 test plan
        points and failed on ``cover_pbch_abort``, an ABORT record of a PBCH decode. No
@@ -270,6 +257,15 @@ Weaknesses
        scheduler's busy_o the output reaches only the BUSY bit of TABLE_STATUS and the
        refusal of ring writes while busy, and it bears on no record, so it is neither a
        data corruption nor a hang.
+   * - All-zero PBCH input
+     - All-zero PBCH input passes CRC-24C under every hypothesis, because with no leading
+       ones and no RNTI the all-zero word is a codeword, so only the screen keeps it from
+       a decoded record. In pbch_noise the 32 all-zero decodes passed the
+       CRC and were screened out in both builds, as the reference's 32 CRC passes
+       predict, and no decode of noise, saturated, all +127, all -127 or all -128 input
+       passed the CRC. The zeros test (256 zero_count <= ZERO_MAX x E) fails all-zero
+       input at every ZERO_MAX, because the field is at most 255, and no false PBCH
+       record is known, so this is neither a data corruption nor a hang.
    * - PBCH abort records
      - An ABORT record of a PBCH decode carries PBCH and v but no N_ID, so two PBCH decodes
        of the same cell, FIRST_CCE and v that differ only in N_ID are told apart by DESC
