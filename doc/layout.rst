@@ -17,7 +17,8 @@ gives the run's name, the module, the units that are black boxes in a glue run, 
 units that a hierarchical run places as macros, the parameters of a second configuration
 of a module, five layout settings of the run (section Flow settings) and a note. A run is
 named by its module unless the module has two runs (the normalizing merge of the sorter
-is ``umt_pm_sort_merge_normalize``). umt_top has no entry (section Hierarchical runs).
+is ``umt_pm_sort_merge_normalize``). umt_top is laid out as a glue run (section
+Hierarchical runs).
 
 ================================================== =============================================
 Command                                            What it does
@@ -190,7 +191,7 @@ the glues of the sorter at list 8, umt_top, umt_engine and umt_scl_core:
 Glue         Pins   Cells  Buffers Flops Layout
 ============ ====== ====== ======= ===== ==========================================
 umt_pm_sort  8,514  4,238  4,201   14    hierarchical run
-umt_top      7,662  4,074  4,056   1     none (section Hierarchical runs)
+umt_top      7,702  4,094  4,076   1     glue run
 umt_engine   13,178 18,559 3,202   4,798 glue run
 umt_scl_core 21,632 22,989 12,078  1,995 hierarchical run
 ============ ====== ====== ======= ===== ==========================================
@@ -283,14 +284,21 @@ operands of all eight paths into the eight crossbar macros (5,120 bits into each
 its channels and the M6 layer above the macros, and it is the run most likely to be
 congested.
 
-umt_top has no entry. A parent places only blocks, and umt_engine would have to be one.
-The SCL core below it is already a parent, and as a block with unit macros the engine
-would lay out its own logic with all the logic below it that no block of standard cells
-holds, about 158,000 cells, far past the run limit. An entry for umt_top needs two more
-levels, which the platform's M1 to M7 do not give. Its own logic is 18 cells (the slot
-tick register with its output inverter, the OR of the error flags and a tie cell), and
-its paths are timed in ``make synth BUILD=small``, in which umt_top is the top part
-(synthesis chapter).
+umt_top is not laid out hierarchically. A parent places only blocks, and umt_engine
+would have to be one. The SCL core below it is already a parent, and as a block with
+unit macros the engine would lay out its own logic with all the logic below it that no
+block of standard cells holds, about 158,000 cells, far past the run limit. A
+hierarchical entry for umt_top would need two more levels, which the platform's M1 to M7
+do not give. Its entry is therefore a glue run with its five units cut out. Its own logic
+(the slot tick register with its output inverter, the OR of the error flags and a tie
+cell) and the nets between its units are laid out, and each such net runs as a wire
+from the pin of one unit to the pin of another, because the flow removes the synthesis
+buffers between two ports and leaves 74 cells. Its 7,702 pins fix the die. At 7% with
+the pins one track apart, two shorts on M6 between pins of neighbouring tracks at the
+die edge were left from the 27th iteration of the detailed router to the 46th, where
+the run was stopped, so the entry takes 2% with the pins two tracks
+apart (8,944 pin slots). The paths inside its units and between them are timed in ``make
+synth BUILD=small``, in which umt_top is the top part (synthesis chapter).
 
 Constraints
 ~~~~~~~~~~~
@@ -752,7 +760,10 @@ umt_pm_sort        The glue at list 8 was killed by the kernel for memory in det
 umt_crc            Passes in its second start. The first, on this revision, was killed by
                    the kernel for memory in detailed route at 6.7 GB, while test builds
                    ran beside the two layout runs.
-umt_top            No entry (section Hierarchical runs).
+umt_top            Passes in its second run, at 2% with the pins two tracks apart. The first,
+                   at 7% with the pins one track apart, was stopped after 46 iterations of
+                   the detailed router with two shorts on M6 between neighbouring pins of
+                   the die edge, the count it had held since its 27th iteration.
 ================== ============================================================================
 
 The first run of umt_screen on an earlier tree stopped in the clock tree step, where hold

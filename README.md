@@ -162,12 +162,12 @@ a clean clone of this revision, made with an empty HOME.
 | Synthesis, large, same | 4,652,233 cells, 614,967 um2, worst setup slack +206.3 ps, no register path under 150 ps | met with 150 ps to spare | `make synth BUILD=large` | revision a205319 |
 | Layout, small, unit by unit, release 1.0 | 23 of 32 entries routed with no DRC violation and no negative slack at either corner; 9 missed after their runs | every entry passes | `make pnr BUILD=small UNIT=<run>` | release |
 | Layout, small, unit by unit, with the port clock latency and the registered feedthroughs | 4 of 32 entries pass (umt_screen, umt_out, umt_regs_cand, umt_regs_desc); the others have no completed run yet (Known issues) | every entry passes | `make pnr BUILD=small UNIT=<run>` | revision 893f931 RTL |
-| Gate-level checks, whole small netlist | control outputs known in reset and for 200 cycles after it; merge_sizes passed | known; pass | `make gate-reset BUILD=small`, `make gate-test BUILD=small` | release |
+| Gate-level checks, whole small netlist | control outputs known in reset and for 200 cycles after it; merge_sizes passed, 5 of 5 DCIs found | known; pass | `make gate-reset BUILD=small`, `make gate-test BUILD=small` | revision a205319 |
 | Tests of both builds | small 69 of 69 runs passed; large 59 of 61 passed, and the other two are the known failures pbch_mixed and pbch_deadline (Known issues) | all pass | `make test-full BUILD=small`, `make test-full BUILD=large` | revision a205319 |
 | Coverage, large | lines 98.4% (3,857 of 3,921), branches 97.1% (1,462 of 1,506) of `rtl/`, 149 of 150 test plan points, `cover_pbch_abort` missed (Known issues); 59 of 61 runs passed, and the other two are the known failures | 90%, 90%, all | `make coverage BUILD=large JOBS=2 TEST_SLOTS=2` | revision a205319 |
 | Coverage, small | lines 98.4% (3,857 of 3,921), branches 97.4% (1,467 of 1,506) of `rtl/`, 150 of 150 test plan points | 90%, 90%, all | `make coverage BUILD=small` | CI |
-| Formal | every task passed, 1,061 s with two jobs | pass | `make formal FORMAL_JOBS=2 JOBS=2` | release |
-| Mutants, 38 rows | 35 killed, m42 proved equivalent, m01 and m32 waived as equivalent; 48 minutes with two jobs | all killed, at most two waived | `make mutants MUTANT_JOBS=2` | release |
+| Formal | every task passed or ended as expected, 1,083 s with two jobs | pass | `make formal FORMAL_JOBS=2 JOBS=2` | revision a205319 |
+| Mutants, 50 rows | 46 killed (m56 in its own later run), m42 proved equivalent, m01 and m32 waived as equivalent, m48 survived and is not proved equivalent (Known issues); 45 minutes with two jobs | all killed, at most two waived | `make mutants MUTANT_JOBS=2`, `make mutants MUTANTS=m56` | revision a205319 RTL |
 | CI, clean clone, empty HOME | passed, 99 runs with two known failures, 1,650 s on eight cores shared with other work; two cores not measured since the suites grew | 90 minutes on two cores; the requirements aim at half an hour | `.ci/run` | CI |
 
 The per-unit layout figures are in the layout chapter (section Results), the gate-level
