@@ -25,49 +25,49 @@ Features not yet built
        port delays of a run refer to the run's own clock tree, hold repair keeps a 20 ps
        margin (layout chapter, sections Constraints and Flow settings), parents bound by
        their pins are laid out hierarchically from their units' abstracts (section
-       Hierarchical runs), and the five paths that ran between two ports of a unit run are
-       registered (register unit, scheduler and SCL core chapters). Every entry of the list
-       therefore runs again. The layout of the next release is made on the RTL of revision
-       893f931 (the registered paths, before the PBCH mode) or on trees whose unit RTL is
-       the same. Four entries pass there: umt_screen, umt_out, umt_regs_cand and
-       umt_regs_desc. umt_llr_in routed with no DRC violation and +60.8 ps of setup slack,
-       but missed hold by -10.6 ps at BC into a RAM macro, in the run that led to the hold
-       margin. umt_crc_paths at 28% utilization got through global route, where both of its
-       earlier runs failed for congestion, and was stopped in its first detailed-route pass
-       (6,268 violations) to give the machine's memory to CI. umt_codecfg was stopped in
-       detailed route for the same reason. umt_engine, on its release 1.0 settings, met hold after the clock tree with 3,040 buffers (the
-       earlier runs stopped at a buffer limit of 100%), and was killed for memory in its
-       53rd detailed-route iteration, after 2 h 49 min of detailed route at up to 11.6 GB,
-       with 6 violations left (4 shorts on M4 and M6, 2 spacings on M5).
-       The other entries have
-       not run under these settings, and no hierarchical parent has passed (layout
-       chapter, section Results). The misses of release 1.0 and their best figures are in
-       the same section. They are misses of unit-run timing and routing and change no
-       logic, so they are neither a data corruption nor a hang, and a release needs
-       ``make pnr`` to pass before a layout is handed over.
+       Hierarchical runs), the five paths that ran between two ports of a unit run are
+       registered (register unit, scheduler and SCL core chapters), and umt_top has an
+       entry, so every entry of the 33 runs again. On the RTL of revision a205319, which
+       holds the registered feedthroughs and the PBCH mode, 12 entries pass: umt_screen,
+       umt_out, umt_crc, umt_sched_merge, umt_sched, umt_regs_cand, umt_regs_desc,
+       umt_llr_in, umt_scl_core_beta, umt_pm_sort_merge, umt_pm_sort_merge_normalize and
+       umt_top (layout chapter, section Results). umt_regs_tables missed in both of its
+       runs with congestion in global route (best figure 4,218 overflowed edges at 60%),
+       so umt_regs, which places it, has not run. On trees before the PBCH mode,
+       umt_crc_paths got through global route at 28% and was stopped in its first
+       detailed-route pass (6,268 violations), umt_codecfg was stopped in detailed route,
+       and umt_engine was killed for memory in its 53rd detailed-route iteration with 6
+       violations left (layout chapter, section Results). The other 16 entries have not
+       run under these settings: umt_scl_ctrl, umt_engine_verdict, umt_ratercv_ybuf,
+       umt_ratercv, umt_nodes_pattern, umt_nodes, umt_pm_sort_order, umt_pm_sort,
+       umt_psum_group, umt_psum, umt_scl_pe_lanes, umt_scl_pe_mem, umt_scl_pe_chan,
+       umt_scl_pe_xbar, umt_scl_pe and umt_scl_core. They are misses of unit-run timing
+       and routing and change no logic, so they are neither a data corruption nor a hang,
+       and a release needs ``make pnr`` to pass before a layout is handed over.
    * - Layout of umt_top
-     - Not laid out, and it has no entry in the list. Its own logic is 18 cells (the slot
-       tick register, the OR of the error flags and a tie cell) on revision a205319. The
-       layout flow's synthesis of its glue has not run on that revision. Its last run, of
-       release 1.0, added 4,056 buffers on the nets between its units behind 7,662 pins.
-       A hierarchical entry would need five levels of blocks, and the platform's seven
-       metal layers give three (layout chapter, section Hierarchical runs). Its paths are
-       timed in ``make synth BUILD=small``, in which umt_top is the top part. It is a sign-off gap of 18 cells
-       and changes no logic, so it is neither a data corruption nor a hang.
+     - umt_top is laid out as a glue run with its five units cut out, and it passes (layout
+       chapter, section Hierarchical runs). The run lays out its own logic and the nets
+       between its units as wires between pins of its die edge, not next to placed
+       units, because a hierarchical entry would need five levels of blocks and the
+       platform's seven metal layers give three. The paths between its units are timed in
+       ``make synth BUILD=small``, in which umt_top is the top part. This limits what the
+       layout shows of the block's floorplan and changes no logic, so it is neither a data
+       corruption nor a hang.
    * - PBCH decode mode, closure
-     - The mode is built in every unit, its top-level tests run in the CI suites of both
-       builds, and slot_throughput and decode_time measure it in CI. Of its closure runs,
-       ``make pnr BUILD=small`` of the entries whose units changed has not completed
-       (layout above). ``make synth`` of both builds on revision a205319 has no register path under 150 ps
-       (+221.7 ps small, +206.3 ps large), and the gate-level checks pass on its small
-       netlist (synthesis chapter, section Results, and layout chapter, section
-       Gate-level checks). noise_only, bler_awgn, pbch_noise and bler_pbch passed in the
-       large build, and pbch_noise and bler_pbch in the small build, on the RTL of the same revision (verification chapter, section Accuracy and
-       false-alarm tests). ``make test-full`` of both builds passed there, the large
-       build with the two known failures below, and ``make coverage BUILD=large`` missed
-       one cover point (below). ``make mutants`` with twelve new rows on the changed lines
-       left two survivors, m48 (below) and m56, which regs_access has killed since. It is
-       a release that has not been closed, and no test shows a data corruption or a hang.
+     - The mode is built in every unit, and its closure runs have run on the RTL of
+       revision a205319 but for the layout. ``make synth`` of both builds has no register
+       path under 150 ps (+221.7 ps small, +206.3 ps large), and the gate-level checks
+       pass on its small netlist (synthesis chapter, section Results, and layout chapter,
+       section Gate-level checks). ``make test-full`` of both builds passed but for two
+       large-build tests whose stimulus has been fixed since, and ``make coverage
+       BUILD=large`` then passed all 61 runs of the same list with 150 of 150 test plan
+       points. The whole ``make formal`` and the four accuracy runs pass (verification
+       and formal chapters), and pbch_noise and bler_pbch pass in both builds. ``make mutants`` with twelve new rows leaves m48
+       (below). Of the entries whose units the mode changed, umt_screen, umt_out, umt_crc,
+       umt_sched_merge, umt_sched, umt_regs_cand and umt_regs_desc pass ``make pnr``, and
+       umt_regs_tables, umt_regs, umt_engine_verdict, umt_ratercv and
+       umt_engine have no passing run (Layout above). It is a release that has not been
+       closed, and no test shows a data corruption or a hang.
 
 Targets not met or not measured in full
 ---------------------------------------
@@ -78,22 +78,14 @@ Targets not met or not measured in full
 
    * - Target
      - Status
-   * - Test plan cover points, large build
-     - ``make coverage BUILD=large`` on revision a205319 hit 149 of the 150 test plan
-       points and failed on ``cover_pbch_abort``, an ABORT record of a PBCH decode. No
-       run of the large build aborted a PBCH decode. pbch_deadline is the test that aims
-       a deadline at one, and in the large build its first part fails (Failing tests)
-       and ends it before the aimed deadline. Lines (98.4%) and branches (97.1%) meet
-       their targets, and the small build's coverage hits the point. Every record of the
-       run matched the model, so this is a gap in what the large build's tests reach and
-       neither a data corruption nor a hang.
    * - CI time
-     - ``.ci/run`` on a clean clone of revision cfc54af with an empty HOME passed on eight
-       cores in 1,650 s (28 minutes, 99 runs, two known failures), while other work shared
-       the machine. On two cores it has not been measured since nine tests joined the small
-       CI suite, and the PBCH tests have joined both suites since (45 minutes on the
-       pre-release tests). The requirements aim CI at half an hour. The time of the checks
-       changes nothing in the design, so it is neither a data corruption nor a hang.
+     - ``.ci/run`` on a clean clone of revision 0234953 with an empty HOME passed on eight
+       cores in 2,439 s (41 minutes, 102 runs), while three layout runs and the large
+       build's coverage shared the machine. On two cores it has not been measured since
+       nine tests joined the small CI suite, and the PBCH tests have joined both suites
+       since (45 minutes on the pre-release tests). The requirements aim CI at half an
+       hour. The time of the checks changes nothing in the design, so it is neither a data
+       corruption nor a hang.
 
 Formal
 ------

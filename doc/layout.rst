@@ -433,7 +433,8 @@ buses (``surv_bits_i``, and ``job_o`` with ``rnti_pool_i``), in two runs each at
 gives a die edge a fifth longer and 43% more core area per cell. In umt_sched the same
 spacing made global route worse (GRT-0232, congestion too high to finish, after GRT-0116
 with the pins one track apart), so its entry returns to one track and takes 30%, for an
-edge 15% longer and a third more core area per cell. Neither setting has been run.
+edge 15% longer and a third more core area per cell. umt_sched passes with it, and
+umt_crc_paths has been stopped in its first detailed-route pass (section Results).
 
 umt_scl_pe_chan and umt_sched_merge run at a utilization of 55% and a placement density
 of 0.65. Their first runs, at the defaults, routed with no violation and failed setup at
@@ -485,8 +486,8 @@ The second run of umt_llr_in, at 65%, left 5,203 violations after the first pass
 its detailed router (45 minutes, 10.3 GB) and was stopped in the second (section
 Results). At 55% the channels between the macro pairs widen from about 9 um to about
 13 um, and the derating of M2 and M3 moves wiring up as it did for umt_codecfg, whose
-first pass had left 8,191 of its 11,709 violations on M2. These settings have not been
-run.
+first pass had left 8,191 of its 11,709 violations on M2. With these settings it
+passes (section Results).
 
 umt_scl_ctrl passed its fourth run with the default settings and its pins on four layers.
 As a block its pins are on M4 and M5 only, so its entry takes a utilization of 25%
@@ -536,11 +537,73 @@ Runs with the port clock latency
 The port reference of section Constraints, the hold margin of section Flow settings, the
 hierarchical entries and the registered feedthroughs (register unit, scheduler and SCL
 core chapters) make every earlier result below out of date, so every entry of the list
-runs again. The runs of the next release are made on the RTL of revision 893f931, which
-has the registered feedthroughs and not the PBCH mode, or on clean clones of trees whose
-unit RTL is the same. They were made with ``make pnr BUILD=small UNIT=<run>``, three cores
-each, two or three at a time beside other work on an eight-core machine. The summary
+runs again. Revision a205319 holds the RTL of the registered feedthroughs and of the PBCH
+mode. Later revisions changed a design assertion of umt_llr_in, which synthesis does not
+read, the layout list and documents, so the runs on revisions a205319, d8110f7, 5cd6502
+and 9ca5dfd lay out the same unit sources. They were made with ``make pnr BUILD=small
+UNIT=<run>`` on clean clones, three cores each (two for umt_top), two to four at a time
+beside the other release runs and ``.ci/run`` on an eight-core machine, and the summary
 judges them with the present figures (section Reported figures).
+
+=========================== ======= ====== ==== ====== ===== ======= ======= ==== ================================
+Run                         Tree    Cells  DRC  Setup  Hold  Port    Wall    Peak Verdict
+                                                             latency         GB
+=========================== ======= ====== ==== ====== ===== ======= ======= ==== ================================
+umt_screen                  a205319 12,510 0    +455.1 +21.1 99.0    0:25:30 4.2  pass
+umt_out                     a205319 16,092 0    +133.0 +23.7 105.4   0:39:17 5.4  pass
+umt_crc                     a205319 16,705 0    +284.5 +22.9 108.3   0:41:06 6.3  pass
+umt_sched_merge             a205319 31,456 0    +90.0  +19.3 159.0   1:21:11 9.5  pass
+umt_sched                   a205319 29,739 0    +94.6  +13.5 170.9   1:32:46 10.7 pass
+umt_regs_cand               a205319 5,589  0    +15.2  +23.6 78.5    0:16:40 2.5  pass
+umt_regs_desc               a205319 5,213  0    +130.2 +24.4 78.8    0:14:36 2.5  pass
+umt_regs_tables             a205319 none   none none   none  none    none    none fail, global-route congestion
+umt_regs_tables             9ca5dfd none   none none   none  none    none    none fail, global-route congestion
+umt_regs                    9ca5dfd none   none none   none  none    none    none not run, no abstract of its unit
+umt_llr_in                  9ca5dfd 17,992 0    +248.4 +31.5 200.0   0:49:39 11.2 pass
+umt_scl_core_beta           9ca5dfd 8,251  0    +478.5 +26.7 75.1    0:23:54 3.5  pass
+umt_pm_sort_merge           9ca5dfd 5,711  0    +411.8 +30.3 70.8    0:10:31 2.6  pass
+umt_pm_sort_merge_normalize 9ca5dfd 6,590  0    +238.6 +27.3 75.4    0:10:32 2.9  pass
+umt_top                     d8110f7 none   2    none   none  none    none    none stopped in detailed route
+umt_top                     5cd6502 74     0    +424.6 +30.0 0.1     0:13:04 5.6  pass
+=========================== ======= ====== ==== ====== ===== ======= ======= ==== ================================
+
+Setup and hold are the worst of both corners in ps, and the port latency is the one in
+the run's final constraints, in ps. umt_sched passes at 30% with its pins one track apart,
+where both of its release 1.0 runs stopped in global route for congestion, and
+umt_sched_merge passes with its registered read, where its release 1.0 run failed setup
+between two ports by -27.3 ps. umt_crc is a glue run with
+umt_crc_paths cut out. umt_regs_cand and umt_regs_desc ran as blocks on M2 to M5 (section
+Hierarchical runs).
+
+umt_regs_tables, a block with six unit macros, missed in both of its runs in global route
+(GRT-0116). At 60% the overflow came to 4,218 edges, 1,079 of them on M2 and 2,781 on M3.
+At 45% with M2 and M3 derated to 0.45 it came to 18,569 edges (4,708 on M2, 11,490 on
+M3), because the derating took more of the low layers' capacity than the larger die gave
+back. Best figure: 4,218 overflowed edges in global route at 60%. umt_regs, the parent
+that places it, cannot run without its abstract.
+
+umt_llr_in passes at 55% with its macros placed in pairs and M2 and M3 derated to 0.45.
+After global route its setup slack was +169.4 ps and its hold slack +23.8 ps, with no
+overflow. Its detailed route was killed by the kernel for memory in the first pass (824
+violations at half the pass, 10.1 GB) while ``.ci/run`` and the large build's coverage
+shared the machine, and the run was continued from its global route (``make pnr
+BUILD=small UNIT=umt_llr_in PNR_RESUME=1``). Its wall time is the sum of the steps of
+that run. The run on an earlier tree at 65% and before the hold margin missed hold by
+-10.6 ps (table below).
+
+umt_top is a glue run (section Hierarchical runs). Its first run, at 7% with the pins one
+track apart, was stopped in its 46th detailed-route iteration with two shorts on M6
+between neighbouring pins of the die edge, the count it had held since the 27th, and its
+second, at 2% with the pins two tracks apart, passes.
+
+Runs on trees before the PBCH mode
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The runs below were made under the same constraints and settings on earlier trees. The
+module sources of umt_llr_in, umt_crc_paths and umt_codecfg are those of revision
+a205319, and the package that they read gained the PBCH fields since. umt_engine's own
+source gained five lines of the PBCH mode. The other units of the table have changed
+since and have passed again above.
 
 ================ ========== ====== ====== ======= ====== ======= ======= =============================
 Run              Tree       Cells  DRC    Setup   Hold   Port    Wall    Verdict
@@ -831,8 +894,8 @@ ports. The run took 8 minutes 23 seconds to the end of global route at 0.8 GB. I
 detailed route was not run.
 
 The hierarchical entries of the SCL core (umt_nodes, umt_pm_sort, umt_psum, umt_scl_pe and
-umt_scl_core) and the settings of umt_crc_paths, umt_sched, umt_llr_in, umt_scl_ctrl and
-umt_scl_pe_xbar in this revision's list have not been run.
+umt_scl_core) and the settings of umt_crc_paths, umt_scl_ctrl and umt_scl_pe_xbar in the
+present list have not been run to their end (section Runs with the port clock latency).
 
 Gate-level checks
 -----------------

@@ -2848,51 +2848,43 @@ state before the first reset, so a point can be hit once by that alone.
 Large build
 ~~~~~~~~~~~
 
-``make coverage BUILD=large JOBS=2 TEST_SLOTS=2`` ran on a clean clone of revision
-a205319, the RTL with the registered feedthroughs and the PBCH mode, on an eight-core
-machine shared with layout, synthesis, mutant and accuracy runs at a load average of 10
-to 14. It ran the tests of the large CI suite, those of ``dv/tests/full_large.txt`` and
-the nine unit testbenches, two simulations at a time as a CI lane runs them. Of the 61
-runs 59 passed, and the other two are the known failures pbch_mixed and pbch_deadline.
-Every run left its coverage file, and bler_awgn_short read the frames that the target
-built for it. The target failed, because the test plan point ``cover_pbch_abort`` was
-not hit (below, and known issues).
-
-The target took 3,523 s (59 minutes). A first attempt in the same folder had built the
-unit testbenches (244 s) when the compiler of its instrumented top-level testbench was
-killed for memory after 835 s. The run given here reused that model and its finished
-objects, so its testbench build took 402 s and its unit builds no time. The top-level
-runs took 5,988 s in all (early_close_tick the longest at 520 s), and the unit runs
-163 s.
+``make coverage BUILD=large JOBS=2 TEST_SLOTS=2`` passed on a clean clone of revision
+3312f7a, whose RTL is that of revision a205319 (the registered feedthroughs and the PBCH
+mode) but for a design assertion of umt_llr_in, and whose tests include the aimed
+deadlines of pbch_deadline and the shared PDCCH candidate of pbch_mixed. It ran the tests
+of the large CI suite, those of ``dv/tests/full_large.txt`` and the nine unit
+testbenches, two simulations at a time as a CI lane runs them, on an eight-core machine
+shared with layout runs and ``.ci/run``. All 61 runs passed and left their coverage
+files, and bler_awgn_short read the frames that the target built for it. The target took
+3,011 s (50 minutes): 491 s for the instrumented top-level testbench, 586 s for the unit
+testbenches, 4,234 s of top-level and unit runs two at a time, and the frames and the
+report.
 
 ========================================== ========================= ==========
 Figure                                     Large build               Target
 ========================================== ========================= ==========
 lines of ``rtl/``                          3,857 of 3,921 (98.4%)    90%
 branches of ``rtl/``                       1,462 of 1,506 (97.1%)    90%
-test plan cover points                     149 of 150 hit            all
+test plan cover points                     150 of 150 hit            all
 unreachable test plan cover points         8, none hit               none hit
 design cover points (``UMT_COVER``)        23 of 25 hit
-runs judged                                59 passed, 2 known        all pass
-                                           failures, 0 failed
+runs judged                                61 passed, 0 failed       all pass
 ========================================== ========================= ==========
 
-The ten test plan points that the large CI suite does not reach are hit by tests of the
-full list: ``cover_axil_read_error`` by regs_access (23 times), ``cover_stream_stall`` by
+The test plan points that the large CI suite does not reach are hit by tests of the full
+list: ``cover_axil_read_error`` by regs_access (23 times), ``cover_stream_stall`` by
 stream_framing and reset_mid_traffic_regs, ``cover_reset_stream_beat`` and
-``cover_reset_slot_closing`` by reset_mid_traffic_regs, once each, and
-``cover_held_verdict_other_k`` and the five bins of ``held_cg.al`` by held_verdict and
-held_verdict_high. The points hit exactly once are these two reset points, and
-``cover_pbch_skip_pdcch_mode`` and the CLASS_BUDGET bin of
-``pbch_records_cg.skip_reason``, both by pbch_errors. The design cover points not hit
-are ``count_with_clear`` and ``error_with_clear`` in umt_regs_status, as in the small
-build.
+``cover_reset_slot_closing`` by reset_mid_traffic_regs, and ``cover_held_verdict_other_k``
+and the five bins of ``held_cg.al`` by held_verdict and held_verdict_high. The points hit
+exactly once are ``cover_reset_slot_closing``, ``cover_pbch_skip_pdcch_mode`` and the
+CLASS_BUDGET bin of ``pbch_records_cg.skip_reason``, the last two by pbch_errors.
+``cover_pbch_abort`` is hit 64 times, by the aimed deadlines of pbch_deadline. The design
+cover points not hit are ``count_with_clear`` and ``error_with_clear`` in
+umt_regs_status, as in the small build.
 
-Of the 28 PBCH points, 27 were hit. ``cover_pbch_abort`` needs an ABORT record of a PBCH
-decode. The test that aims a deadline at a PBCH decode is pbch_deadline, whose first
-part fails in the large build and ends the test before its aimed deadline runs. In this
-run it wrote 64 PBCH records and no ABORT record in five slots, and no other run of the
-large build aborted a PBCH decode.
+The run on revision a205319, before the stimulus of pbch_deadline and pbch_mixed was
+fixed, gave the same line and branch counts but missed ``cover_pbch_abort``, because the
+first part of pbch_deadline failed in the large build before its aimed deadline ran.
 
 The 64 lines not hit fall in the files and groups of the small build's list above, with
 the same count in each file except umt_ratercv_scram, which leaves 18 lines of its

@@ -15,15 +15,17 @@ the release revision. Its layout did not pass: `make pnr BUILD=small` met its cr
 for 23 of its 32 entries.
 
 Since release 1.0 the RTL registers the five paths that ran between two ports of a unit
-layout run, the layout times each run's ports against its own clock tree and has entries
-that place a parent's units as macros from their abstracts (none of them has passed yet),
-and the PBCH decode mode has been
-added (interface specification, section PBCH decoding). The PBCH mode passes its top-level
-tests in the CI suites, but for two of the large build (Known issues). Its closure runs
-(synthesis, layout, the large build's coverage, the whole formal and mutant runs, the
-gate-level checks and the PBCH accuracy and false-alarm runs) have not run, so it is not
-a release yet. The layout under the new constraints has run for a few entries only. The
-Known issues chapter lists what is missed, not measured or not built.
+layout run, the layout times each run's ports against its own clock tree, lays out
+parents bound by their pins from their units' abstracts and has an entry for umt_top, and
+the PBCH decode mode has been added (interface specification, section PBCH decoding).
+On the RTL of revision a205319, which holds both, `make synth` of both builds, `make
+test-full` of both builds (but for two large-build tests whose stimulus has been fixed
+since), `make coverage BUILD=large`, `make formal`, the gate-level checks and the PDCCH
+and PBCH accuracy runs passed. `make mutants` leaves one row (m48) neither killed
+nor proved equivalent, CI has not been measured on two cores since the suites grew, and
+`make pnr BUILD=small` passes for 12 of its 33 entries, with most of the others not
+yet run under the new settings. Neither is therefore a release yet. The Known issues
+chapter lists what is missed, not measured or not built.
 
 ```
               AXI4-Lite                                   slot_tick_i
@@ -145,7 +147,9 @@ stream of a PBCH cell, which the script does itself in NumPy.
 
 "Release" figures were measured on the revision of release 1.0, from clean clones, and so
 predate the registered feedthroughs and the PBCH mode. "CI" figures come from `.ci/run` on
-a clean clone of this revision, made with an empty HOME.
+a clean clone of revision 0234953, made with an empty HOME. Revision a205319 holds the RTL
+of both later features, and later revisions change only a design assertion of umt_llr_in,
+which synthesis does not read, besides tests, scripts and documents.
 
 | Figure | Result | Target | Measured by | Tree |
 |---|---|---|---|---|
@@ -161,14 +165,14 @@ a clean clone of this revision, made with an empty HOME.
 | Synthesis, small, slow corner, 1.74 ns | 1,005,078 cells, 159,595 um2, worst setup slack +221.7 ps, no register path under 150 ps | met with 150 ps to spare | `make synth BUILD=small` | revision a205319 |
 | Synthesis, large, same | 4,652,233 cells, 614,967 um2, worst setup slack +206.3 ps, no register path under 150 ps | met with 150 ps to spare | `make synth BUILD=large` | revision a205319 |
 | Layout, small, unit by unit, release 1.0 | 23 of 32 entries routed with no DRC violation and no negative slack at either corner; 9 missed after their runs | every entry passes | `make pnr BUILD=small UNIT=<run>` | release |
-| Layout, small, unit by unit, with the port clock latency and the registered feedthroughs | 4 of 32 entries pass (umt_screen, umt_out, umt_regs_cand, umt_regs_desc); the others have no completed run yet (Known issues) | every entry passes | `make pnr BUILD=small UNIT=<run>` | revision 893f931 RTL |
+| Layout, small, unit by unit, with the port clock latency and the registered feedthroughs | 12 of 33 entries pass; umt_regs_tables missed twice in global route, umt_regs waits on it, and 19 entries have no completed run yet (Known issues) | every entry passes | `make pnr BUILD=small UNIT=<run>` | revision a205319 RTL |
 | Gate-level checks, whole small netlist | control outputs known in reset and for 200 cycles after it; merge_sizes passed, 5 of 5 DCIs found | known; pass | `make gate-reset BUILD=small`, `make gate-test BUILD=small` | revision a205319 |
-| Tests of both builds | small 69 of 69 runs passed; large 59 of 61 passed, and the other two are the known failures pbch_mixed and pbch_deadline (Known issues) | all pass | `make test-full BUILD=small`, `make test-full BUILD=large` | revision a205319 |
-| Coverage, large | lines 98.4% (3,857 of 3,921), branches 97.1% (1,462 of 1,506) of `rtl/`, 149 of 150 test plan points, `cover_pbch_abort` missed (Known issues); 59 of 61 runs passed, and the other two are the known failures | 90%, 90%, all | `make coverage BUILD=large JOBS=2 TEST_SLOTS=2` | revision a205319 |
+| Tests of both builds | small 69 of 69 runs passed; large 59 of 61 passed, and the other two were pbch_mixed and pbch_deadline, whose stimulus has been fixed since (CI below) | all pass | `make test-full BUILD=small`, `make test-full BUILD=large` | revision a205319 |
+| Coverage, large | lines 98.4% (3,857 of 3,921), branches 97.1% (1,462 of 1,506) of `rtl/`, 150 of 150 test plan points; 61 of 61 runs passed | 90%, 90%, all | `make coverage BUILD=large JOBS=2 TEST_SLOTS=2` | revision 3312f7a |
 | Coverage, small | lines 98.4% (3,857 of 3,921), branches 97.4% (1,467 of 1,506) of `rtl/`, 150 of 150 test plan points | 90%, 90%, all | `make coverage BUILD=small` | CI |
 | Formal | every task passed or ended as expected, 1,083 s with two jobs | pass | `make formal FORMAL_JOBS=2 JOBS=2` | revision a205319 |
 | Mutants, 50 rows | 46 killed (m56 in its own later run), m42 proved equivalent, m01 and m32 waived as equivalent, m48 survived and is not proved equivalent (Known issues); 45 minutes with two jobs | all killed, at most two waived | `make mutants MUTANT_JOBS=2`, `make mutants MUTANTS=m56` | revision a205319 RTL |
-| CI, clean clone, empty HOME | passed, 99 runs with two known failures, 1,650 s on eight cores shared with other work; two cores not measured since the suites grew | 90 minutes on two cores; the requirements aim at half an hour | `.ci/run` | CI |
+| CI, clean clone, empty HOME | passed, 102 runs, 2,439 s on eight cores shared with three layout runs and the large build's coverage; two cores not measured since the suites grew | 90 minutes on two cores; the requirements aim at half an hour | `.ci/run` | CI |
 
 The per-unit layout figures are in the layout chapter (section Results), the gate-level
 figures in its section Gate-level checks, the coverage of both builds and the CI times in
