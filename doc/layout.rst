@@ -319,7 +319,9 @@ source latency, before each timing repair of the clock tree and global route ste
 the smallest clock arrival at a register or macro of the run (the run's insertion delay
 to its earliest sink). Inputs and outputs take the same figure, so a path between two
 ports keeps its budget and a path between a port and a register changes only by the
-run's own skew. The figure is measured in every run and never set by hand. It reaches
+run's own skew. The figure is measured in every run and never set by hand. A run with
+no register or macro (umt_scl_pe_xbar) has no tree and times only paths between two
+ports, where the latency would sit at both ends, so its latency is zero. The figure reaches
 the run's later constraint files, and the summary reports it (``port clock latency``)
 and fails a run whose final constraints lack it.
 

@@ -7,8 +7,15 @@ proc umt_set_port_latency {} {
   if {[llength [get_clocks -quiet clk_port]] == 0} {
     return
   }
+  # a run without registers times only port to port, where the latency is on both ends
+  set clock_pins [all_registers -clock_pins]
+  if {[llength $clock_pins] == 0} {
+    set_clock_latency -source 0 [get_clocks clk_port]
+    puts "umt: port clock latency 0.0 ps, no registers in this run"
+    return
+  }
   set latency ""
-  foreach pin [all_registers -clock_pins] {
+  foreach pin $clock_pins {
     set arrival [get_property $pin arrival_min_rise]
     if {![string is double -strict $arrival]} {
       continue
