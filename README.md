@@ -14,18 +14,19 @@ formal`, `make mutants`, the gate-level checks and the two long accuracy runs) p
 the release revision. Its layout did not pass: `make pnr BUILD=small` met its criteria
 for 23 of its 32 entries.
 
-Since release 1.0 the RTL registers the five paths that ran between two ports of a unit
-layout run, the layout times each run's ports against its own clock tree, lays out
-parents bound by their pins from their units' abstracts and has an entry for umt_top, and
-the PBCH decode mode has been added (interface specification, section PBCH decoding).
-On the RTL of revision a205319, which holds both, `make synth` of both builds, `make
-test-full` of both builds (but for two large-build tests whose stimulus has been fixed
-since), `make coverage BUILD=large`, `make formal`, the gate-level checks and the PDCCH
-and PBCH accuracy runs passed. `make mutants` leaves one row (m48) neither killed
-nor proved equivalent, CI has not been measured on two cores since the suites grew, and
-`make pnr BUILD=small` passes for 12 of its 33 entries, with most of the others not
-yet run under the new settings. Neither is therefore a release yet. The Known issues
-chapter lists what is missed, not measured or not built.
+Release 1.1 adds the PBCH decode mode (interface specification, section PBCH decoding).
+Its RTL also registers the five paths that ran between two ports of a unit layout run,
+and its layout times each run's ports against the run's own clock tree, lays out parents
+bound by their pins from their units' abstracts and has an entry for umt_top. On the RTL
+of revision a205319, which holds both, `make synth` of both builds, `make test-full` of
+both builds (but for two large-build tests whose stimulus has been fixed since), `make
+formal`, the gate-level checks and the PDCCH and PBCH accuracy runs passed. `make
+coverage BUILD=large` passed on revision 3312f7a, whose RTL differs from it in one design
+assertion. Release 1.1 has not closed, because `make mutants` leaves one row (m48)
+neither killed nor proved equivalent and `make pnr BUILD=small` passes for 12 of its 33
+entries, with most of the others not yet run under the new settings. CI has not been
+measured on two cores since the suites grew. The Known issues chapter lists what is
+missed, not measured or not built.
 
 ```
               AXI4-Lite                                   slot_tick_i
@@ -65,10 +66,11 @@ chapter lists what is missed, not measured or not built.
   `sw/umt_regs.h`.
 - A 128-bit AXI4-Stream input into ping-pong banks of 256 CCEs, and a 128-bit AXI4 ring
   writer whose backpressure stalls the engines and never drops a record.
-- A PBCH decode mode (TS 38.212 clause 7.1): PBCH cells and descriptors whose 8-bit
-  hypothesis mask gives one decode per SSB index hypothesis v, the Gold sequence started at
-  bit 864 v, CRC-24C without RNTI, and one PBCH record per decode with the payload a' of
-  clause 7.1.3. PBCH decodes are dispatched after the slot's PDCCH decodes.
+- A PBCH decode mode (TS 38.212 clause 7.1), new in release 1.1: PBCH cells and
+  descriptors whose 8-bit hypothesis mask gives one decode per SSB index hypothesis v, the
+  Gold sequence started at bit 864 v, CRC-24C without RNTI, and one PBCH record per decode
+  with the payload a' of clause 7.1.3. PBCH decodes are dispatched after the slot's PDCCH
+  decodes.
 
 | Parameter | large | small |
 |---|---|---|
@@ -145,11 +147,11 @@ stream of a PBCH cell, which the script does itself in NumPy.
 
 ## Results
 
-"Release" figures were measured on the revision of release 1.0, from clean clones, and so
-predate the registered feedthroughs and the PBCH mode. "CI" figures come from `.ci/run` on
-a clean clone of revision 0234953, made with an empty HOME. Revision a205319 holds the RTL
-of both later features, and later revisions change only a design assertion of umt_llr_in,
-which synthesis does not read, besides tests, scripts and documents.
+"Release 1.0" figures were measured on the revision of release 1.0, from clean clones, and
+so predate the registered feedthroughs and the PBCH mode. "CI" figures come from `.ci/run`
+on a clean clone of revision 0234953, made with an empty HOME. Revision a205319 holds the
+RTL of both release 1.1 features, and later revisions change only a design assertion of
+umt_llr_in, which synthesis does not read, besides tests, scripts and documents.
 
 | Figure | Result | Target | Measured by | Tree |
 |---|---|---|---|---|
@@ -164,7 +166,7 @@ which synthesis does not read, besides tests, scripts and documents.
 | BLER at 1%, QPSK over AWGN, 2,000 frames per point, large | -0.92, -2.97 and -4.29 dB at AL2, AL4 and AL8 against the reference's -0.88, -3.02 and -4.28 dB; 79 frames that the reference decoded were missed | within 0.25 dB of the reference | `make test BUILD=large TEST=bler_awgn SHARDS=3` | revision a205319 RTL |
 | Synthesis, small, slow corner, 1.74 ns | 1,005,078 cells, 159,595 um2, worst setup slack +221.7 ps, no register path under 150 ps | met with 150 ps to spare | `make synth BUILD=small` | revision a205319 |
 | Synthesis, large, same | 4,652,233 cells, 614,967 um2, worst setup slack +206.3 ps, no register path under 150 ps | met with 150 ps to spare | `make synth BUILD=large` | revision a205319 |
-| Layout, small, unit by unit, release 1.0 | 23 of 32 entries routed with no DRC violation and no negative slack at either corner; 9 missed after their runs | every entry passes | `make pnr BUILD=small UNIT=<run>` | release |
+| Layout, small, unit by unit, release 1.0 | 23 of 32 entries routed with no DRC violation and no negative slack at either corner; 9 missed after their runs | every entry passes | `make pnr BUILD=small UNIT=<run>` | release 1.0 |
 | Layout, small, unit by unit, with the port clock latency and the registered feedthroughs | 12 of 33 entries pass; umt_regs_tables missed twice in global route, umt_regs waits on it, and 19 entries have no completed run yet (Known issues) | every entry passes | `make pnr BUILD=small UNIT=<run>` | revision a205319 RTL |
 | Gate-level checks, whole small netlist | control outputs known in reset and for 200 cycles after it; merge_sizes passed, 5 of 5 DCIs found | known; pass | `make gate-reset BUILD=small`, `make gate-test BUILD=small` | revision a205319 |
 | Tests of both builds | small 69 of 69 runs passed; large 59 of 61 passed, and the other two were pbch_mixed and pbch_deadline, whose stimulus has been fixed since (CI below) | all pass | `make test-full BUILD=small`, `make test-full BUILD=large` | revision a205319 |
