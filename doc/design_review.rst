@@ -308,14 +308,14 @@ Where the tests run
    * - Other runs outside CI
      - ``make formal``, ``make synth`` of both builds and ``make synth-unit``
 
-Every test of the CI suites and unit testbenches named above passed on this revision in
-the clean-clone CI run (``.ci/run``), which takes the small build's CI suite and its unit
+Every test of the CI suites and unit testbenches named above passed in the clean-clone CI
+run (``.ci/run``) of revision 0234953, which takes the small build's CI suite and its unit
 testbenches through ``make coverage BUILD=small`` and the large build's through ``make
-test BUILD=large``. The tests of the large build's full list passed on the pre-release
-RTL, before the layout fixes of umt_scl_core_beta and the register tables, in ``make
-coverage BUILD=large``, which runs them with the large CI suite, except
-held_verdict_high, which was added later and passed there alone with ``make test``.
-``make test-full`` was not run as one command. ``make formal``, ``make synth`` of both
-builds and the two long runs passed on the pre-release RTL. None of these runs has been
-made on the release revision. The runs of ``make synth-unit`` were made on earlier trees,
-as the rows say.
+test BUILD=large``. On the RTL of revision a205319, which holds the PBCH mode, ``make
+test-full BUILD=small`` passed all 69 runs. ``make test-full BUILD=large`` passed 59 of
+its 61 runs, and the other two (pbch_mixed and pbch_deadline) failed for their stimulus,
+which has been fixed since. ``make coverage BUILD=large`` on revision 3312f7a, which runs
+the large build's full list with its CI suite on the same RTL but for one design
+assertion, then passed all 61 runs. ``make formal``, ``make synth`` of both builds and the
+long runs (noise_only, bler_awgn, pbch_noise and bler_pbch) passed on the RTL of revision
+a205319. The runs of ``make synth-unit`` were made on earlier trees, as the rows say.
