@@ -98,8 +98,10 @@ tick and is not connected in umt_top, because each engine registers ``slot_tick_
 itself (``tick_i``) and aborts in the same cycle as ``abort_o`` would. The job carries the RNTI values of its own
 slot, so a verdict that runs after the tick uses the right pool. It also carries the
 merged decode's RNTI mask, the owning descriptor and multiple flag of each RNTI, and
-the descriptor mask, which the engine copies into its DCI and DTX records. The
-scheduler chapter describes how they are formed.
+the descriptor mask, which the engine copies into its DCI, DTX and PBCH records. A PBCH
+job has its mode bit set, which rate recovery, the CRC and the screen read, and carries
+its hypothesis v for the scrambling start and the PBCH record. The scheduler chapter
+describes how they are formed.
 
 Record paths
 ------------
