@@ -66,8 +66,8 @@ Features not yet built
        (below). Of the entries whose units the mode changed, umt_screen, umt_out, umt_crc,
        umt_sched_merge, umt_sched, umt_regs_cand and umt_regs_desc pass ``make pnr``, and
        umt_regs_tables, umt_regs, umt_engine_verdict, umt_ratercv and
-       umt_engine have no passing run (Layout above). It is a release that has not been
-       closed, and no test shows a data corruption or a hang.
+       umt_engine have no passing run (Layout above). Release 1.1, which adds the mode, has
+       therefore not closed, and no test shows a data corruption or a hang.
 
 Targets not met or not measured in full
 ---------------------------------------
