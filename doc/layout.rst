@@ -110,10 +110,12 @@ registers the copy pointer and the read selects beside it. In the runs of umt_re
 and umt_regs_desc the read index therefore ends at a register and the read entry starts
 from one. The scheduler's read of the active copy (``act_index_i`` to ``act_desc_o`` and
 ``act_cand_o``) still runs between two ports of umt_regs_cand and umt_regs_desc through
-the entry multiplexer. In the block the enumerator forms the index from its registers
-and loads the entry into its own. The read registers add 11 flops to umt_regs_cand, 73
-to umt_regs_desc, 33 to each RNTI copy and 8 to the rest of umt_regs_tables. The cells in
-the table above were counted before they were added.
+the entry multiplexer. In the block both indices come from the enumerator's next state.
+The enumerator loads the descriptor into its own register, and umt_regs_tables registers
+the candidate entry after the copy select (register unit chapter, section Table copies).
+The read registers add 11 flops to umt_regs_cand, 73 to umt_regs_desc, 33 to each RNTI
+copy and 8 to the rest of umt_regs_tables. The cells in the table above were counted
+before they were added.
 
 umt_nodes_pattern keeps umt_nodes_least inside it. umt_nodes_sum (17,112 cells) stays in
 the logic of umt_nodes itself.
@@ -831,8 +833,9 @@ umt_top            Passes in its second run, at 2% with the pins two tracks apar
 
 The first run of umt_screen on an earlier tree stopped in the clock tree step, where hold
 repair reached the flow's limit of 20% of the instances (2,490 buffers, worst hold slack
--35 ps left). The limit was raised (section Flow settings), and the runs above used the
-raised limit from the start.
+-35 ps left). The limit was then raised to 100% of the instances, and the runs above used
+the raised limit from the start. Hold repair has had the flow's own limit again since the
+port delays refer to the run's clock tree (section Constraints).
 
 The PE array's entry now lays the array out at full size with its crossbar ports as
 macros (section Hierarchical runs), so they are no longer pins of a glue. A division of
@@ -872,8 +875,9 @@ to the M5 straps of every macro. After global route the worst setup path failed 
 ``act_cand_o`` arc of a umt_regs_cand macro (517.9 ps in its model) and the copy
 multiplexer to ``cand_o``, between two ports of the run. In the glue run these were two
 paths, each constrained at both ends with 600 ps, and now they are one. In the block
-this is the scheduler's read of the active candidate table, from the enumerator's index
-register to its own registers (section Run size).
+this is the scheduler's read of the active candidate table (section Run size). These runs
+predate the register on ``cand_o`` (register unit chapter, section Table copies), which
+now ends the path inside umt_regs_tables.
 
 Detailed route of umt_regs_tables was killed by the kernel twice when the machine ran out
 of memory (at 2.5 GB and 1.9 GB, with 3 GB free beside the two other runs), and was

@@ -1844,11 +1844,13 @@ Stimulus
 ~~~~~~~~
 
 Every tick draws new active tables, CORESETs and CCE flags, which are applied at the tick
-edge, as the register block and llr_in do. The descriptor and candidate tables answer
-``desc_idx_o`` and ``cand_idx_o`` in the same cycle and read 0 past the build's table
-size. Cells are placed one after another in the bank, cut at its end, so they never
-overlap, because the interface specification leaves overlapping cells to firmware and
-the merge index treats their pairs apart. Each slot takes one of these table shapes:
+edge, as the register block and llr_in do. As in the register block, the descriptor table
+answers ``desc_idx_o`` in the same cycle, the candidate table answers ``cand_idx_o`` one
+cycle later, and both read 0 past the build's table size. The RNTI tables reach the
+scheduler one cycle after they change. Cells are placed one after another in the bank,
+cut at its end, so they never overlap, because the interface specification leaves
+overlapping cells to firmware and the merge index treats their pairs apart. Each slot
+takes one of these table shapes:
 
 =========== ==================================================================
 Shape       Content

@@ -109,9 +109,10 @@ run (about 45,000 cells) is divided into its submodules. Its own logic is then a
 or, where that glue would be bound by its pins, a hierarchical run that places the
 submodules' own layouts as hard macros from their abstracts. Every entry runs at full
 size. The sorter and the PE array, which ran at list 4 and with four path slices before,
-are now hierarchical runs. umt_top has no entry, because the platform's seven metal
-layers give a hierarchy three levels and umt_top would need two more. Its paths are timed
-in `make synth` (layout chapter, sections Run size and Hierarchical runs).
+are now hierarchical runs. umt_top is a glue run with its five units cut out, because the
+platform's seven metal layers give a hierarchy three levels and a hierarchical umt_top
+would need two more. The paths between its units are timed in `make synth` (layout
+chapter, section Hierarchical runs).
 
 `.ci/run` installs what the checks need, apt packages included, and passes with an empty
 HOME. It runs lint of both builds, elab of both builds, the CI suite of the large build,
