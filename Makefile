@@ -47,11 +47,12 @@ VERILATOR_TB := $(VERILATOR_OPTIONS) -MAKEFLAGS OPT_GLOBAL=-O2 --timescale 1ns/1
 COVERAGE ?= 0
 COV_OUT := $(abspath $(BUILD_DIR))/$(BUILD)/cov
 TB_EXTRA :=
+COV_FLAGS := --coverage-line --coverage-user +define+UMT_COVERAGE dv/coverage/coverage.vlt
 ifeq ($(COVERAGE),1)
 OUT := $(COV_OUT)
-VERILATOR_SIM += --coverage-line --coverage-user +define+UMT_COVERAGE dv/coverage/coverage.vlt
-VERILATOR_UNIT += --coverage-line --coverage-user +define+UMT_COVERAGE dv/coverage/coverage.vlt
-VERILATOR_TB += --coverage-line --coverage-user +define+UMT_COVERAGE dv/coverage/coverage.vlt
+VERILATOR_SIM += $(COV_FLAGS)
+VERILATOR_UNIT += $(COV_FLAGS)
+VERILATOR_TB += $(COV_FLAGS)
 TB_EXTRA := dv/tb/umt_coverage.svh dv/coverage/umt_coverage_exit.cpp
 endif
 
@@ -231,18 +232,27 @@ unit-build:
 	$(VERILATOR_UNIT) $(addprefix +define+,$(BUILD_DEFINES)) $(UNIT_DUT) \
 	  --top-module umt_$(UNIT)_tb --Mdir $(OUT)/unit/$(UNIT) -o Vumt_$(UNIT)_tb
 
-# the accuracy tests read frames rebuilt from the committed summaries; SHARDS splits a
-# full-length run over that many processes, and the time-out holds for each of them
+# frames of the accuracy and noise tests, rebuilt from their committed summaries; the
+# PBCH frames are written for the build
+FRAME_SCRIPTS := dv/scripts/gen_vectors.py dv/scripts/gen_tables.py
+frames = python3 dv/scripts/gen_vectors.py $(1) --frames-only --frames-dir $(2)
 BLER_FRAMES := $(OUT)/bler_frames
 BLER_SHORT_ESN0 := -1 -3 -4.5
+PBCH_FRAMES := $(OUT)/pbch_frames
+
+# long tests: time-out and frames. SHARDS splits a full-length accuracy run over that many
+# processes, and the time-out holds for each of them.
 SHARDS ?= 1
-ifeq ($(TEST),bler_awgn)
+ifneq ($(filter bler_awgn bler_pbch,$(TEST)),)
 TEST_TIMEOUT := 64800
-test: $(BLER_FRAMES)/.done
 endif
-ifeq ($(TEST),noise_only)
+ifneq ($(filter noise_only pbch_noise,$(TEST)),)
 TEST_TIMEOUT := 14400
 endif
+TEST_FRAMES_bler_awgn := $(BLER_FRAMES)/.done
+TEST_FRAMES_bler_pbch := $(PBCH_FRAMES)/.bler_done
+TEST_FRAMES_pbch_noise := $(PBCH_FRAMES)/.noise_done
+test: $(TEST_FRAMES_$(TEST))
 
 # the short accuracy run is in the suites of the large build, and can run alone
 ifneq ($(filter large,$(BUILD))$(filter bler_awgn_short,$(TEST)),)
@@ -250,34 +260,21 @@ test: $(if $(filter-out bler_awgn_short,$(TEST)),,$(BLER_FRAMES)/.short_done)
 test-full: $(BLER_FRAMES)/.short_done
 endif
 
-$(BLER_FRAMES)/.done: dv/scripts/gen_vectors.py dv/scripts/gen_tables.py $(wildcard dv/tests/cases/bler_esn0_*.ref)
-	python3 dv/scripts/gen_vectors.py bler --frames-only --frames-dir $(BLER_FRAMES)
+$(BLER_FRAMES)/.done: $(FRAME_SCRIPTS) $(wildcard dv/tests/cases/bler_esn0_*.ref)
+	$(call frames,bler,$(BLER_FRAMES))
 	touch $@
 
 # the short run's frames, in the build folder of make test or of make coverage
-%/bler_frames/.short_done: dv/scripts/gen_vectors.py dv/scripts/gen_tables.py $(wildcard dv/tests/cases/bler_esn0_*.ref)
-	python3 dv/scripts/gen_vectors.py bler --frames-only --frames-dir $*/bler_frames --esn0 $(BLER_SHORT_ESN0)
+%/bler_frames/.short_done: $(FRAME_SCRIPTS) $(wildcard dv/tests/cases/bler_esn0_*.ref)
+	$(call frames,bler,$*/bler_frames) --esn0 $(BLER_SHORT_ESN0)
 	touch $@
 
-# the PBCH accuracy and noise tests read frames of the build rebuilt from their committed
-# summaries
-PBCH_FRAMES := $(OUT)/pbch_frames
-ifeq ($(TEST),bler_pbch)
-TEST_TIMEOUT := 64800
-test: $(PBCH_FRAMES)/.bler_done
-endif
-ifeq ($(TEST),pbch_noise)
-TEST_TIMEOUT := 14400
-test: $(PBCH_FRAMES)/.noise_done
-endif
-
-$(PBCH_FRAMES)/.bler_done: dv/scripts/gen_vectors.py dv/scripts/gen_tables.py \
-  $(wildcard dv/tests/cases/pbch_bler_esn0_*.ref)
-	python3 dv/scripts/gen_vectors.py pbch-bler --frames-only --frames-dir $(PBCH_FRAMES) --build $(BUILD)
+$(PBCH_FRAMES)/.bler_done: $(FRAME_SCRIPTS) $(wildcard dv/tests/cases/pbch_bler_esn0_*.ref)
+	$(call frames,pbch-bler,$(PBCH_FRAMES)) --build $(BUILD)
 	touch $@
 
-$(PBCH_FRAMES)/.noise_done: dv/scripts/gen_vectors.py dv/scripts/gen_tables.py dv/tests/cases/pbch_noise.ref
-	python3 dv/scripts/gen_vectors.py pbch-noise --frames-only --frames-dir $(PBCH_FRAMES) --build $(BUILD)
+$(PBCH_FRAMES)/.noise_done: $(FRAME_SCRIPTS) dv/tests/cases/pbch_noise.ref
+	$(call frames,pbch-noise,$(PBCH_FRAMES)) --build $(BUILD)
 	touch $@
 
 # the test runner with its build folder
