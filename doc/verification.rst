@@ -938,9 +938,12 @@ regs_access            reset value of every register and table entry, read-back 
                        first cycle after reset. Then, with no reset, the CSS case decoded
                        after a CORESET commit and a late table commit. The committed pool
                        is rotated and holds the RNTI of one of the case's two DCIs and not
-                       the other's, and while the slot decodes the shadow entry of the
-                       held RNTI is rewritten with the other one. Exactly one DCI record
-                       must come back, for the held RNTI at its committed index
+                       the other's. The shadow entry of the held RNTI is rewritten with
+                       the other one by a write handshaken in the tick's cycle that
+                       applies the commit, the first cycle in which a table write is
+                       accepted, and the test fails if the write lands in another cycle.
+                       Exactly one DCI record must come back, for the held RNTI at its
+                       committed index
 commit_races           late and early commits, a commit for a slot with pending tables, a
                        table write and a second commit while armed, commits refused at
                        once with the tables still writable, a commit accepted before, in

@@ -864,6 +864,11 @@ class umt_dir_tests;
     int unsigned slot;
     int unsigned listed_seen = 0;
     umt_pkg::rec_t records[$];
+    logic [15:0] rnti_address;
+    logic [1:0] w_resp;
+    logic [1:0] r_resp;
+    logic [31:0] r_data;
+    longint unsigned accepted;
 
     base = load_case("css_uss_css");
     if (base == null) return;
@@ -892,6 +897,7 @@ class umt_dir_tests;
       return;
     end
     committed.pool[unlisted_index].value = stranger;
+    rnti_address = 16'(umt_pkg::RNTI_POOL_BASE + 4 * listed_index);
 
     // The block is not reset here, so the shadow tables and CORESET registers keep the
     // values written above until they are rewritten.
@@ -920,14 +926,25 @@ class umt_dir_tests;
     rd_expect(umt_pkg::REG_COMMIT, 32'h8000_0000 | slot, 32'h8000_FFFF, "table commit armed");
     filling.tx.push_back(listed);
     send_cell(0, base.stream_llr[0]);
+    env.fw_hold = 1'b1;
     wait_ticks_apart(2000);
-    tick_slot();
 
-    // the shadow entry takes the unlisted RNTI while the slot decodes
-    wr_expect(16'(umt_pkg::RNTI_POOL_BASE + 4 * listed_index), {15'd0, 1'b1, unlisted.rnti}, 0,
-              "RNTI write while the slot decodes");
-    rd_expect(16'(umt_pkg::RNTI_POOL_BASE + 4 * listed_index), {15'd0, 1'b1, unlisted.rnti}, '1,
-              "shadow RNTI read-back");
+    // The shadow entry takes the unlisted RNTI with its valid signals raised beside
+    // slot_tick_i, so the write is handshaken in the tick's cycle. That is the first cycle
+    // in which it is accepted, and it lands before the scheduler first reads the pool.
+    fork
+      tick_slot();
+      raw_access(1, rnti_address, {15'd0, 1'b1, unlisted.rnti}, 4'hF, 1, 1, 0, 0, 0, w_resp,
+                 r_data, r_resp);
+    join
+    env.fw_hold = 1'b0;
+    accepted = (aw_cycle > w_cycle) ? aw_cycle : w_cycle;
+    if (accepted != tick_cycle + 1)
+      fail($sformatf("RNTI write accepted in cycle %0d, not in the tick's cycle %0d", accepted,
+                     tick_cycle + 1));
+    if (w_resp !== umt_pkg::AXI_RESP_OKAY)
+      fail($sformatf("RNTI write in the tick's cycle answered %0d", w_resp));
+    rd_expect(rnti_address, {15'd0, 1'b1, unlisted.rnti}, '1, "shadow RNTI read-back");
     settle();
 
     // one DCI record, of the listed RNTI under its committed index
