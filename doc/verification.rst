@@ -1670,7 +1670,9 @@ with a reason that starts with the plusarg (for example ``TEST noise_only FAILED
 +UMT_ACC_DECODES=480 given, so the run is not the specification's``). A shortened run
 therefore never passes. The accuracy tests are noise_only, bler_awgn, their short forms,
 pbch_noise and bler_pbch. The PBCH tests read none of the plusargs, and they fail at once
-under ``+UMT_MODEL_ONLY``, for which they have no form.
+under ``+UMT_MODEL_ONLY``, for which they have no form. A test counts as an accuracy test
+because the branch of its class's dispatcher that starts it marks it, so a new accuracy
+test is added in that branch alone.
 
 ====================== ==================================================================
 Plusarg                Effect

@@ -37,6 +37,7 @@ class umt_acc_tests;
   int unsigned shards;
   string merge_file;
   bit short_run;
+  bit accuracy_test;
 
   bit failed;
   string reason;
@@ -112,26 +113,22 @@ class umt_acc_tests;
     reason = "";
     note = "";
     short_run = 1'b0;
-    if (shards == 0 || shard >= shards) begin
-      fail($sformatf("shard %0d of %0d", shard, shards));
-    end else begin
-      case (name)
-        "noise_only": noise_only();
-        "bler_awgn": bler_awgn();
-        "noise_only_short": begin
-          short_run = 1'b1;
-          decode_limit = SHORT_DECODES;
-          noise_only();
-        end
-        "bler_awgn_short": begin
-          short_run = 1'b1;
-          bler_awgn();
-        end
-        default: begin
-          perf.run(name, known, failed, reason);
-        end
-      endcase
-    end
+    accuracy_test = 1'b0;
+    if (shards == 0 || shard >= shards) fail($sformatf("shard %0d of %0d", shard, shards));
+    case (name)
+      "noise_only": if (accuracy_start()) noise_only();
+      "bler_awgn": if (accuracy_start()) bler_awgn();
+      "noise_only_short": begin
+        short_run = 1'b1;
+        decode_limit = SHORT_DECODES;
+        if (accuracy_start()) noise_only();
+      end
+      "bler_awgn_short": begin
+        short_run = 1'b1;
+        if (accuracy_start()) bler_awgn();
+      end
+      default: if (!failed) perf.run(name, known, failed, reason);
+    endcase
     if (note != "") $display("result: %s", note);
     failed_o = failed;
     reason_o = reason;
@@ -267,9 +264,10 @@ class umt_acc_tests;
     if (shortening() == "") fail($sformatf("%s, not the specification's count", what));
   endfunction
 
-  static function bit is_accuracy(string name);
-    return name inside {"noise_only", "bler_awgn", "noise_only_short", "bler_awgn_short", "pbch_noise",
-                        "bler_pbch"};
+  // umt_tests puts any shortening plusarg at the head of a marked run's verdict
+  local function bit accuracy_start();
+    accuracy_test = 1'b1;
+    return !failed;
   endfunction
 
   // the plusargs given that shorten an accuracy run or leave the block out

@@ -10,6 +10,7 @@ class umt_pbch_tests;
   bit failed;
   string reason;
   string note;
+  bit accuracy_test;
 
   // a PBCH at 6 dB decodes every time; case slots hold a few decodes and run on short slots
   localparam real CLEAN_ESN0 = 6.0;
@@ -55,6 +56,7 @@ class umt_pbch_tests;
     umt_pbch_tests pbch = new(owner);
     pbch.run(owner.name, known, failed_o, reason_o);
     if (pbch.note != "") owner.result_note = pbch.note;
+    if (pbch.accuracy_test) owner.accuracy_test = 1'b1;
   endtask
 
   local function void fail(string text);
@@ -65,20 +67,10 @@ class umt_pbch_tests;
 
   task automatic run(input string name, output bit known, output bit failed_o,
                      output string reason_o);
-    int unsigned shards;
     known = 1'b1;
     failed = 1'b0;
     reason = "";
-    if (name inside {"pbch_noise", "bler_pbch"}) begin
-      if ($value$plusargs("UMT_SHARDS=%d", shards) && shards > 1)
-        fail($sformatf("%s takes no shards (+UMT_SHARDS=%0d)", name, shards));
-      else if ($test$plusargs("UMT_MODEL_ONLY")) fail($sformatf("%s has no model-only form", name));
-      if (failed) begin
-        failed_o = failed;
-        reason_o = reason;
-        return;
-      end
-    end
+    accuracy_test = 1'b0;
     case (name)
       "pbch_basic": pbch_basic();
       "pbch_two_ssb": pbch_two_ssb();
@@ -86,13 +78,24 @@ class umt_pbch_tests;
       "pbch_mixed": pbch_mixed();
       "pbch_errors": pbch_errors();
       "pbch_deadline": pbch_deadline();
-      "pbch_noise": pbch_noise();
-      "bler_pbch": bler_pbch();
+      "pbch_noise": if (accuracy_start(name)) pbch_noise();
+      "bler_pbch": if (accuracy_start(name)) bler_pbch();
       default: known = 1'b0;
     endcase
     failed_o = failed;
     reason_o = reason;
   endtask
+
+  // Accuracy runs are marked for the verdict of umt_tests, and they are refused in shards
+  // and without the block because they have neither form.
+  local function bit accuracy_start(string name);
+    int unsigned shards;
+    accuracy_test = 1'b1;
+    if ($value$plusargs("UMT_SHARDS=%d", shards) && shards > 1)
+      fail($sformatf("%s takes no shards (+UMT_SHARDS=%0d)", name, shards));
+    else if ($test$plusargs("UMT_MODEL_ONLY")) fail($sformatf("%s has no model-only form", name));
+    return !failed;
+  endfunction
 
   // tables and blocks
 

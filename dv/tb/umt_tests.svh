@@ -11,6 +11,7 @@ class umt_tests;
   bit failed;
   string reason;
   string result_note;
+  bit accuracy_test;
 
   // the specification's decode-time targets, N = 512 and A = 140
   localparam int unsigned DECODE_TIME_LARGE = 1400;
@@ -78,7 +79,10 @@ class umt_tests;
     directed.run(name, known, test_failed, test_reason);
     if (!known) corner.run(name, known, test_failed, test_reason);
     if (!known) edge_cases.run(name, known, test_failed, test_reason);
-    if (!known) accuracy.run(name, known, test_failed, test_reason);
+    if (!known) begin
+      accuracy.run(name, known, test_failed, test_reason);
+      accuracy_test = accuracy.accuracy_test;
+    end
     if (!known) umt_merge_tests::dispatch(this, known, test_failed, test_reason);
     if (!known) bank_end.run(name, known, test_failed, test_reason);
     if (!known) gaps.run(name, known, test_failed, test_reason);
@@ -91,7 +95,7 @@ class umt_tests;
     end
 
     // a shortened accuracy run never passes, and its verdict names the plusarg first
-    given = umt_acc_tests::is_accuracy(name) ? umt_acc_tests::shortening() : "";
+    given = accuracy_test ? umt_acc_tests::shortening() : "";
     if (given != "" && (failed || test_failed)) begin
       if (!failed) fail(test_reason);
       reason = {given, " given, and ", reason};
