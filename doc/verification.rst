@@ -293,6 +293,18 @@ The test fails when its condition is not reached within 60,000 cycles, when the 
 closes before its deadline or before the reset, and when the condition did not hold at
 the last clock before the reset.
 
+A design assertion that compares with ``$past`` looks back across a reset. Where the
+reset changes the value that it compares, the check starts two cycles after the reset
+(``valid_after_grant`` of umt_llr_in). ``ptr_own_after_write`` of umt_scl_pe needs no such
+start. Reset puts every path pointer at its own path, which is the value that the check
+expects after a pointer write, and the SCL controller issues no step while it is in reset.
+A probe on a copy of the small build's RTL showed the reset falling in the cycle after a
+pointer write in reset_mid_traffic (seed 9) and 7 cycles after one in pbch_deadline (seed
+71), and the assertion held. Without the probe, reset_mid_traffic (seed 9) and
+pbch_deadline (seed 66) passed in both builds and pbch_deadline (seed 71) in the small
+build. With it, seeds 10 and 11 of reset_mid_traffic and seed 8 of reset_alone also passed
+in the small build.
+
 Merge tests
 ~~~~~~~~~~~
 
@@ -1835,6 +1847,29 @@ noise_only_short and the PBCH tests in the small build. Every one of these runs 
 FAILED with a reason that names its plusarg, and the PBCH tests failed under
 ``+UMT_SHARDS=3`` with a reason that names the shards.
 
+After the dispatchers took over marking the accuracy tests (revision d9c1740),
+noise_only_short (seed 32) passed in both builds and bler_awgn_short (seed 33) in the large
+build. These runs failed with the reasons shown:
+
+===== ================ ==================================== ===================================
+Build Test             Plusargs                             Reason starts with
+===== ================ ==================================== ===================================
+both  noise_only_short ``+UMT_ACC_DECODES=64``              ``+UMT_ACC_DECODES=64 given``
+large bler_awgn_short  ``+UMT_ACC_FRAMES=10``               ``+UMT_ACC_FRAMES=10 given``
+small noise_only       ``+UMT_MODEL_ONLY``,                 ``+UMT_MODEL_ONLY and
+                       ``+UMT_ACC_DECODES=64``              +UMT_ACC_DECODES=64 given``
+small noise_only_short ``+UMT_SHARDS=2``, ``+UMT_SHARD=5``, ``+UMT_ACC_DECODES=64 given, and
+                       ``+UMT_ACC_DECODES=64``              shard 5 of 2``
+both  pbch_noise       ``+UMT_MODEL_ONLY``                  ``+UMT_MODEL_ONLY given, and
+                                                            pbch_noise has no model-only form``
+large bler_pbch        ``+UMT_SHARDS=3``                    ``bler_pbch takes no shards``
+small bler_pbch        ``+UMT_SHARDS=2``                    ``bler_pbch takes no shards``
+===== ================ ==================================== ===================================
+
+Tests that are not accuracy tests keep their verdict under these plusargs. regs_access
+(seed 21, large, ``+UMT_ACC_DECODES=64``) and pbch_basic (seed 61, small,
+``+UMT_MODEL_ONLY``) passed.
+
 Scheduler unit testbench
 ------------------------
 
@@ -3027,6 +3062,14 @@ revision 4960b89, after the test gained its decode with committed tables. The te
 as sent only the DCI whose RNTI the committed pool holds. On that revision it passed with
 seeds 21, 1, 7 and 33 in both builds and with seeds 104 and 9001 in the small build, and
 took 1 s in the small build.
+
+Since revision 1af4963 the RNTI write of that decode is handshaken in the tick's cycle, and
+seed 21 passed in both builds with the same records (1 s small, 3 s large). A copy of the
+small build's RTL was changed so that a table write in the tick's cycle went to the copy
+that the tick makes active. The test failed on that copy at the read-back of the shadow
+entry, the scoreboard found the decodes' jobs carrying the rewritten RNTI where the model
+had the committed one, and the record came back for the wrong RNTI. The test as it was
+before, with the write a few cycles after the tick, passed on the same copy.
 
 Every mutant needs its own testbench build at ``-O0`` with one compile job, 224 s for the
 small top-level testbench and 37 s to 102 s for a unit testbench in ``make mutants`` on
