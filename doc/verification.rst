@@ -3063,13 +3063,14 @@ as sent only the DCI whose RNTI the committed pool holds. On that revision it pa
 seeds 21, 1, 7 and 33 in both builds and with seeds 104 and 9001 in the small build, and
 took 1 s in the small build.
 
-Since revision 1af4963 the RNTI write of that decode is handshaken in the tick's cycle, and
-seed 21 passed in both builds with the same records (1 s small, 3 s large). A copy of the
-small build's RTL was changed so that a table write in the tick's cycle went to the copy
-that the tick makes active. The test failed on that copy at the read-back of the shadow
-entry, the scoreboard found the decodes' jobs carrying the rewritten RNTI where the model
-had the committed one, and the record came back for the wrong RNTI. The test as it was
-before, with the write a few cycles after the tick, passed on the same copy.
+Since revision 1af4963 the RNTI write of that decode is handshaken in the tick's cycle,
+and seed 21 passed in both builds with the same records (1 s small, 3 s large), as did
+seeds 1, 7 and 33. A copy of the small build's RTL was changed so that a table write in
+the tick's cycle went to the copy that the tick makes active. The test failed on that copy
+at the read-back of the shadow entry, the scoreboard found the decodes' jobs carrying the
+rewritten RNTI where the model had the committed one, and the record came back for the
+wrong RNTI. The test as it was before, with the write a few cycles after the tick, passed
+on the same copy.
 
 Every mutant needs its own testbench build at ``-O0`` with one compile job, 224 s for the
 small top-level testbench and 37 s to 102 s for a unit testbench in ``make mutants`` on
