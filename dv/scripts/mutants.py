@@ -42,6 +42,13 @@ UNITS = {
              "regs_access 21"),
 }
 
+# Rows whose change reaches the ports only through a parent module are proved at that
+# parent's ports by sby tasks on the mutated copy. The mutated module and every module above
+# it up to the parent get a _mutant suffix, and every task must pass.
+PARENT_PROOFS = {
+    "m48": (["umt_sched_merge", "umt_sched"], "umt_sched_busy.sby", ["prove", "cover"]),
+}
+
 # the model of every mutant testbench is compiled at -O0, because its build takes far longer
 # than its test
 SIM_OPT = "-O0"
@@ -547,8 +554,58 @@ def run(args):
     return 0
 
 
+def prove_parent(name, row, place):
+    """Run the sby tasks of a row on its mutated copy. Returns (status, line, seconds)."""
+    modules, sby_file, tasks = PARENT_PROOFS[name]
+    work = place / "work"
+    shutil.copytree(ROOT / "rtl", work)
+    number, reason = apply(row, work)
+    if reason:
+        print(f"{name}: {reason}, old text not found in {row['file']}")
+        return "ERROR", None, 0.0
+    if Path(row["file"]).stem != modules[0]:
+        print(f"{name}: {row['file']} does not hold {modules[0]}")
+        return "ERROR", number, 0.0
+
+    # each renamed module sits in a file of its own name
+    pattern = re.compile(r"\b(" + "|".join(modules) + r")\b")
+    (place / "mutant").mkdir()
+    for module in modules:
+        text = (work / f"{module}.sv").read_text()
+        renamed = pattern.sub(lambda match: match.group(1) + "_mutant", text)
+        if not re.search(rf"^module {module}_mutant\b", renamed, re.MULTILINE):
+            print(f"{name}: module {module} not found in rtl/{module}.sv")
+            return "ERROR", number, 0.0
+        (place / "mutant" / f"{module}_mutant.sv").write_text(renamed)
+    shutil.rmtree(work)
+    shutil.copytree(ROOT / "rtl", place / "rtl")
+    shutil.copytree(ROOT / "formal", place / "formal")
+
+    status = "PASS"
+    start = time.monotonic()
+    for task in tasks:
+        log = place / f"{task}.log"
+        try:
+            with open(log, "w") as out:
+                subprocess.run(["sby", "-f", "-d", str(place / task), sby_file, task],
+                               cwd=place / "formal", stdout=out, stderr=subprocess.STDOUT,
+                               stdin=subprocess.DEVNULL)
+        except OSError as error:
+            print(f"{name}: sby did not start: {error}")
+            return "ERROR", number, time.monotonic() - start
+        found = re.findall(r"DONE \(([A-Z]+), rc=(\d+)\)", log.read_text(errors="replace"))
+        result = found[-1][0] if found else "ERROR"
+        if result == "PASS" and found[-1][1] != "0":
+            result = "ERROR"
+        print(f"{name} {sby_file} {task}: {result}", flush=True)
+        if result != "PASS" and status == "PASS":
+            status = result
+    return status, number, time.monotonic() - start
+
+
 def prove(args):
-    """Equivalence of each row's copy with the unchanged RTL by eqy, on the row's module."""
+    """Equivalence of each row's copy with the unchanged RTL, by eqy on the row's module or
+    by the sby tasks of PARENT_PROOFS at a parent module's ports."""
     rows = {row["id"]: row for row in read_table()}
     missing = [name for name in args.ids if name not in rows]
     if missing:
@@ -558,6 +615,18 @@ def prove(args):
     failed = []
     for name in args.ids:
         row = rows[name]
+        if name in PARENT_PROOFS:
+            place = Path(args.build_dir).resolve() / "mutants" / "prove" / name
+            if place.exists():
+                shutil.rmtree(place)
+            place.mkdir(parents=True)
+            status, number, seconds = prove_parent(name, row, place)
+            top = PARENT_PROOFS[name][0][-1]
+            print(f"{name} {row['file']}:{number} ({top}): sby {status} in {seconds:.0f} s",
+                  flush=True)
+            if status != "PASS":
+                failed.append(name)
+            continue
         place = Path(args.build_dir).resolve() / "mutants" / "prove" / name
         if place.exists():
             shutil.rmtree(place)
