@@ -313,6 +313,73 @@ pairs of three descriptors, and that a PBCH pair of v = 1 becomes a decode of it
 an index word that already holds another class. The class budget and a full list cannot
 occur under these assumptions and are not checked here.
 
+Mutant m48
+----------
+
+Mutant m48 (verification chapter, section Mutants) weakens the busy output of
+umt_sched_merge, which then no longer counts a pair that sits alone in the first or the
+second merge stage. It is proved equivalent at the ports of umt_sched by two tasks of
+``formal/umt_sched_busy.sby``. They read the mutated copy that ``mutants.py prove m48``
+makes, with umt_sched_merge and umt_sched renamed ``umt_sched_merge_mutant`` and
+``umt_sched_mutant``, so they do not run in ``make formal``. The wrapper
+(``umt_sched_busy_fv``) holds the mutated scheduler alone. Every input is free in every
+cycle, reset included, and the only assumption is reset in the first cycle. This admits
+more traces than the environment of the scheduler wrapper, which holds the tables for a
+slot and models the engines. The scheduler has the sizes of the merge and progress
+tasks (2 descriptors, 2 candidates, 2 decodes, 16 bank CCEs and 2 classes) in the small
+build.
+
+The proof has two parts. The Yosys script of both tasks first checks the netlist
+structure with three ``select`` assertions, which fail the task when they do not hold.
+The forward cone of the changed net (busy_o of the mutated umt_sched_merge) contains no
+flip-flop, latch or memory, and no output of the wrapper, which carries every scheduler
+port but busy_o out as an output. The cone does contain busy_o. Since the copy differs
+from the product RTL in that one line, its registers therefore take the same values as
+those of the unchanged scheduler from the same state and inputs, and every port but
+busy_o is the same function of them. The prove task then shows with abc pdr that busy_o
+equals the unchanged expression, evaluated by the wrapper on the copy's own state, in
+every reachable state. The invariant behind it is asserted and proved beside it.
+
+============ ==============================================================================
+Property     Statement
+============ ==============================================================================
+merge_live   while a pair is in a merge stage (the unchanged merge busy), a slot context
+             is live
+busy         busy_o of the mutated scheduler equals the OR of the live contexts, the
+             enumeration busy, the unchanged merge busy, ``rec_valid_o`` and the
+             emitter's activity
+busy_apart   cover: the mutated merge busy is low while the unchanged one is high
+============ ==============================================================================
+
+The cover task (smtbmc with yices, depth 12) shows that the case the mutant changes is
+reachable, so the proof is not vacuous. It is reached at step 8, with a pair alone in the
+first merge stage.
+
+``python3 dv/scripts/mutants.py prove m48``, run on revision be92372, whose scheduler RTL
+is that of revision a205319, passed in 22 s of wall time on the shared machine. The
+prove task took 18 s, of which abc pdr took 15 s on 776 latches, and the cover task
+took 2 s. An earlier form of the wrapper, which left the other scheduler ports
+unconnected, took 183 s in abc pdr.
+
+Two checks show that the tasks can fail. In a Yosys run of the same script with the
+cone taken from a merge stage register (``p1_valid_q``) instead of the changed net, the
+first ``select`` assertion failed. With the changed line replaced by ``assign busy_o = !p1_valid_q;`` in the copy,
+pdr found a counterexample in frame 1. The task then ended in ERROR, not FAIL, because
+sby's trace conversion stopped with an assertion of its own, so that run gave no trace.
+
+A miter of the unchanged and the mutated scheduler with shared free inputs, which
+compared all 13 outputs, was also run with abc pdr on the same instance. It needed the
+RAM, FIFO and RAM read registers of the two copies, which have no reset, to start equal,
+and had 8,410 latches. pdr must relate every register of one copy to its twin, and it was
+stopped after 16 minutes in frame 14, with one of the 13 comparisons proved (trivially,
+in frame 0). The proof therefore rests on the fan-out check and the single-copy proof.
+
+The sizes of the builds are not proved. There, m48 rests on the argument of the
+verification chapter (section Mutants), which does not depend on the sizes. The two
+properties have no simulation counterpart, because the mutated copy is built only in the
+mutant flow, where ``make mutants`` runs the scheduler unit testbench on it with the
+design's own assertions.
+
 Scheduler tasks
 ---------------
 
@@ -592,3 +659,5 @@ What the proofs leave out
   assertions are not part of the proofs.
 * The merge stage wrapper fixes two cell bases and two values each of A and CINIT, RNTIs
   below 4 and at most six merge keys per slot.
+* The equivalence of mutant m48 at the ports of umt_sched is proved on the reduced
+  instance of section Mutant m48 only.

@@ -62,8 +62,10 @@ Features not yet built
        large-build tests whose stimulus has been fixed since, and ``make coverage
        BUILD=large`` then passed all 61 runs of the same list with 150 of 150 test plan
        points. The whole ``make formal`` and the four accuracy runs pass (verification
-       and formal chapters), and pbch_noise and bler_pbch pass in both builds. ``make mutants`` with twelve new rows leaves m48
-       (below). Of the entries whose units the mode changed, umt_screen, umt_out, umt_crc,
+       and formal chapters), and pbch_noise and bler_pbch pass in both builds. ``make
+       mutants`` with twelve new rows left m48 as a survivor, which is now proved
+       equivalent at the ports of umt_sched (verification chapter, section Mutants). Of
+       the entries whose units the mode changed, umt_screen, umt_out, umt_crc,
        umt_sched_merge, umt_sched, umt_regs_cand and umt_regs_desc pass ``make pnr``, and
        umt_regs_tables, umt_regs, umt_engine_verdict, umt_ratercv and
        umt_engine have no passing run (Layout above). It is a release that has not been
@@ -239,16 +241,6 @@ Weaknesses
        not checked. The assertion ``merge_written_before_close`` and the scoreboard of every
        top-level test guard the records, and no failure is known, so this is neither a
        known data corruption nor a hang.
-   * - Mutant m48 not proved
-     - Mutant m48 weakens the busy output of the scheduler's merge stage and survives the
-       scheduler unit testbench. By the argument in the verification chapter (section
-       Mutants) it changes no port of umt_sched. The invariant behind it (a pair in the
-       merge stages belongs to a live slot context) held as an assertion in five tests,
-       but it is not proved, and the table already holds its two waivers, so ``make
-       mutants`` does not pass. Through the
-       scheduler's busy_o the output reaches only the BUSY bit of TABLE_STATUS and the
-       refusal of ring writes while busy, and it bears on no record, so it is neither a
-       data corruption nor a hang.
    * - All-zero PBCH input
      - All-zero PBCH input passes CRC-24C under every hypothesis, because with no leading
        ones and no RNTI the all-zero word is a codeword, so only the screen keeps it from

@@ -2082,6 +2082,14 @@ design from ``rtl/`` and the gate design from the mutated copy, both read by
 every eqy partition with the ``sat`` strategy at depth 5. A row counts as proved only
 when eqy ends with PASS.
 
+A row whose change reaches the ports only through a parent module is proved at the
+parent's ports instead, by the SymbiYosys tasks that ``PARENT_PROOFS`` in the script
+names for it. The script renames the mutated module and every module above it up to the
+parent with a ``_mutant`` suffix, places them in ``build/mutants/prove/ID/mutant`` beside
+copies of ``rtl/`` and ``formal/``, and runs each task there. Such a row counts as proved
+only when every task ends with PASS. m48 is the only row of this kind, and its tasks are
+described in the formal chapter (section Mutant m48).
+
 Mutants in CI
 ~~~~~~~~~~~~~
 
@@ -2142,6 +2150,10 @@ release 1.0                                 m01 and m32 survived (waived), passe
                                             survived, failed
 ``MUTANTS=m56``,         1      9 min       killed, passed
 4960b89
+``prove m48``,           1      22 s        both sby tasks PASS, proved equivalent
+be92372
+``MUTANTS=m48``,         1      1 min       survived, proved equivalent, passed (reference
+be92372                                     build 24 s and run 5 s, mutant row 32 s)
 ``MUTANT_SET=ci``        7      23 min      7 killed, passed (the mutant step of an earlier
                                             CI run, sharing its lane)
 ``MUTANT_SET=ci``,       7      6 min       7 killed with the messages the table records,
@@ -2149,8 +2161,9 @@ release 1.0                                 m01 and m32 survived (waived), passe
 ======================== ====== =========== ===================================================
 
 No row was gone, timed out, crashed or failed to build, and every result in the table
-below is the one that the 3ad3634 run printed, except that of m56, which is from its own
-run on 4960b89. Six rows of the earlier draws (m10, m17, m37, m41, m43 and m44) were
+below is the one that the 3ad3634 run printed, except those of m56 and m48, which are
+from their own runs on 4960b89 and be92372. The scheduler RTL of be92372 is that of
+revision a205319. Six rows of the earlier draws (m10, m17, m37, m41, m43 and m44) were
 killed by another first error than on release 1.0, because their unit testbenches gained
 PBCH jobs since.
 
@@ -2171,18 +2184,15 @@ pair in only one of the first two stages no longer counts. That output drives on
 of umt_sched (the BUSY bit of TABLE_STATUS and the refusal of ring writes while busy),
 where it is ORed with the live slot contexts, and the assertion
 ``merge_done_before_dispatch``. A pair is merged only for a slot whose context is live,
-from its tick until its SLOT_END is written, so busy_o of umt_sched is expected not to
-change. Only the assertion is weaker, and it can fire only on a fault elsewhere in the
-scheduler, so no test can see m48 at the ports of umt_sched. This rests on argument.
-``mutants.py prove --jobs 2 m48`` takes umt_sched_merge alone as its top, where busy_o is
-an output port, and eqy found the busy_o partition not equivalent 6 minutes into the run,
-which was then stopped. An eqy run with umt_sched as its top would cut the same
-registers into partitions and lose the relation between the merge stages and the slot
-contexts, so a proof needs that relation as an invariant, and no formal task states it.
-As a check of the argument, the invariant was added as an assertion (``merge_busy |->
-(|ctx_live)``) to a copy of umt_sched, and the scheduler unit testbench (seed 1),
-deadline_in_enum (seed 47), merge_deadline (seed 44), early_close_tick (seed 52) and
-blind_slot (seed 11) passed on that copy in the small build.
+from its tick until its SLOT_END is written, so busy_o of umt_sched does not change. m48
+is proved equivalent at the ports of umt_sched, not waived. ``mutants.py prove m48``
+passed in 22 s. Its tasks check that the changed net reaches no register, memory or port
+of umt_sched other than busy_o, prove with abc pdr that busy_o of the mutated copy
+equals the unchanged expression in every reachable state, together with the invariant
+behind it, and reach a state in which the two merge busy values differ (formal chapter,
+section Mutant m48). The proof holds on the reduced instance of the scheduler tasks. eqy
+with umt_sched_merge alone as its top had found the busy_o partition not equivalent, as
+expected for that module's own port.
 
 m56 holds the RNTI pool of the active tables at zero, so every RNTI reads as invalid and
 no PDCCH candidate has an RNTI to check. On 3ad3634 its test, regs_access (seed 21), saw
@@ -2196,9 +2206,8 @@ skipped, the scoreboard found four SKIP records where the model had none, and th
 failed on its own check of the DCI record. The reference testbench took 312 s to build
 and 13 s to run, and the mutant row 231 s.
 
-m48 stays in the table without a waiver, so ``make mutants`` ends with a non-zero status
-until it has a test that kills it or a proof. ``MUTANT_SET=ci`` takes only killed rows
-whose test is a unit testbench, so neither m48 nor m56 is in it. The first killed row of
+``MUTANT_SET=ci`` takes only killed rows whose test is a unit testbench, so neither m48
+nor m56 is in it. The first killed row of
 each unit testbench is unchanged, so it still takes m03, m08, m10, m25, m29, m33 and m41,
 as listed under Mutants in CI.
 
@@ -2463,7 +2472,7 @@ as listed under Mutants in CI.
      - and_or: ``assign busy_o = p1_valid_q && p2_valid_q || p3_valid_q;``
      - control
      - unit sched
-     - survived, not waived
+     - survived, proved equivalent by sby
    * - m49
      - umt_ratercv_scram.sv:78
      - invert_cond: ``if (!(load_i)) begin``
