@@ -355,10 +355,10 @@ The cover task (smtbmc with yices, depth 12) shows that the case the mutant chan
 reachable, so the proof is not vacuous. It is reached at step 8, with a pair alone in the
 first merge stage.
 
-``python3 dv/scripts/mutants.py prove m48``, run on revision be92372, whose scheduler RTL
-is that of revision a205319, passed in 22 s of wall time on the shared machine. The
-prove task took 18 s, of which abc pdr took 15 s on 776 latches, and the cover task
-took 2 s. An earlier form of the wrapper, which left the other scheduler ports
+``python3 dv/scripts/mutants.py prove m48`` passed in 22 s of wall time on the shared
+machine, with the tasks of revision b6c4c2b, whose scheduler RTL is that of revision
+a205319. The prove task took 18 s, of which abc pdr took 15 s on 776 latches, and the
+cover task took 2 s. A second run on the committed revision passed in 15 s. An earlier form of the wrapper, which left the other scheduler ports
 unconnected, took 183 s in abc pdr.
 
 Two checks show that the tasks can fail. In a Yosys run of the same script with the
