@@ -2151,9 +2151,9 @@ release 1.0                                 m01 and m32 survived (waived), passe
 ``MUTANTS=m56``,         1      9 min       killed, passed
 4960b89
 ``prove m48``,           1      22 s        both sby tasks PASS, proved equivalent
-be92372
+b6c4c2b
 ``MUTANTS=m48``,         1      1 min       survived, proved equivalent, passed (reference
-be92372                                     build 24 s and run 5 s, mutant row 32 s)
+dce8fc4                                     build 24 s and run 5 s, mutant row 32 s)
 ``MUTANT_SET=ci``        7      23 min      7 killed, passed (the mutant step of an earlier
                                             CI run, sharing its lane)
 ``MUTANT_SET=ci``,       7      6 min       7 killed with the messages the table records,
@@ -2162,7 +2162,7 @@ be92372                                     build 24 s and run 5 s, mutant row 3
 
 No row was gone, timed out, crashed or failed to build, and every result in the table
 below is the one that the 3ad3634 run printed, except those of m56 and m48, which are
-from their own runs on 4960b89 and be92372. The scheduler RTL of be92372 is that of
+from their own runs on 4960b89 and dce8fc4. The scheduler RTL of dce8fc4 is that of
 revision a205319. Six rows of the earlier draws (m10, m17, m37, m41, m43 and m44) were
 killed by another first error than on release 1.0, because their unit testbenches gained
 PBCH jobs since.
