@@ -2196,6 +2196,8 @@ release 1.0                                 m01 and m32 survived (waived), passe
 b6c4c2b
 ``MUTANTS=m48``,         1      1 min       survived, proved equivalent, passed (reference
 dce8fc4                                     build 24 s and run 5 s, mutant row 32 s)
+``MUTANTS="m21 m27 m28``  5      9 min       5 killed, passed (reference build 112 s and run
+``m38 m56"``, c78bab9                       7 s, each row 90 s to 156 s)
 ``MUTANT_SET=ci``        7      23 min      7 killed, passed (the mutant step of an earlier
                                             CI run, sharing its lane)
 ``MUTANT_SET=ci``,       7      6 min       7 killed with the messages the table records,
@@ -2247,6 +2249,13 @@ Directed top-level tests). ``make mutants MUTANTS=m56`` on a clean clone of revi
 skipped, the scoreboard found four SKIP records where the model had none, and the test
 failed on its own check of the DCI record. The reference testbench took 312 s to build
 and 13 s to run, and the mutant row 231 s.
+
+When regs_access moved its RNTI write into the cycle of the tick (section Directed
+top-level tests), the five rows whose test it is (m21, m27, m28, m38 and m56) ran again on
+a clean clone of revision c78bab9, whose RTL is that of revision a205319, and each was
+killed with the message that the table below records. m27 now fails first on an
+assertion of the rate recovery during the test's decode, where it had failed on a table
+read-back before.
 
 ``MUTANT_SET=ci`` takes only killed rows whose test is a unit testbench, so neither m48
 nor m56 is in it. The first killed row of
@@ -2400,7 +2409,7 @@ as listed under Mutants in CI.
      - stuck_1: ``cs_shadow_d[cs_cell].duration = '1;``
      - datapath
      - regs_access, seed 21
-     - killed: table read-back: 0804 reads 000b2703, expected 000b2701
+     - killed: assertion umt_tb.dut.g_engine[0].u_engine.u_ratercv.no_extra_regs failed (1 assertion or model errors by cycle 5889)
    * - m28
      - umt_regs.sv:644
      - stuck_1: ``rd_data[14:12] = '1;``
