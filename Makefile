@@ -60,11 +60,11 @@ ORFS_FLOW = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(ROOT)/s
   UMT_VERILOG_FILES="$(SYNTH_FILES)" UMT_DEFINES="$(addprefix -D ,$(BUILD_DEFINES))"
 ORFS = $(ORFS_FLOW) WORK_HOME=$(ORFS_WORK)
 
-.PHONY: all lint lint-lib elab test test-full unit tb-build unit-build synth synth-report synth-unit \
+.PHONY: all lint lint-lib check-header elab test test-full unit tb-build unit-build synth synth-report synth-unit \
   synth-steps synth-link pnr pnr-run pnr-report gate-reset gate-test gate-lockstep clean check-top check-flow formal \
   formal-ci mutants coverage
 
-all: lint elab test
+all: check-header lint elab test
 
 # lint
 check-top:
@@ -90,6 +90,10 @@ lint: check-top
 	      $$(for p in $$*; do echo -G $$p; done); \
 	  done
 	@echo "lint $(BUILD): clean"
+
+# the register header against the field tables of the interface specification
+check-header:
+	python3 dv/scripts/check_header.py --spec doc/interface.rst --header sw/umt_regs.h
 
 LIB_LINT := \
   "umt_fifo rtl/lib/umt_fifo.sv" \
