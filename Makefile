@@ -40,7 +40,8 @@ VERILATOR_BASE := verilator --binary --timing --assert -Wno-fatal -x-assign uniq
 VERILATOR_OPTIONS := $(VERILATOR_BASE) -MAKEFLAGS OPT_FAST=$(SIM_OPT)
 VERILATOR_SIM := $(VERILATOR_OPTIONS) --timescale 1ns/1ps -Irtl
 VERILATOR_UNIT := $(VERILATOR_BASE) -MAKEFLAGS OPT_FAST=$(UNIT_OPT) --timescale 1ns/1ps -Irtl
-VERILATOR_TB := $(VERILATOR_OPTIONS) -MAKEFLAGS OPT_GLOBAL=-O2 --timescale 1ns/1ps -Irtl
+VERILATOR_TB := $(VERILATOR_OPTIONS) -MAKEFLAGS OPT_GLOBAL=-O2 --timescale 1ns/1ps -Irtl \
+  -CFLAGS -I$(ROOT)/sw
 
 # coverage build: its own folder, line and branch points in the rtl, and the test plan's
 # cover points bound into the testbench

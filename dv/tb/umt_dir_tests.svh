@@ -286,7 +286,12 @@ class umt_dir_tests;
     if ((value & mask) !== (expected & mask))
       fail($sformatf("%s: %04h reads %08h, expected %08h", what, address, value & mask,
                      expected & mask));
+    check_software_view(what, env.scoreboard.sw.check_expected(address, value, expected, mask));
   endtask
+
+  function void check_software_view(string what, string problems);
+    if (problems != "") fail($sformatf("%s: read through the register header: %s", what, problems));
+  endfunction
 
   task automatic wait_cycles(int unsigned count);
     repeat (count) @(posedge sif.clk);
@@ -316,6 +321,18 @@ class umt_dir_tests;
     end else if (first[8]) begin
       fail($sformatf("%s: ERR_FIRST valid with no error", what));
     end
+    check_software_view(what, env.scoreboard.sw.check_error_bits(status, UMT_NUM_ERR'(expected), '1));
+    if (expected == 0)
+      check_software_view(what, env.scoreboard.sw.check_register(first, '{"UMT_ERR_FIRST_VALID"}, '{0}));
+    else if ($countones(expected) == 1 && expected_slot >= 0)
+      check_software_view(what, env.scoreboard.sw.check_register(first,
+          '{"UMT_ERR_FIRST_VALID", "UMT_ERR_FIRST_CODE", "UMT_ERR_FIRST_SLOT"},
+          '{1, longint'(lowest), longint'(expected_slot)}));
+    else if ($countones(expected) == 1)
+      check_software_view(what, env.scoreboard.sw.check_register(first,
+          '{"UMT_ERR_FIRST_VALID", "UMT_ERR_FIRST_CODE"}, '{1, longint'(lowest)}));
+    else
+      check_software_view(what, env.scoreboard.sw.check_register(first, '{"UMT_ERR_FIRST_VALID"}, '{1}));
     wr(umt_pkg::REG_ERR_STATUS, ERR_ALL, resp);
     rd(umt_pkg::REG_ERR_FIRST, first);
     if (first[8]) fail($sformatf("%s: ERR_FIRST still valid after ERR_STATUS cleared", what));
@@ -382,8 +399,15 @@ class umt_dir_tests;
   task automatic check_reset_values(string what);
     logic [15:0] address[$];
     logic [31:0] mask[$];
+    logic [31:0] value;
     rd_expect(umt_pkg::REG_ID, umt_pkg::ID_VALUE, '1, what);
     rd_expect(umt_pkg::REG_BUILD, build_value(), '1, what);
+    rd(umt_pkg::REG_BUILD, value);
+    check_software_view(what, env.scoreboard.sw.check_register(value,
+        '{"UMT_BUILD_ENGINES", "UMT_BUILD_CELLS_HALF", "UMT_BUILD_PES", "UMT_BUILD_DESCS",
+          "UMT_BUILD_CANDS_QUARTER"},
+        '{umt_pkg::NUM_ENGINES, umt_pkg::NUM_CELLS / 2, umt_pkg::NUM_PE, umt_pkg::NUM_DESC,
+          umt_pkg::NUM_CAND / 4}));
     rd_expect(umt_pkg::REG_CTRL, 0, '1, what);
     rd_expect(umt_pkg::REG_SLOT, 0, '1, what);
     rd_expect(umt_pkg::REG_COMMIT, 0, '1, what);

@@ -162,6 +162,11 @@ class umt_env;
       firmware_axil.read_ok(umt_pkg::REG_RING_WR_IDX, value);
       if (firmware_axil.aborted || epoch != reset_epoch) continue;
       write_index = value[umt_pkg::RING_IDX_W-1:0];
+      begin
+        string problems = scoreboard.sw.check_register(value, '{"UMT_RING_IDX"},
+                                                       '{longint'(write_index)});
+        if (problems != "") fw_fail({"RING_WR_IDX read through the register header: ", problems});
+      end
       batch = 0;
       while (read_index != write_index && batch < fw_max_batch && epoch == reset_epoch) begin
         bit ok;
@@ -209,6 +214,11 @@ class umt_env;
                 ));
     end
     records_read++;
+    begin
+      string problems = scoreboard.sw.check_seq(sent.data, order.expected_seq());
+      if (problems != "") fw_fail($sformatf("ring index %0d read through the register header: %s",
+                                            read_index, problems));
+    end
     order.check(sent.data);
     scoreboard.add_record((sent.resp == umt_pkg::AXI_RESP_OKAY) ? in_ring : sent.data);
     ok = 1'b1;

@@ -52,6 +52,10 @@ class umt_order_checker;
     return distance != 0 && distance < (1 << (umt_pkg::SLOT_W - 1));
   endfunction
 
+  function int unsigned expected_seq();
+    return next_seq;
+  endfunction
+
   // rec as the block sent it, in write order
   function void check(umt_pkg::rec_t rec);
     umt_pkg::rec_hdr_t hdr = rec[$bits(umt_pkg::rec_hdr_t)-1:0];

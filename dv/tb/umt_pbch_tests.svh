@@ -929,6 +929,15 @@ class umt_pbch_tests;
     if (!status[umt_pkg::ERR_DESC_INVALID] || !status[umt_pkg::ERR_LIST_FULL] ||
         !status[umt_pkg::ERR_ENUM_BUDGET])
       fail($sformatf("ERR_STATUS %08h without DESC_INVALID, LIST_FULL or ENUM_BUDGET", status));
+    begin
+      logic [umt_pkg::NUM_ERR-1:0] raised = '0;
+      string problems;
+      raised[umt_pkg::ERR_DESC_INVALID] = 1'b1;
+      raised[umt_pkg::ERR_LIST_FULL] = 1'b1;
+      raised[umt_pkg::ERR_ENUM_BUDGET] = 1'b1;
+      problems = env.scoreboard.sw.check_error_bits(status, raised, raised);
+      if (problems != "") fail({"ERR_STATUS read through the register header: ", problems});
+    end
     check_reference("pbch_errors");
     note = $sformatf("%0d kinds of SKIP record, ERR_STATUS %08h", seen.num(), status);
   endtask

@@ -87,6 +87,7 @@ endclass
 // records against the model, slot by slot, and dci payloads against the transmitter
 class umt_scoreboard;
   umt_model model;
+  umt_sw_view sw;
 
   int unsigned errors;
   string first_error;
@@ -128,6 +129,16 @@ class umt_scoreboard;
 
   function new();
     model = new();
+    sw = new();
+  endfunction
+
+  // the record as firmware decodes it, field by field against the model record
+  local function void check_software_view(int unsigned slot, umt_pkg::rec_t seen,
+                                          umt_pkg::rec_t model_record);
+    string problems = sw.check_record(seen, model_record);
+    if (problems != "")
+      fail($sformatf("slot %0d: record read through the register header differs from the model: %s\n  seen  %s",
+                     slot, problems, describe(seen)));
   endfunction
 
   local function void fail(string text);
@@ -328,6 +339,7 @@ class umt_scoreboard;
            "slot %0d: %0d SKIP records, model %0d", slot, skips.size(), outcome.skips.size()));
     foreach (skips[i]) begin
       if (i >= outcome.skips.size()) break;
+      check_software_view(slot, skips[i], outcome.skips[i]);
       if (without_seq(skips[i]) != outcome.skips[i])
         fail($sformatf(
              "slot %0d skip %0d:\n  seen  %s\n  model %s",
@@ -361,6 +373,7 @@ class umt_scoreboard;
         end
         aborted.push_back(outcome.decodes[k].index);
         abort_stage[outcome.decodes[k].index] = abort_rec.stage;
+        check_software_view(slot, aborts[i], outcome.decodes[k].abort_record(slot, abort_rec.stage));
         found = 1'b1;
         break;
       end
@@ -390,6 +403,7 @@ class umt_scoreboard;
           if (without_seq(verdicts[i]) != outcome.decodes[k].records[j]) continue;
           verdict_seen[i] = 1'b1;
           seen++;
+          check_software_view(slot, verdicts[i], outcome.decodes[k].records[j]);
           case (verdicts[i][2:0])
             umt_pkg::REC_DCI: dci_matched++;
             umt_pkg::REC_PBCH: pbch_matched++;
@@ -427,6 +441,7 @@ class umt_scoreboard;
     // slot end with the counts of what was aborted
     begin
       umt_pkg::rec_t model_end = outcome.slot_end_record(aborted, expected_overrun);
+      check_software_view(slot, slot_end, model_end);
       if (without_seq(slot_end) != model_end)
         fail($sformatf("slot %0d end:\n  seen  %s\n  model %s", slot, describe(slot_end),
                        describe(model_end)));

@@ -7,6 +7,7 @@
 `include "umt_model.svh"
 `include "umt_encoder.svh"
 `include "umt_order_checker.svh"
+`include "umt_sw_view.svh"
 `include "umt_scoreboard.svh"
 `include "umt_env.svh"
 `include "umt_dir_tests.svh"

@@ -627,7 +627,10 @@ class umt_tests;
       fail($sformatf("%0d issued slots never closed", env.scoreboard.pending()));
     if (!failed && env.errors() != 0) fail(env.first_error());
     if (!failed && reset_violations != 0) fail("a ready or valid output was high in reset");
+    if (!failed && env.scoreboard.slots_checked != 0 && env.scoreboard.sw.records_checked == 0)
+      fail("slots were checked, yet no record was read through the register header");
     $display("result: %s", env.scoreboard.summary());
+    $display("result: %s", env.scoreboard.sw.summary());
     if (result_note != "") $display("result: %s", result_note);
     if (failed) $display("TEST %s FAILED: %s", name, reason);
     else $display("TEST %s PASSED", name);

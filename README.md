@@ -83,6 +83,7 @@ missed, not measured or not built.
 ## Building and testing
 
 ```
+make check-header                          # sw/umt_regs.h against the interface specification
 make lint BUILD=large
 make elab BUILD=large
 make test BUILD=small SEED=11 TEST=blind_slot
