@@ -23,6 +23,8 @@ class umt_sched_env;
   slot_t counter;
   int unsigned overrun_due[$];
   int unsigned overrun_err_due[$];
+  int unsigned carried_overrun;
+  umt_sched_slot overrun_undecided;
   int unsigned abort_pulses;
   int unsigned abort_records;
   bit prev_valid;
@@ -101,7 +103,7 @@ class umt_sched_env;
     enable_next = 1'b1;
     rec_ready_next = 1'b1;
     tables_next = new();
-    tables_next.fill(rng);
+    tables_next.fill(rng, 1'b1);
     tables_due = 1'b1;
     act_slot_next = slot_t'(rng.next());
     clear_model();
@@ -141,6 +143,8 @@ class umt_sched_env;
     latest = null;
     overrun_due.delete();
     overrun_err_due.delete();
+    carried_overrun = 0;
+    overrun_undecided = null;
     abort_pulses = 0;
     abort_records = 0;
     prev_valid = 0;
@@ -220,6 +224,31 @@ class umt_sched_env;
     return null;
   endfunction
 
+  function bit slot_end_offered(umt_sched_slot closing);
+    rec_hdr_t hdr = vif.rec[$bits(rec_hdr_t)-1:0];
+    return vif.rec_valid && hdr.rec_type == REC_SLOT_END && hdr.slot == closing.slot;
+  endfunction
+
+  // an overrun counted in or after the cycle in which the closing slot's SLOT_END was
+  // queued goes into the following SLOT_END, that of the next live slot or of the next
+  // slot started. rec_o is a register, so a SLOT_END queued in the tick's cycle is seen
+  // only in the cycle after it, and the decision waits for that cycle.
+  function void credit_overrun(umt_sched_slot closing, bit decide_now);
+    if (closing == null) return;
+    if (!slot_end_offered(closing)) begin
+      if (decide_now) closing.overrun++;
+      else overrun_undecided = closing;
+      return;
+    end
+    foreach (live[i]) begin
+      if (live[i] == closing && i + 1 < live.size()) begin
+        live[i+1].overrun++;
+        return;
+      end
+    end
+    carried_overrun++;
+  endfunction
+
   function bit certainly_unqueued(umt_sched_slot s);
     if (cycle <= s.start_cycle + 2) return 0;
     return !s.closable(cycle);
@@ -267,9 +296,11 @@ class umt_sched_env;
       running = null;
     end
 
-    // the register block flips its tables and the bank at every tick
+    // the register block flips its tables and the bank at every tick. Tables run a cell
+    // past the bank's end until a started slot has skipped a pair there, because the
+    // shape is drawn too rarely to reach every run.
     tables_next = new();
-    tables_next.fill(rng);
+    tables_next.fill(rng, count_past_bank_end == 0);
     tables_due = 1;
 
     overrun_expected = vif.enable && vif.cur_slot_valid
@@ -288,12 +319,14 @@ class umt_sched_env;
       if (overrun_expected) begin
         ctx = find_live(vif.cur_slot);
         if (ctx == null) fail($sformatf("cur_slot_o names slot %0d, which is not live", vif.cur_slot));
-        else ctx.overrun++;
+        else credit_overrun(ctx, 1'b0);
         overrun_due.push_back(cycle);
         overrun_err_due.push_back(cycle);
         count_overrun++;
       end else begin
         ctx = new(counter, cycle, tables_next, class_budget);
+        ctx.overrun += carried_overrun;
+        carried_overrun = 0;
         running = ctx;
         latest = ctx;
         tick_slot = ctx;
@@ -577,8 +610,7 @@ class umt_sched_env;
       foreach (live[i]) if (live[i] == tick_slot) live.delete(i);
       if (running == tick_slot) running = null;
       if (latest == tick_slot) latest = null;
-      s = find_live(tick_cur_slot);
-      if (s != null) s.overrun++;
+      credit_overrun(find_live(tick_cur_slot), 1'b1);
       tick_slot = null;
       overrun_err_due.push_back(tick_cycle);
     end else if (vif.overrun) match_pulse(overrun_due, "overrun_o");
@@ -720,6 +752,11 @@ class umt_sched_env;
       return;
     end
     take_reports();
+    if (overrun_undecided != null) begin
+      umt_sched_slot closing = overrun_undecided;
+      overrun_undecided = null;
+      credit_overrun(closing, 1'b1);
+    end
     if (vif.slot_tick) take_tick();
     check_dispatch();
     check_records();
@@ -808,6 +845,8 @@ class umt_sched_env;
       fail($sformatf("abort_rec_o pulsed %0d times for %0d ABORT records", abort_pulses,
                      abort_records));
     if (overrun_due.size() != 0) fail("overrun pulse missing at the end");
+    if (count_past_bank_end == 0)
+      fail("no pair was skipped with SKIP_CCE_RANGE past the bank's end, so the bank_end case did not run");
     report_counts();
     foreach (kinds[kind]) $display("failure kind %0d x: %s", kinds[kind], kind);
   endtask

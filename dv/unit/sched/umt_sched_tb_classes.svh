@@ -69,7 +69,7 @@ class umt_sched_tables;
   // shapes: normal, merge (shared candidates), dense (list full), budget, class, empty, none,
   // light, bank_end (a cell running past the end of the bank), pbch (pbch cells and
   // descriptors) and mixed (both modes)
-  function void fill(umt_sched_rng rng);
+  function void fill(umt_sched_rng rng, bit force_bank_end = 1'b0);
     int unsigned roll = rng.below(100);
     int unsigned span;
     int unsigned base;
@@ -93,6 +93,7 @@ class umt_sched_tables;
     else if (roll < 74) shape = "bank_end";
     else if (roll < 89) shape = "pbch";
     else shape = "mixed";
+    if (force_bank_end) shape = "bank_end";
     clean = shape inside {"dense", "merge"};
     shared = shape == "merge" || (shape == "normal" && rng.chance(50));
     for (int i = 0; i < 3; i++) palette[i] = A_W'(rng.between(1, 84));
