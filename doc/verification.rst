@@ -185,6 +185,75 @@ against the model. The throughput timing reads the same log.
   value of the slot. Owners and flags outside the mask are not compared, because
   nothing reads them.
 
+Software view
+~~~~~~~~~~~~~
+
+The model and the RTL both pack records through the record structs of umt_pkg, so a
+field at a wrong position in a struct would still pass the bit-exact comparison. Every
+record read from the ring is therefore decoded a second time, as firmware would decode
+it, by C functions (``umt_sw_view.cpp``) compiled with the register header and called
+through DPI-C. They use the header's own accessors (``UMT_REC_GET``,
+``umt_dci_payload_bit`` and ``umt_pbch_payload``). Each decoded field is compared with
+the value of that field in the model record that the scoreboard pairs with the record,
+taken by struct member name. A record without a model record already fails the test.
+The header's codes for record types, skip reasons, abort stages, PBCH results, AL codes
+and SLOT_END flags are compared with the enums and flag bits of umt_pkg, and the
+sequence number is compared with the one that umt_order_checker expects next.
+
+Register reads are decoded through ``UMT_FIELD_GET`` and ``UMT_ERR_BIT`` in the same
+way. The testbench checks these reads:
+
+* every RING_WR_IDX poll of the firmware model, against the index that it takes from
+  the read;
+* every ``rd_expect`` read of BUILD, TABLE_STATUS, ERR_STATUS, ERR_FIRST, RING_WR_IDX,
+  RING_RD_IDX, RING_ISSUE_IDX and RING_ERR_IDX, field by field against the expected
+  value, for each field that the mask covers whole;
+* BUILD against NUM_ENGINES, NUM_CELLS / 2, NUM_PE, NUM_DESC and NUM_CAND / 4;
+* ERR_STATUS and ERR_FIRST in every error check of the directed tests, against the
+  expected codes and slot, and the three error bits that pbch_errors expects.
+
+A difference fails the test with the header's field name, the value read, and the
+model's member and value. A test that closed slots without decoding any record this way
+also fails. The table windows and the CTRL, IRQ, SCREEN and ring configuration
+registers are compared with the header by ``make check-header`` only.
+
+``make check-header`` runs ``dv/scripts/check_header.py``. It reads the register map,
+the record tables, the candidate fields, the error table and the skip reason tables of
+the interface specification, and the defines of the header. It fails on a field whose
+position or width differs, on a field or code that only one of them has, on an offset,
+window stride, reset value, range or code that differs, and on a table row that it
+cannot parse. ABORT_COUNT and OVERRUN_COUNT have no header field by design, because
+each count is read as the whole register. CI runs it before lint. Its first run found
+that the header had no field for DESC_MASK of the DTX record (bits 159:128 in section
+Records of the interface specification), and ``UMT_DTX_DESC_MASK`` was added.
+
+The checks were tried on a planted fault in a copy of the repository outside it, which
+swaps ``first_cce`` and ``dci_size`` in ``rec_cand_t`` of umt_pkg. blind_slot with seed
+12 of the small build passes on that copy with the testbench before the software view
+and fails with it, at the first SKIP record: ``UMT_REC_A reads 24, model cand.dci_size
+is 140, UMT_REC_FIRST_CCE reads 140, model cand.first_cce is 24``.
+
+The tests below passed with the software view on the suite seeds.
+
+================== ===== ===== ======================================================
+Test               Seed  Build Records, register reads and fields decoded
+================== ===== ===== ======================================================
+blind_slot         12    small 71 records, 576 register reads, 1,624 fields
+blind_slot         12    large 118 records, 1,461 register reads, 3,215 fields
+pbch_basic         61    small 91 records, 1,289 register reads, 3,283 fields
+pbch_basic         61    large 87 records, 776 register reads, 2,714 fields
+pbch_errors        65    small 137 records, 1,452 register reads, 3,805 fields
+pbch_errors        65    large 330 records, 1,665 register reads, 7,104 fields
+noise_only_short   32    small 364 records, 4,188 register reads, 9,992 fields
+noise_only_short   32    large 466 records, 1,476 register reads, 8,924 fields
+regs_access        21    small 6 records, 74 register reads, 318 fields
+regs_access        21    large 6 records, 71 register reads, 315 fields
+error_codes        43    small 18 records, 400 register reads, 835 fields
+error_codes        43    large 18 records, 413 register reads, 848 fields
+================== ===== ===== ======================================================
+
+The rest of both suites was not run with the software view.
+
 Tests
 ~~~~~
 
@@ -1866,7 +1935,16 @@ class       one cell with more than eight (size, c_init) classes (CLASS_BUDGET)
 empty       no tables applied for the slot (NO_TABLES)
 none        tables applied, every descriptor invalid
 light       a few short descriptors, so the slot can close early
+bank_end    the last configured cell moved to CCE 240 with 17 to 64 CCEs, named
+            by half of the descriptors, so pairs past the bank's end are
+            skipped with CCE_RANGE
+pbch        PBCH cells and descriptors, with hypotheses from V_MASK
+mixed       PBCH and PDCCH descriptors in one slot
 =========== ==================================================================
+
+The shape is drawn per slot, and bank_end is drawn in about one slot in 20. Tables are
+therefore given the bank_end shape from the start of a run until a started slot has
+skipped a pair past the bank's end, and the run fails when no pair was skipped there.
 
 Ticks are spaced by at least 2 NUM_CAND + 4 NUM_DESC + 100 cycles, so enumeration ends
 before the deadline. The spacing is the minimum, up to 400 cycles more, up to 6,000
@@ -1923,7 +2001,9 @@ Closing               no closing record of a slot before its deadline or its las
 Overrun               at a tick with ``enable_i`` high, when ``cur_slot_o`` names a
                       slot other than the one reaching its deadline, then
                       ``overrun_o`` and ERR_OVERRUN pulse within two cycles and the
-                      named slot's SLOT_END counts it
+                      named slot's SLOT_END counts it, unless that SLOT_END was queued
+                      in the tick's cycle or earlier (shown on ``rec_o`` by the next
+                      cycle), when the following SLOT_END counts it
 cur_slot_o            never past a slot that cannot have queued its SLOT_END, never
                       on a slot whose SLOT_END has been shown, low only when no slot
                       is open
@@ -2897,7 +2977,7 @@ Continuous integration
 ----------------------
 
 ``.ci/run`` installs the apt packages and the Python environment it needs, runs
-``make lint`` for both builds, and then runs these steps in lanes that share the
+``make check-header`` and ``make lint`` for both builds, and then runs these steps in lanes that share the
 machine's cores: two lanes of one job each on two cores, four lanes of two jobs from
 eight cores up. A lane takes the next step in the order of the table when its step ends,
 so the longest steps start first. A suite step runs as many simulations at a time as its
