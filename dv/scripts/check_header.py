@@ -211,7 +211,7 @@ class Checker:
                 line = lines[index]
                 if line.strip():
                     cells = split(line)
-                    if rows and not cells[0] and not (len(cells) > 1 and cells[1] and heading[0] == "Record"):
+                    if rows and not cells[0]:
                         rows[-1] = [" ".join(filter(None, pair)) for pair in zip(rows[-1], cells)]
                         row_lines[-1].append(index + 1)
                     else:
@@ -373,7 +373,7 @@ class Checker:
                 for bit, flag in flags:
                     self.compare_constant(where, "UMT_SLOT_END_" + flag, 1 << int(bit))
 
-    def check_codes(self, heading, rows, row_lines, prefix):
+    def check_codes(self, rows, row_lines, prefix):
         for cells, line in zip(rows, row_lines):
             code, name = cells[0], cells[1]
             if not code.isdigit() or not IDENTIFIER.match(name):
@@ -416,11 +416,11 @@ class Checker:
                 self.check_records(rows, row_lines)
                 seen["records"] += 1
             elif heading[:2] == ["Code", "Name"]:
-                self.check_codes(heading, rows, row_lines, "UMT_ERR_")
+                self.check_codes(rows, row_lines, "UMT_ERR_")
                 self.compare_constant("error table", "UMT_NUM_ERR", len(rows))
                 seen["errors"] += 1
             elif heading[:2] == ["#", "Reason"]:
-                self.check_codes(heading, rows, row_lines, "UMT_SKIP_")
+                self.check_codes(rows, row_lines, "UMT_SKIP_")
                 seen["skips"] += 1
         for kind, count in seen.items():
             if count == 0:
