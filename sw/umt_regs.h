@@ -286,12 +286,12 @@
 #define UMT_DTX_CRC_MATCH_WIDTH         1
 #define UMT_DTX_FAIL_LSB                124
 #define UMT_DTX_FAIL_WIDTH              4
-#define UMT_DTX_DESC_MASK_LSB           128
-#define UMT_DTX_DESC_MASK_WIDTH         32
 #define UMT_DTX_FAIL_METRIC             0x1u
 #define UMT_DTX_FAIL_MEAN               0x2u
 #define UMT_DTX_FAIL_ZEROS              0x4u
 #define UMT_DTX_FAIL_BALANCE            0x8u
+#define UMT_DTX_DESC_MASK_LSB           128
+#define UMT_DTX_DESC_MASK_WIDTH         32
 
 /* SKIP */
 #define UMT_SKIP_SIZE_SEL_LSB           63
