@@ -1945,6 +1945,8 @@ mixed       PBCH and PDCCH descriptors in one slot
 The shape is drawn per slot, and bank_end is drawn in about one slot in 20. Tables are
 therefore given the bank_end shape from the start of a run until a started slot has
 skipped a pair past the bank's end, and the run fails when no pair was skipped there.
+The testbench passed seed 1, its suite seed, and seeds 2 to 7 in both builds, each run
+with 34 to 403 pairs skipped past the bank's end.
 
 Ticks are spaced by at least 2 NUM_CAND + 4 NUM_DESC + 100 cycles, so enumeration ends
 before the deadline. The spacing is the minimum, up to 400 cycles more, up to 6,000
