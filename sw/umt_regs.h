@@ -290,6 +290,8 @@
 #define UMT_DTX_FAIL_MEAN               0x2u
 #define UMT_DTX_FAIL_ZEROS              0x4u
 #define UMT_DTX_FAIL_BALANCE            0x8u
+#define UMT_DTX_DESC_MASK_LSB           128
+#define UMT_DTX_DESC_MASK_WIDTH         32
 
 /* SKIP */
 #define UMT_SKIP_SIZE_SEL_LSB           63
