@@ -418,7 +418,7 @@ class umt_corner_tests extends umt_dir_tests;
       fail($sformatf("%0d slot ends and %0d overruns for %0d ticks", slot_ends, overruns, ticks));
     rd_expect(umt_pkg::REG_OVERRUN_COUNT, overruns, '1, "OVERRUN_COUNT");
     ring_check = 1'b0;
-    env.fw_hold = 1'b0;
+    env.fw_release(fw_index);
   endtask
 
   // one cell of 16 CCEs, cell 1 unconfigured, pool entries 0 to 3 valid and 4 not; set 0

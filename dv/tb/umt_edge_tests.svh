@@ -210,7 +210,7 @@ class umt_edge_tests extends umt_corner_tests;
     if (following == 0) fail("no tick met the cycle in which the last closing slot queued its SLOT_END");
     if (following > 1) fail($sformatf("%0d tick cycles put the overrun into the following SLOT_END", following));
     ring_check = 1'b0;
-    env.fw_hold = 1'b0;
+    env.fw_release(fw_index);
   endtask
 
   // SKIP records held in the skip store

@@ -120,6 +120,14 @@ class umt_env;
     return 1 << seq.ring_log2;
   endfunction
 
+  // a test that read the ring with its own firmware while fw_hold was set hands back its
+  // read index, because the background firmware would otherwise wait for records that the
+  // test has already taken
+  function void fw_release(int unsigned index);
+    read_index = index;
+    fw_hold = 1'b0;
+  endfunction
+
   // the configuration resets the ring indices
   function void ring_configured();
     read_index = 0;

@@ -835,7 +835,7 @@ class umt_gap2_tests extends umt_edge_tests;
       fail($sformatf("screen_settings: aimed writes did not reach the cycles before, at and after a job (%0b %0b %0b)",
                      aim_seen.exists(-1), aim_seen.exists(0), aim_seen.exists(1)));
     fw_consume();
-    env.fw_hold = 1'b0;
+    env.fw_release(fw_index);
     ring_check = 1'b0;
   endtask
 

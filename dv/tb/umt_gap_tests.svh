@@ -737,7 +737,7 @@ class umt_gap_tests extends umt_edge_tests;
     clear_overrun();
     clear_irq();
     ring_check = 1'b0;
-    env.fw_hold = 1'b0;
+    env.fw_release(fw_index);
   endtask
 
   // duplicate and reserved RNTI values
