@@ -144,7 +144,10 @@ The firmware model polls RING_WR_IDX after random delays, reads each new record 
 the ring memory, compares it with the write that the memory saw for that index, and
 writes RING_RD_IDX after a random batch, so the ring fills and backpressure reaches the
 engines. A write that was answered with an error must leave a record whose sequence
-number differs, which is how firmware sees the gap.
+number differs, which is how firmware sees the gap. A test that reads the ring with its
+own firmware holds the firmware model (``fw_hold``) and hands it its read index when it
+releases it (``fw_release``), so that the model does not wait for records that the test
+has already taken.
 
 Every record then goes to two checkers.
 
