@@ -3033,6 +3033,38 @@ first killed row of each unit whose test is a unit testbench (``MUTANT_SET=ci``,
 each of ratercv, pm_sort, screen, sched, codecfg, nodes and crc). ``make mutants`` runs
 the whole table outside CI.
 
+Seed soak
+~~~~~~~~~
+
+The randomized top-level tests were also run on seeds that no suite lists (101 to 119,
+201 to 230 and 301 to 340), with the RTL of revision be92372. The first 82 runs of the
+small build and the first 44 of the large build used the testbench of that revision, and
+the rest the testbench with the firmware model's release (section Testbench). Every run
+was judged as in CI.
+
+===== ================================================= ===== ===========
+Build Tests and seeds                                   Runs  Passed
+===== ================================================= ===== ===========
+small blind_slot (82 seeds), pbch_mixed (40),           344   343
+      merge_deadline (36), pbch_deadline (36),
+      reset_mid_traffic (30), deadline_mid_decode (20),
+      pbch_hypotheses (14) and 30 other tests on 1 to
+      8 seeds each
+large blind_slot (19 seeds), merge_deadline (11),       89    89
+      pbch_mixed (9), pbch_deadline (9),
+      reset_mid_traffic (8) and 18 other tests on 1 to
+      4 seeds each
+===== ================================================= ===== ===========
+
+The one failure was screen_settings with seed 101 in the small build, on the older
+testbench. The test had read the ring with its own firmware and then released the
+firmware model, which still held the read index of the last bring-up and failed the run
+when it found the write index ahead with no record left. It was a fault of the testbench.
+With the release in place the seed passes in both builds, as do the suite seeds of the
+four tests that release the model in this way (screen_settings 44, error_codes 43,
+overrun_at_close 48 and clear_meets_event 1). No run showed a difference from the model
+or a fault of the design.
+
 Step times
 ~~~~~~~~~~
 
