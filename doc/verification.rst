@@ -3036,7 +3036,7 @@ the whole table outside CI.
 Seed soak
 ~~~~~~~~~
 
-The randomized top-level tests were also run on seeds that no suite lists (101 to 119,
+The randomized top-level tests were also run on seeds that no suite lists (101 to 121,
 201 to 230 and 301 to 340), with the RTL of revision be92372. The first 82 runs of the
 small build and the first 44 of the large build used the testbench of that revision, and
 the rest the testbench with the firmware model's release (section Testbench). Every run
@@ -3050,8 +3050,8 @@ small blind_slot (82 seeds), pbch_mixed (40),           344   343
       reset_mid_traffic (30), deadline_mid_decode (20),
       pbch_hypotheses (14) and 30 other tests on 1 to
       8 seeds each
-large blind_slot (19 seeds), merge_deadline (11),       89    89
-      pbch_mixed (9), pbch_deadline (9),
+large blind_slot (21 seeds), pbch_mixed (12),           97    97
+      merge_deadline (12), pbch_deadline (11),
       reset_mid_traffic (8) and 18 other tests on 1 to
       4 seeds each
 ===== ================================================= ===== ===========
