@@ -81,9 +81,8 @@ Unit          Cells  Runs and their cells
 ============= ====== =================================================================
 umt_crc       39,825 umt_crc_paths (23,507), glue umt_crc (16,318)
 umt_sched     45,724 umt_sched_merge (23,674), glue umt_sched (22,050)
-umt_regs      41,750 umt_regs_cand (4,846), umt_regs_desc (3,816), umt_regs_tables with
-                     the six table copies as macros (12,002), umt_regs with
-                     umt_regs_tables as a macro (3,762)
+umt_regs      41,750 umt_regs_cand (4,846), umt_regs_desc (3,816), glue umt_regs_tables
+                     (12,002), glue umt_regs (3,762)
 umt_ratercv   50,778 umt_ratercv_ybuf (35,718), glue umt_ratercv (15,060)
 umt_nodes     53,052 umt_nodes_pattern (32,046), umt_nodes with it as a macro (21,006)
 umt_llr_in    14,312 umt_llr_in, with its eight RAM macros
@@ -225,8 +224,9 @@ one macro to a pin of the other. The parent's GDS takes in the units' own.
 
 ``make pnr`` lays out the list in order, and every unit comes before its parents. A
 parent run first checks that the abstract of every unit it names is there, and stops with
-the name of the missing one before it starts (``pnr umt_regs_tables: no abstract of
-umt_regs_cand (umt_regs_cand.lef), run make pnr BUILD=small UNIT=umt_regs_cand first``).
+the name of the missing one before it starts (``pnr umt_nodes: no abstract of
+umt_nodes_pattern (umt_nodes_pattern.lef), run make pnr BUILD=small UNIT=umt_nodes_pattern
+first``).
 It also stops when two of its units share a module, because a macro is named after its
 module. The summary fails a parent whose unit has no abstract and a unit that a parent
 names and that left none.
@@ -253,17 +253,16 @@ when the list asks for more.
 
 A block of standard cells has about 21 pin slots per micrometre of die edge, against 35
 for other runs, because its pins are on M4 and M5 only. umt_scl_ctrl (3,118 pins) and
-umt_scl_pe_xbar (5,765 pins) therefore take utilizations of 25% and 12%, which give them
-about a third and a fifth more slots than pins on the dies that their earlier runs
-imply. The other blocks have room to spare. Macros fill their own area, so the parents
+umt_scl_pe_xbar (5,765 pins) were therefore given utilizations of 25% and 12%, which give
+them about a third and a fifth more slots than pins on the dies that their earlier runs
+imply. At 12% two neighbouring pins of umt_scl_pe_xbar on M4, one track apart at the die
+edge, were left shorted by the detailed router (section Results), so its entry now places
+its pins two tracks apart at 4%. The other blocks have room to spare. Macros fill their own area, so the parents
 are given 50% or 60%, which leaves channels of standard cells between the macros.
 
 ================ ======================== ========================================= ==========================
 Entry            Level                    Macro units                               Logic of its own (cells)
 ================ ======================== ========================================= ==========================
-umt_regs_tables  block with unit macros   umt_regs_cand and umt_regs_desc, three    12,002, with the three
-                                          copies each                               RNTI copies
-umt_regs         parent                   umt_regs_tables                           3,762
 umt_nodes        block with unit macros   umt_nodes_pattern                         20,546, with
                                                                                     umt_nodes_sum
 umt_pm_sort      block with unit macros   umt_pm_sort_order                         40,394, with the seven
@@ -447,11 +446,14 @@ WC only on paths between two of their ports (``read_chunk_i`` to ``read_b_o``, a
 placed logic to another. A smaller die shortens that wire, and the denser placement
 keeps the cells of those paths closer together.
 
-umt_engine runs at a utilization of 28% for its second run, against 26% in its first,
-which stopped in the clock tree step when hold repair reached its buffer limit on the
-registers fed from the pins of its cut-out units. The smaller die (about 102 um a side
-instead of 106 um, still with about a tenth more pin slots than pins) shortens the clock
-tree that those registers sit behind.
+umt_engine ran at 26% and then 28% in release 1.0, where both runs stopped in the clock
+tree step when hold repair reached its buffer limit on the registers fed from the pins
+of its cut-out units. On the final RTL it ran at 28% with its pins one track apart and
+then at 7% with its pins two tracks apart (section Results). The first stopped in global
+route with congestion at the pins on M6 and M7, and the second, whose die is twice as
+wide, stopped in the clock tree step at the buffer limit again, because its registers'
+clock arrivals spread over a wider tree than the port reference (the smallest arrival)
+covers. The entry keeps the second setting.
 
 umt_llr_in runs at a utilization of 55% with its macros placed by
 ``syn/pnr_macro_pairs.tcl``, and with M2 and M3 derated to 0.45. Its eight macros
@@ -569,6 +571,17 @@ umt_pm_sort_merge           9ca5dfd 5,711  0    +411.8 +30.3 70.8    0:10:31 2.6
 umt_pm_sort_merge_normalize 9ca5dfd 6,590  0    +238.6 +27.3 75.4    0:10:32 2.9  pass
 umt_top                     d8110f7 none   2    none   none  none    none    none stopped in detailed route
 umt_top                     5cd6502 74     0    +424.6 +30.0 0.1     0:13:04 5.6  pass
+umt_engine_verdict          be92372 9,274  0    +353.4 +22.8 95.3    0:23:57 5.9  pass
+umt_psum_group              be92372 9,398  0    +227.9 +30.7 76.1    0:50:07 7.4  pass
+umt_engine                  be92372 none   none none   none  172.1   none    none fail, global-route congestion
+umt_scl_pe_xbar             a68477e 13,763 4    +5.8   +79.2 0.0     0:54:27 4.3  fail, 4 router DRC violations
+umt_ratercv_ybuf            a68477e 35,797 0    +54.2  +17.9 155.9   1:22:41 12.2 pass
+umt_psum                    8e4fde8 none   none none   none  none    none    none fail, global-route congestion
+umt_regs_cand               8e4fde8 5,603  0    +20.7  +25.7 78.7    0:12:08 4.1  pass
+umt_regs_desc               80c57e1 5,220  0    +118.8 +24.2 79.2    0:09:39 2.8  pass
+umt_regs_tables             80c57e1 16,484 0    +97.2  +20.2 101.7   0:17:52 5.5  pass
+umt_regs                    80c57e1 4,540  0    +195.8 +26.0 76.6    0:09:38 2.6  pass
+umt_engine                  80c57e1 none   none none   none  282.2   none    none fail, hold buffer limit
 =========================== ======= ====== ==== ====== ===== ======= ======= ==== ================================
 
 Setup and hold are the worst of both corners in ps, and the port latency is the one in
@@ -579,12 +592,41 @@ between two ports by -27.3 ps. umt_crc is a glue run with
 umt_crc_paths cut out. umt_regs_cand and umt_regs_desc ran as blocks on M2 to M5 (section
 Hierarchical runs).
 
-umt_regs_tables, a block with six unit macros, missed in both of its runs in global route
+umt_regs_tables, as a block with six unit macros, missed in both of its runs in global route
 (GRT-0116). At 60% the overflow came to 4,218 edges, 1,079 of them on M2 and 2,781 on M3.
 At 45% with M2 and M3 derated to 0.45 it came to 18,569 edges (4,708 on M2, 11,490 on
 M3), because the derating took more of the low layers' capacity than the larger die gave
-back. Best figure: 4,218 overflowed edges in global route at 60%. umt_regs, the parent
-that places it, cannot run without its abstract.
+back. Its entry is now a glue run with its candidate and descriptor copies cut out, as in
+release 1.0, and umt_regs a glue run with umt_regs_tables cut out, and both pass. The
+path from ``active_copy_i`` to ``rnti_set_o``, on which the glue run failed in release
+1.0, is registered since. umt_regs_cand and umt_regs_desc, which no entry places as macros
+now, ran again on all layers and pass. In a glue run the scheduler's reads of the active
+copies, from ``cand_idx_i`` and ``desc_idx_i`` through a copy to ``cand_o`` and
+``desc_o``, are two paths, each with the port delays at both ends, where as one path
+through a macro between two ports of the block with unit macros they cannot meet the
+540 ps that the port delays leave.
+
+The runs from umt_engine_verdict on were made on clones of the revisions in the table,
+whose unit sources are those of revision a205319, with four cores each (two for
+umt_psum_group, umt_psum and the register runs), two or three at a time beside the other
+work of the machine. umt_psum, which places eight umt_psum_group macros (24,913 um2) and
+31,634 cells of its own at 40%, stopped in global route with 58,285 overflowed edges,
+31,322 of them on M2 and 22,931 on M3, around macros that the flow's macro placer had
+packed 2 um apart. umt_scl_pe_xbar has no register, so its port latency is zero (section
+Constraints). At 12% with its pins one track apart it routed with four violations left
+from the detailed router's first iterations to its 64th, a short and three end-of-line
+keep-outs on M4 between two neighbouring pins of the left die edge (``phys_b_i[264]``
+and ``phys_b_i[2239]``). Its setup slack was +5.8 ps.
+
+umt_engine missed in both of its runs on this RTL. At 28% with its pins one track apart
+its global route stopped with 8,352 overflowed edges, 6,107 of them on M7 and 1,499 on M6,
+at the pins of the die edge, in 12 minutes of global route. At 7% with its pins two
+tracks apart the die grew from 104.6 um to 207.2 um a side, the clock tree's smallest
+arrival at a register, and so the port latency, rose from 172.1 ps to 282.2 ps, and hold
+repair after the clock tree found 4,258 endpoints that violated and stopped at the flow's
+buffer limit after 6,044 buffers (RSZ-0060). Best figure: the run at 28%, which met hold
+after the clock tree with 5,330 buffers and missed in global route with 8,352 overflowed
+edges.
 
 umt_llr_in passes at 55% with its macros placed in pairs and M2 and M3 derated to 0.45.
 After global route its setup slack was +169.4 ps and its hold slack +23.8 ps, with no
