@@ -489,6 +489,69 @@ Results). At 55% the channels between the macro pairs widen from about 9 um to a
 first pass had left 8,191 of its 11,709 violations on M2. With these settings it
 passes (section Results).
 
+umt_regs_tables places its six unit macros with ``syn/pnr_macro_rows.tcl``, at the
+default utilization and the platform's capacity adjustment. The script puts the three
+umt_regs_cand copies in a row along the bottom of the core and the three umt_regs_desc
+copies in a row along the top. The macros of a row are spread with equal channels between
+them and to the core edges, and the row is set back from its edge by the same width, so
+every edge of a macro faces a channel. Each macro is turned so that whichever of its top
+and bottom edges has more pins faces the logic between the rows. At 40% the die is 177.4
+um a side, the channels are 12.0 um wide in the umt_regs_cand row and 13.0 um in the
+umt_regs_desc row, and 66.7 um are left between the rows.
+
+Both earlier runs of the entry used the flow's macro placer and stopped in global route
+with congestion (section Results). In the second, at 45%, the placer set the umt_regs_desc
+copies in a row along the top of the core, 4 um apart and 2 um from its edge, and the
+umt_regs_cand copies along the bottom. A umt_regs_desc abstract has 209 signal pins on
+all four edges (65 on the top, 61 on the bottom, 48 on the left and 35 on the right) and
+blocks M1 to M5, so only M6, a horizontal layer, can cross it. Every overflowed edge of
+that run lay in the umt_regs_desc row or within 3 um below it, and none in the logic,
+which was placed as a block of about 60 um by 65 um in the middle of the core. The 341
+pins on the top die edge (210 bits of ``rnti_set_o`` and 70 of ``desc_o`` among them) and
+the pins on the top edges of the macros could reach the logic only through the two 4 um
+gaps and the 32 um at the right end of the row, and the derating of M2 and M3 took
+capacity from those gaps as well.
+
+The settings were compared by running the entry to global route, one step of the flow
+at a time with two cores (``make pnr BUILD=small UNIT=umt_regs_tables PNR_STAGE=<step>
+PNR_RESUME=1 NUM_CORES=2``, for the steps synth, floorplan, place, cts and grt), on
+revision be92372 with the settings of each row in the list entry. Its units are those of
+revision 9ca5dfd. The first two rows are the runs of section Results, and only the
+overflow of the run at 60% is known.
+
+======================= =========== =========== ======== ========== ======== ======= =========
+Macro placement         Utilization M2 and M3   Die (um) Overflowed On M2    On M3   Wire (um)
+                                    adjustment           edges
+======================= =========== =========== ======== ========== ======== ======= =========
+flow's macro placer     60%         0.25                 4,218      1,079    2,781
+flow's macro placer     45%         0.45        167.3    18,569     4,708    11,490  261,215
+flow's macro placer     40%         0.25        177.4    871        494      329     192,175
+two rows, equal         45%         0.25        167.3    0          0        0       157,525
+channels
+two rows, equal         40%         0.25        177.4    0          0        0       166,671
+channels
+======================= =========== =========== ======== ========== ======== ======= =========
+
+At 40% the flow's placer stacked the umt_regs_desc copies in a column along the left core
+edge and the umt_regs_cand copies along the right, again 4 um apart, and the overflow
+lay in and beside the umt_regs_desc column. With the rows, global route cleared the
+overflow of its first pass in three extra iterations at either utilization. At 40% it
+used 13.5% of M2 and 12.8% of M3, against 30.0% and 32.0% with the flow's placer at 45%,
+and 15.3% and 14.7% with the rows at 45%, whose channels are 9.5 um and 10.5 um wide. The
+entry takes 40%, because the wider channels leave the detailed router more room, and
+the first hierarchical run left 2,530 of the 3,629 violations of its first detailed-route
+pass on M2 (section Hierarchical runs). Both runs with the rows took 11 minutes 29
+seconds from synthesis to the end of global route, at a peak of 1.0 GB.
+
+After the repair that follows global route, setup failed at WC by -263.0 ps at 40% (TNS
+-15,589.8 ps) and by -253.5 ps at 45% on the 82 bits of ``desc_o``, from ``desc_idx_i``
+through the ``act_index_i`` to ``act_desc_o`` arc of a umt_regs_desc macro (420.2 ps) and
+the copy multiplexer, between two ports of the run. The port delays leave such a path 540
+ps, and the arc and the multiplexer alone take more, so no layout setting meets it. In
+umt_regs_tables the candidate entry and the RNTI tables are registered after the copy
+select, and the descriptor entry is not. Hold was met after global route (+28.1 ps at 40%
+and +24.0 ps at 45%).
+
 umt_scl_ctrl passed its fourth run with the default settings and its pins on four layers.
 As a block its pins are on M4 and M5 only, so its entry takes a utilization of 25%
 (section Hierarchical runs).
@@ -576,11 +639,14 @@ umt_crc_paths cut out. umt_regs_cand and umt_regs_desc ran as blocks on M2 to M5
 Hierarchical runs).
 
 umt_regs_tables, a block with six unit macros, missed in both of its runs in global route
-(GRT-0116). At 60% the overflow came to 4,218 edges, 1,079 of them on M2 and 2,781 on M3.
-At 45% with M2 and M3 derated to 0.45 it came to 18,569 edges (4,708 on M2, 11,490 on
-M3), because the derating took more of the low layers' capacity than the larger die gave
-back. Best figure: 4,218 overflowed edges in global route at 60%. umt_regs, the parent
-that places it, cannot run without its abstract.
+(GRT-0116), with its macros placed by the flow. At 60% the overflow came to 4,218 edges,
+1,079 of them on M2 and 2,781 on M3. At 45% with M2 and M3 derated to 0.45 it came to
+18,569 edges (4,708 on M2, 11,490 on M3), because the derating took more of the low
+layers' capacity than the larger die gave back. Best figure: 4,218 overflowed edges in
+global route at 60%. Its entry now places the macros in two rows at 40%, with which
+global route has no overflow but setup fails between two ports (section Settings per
+run). The third run has not been made. umt_regs, the parent that places it, cannot run
+without its abstract.
 
 umt_llr_in passes at 55% with its macros placed in pairs and M2 and M3 derated to 0.45.
 After global route its setup slack was +169.4 ps and its hold slack +23.8 ps, with no
