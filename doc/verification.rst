@@ -293,6 +293,18 @@ The test fails when its condition is not reached within 60,000 cycles, when the 
 closes before its deadline or before the reset, and when the condition did not hold at
 the last clock before the reset.
 
+A design assertion that compares with ``$past`` looks back across a reset. Where the
+reset changes the value that it compares, the check starts two cycles after the reset
+(``valid_after_grant`` of umt_llr_in). ``ptr_own_after_write`` of umt_scl_pe needs no such
+start. Reset puts every path pointer at its own path, which is the value that the check
+expects after a pointer write, and the SCL controller issues no step while it is in reset.
+A probe on a copy of the small build's RTL showed the reset falling in the cycle after a
+pointer write in reset_mid_traffic (seed 9) and 7 cycles after one in pbch_deadline (seed
+71), and the assertion held. Without the probe, reset_mid_traffic (seed 9) and
+pbch_deadline (seed 66) passed in both builds and pbch_deadline (seed 71) in the small
+build. With it, seeds 10 and 11 of reset_mid_traffic and seed 8 of reset_alone also passed
+in the small build.
+
 Merge tests
 ~~~~~~~~~~~
 
@@ -938,9 +950,12 @@ regs_access            reset value of every register and table entry, read-back 
                        first cycle after reset. Then, with no reset, the CSS case decoded
                        after a CORESET commit and a late table commit. The committed pool
                        is rotated and holds the RNTI of one of the case's two DCIs and not
-                       the other's, and while the slot decodes the shadow entry of the
-                       held RNTI is rewritten with the other one. Exactly one DCI record
-                       must come back, for the held RNTI at its committed index
+                       the other's. The shadow entry of the held RNTI is rewritten with
+                       the other one by a write handshaken in the tick's cycle that
+                       applies the commit, the first cycle in which a table write is
+                       accepted, and the test fails if the write lands in another cycle.
+                       Exactly one DCI record must come back, for the held RNTI at its
+                       committed index
 commit_races           late and early commits, a commit for a slot with pending tables, a
                        table write and a second commit while armed, commits refused at
                        once with the tables still writable, a commit accepted before, in
@@ -1667,7 +1682,9 @@ with a reason that starts with the plusarg (for example ``TEST noise_only FAILED
 +UMT_ACC_DECODES=480 given, so the run is not the specification's``). A shortened run
 therefore never passes. The accuracy tests are noise_only, bler_awgn, their short forms,
 pbch_noise and bler_pbch. The PBCH tests read none of the plusargs, and they fail at once
-under ``+UMT_MODEL_ONLY``, for which they have no form.
+under ``+UMT_MODEL_ONLY``, for which they have no form. A test counts as an accuracy test
+because the branch of its class's dispatcher that starts it marks it, so a new accuracy
+test is added in that branch alone.
 
 ====================== ==================================================================
 Plusarg                Effect
@@ -1830,6 +1847,29 @@ noise_only_short and the PBCH tests in the small build. Every one of these runs 
 FAILED with a reason that names its plusarg, and the PBCH tests failed under
 ``+UMT_SHARDS=3`` with a reason that names the shards.
 
+After the dispatchers took over marking the accuracy tests (revision d9c1740),
+noise_only_short (seed 32) passed in both builds and bler_awgn_short (seed 33) in the large
+build. These runs failed with the reasons shown:
+
+===== ================ ==================================== ===================================
+Build Test             Plusargs                             Reason starts with
+===== ================ ==================================== ===================================
+both  noise_only_short ``+UMT_ACC_DECODES=64``              ``+UMT_ACC_DECODES=64 given``
+large bler_awgn_short  ``+UMT_ACC_FRAMES=10``               ``+UMT_ACC_FRAMES=10 given``
+small noise_only       ``+UMT_MODEL_ONLY``,                 ``+UMT_MODEL_ONLY and
+                       ``+UMT_ACC_DECODES=64``              +UMT_ACC_DECODES=64 given``
+small noise_only_short ``+UMT_SHARDS=2``, ``+UMT_SHARD=5``, ``+UMT_ACC_DECODES=64 given, and
+                       ``+UMT_ACC_DECODES=64``              shard 5 of 2``
+both  pbch_noise       ``+UMT_MODEL_ONLY``                  ``+UMT_MODEL_ONLY given, and
+                                                            pbch_noise has no model-only form``
+large bler_pbch        ``+UMT_SHARDS=3``                    ``bler_pbch takes no shards``
+small bler_pbch        ``+UMT_SHARDS=2``                    ``bler_pbch takes no shards``
+===== ================ ==================================== ===================================
+
+Tests that are not accuracy tests keep their verdict under these plusargs. regs_access
+(seed 21, large, ``+UMT_ACC_DECODES=64``) and pbch_basic (seed 61, small,
+``+UMT_MODEL_ONLY``) passed.
+
 Scheduler unit testbench
 ------------------------
 
@@ -1844,11 +1884,13 @@ Stimulus
 ~~~~~~~~
 
 Every tick draws new active tables, CORESETs and CCE flags, which are applied at the tick
-edge, as the register block and llr_in do. The descriptor and candidate tables answer
-``desc_idx_o`` and ``cand_idx_o`` in the same cycle and read 0 past the build's table
-size. Cells are placed one after another in the bank, cut at its end, so they never
-overlap, because the interface specification leaves overlapping cells to firmware and
-the merge index treats their pairs apart. Each slot takes one of these table shapes:
+edge, as the register block and llr_in do. As in the register block, the descriptor table
+answers ``desc_idx_o`` in the same cycle, the candidate table answers ``cand_idx_o`` one
+cycle later, and both read 0 past the build's table size. The RNTI tables reach the
+scheduler one cycle after they change. Cells are placed one after another in the bank,
+cut at its end, so they never overlap, because the interface specification leaves
+overlapping cells to firmware and the merge index treats their pairs apart. Each slot
+takes one of these table shapes:
 
 =========== ==================================================================
 Shape       Content
@@ -2082,6 +2124,14 @@ design from ``rtl/`` and the gate design from the mutated copy, both read by
 every eqy partition with the ``sat`` strategy at depth 5. A row counts as proved only
 when eqy ends with PASS.
 
+A row whose change reaches the ports only through a parent module is proved at the
+parent's ports instead, by the SymbiYosys tasks that ``PARENT_PROOFS`` in the script
+names for it. The script renames the mutated module and every module above it up to the
+parent with a ``_mutant`` suffix, places them in ``build/mutants/prove/ID/mutant`` beside
+copies of ``rtl/`` and ``formal/``, and runs each task there. Such a row counts as proved
+only when every task ends with PASS. m48 is the only row of this kind, and its tasks are
+described in the formal chapter (section Mutant m48).
+
 Mutants in CI
 ~~~~~~~~~~~~~
 
@@ -2142,6 +2192,12 @@ release 1.0                                 m01 and m32 survived (waived), passe
                                             survived, failed
 ``MUTANTS=m56``,         1      9 min       killed, passed
 4960b89
+``prove m48``,           1      22 s        both sby tasks PASS, proved equivalent
+b6c4c2b
+``MUTANTS=m48``,         1      1 min       survived, proved equivalent, passed (reference
+dce8fc4                                     build 24 s and run 5 s, mutant row 32 s)
+``MUTANTS="m21 m27 m28``  5      9 min       5 killed, passed (reference build 112 s and run
+``m38 m56"``, c78bab9                       7 s, each row 90 s to 156 s)
 ``MUTANT_SET=ci``        7      23 min      7 killed, passed (the mutant step of an earlier
                                             CI run, sharing its lane)
 ``MUTANT_SET=ci``,       7      6 min       7 killed with the messages the table records,
@@ -2149,8 +2205,9 @@ release 1.0                                 m01 and m32 survived (waived), passe
 ======================== ====== =========== ===================================================
 
 No row was gone, timed out, crashed or failed to build, and every result in the table
-below is the one that the 3ad3634 run printed, except that of m56, which is from its own
-run on 4960b89. Six rows of the earlier draws (m10, m17, m37, m41, m43 and m44) were
+below is the one that the 3ad3634 run printed, except those of m56 and m48, which are
+from their own runs on 4960b89 and dce8fc4. The scheduler RTL of dce8fc4 is that of
+revision a205319. Six rows of the earlier draws (m10, m17, m37, m41, m43 and m44) were
 killed by another first error than on release 1.0, because their unit testbenches gained
 PBCH jobs since.
 
@@ -2171,18 +2228,15 @@ pair in only one of the first two stages no longer counts. That output drives on
 of umt_sched (the BUSY bit of TABLE_STATUS and the refusal of ring writes while busy),
 where it is ORed with the live slot contexts, and the assertion
 ``merge_done_before_dispatch``. A pair is merged only for a slot whose context is live,
-from its tick until its SLOT_END is written, so busy_o of umt_sched is expected not to
-change. Only the assertion is weaker, and it can fire only on a fault elsewhere in the
-scheduler, so no test can see m48 at the ports of umt_sched. This rests on argument.
-``mutants.py prove --jobs 2 m48`` takes umt_sched_merge alone as its top, where busy_o is
-an output port, and eqy found the busy_o partition not equivalent 6 minutes into the run,
-which was then stopped. An eqy run with umt_sched as its top would cut the same
-registers into partitions and lose the relation between the merge stages and the slot
-contexts, so a proof needs that relation as an invariant, and no formal task states it.
-As a check of the argument, the invariant was added as an assertion (``merge_busy |->
-(|ctx_live)``) to a copy of umt_sched, and the scheduler unit testbench (seed 1),
-deadline_in_enum (seed 47), merge_deadline (seed 44), early_close_tick (seed 52) and
-blind_slot (seed 11) passed on that copy in the small build.
+from its tick until its SLOT_END is written, so busy_o of umt_sched does not change. m48
+is proved equivalent at the ports of umt_sched, not waived. ``mutants.py prove m48``
+passed in 22 s. Its tasks check that the changed net reaches no register, memory or port
+of umt_sched other than busy_o, prove with abc pdr that busy_o of the mutated copy
+equals the unchanged expression in every reachable state, together with the invariant
+behind it, and reach a state in which the two merge busy values differ (formal chapter,
+section Mutant m48). The proof holds on the reduced instance of the scheduler tasks. eqy
+with umt_sched_merge alone as its top had found the busy_o partition not equivalent, as
+expected for that module's own port.
 
 m56 holds the RNTI pool of the active tables at zero, so every RNTI reads as invalid and
 no PDCCH candidate has an RNTI to check. On 3ad3634 its test, regs_access (seed 21), saw
@@ -2196,9 +2250,15 @@ skipped, the scoreboard found four SKIP records where the model had none, and th
 failed on its own check of the DCI record. The reference testbench took 312 s to build
 and 13 s to run, and the mutant row 231 s.
 
-m48 stays in the table without a waiver, so ``make mutants`` ends with a non-zero status
-until it has a test that kills it or a proof. ``MUTANT_SET=ci`` takes only killed rows
-whose test is a unit testbench, so neither m48 nor m56 is in it. The first killed row of
+When regs_access moved its RNTI write into the cycle of the tick (section Directed
+top-level tests), the five rows whose test it is (m21, m27, m28, m38 and m56) ran again on
+a clean clone of revision c78bab9, whose RTL is that of revision a205319, and each was
+killed with the message that the table below records. m27 now fails first on an
+assertion of the rate recovery during the test's decode, where it had failed on a table
+read-back before.
+
+``MUTANT_SET=ci`` takes only killed rows whose test is a unit testbench, so neither m48
+nor m56 is in it. The first killed row of
 each unit testbench is unchanged, so it still takes m03, m08, m10, m25, m29, m33 and m41,
 as listed under Mutants in CI.
 
@@ -2349,7 +2409,7 @@ as listed under Mutants in CI.
      - stuck_1: ``cs_shadow_d[cs_cell].duration = '1;``
      - datapath
      - regs_access, seed 21
-     - killed: table read-back: 0804 reads 000b2703, expected 000b2701
+     - killed: assertion umt_tb.dut.g_engine[0].u_engine.u_ratercv.no_extra_regs failed (1 assertion or model errors by cycle 5889)
    * - m28
      - umt_regs.sv:644
      - stuck_1: ``rd_data[14:12] = '1;``
@@ -2463,7 +2523,7 @@ as listed under Mutants in CI.
      - and_or: ``assign busy_o = p1_valid_q && p2_valid_q || p3_valid_q;``
      - control
      - unit sched
-     - survived, not waived
+     - survived, proved equivalent by sby
    * - m49
      - umt_ratercv_scram.sv:78
      - invert_cond: ``if (!(load_i)) begin``
@@ -3022,6 +3082,15 @@ revision 4960b89, after the test gained its decode with committed tables. The te
 as sent only the DCI whose RNTI the committed pool holds. On that revision it passed with
 seeds 21, 1, 7 and 33 in both builds and with seeds 104 and 9001 in the small build, and
 took 1 s in the small build.
+
+Since revision 1af4963 the RNTI write of that decode is handshaken in the tick's cycle,
+and seed 21 passed in both builds with the same records (1 s small, 3 s large), as did
+seeds 1, 7 and 33. A copy of the small build's RTL was changed so that a table write in
+the tick's cycle went to the copy that the tick makes active. The test failed on that copy
+at the read-back of the shadow entry, the scoreboard found the decodes' jobs carrying the
+rewritten RNTI where the model had the committed one, and the record came back for the
+wrong RNTI. The test as it was before, with the write a few cycles after the tick, passed
+on the same copy.
 
 Every mutant needs its own testbench build at ``-O0`` with one compile job, 224 s for the
 small top-level testbench and 37 s to 102 s for a unit testbench in ``make mutants`` on
