@@ -493,15 +493,72 @@ Results). At 55% the channels between the macro pairs widen from about 9 um to a
 first pass had left 8,191 of its 11,709 violations on M2. With these settings it
 passes (section Results).
 
-umt_regs_tables places its six unit macros with ``syn/pnr_macro_rows.tcl``, at the
-default utilization and the platform's capacity adjustment. The script puts the three
-umt_regs_cand copies in a row along the bottom of the core and the three umt_regs_desc
-copies in a row along the top. The macros of a row are spread with equal channels between
-them and to the core edges, and the row is set back from its edge by the same width, so
-every edge of a macro faces a channel. Each macro is turned so that whichever of its top
-and bottom edges has more pins faces the logic between the rows. At 40% the die is 177.4
-um a side, the channels are 12.0 um wide in the umt_regs_cand row and 13.0 um in the
-umt_regs_desc row, and 66.7 um are left between the rows.
+umt_psum places its eight umt_psum_group macros with ``syn/pnr_macro_sides.tcl`` at the
+default utilization. A umt_psum_group abstract is 55.8 um square, blocks M1 to M5 and has
+133 signal pins, 82 on its left edge, 48 on its top edge and three on the others. The
+script sets the macros in two lines along opposite edges of the core. One master is split
+over the two lines, and two masters take a line each. The macros of a line are spread
+with equal channels between them and to the core edges, and the line is set back from its
+edge by the same width, so every edge of a macro faces a channel. The lines are rows
+along the bottom and top of the core when the top and bottom edges of the masters carry
+more pins, and columns along the left and right otherwise. Each macro is mirrored so that
+its edge with more pins faces the logic between the lines. The umt_psum_group macros
+therefore stand in two columns of four with their left edges toward the middle, and M6,
+a horizontal layer, crosses the columns to the pins on the left and right die edges. At
+40% the die is 268.1 um a side, the channels are 8.55 um wide and 137.4 um are left
+between the columns.
+
+The first run placed the macros with the flow's macro placer at 40% and stopped in
+global route with congestion (GRT-0116). The placer set four macros in a column 2 um from
+the left core edge, with gaps of 31 um, 4 um and 4 um between them, three along the
+bottom edge and two more above the right end of that row. The left column kept its pin
+edges toward the die edge, where the IO placer had put 598 bits of ``info_o``, 120 of
+``upd_beta_i`` and 86 of ``upd_info_i``. The bottom die edge held another 634 bits of
+``info_o`` and 128 of ``rd_beta_o``, which could reach the logic only through the gaps of
+the bottom row, because no vertical layer crosses a macro. Of the 20,000 overflowed edges
+that the congestion report lists, 17,210 lie within 62 um of the left core edge, over and
+between the macros of the column, 2,790 lie over and beside the other macros and none
+lie in the logic. ``info_o`` (1,312 bits from umt_psum_info) is named in more of them
+than any other net.
+
+The settings below were compared by running the entry to global route in the same way
+as umt_regs_tables (``make pnr BUILD=small UNIT=umt_psum PNR_STAGE=<step> PNR_RESUME=1
+NUM_CORES=2``, for the steps synth, floorplan, place, cts and grt), on revision 5f15468
+with the umt_psum_group abstract of the first run. The first row is that run. Slacks are
+those after the repair that follows global route, in ps.
+
+================ =========== ======== ======== ========== ======== ======= ========= ====== =====
+Macro placement  Utilization Die (um) Channels Overflowed On M2    On M3   Wire (um) Setup  Hold
+                                      (um)     edges
+================ =========== ======== ======== ========== ======== ======= ========= ====== =====
+flow's macro     40%         268.1             58,285     31,322   22,931  698,456
+placer
+two columns,     40%         268.1    8.55     0          0        0       511,426   +1.0   +22.4
+equal channels
+two columns,     35%         286.5    12.22    0          0        0       521,361   +1.0   +20.7
+equal channels
+================ =========== ======== ======== ========== ======== ======= ========= ====== =====
+
+The first run also overflowed 2,334 edges on M4, 1,147 on M5 and 551 on M6. With the
+columns, global route cleared the overflow of its first pass in eight extra iterations at
+40% and in six at 35%. At 40% it used 15.1% of M2, 20.1% of M3 and 4.6% of M6, against
+23.4%, 26.0% and 3.8% in the first run. The IO placer put 1,092 of the 2,141 pins on the
+left and right die edges, behind the columns, and their nets reach the logic over the
+macros on M6 and through the channels. The worst setup path at both utilizations runs
+from ``upd_parent_i`` through the carry chain to ``carry_i`` of a umt_psum_group macro,
+whose model takes a setup time of 428 ps. The entry takes 40%, which gives less wire and
+more hold margin on a smaller die. The runs took 19 and 21.5 minutes from synthesis to the
+end of global route, at peaks of 1.7 GB and 1.9 GB. Detailed route was not run.
+
+A third hierarchical attempt at umt_regs_tables, as a block with its six table copies as
+unit macros, was run to global route only. Its copies were placed in two rows, in the way
+that ``syn/pnr_macro_sides.tcl`` places two masters with more pins on their top and bottom
+edges (144 against 119 for the two masters together). The three umt_regs_cand copies
+stood along the bottom of the core and the three umt_regs_desc copies along the top, each
+turned so that whichever of its top and bottom edges has more pins faced the logic between
+the rows. At 40% the die is 177.4 um a side, the channels are 12.0 um wide in the
+umt_regs_cand row and 13.0 um in the umt_regs_desc row, and 66.7 um are left between the
+rows.
 
 Both earlier runs of the entry used the flow's macro placer and stopped in global route
 with congestion (section Results). In the second, at 45%, the placer set the umt_regs_desc
@@ -541,11 +598,9 @@ edge and the umt_regs_cand copies along the right, again 4 um apart, and the ove
 lay in and beside the umt_regs_desc column. With the rows, global route cleared the
 overflow of its first pass in three extra iterations at either utilization. At 40% it
 used 13.5% of M2 and 12.8% of M3, against 30.0% and 32.0% with the flow's placer at 45%,
-and 15.3% and 14.7% with the rows at 45%, whose channels are 9.5 um and 10.5 um wide. The
-entry takes 40%, because the wider channels leave the detailed router more room, and
-the first hierarchical run left 2,530 of the 3,629 violations of its first detailed-route
-pass on M2 (section Hierarchical runs). Both runs with the rows took 11 minutes 29
-seconds from synthesis to the end of global route, at a peak of 1.0 GB.
+and 15.3% and 14.7% with the rows at 45%, whose channels are 9.5 um and 10.5 um wide.
+Both runs with the rows took 11 minutes 29 seconds from synthesis to the end of global
+route, at a peak of 1.0 GB.
 
 After the repair that follows global route, setup failed at WC by -263.0 ps at 40% (TNS
 -15,589.8 ps) and by -253.5 ps at 45% on the 82 bits of ``desc_o``, from ``desc_idx_i``
@@ -555,6 +610,10 @@ ps, and the arc and the multiplexer alone take more, so no layout setting meets 
 umt_regs_tables the candidate entry and the RNTI tables are registered after the copy
 select, and the descriptor entry is not. Hold was met after global route (+28.1 ps at 40%
 and +24.0 ps at 45%).
+
+The entry is now a glue run of its candidate and descriptor copies (section Glue runs).
+There the arc of a copy is timed in the copy's own run and the copy multiplexer in the
+glue, each as a path between two ports with the port delays at both ends.
 
 umt_scl_ctrl passed its fourth run with the default settings and its pins on four layers.
 As a block its pins are on M4 and M5 only, so its entry takes a utilization of 25%
@@ -647,10 +706,10 @@ umt_regs_tables, a block with six unit macros, missed in both of its runs in glo
 1,079 of them on M2 and 2,781 on M3. At 45% with M2 and M3 derated to 0.45 it came to
 18,569 edges (4,708 on M2, 11,490 on M3), because the derating took more of the low
 layers' capacity than the larger die gave back. Best figure: 4,218 overflowed edges in
-global route at 60%. Its entry now places the macros in two rows at 40%, with which
-global route has no overflow but setup fails between two ports (section Settings per
-run). The third run has not been made. umt_regs, the parent that places it, cannot run
-without its abstract.
+global route at 60%. A third attempt with the macros in two rows at 40%, run to global
+route only, had no overflow but failed setup between two ports (section Settings per
+run). The entry is now a glue run of its candidate and descriptor copies. umt_regs, the
+parent that places it, needs the abstract of that run.
 
 umt_llr_in passes at 55% with its macros placed in pairs and M2 and M3 derated to 0.45.
 After global route its setup slack was +169.4 ps and its hold slack +23.8 ps, with no
