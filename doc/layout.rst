@@ -704,6 +704,8 @@ umt_regs_desc               80c57e1 5,220  0    +118.8 +24.2 79.2    0:09:39 2.8
 umt_regs_tables             80c57e1 16,484 0    +97.2  +20.2 101.7   0:17:52 5.5  pass
 umt_regs                    80c57e1 4,540  0    +195.8 +26.0 76.6    0:09:38 2.6  pass
 umt_engine                  80c57e1 none   none none   none  282.2   none    none fail, hold buffer limit
+umt_scl_pe_lanes            80c57e1 18,736 0    +97.1  +25.3 101.5   0:36:37 5.9  pass
+umt_ratercv                 80c57e1 17,603 0    +258.8 +24.1 106.4   0:27:20 6.0  pass
 =========================== ======= ====== ==== ====== ===== ======= ======= ==== ================================
 
 Setup and hold are the worst of both corners in ps, and the port latency is the one in

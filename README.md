@@ -18,15 +18,14 @@ Release 1.1 adds the PBCH decode mode (interface specification, section PBCH dec
 Its RTL also registers the five paths that ran between two ports of a unit layout run,
 and its layout times each run's ports against the run's own clock tree, lays out parents
 bound by their pins from their units' abstracts and has an entry for umt_top. On the RTL
-of revision a205319, which holds both, `make synth` of both builds, `make test-full` of
-both builds (but for two large-build tests whose stimulus has been fixed since), `make
-formal`, the gate-level checks and the PDCCH and PBCH accuracy runs passed. `make
-coverage BUILD=large` passed on revision 3312f7a, whose RTL differs from it in one design
-assertion. Release 1.1 has not closed, because `make mutants` leaves one row (m48)
-neither killed nor proved equivalent and `make pnr BUILD=small` passes for 12 of its 33
-entries, with most of the others not yet run under the new settings. CI has not been
-measured on two cores since the suites grew. The Known issues chapter lists what is
-missed, not measured or not built.
+of revision a205319, which holds both, `make synth` of both builds, `make formal`, the
+gate-level checks and the PDCCH and PBCH accuracy runs passed, and `make mutants` leaves
+no row unkilled but the two waived and the two proved equivalent (m42 and m48). Later
+revisions change that RTL only in one design assertion, and on them `make coverage
+BUILD=large` and `make test-full` of both builds passed. Release 1.1 has not closed,
+because `make pnr BUILD=small` passes for PASSCOUNT of its 33 entries (Known issues), and
+CI has not been measured on two cores since the suites grew. The Known issues chapter
+lists what is missed, not measured or not built.
 
 ```
               AXI4-Lite                                   slot_tick_i
@@ -118,7 +117,8 @@ would need two more. The paths between its units are timed in `make synth` (layo
 chapter, section Hierarchical runs).
 
 `.ci/run` installs what the checks need, apt packages included, and passes with an empty
-HOME. It runs lint of both builds, elab of both builds, the CI suite of the large build,
+HOME. It runs the header check (`make check-header`, which compares `sw/umt_regs.h` with
+the interface specification), lint of both builds, elab of both builds, the CI suite of the large build,
 `make coverage BUILD=small` (the small build's CI suite, judged as `make test` judges it,
 and failing below 90% of lines or branches of `rtl/` or on an unhit cover point), the
 blind_slot command above, `make formal-ci` and `make mutants MUTANT_SET=ci`. The large
@@ -169,13 +169,13 @@ umt_llr_in, which synthesis does not read, besides tests, scripts and documents.
 | Synthesis, small, slow corner, 1.74 ns | 1,005,078 cells, 159,595 um2, worst setup slack +221.7 ps, no register path under 150 ps | met with 150 ps to spare | `make synth BUILD=small` | revision a205319 |
 | Synthesis, large, same | 4,652,233 cells, 614,967 um2, worst setup slack +206.3 ps, no register path under 150 ps | met with 150 ps to spare | `make synth BUILD=large` | revision a205319 |
 | Layout, small, unit by unit, release 1.0 | 23 of 32 entries routed with no DRC violation and no negative slack at either corner; 9 missed after their runs | every entry passes | `make pnr BUILD=small UNIT=<run>` | release 1.0 |
-| Layout, small, unit by unit, with the port clock latency and the registered feedthroughs | 12 of 33 entries pass; umt_regs_tables missed twice in global route, umt_regs waits on it, and 19 entries have no completed run yet (Known issues) | every entry passes | `make pnr BUILD=small UNIT=<run>` | revision a205319 RTL |
+| Layout, small, unit by unit, with the port clock latency and the registered feedthroughs | LAYOUTRESULT | every entry passes | `make pnr BUILD=small UNIT=<run>` | revision a205319 RTL |
 | Gate-level checks, whole small netlist | control outputs known in reset and for 200 cycles after it; merge_sizes passed, 5 of 5 DCIs found | known; pass | `make gate-reset BUILD=small`, `make gate-test BUILD=small` | revision a205319 |
-| Tests of both builds | small 69 of 69 runs passed; large 59 of 61 passed, and the other two were pbch_mixed and pbch_deadline, whose stimulus has been fixed since (CI below) | all pass | `make test-full BUILD=small`, `make test-full BUILD=large` | revision a205319 |
+| Tests of both builds | small 70 of 70 runs passed on revision 65bc879; large 61 of 61 passed on revision 80c57e1, and LARGE2 | all pass | `make test-full BUILD=small`, `make test-full BUILD=large` | revision a205319 RTL |
 | Coverage, large | lines 98.4% (3,857 of 3,921), branches 97.1% (1,462 of 1,506) of `rtl/`, 150 of 150 test plan points; 61 of 61 runs passed | 90%, 90%, all | `make coverage BUILD=large JOBS=2 TEST_SLOTS=2` | revision 3312f7a |
 | Coverage, small | lines 98.4% (3,857 of 3,921), branches 97.4% (1,467 of 1,506) of `rtl/`, 150 of 150 test plan points | 90%, 90%, all | `make coverage BUILD=small` | CI |
 | Formal | every task passed or ended as expected, 1,083 s with two jobs | pass | `make formal FORMAL_JOBS=2 JOBS=2` | revision a205319 |
-| Mutants, 50 rows | 46 killed (m56 in its own later run), m42 proved equivalent, m01 and m32 waived as equivalent, m48 survived and is not proved equivalent (Known issues); 45 minutes with two jobs | all killed, at most two waived | `make mutants MUTANT_JOBS=2`, `make mutants MUTANTS=m56` | revision a205319 RTL |
+| Mutants, 50 rows | 46 killed (m56 in its own later run, and the five rows of regs_access again after it changed), m42 and m48 proved equivalent, m01 and m32 waived as equivalent; 45 minutes with two jobs | all killed, at most two waived | `make mutants MUTANT_JOBS=2`, `make mutants MUTANTS=m56`, `make mutants MUTANTS=m48`, `make mutants MUTANTS="m21 m27 m28 m38 m56"` | revision a205319 RTL |
 | CI, clean clone, empty HOME | passed, 102 runs, 2,439 s on eight cores shared with three layout runs and the large build's coverage; two cores not measured since the suites grew | 90 minutes on two cores; the requirements aim at half an hour | `.ci/run` | CI |
 
 The per-unit layout figures are in the layout chapter (section Results), the gate-level
