@@ -733,7 +733,7 @@ through a macro between two ports of the block with unit macros they cannot meet
 
 The runs from umt_engine_verdict on were made on clones of the revisions in the table,
 whose unit sources are those of revision a205319, with four cores each (two for
-umt_psum_group, umt_psum and the register runs), two or three at a time beside the other
+umt_psum_group, umt_psum and umt_scl_pe_lanes), two or three at a time beside the other
 work of the machine. umt_psum, which places eight umt_psum_group macros (24,913 um2) and
 31,634 cells of its own at 40%, stopped in global route with 58,285 overflowed edges,
 31,322 of them on M2 and 22,931 on M3, around macros that the flow's macro placer had
