@@ -28,22 +28,38 @@ Features not yet built
        Hierarchical runs), the five paths that ran between two ports of a unit run are
        registered (register unit, scheduler and SCL core chapters), and umt_top has an
        entry, so every entry of the 33 runs again. On the RTL of revision a205319, which
-       holds the registered feedthroughs and the PBCH mode, 12 entries pass: umt_screen,
+       holds the registered feedthroughs and the PBCH mode, 19 entries pass: umt_screen,
        umt_out, umt_crc, umt_sched_merge, umt_sched, umt_regs_cand, umt_regs_desc,
-       umt_llr_in, umt_scl_core_beta, umt_pm_sort_merge, umt_pm_sort_merge_normalize and
-       umt_top (layout chapter, section Results). umt_regs_tables missed in both of its
-       runs with congestion in global route (best figure 4,218 overflowed edges at 60%),
-       so umt_regs, which places it, has not run. On trees before the PBCH mode,
-       umt_crc_paths got through global route at 28% and was stopped in its first
-       detailed-route pass (6,268 violations), umt_codecfg was stopped in detailed route,
-       and umt_engine was killed for memory in its 53rd detailed-route iteration with 6
-       violations left (layout chapter, section Results). The other 16 entries have not
-       run under these settings: umt_scl_ctrl, umt_engine_verdict, umt_ratercv_ybuf,
-       umt_ratercv, umt_nodes_pattern, umt_nodes, umt_pm_sort_order, umt_pm_sort,
-       umt_psum_group, umt_psum, umt_scl_pe_lanes, umt_scl_pe_mem, umt_scl_pe_chan,
-       umt_scl_pe_xbar, umt_scl_pe and umt_scl_core. They are misses of unit-run timing
-       and routing and change no logic, so they are neither a data corruption nor a hang,
-       and a release needs ``make pnr`` to pass before a layout is handed over.
+       umt_regs_tables, umt_regs, umt_llr_in, umt_scl_core_beta, umt_pm_sort_merge,
+       umt_pm_sort_merge_normalize, umt_top, umt_engine_verdict, umt_psum_group,
+       umt_ratercv_ybuf, umt_ratercv and umt_scl_pe_lanes (layout chapter, section
+       Results). umt_regs_tables and umt_regs pass as glue runs, after two misses of
+       umt_regs_tables with its copies as macros. umt_engine missed in both of its runs,
+       in global route at 28% and at the clock tree's hold buffer limit at 7%, and is
+       listed below. umt_psum (global-route congestion at its macros) and umt_scl_pe_xbar
+       (four router violations between two pins of its die edge) missed in their first
+       runs, and their second runs, with the macros in two columns and with the pins two
+       tracks apart, had not finished on this revision. umt_codecfg and umt_crc_paths had
+       not finished their first runs. umt_scl_ctrl, umt_nodes_pattern, umt_nodes,
+       umt_pm_sort_order, umt_pm_sort, umt_scl_pe_mem, umt_scl_pe_chan, umt_scl_pe and
+       umt_scl_core have not run under these settings, and the last three wait on the
+       abstracts of their units. They are misses of unit-run timing and routing and change
+       no logic, so they are neither a data corruption nor a hang, and a release needs
+       ``make pnr`` to pass before a layout is handed over.
+   * - Layout of umt_engine
+     - umt_engine, the glue of the engine with its rate recovery, code configuration, SCL
+       core and verdict cut out, missed in both of its runs on the RTL of revision
+       a205319. At 28% with its 18,559 pins one track apart its global route stopped
+       with 8,352 overflowed edges, 6,107 on M7 and 1,499 on M6, at the pins of the die
+       edge. At 7% with the pins two tracks apart the die doubled its side, and hold
+       repair after the clock tree stopped at the flow's buffer limit after 6,044
+       buffers, with 4,258 endpoints violating, because the registers' clock arrivals
+       spread far beyond the port reference. Best figure: 8,352 overflowed edges in
+       global route at 28%, where the clock tree step met hold with 5,330 buffers. An
+       earlier tree's run at 28% had routed to 6 detailed-route violations when it was
+       killed for memory (layout chapter, section Results). The engine's paths are timed
+       in ``make synth``, which passes, so this is a miss of the unit run's routing and
+       neither a data corruption nor a hang.
    * - Layout of umt_top
      - umt_top is laid out as a glue run with its five units cut out, and it passes (layout
        chapter, section Hierarchical runs). The run lays out its own logic and the nets
@@ -58,17 +74,20 @@ Features not yet built
        revision a205319 but for the layout. ``make synth`` of both builds has no register
        path under 150 ps (+221.7 ps small, +206.3 ps large), and the gate-level checks
        pass on its small netlist (synthesis chapter, section Results, and layout chapter,
-       section Gate-level checks). ``make test-full`` of both builds passed but for two
-       large-build tests whose stimulus has been fixed since, and ``make coverage
-       BUILD=large`` then passed all 61 runs of the same list with 150 of 150 test plan
-       points. The whole ``make formal`` and the four accuracy runs pass (verification
+       section Gate-level checks). ``make test-full`` of both builds passed on later
+       revisions with the same RTL (70 of 70 small runs on revision 65bc879, 61 of 61
+       large runs on revision 80c57e1), and ``make coverage BUILD=large`` passed all 61
+       runs of the large list with 150 of 150 test plan points on revision 3312f7a. The whole ``make formal`` and the four accuracy runs pass (verification
        and formal chapters), and pbch_noise and bler_pbch pass in both builds. ``make
        mutants`` with twelve new rows left m48 as a survivor, which is now proved
        equivalent at the ports of umt_sched (verification chapter, section Mutants). Of
        the entries whose units the mode changed, umt_screen, umt_out, umt_crc,
-       umt_sched_merge, umt_sched, umt_regs_cand and umt_regs_desc pass ``make pnr``, and
-       umt_regs_tables, umt_regs, umt_engine_verdict, umt_ratercv and
-       umt_engine have no passing run (Layout above). Release 1.1, which adds the mode, has
+       umt_sched_merge, umt_sched, umt_regs_cand, umt_regs_desc, umt_regs_tables,
+       umt_regs, umt_llr_in, umt_engine_verdict, umt_ratercv_ybuf, umt_ratercv and umt_top
+       pass ``make pnr``, umt_engine missed twice (Layout of umt_engine above), and
+       umt_codecfg and umt_crc_paths have no finished run (Layout above). The closure
+       waits until the layout of every entry is settled, because a run that has not
+       finished may still call for an RTL change. Release 1.1, which adds the mode, has
        therefore not closed, and no test shows a data corruption or a hang.
 
 Targets not met or not measured in full
