@@ -49,7 +49,7 @@ Features not yet built
    * - Layout of umt_engine
      - umt_engine, the glue of the engine with its rate recovery, code configuration, SCL
        core and verdict cut out, missed in both of its runs on the RTL of revision
-       a205319. At 28% with its 18,559 pins one track apart its global route stopped
+       a205319. At 28% with its 13,178 pins one track apart its global route stopped
        with 8,352 overflowed edges, 6,107 on M7 and 1,499 on M6, at the pins of the die
        edge. At 7% with the pins two tracks apart the die doubled its side, and hold
        repair after the clock tree stopped at the flow's buffer limit after 6,044

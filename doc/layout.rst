@@ -139,8 +139,8 @@ assertions, and passed (``make formal-sim-pm_sort_layout``).
 Glue runs
 ~~~~~~~~~
 
-The logic of umt_engine, umt_engine_verdict, umt_crc, umt_sched and umt_ratercv outside
-their units is laid out in a glue run. The parent is read with its units as black boxes
+The logic of umt_engine, umt_engine_verdict, umt_crc, umt_sched, umt_ratercv,
+umt_regs_tables and umt_regs outside their units is laid out in a glue run. The parent is read with its units as black boxes
 (``SYNTH_BLACKBOXES``), and ``syn/pnr_glue.tcl``, sourced after the design is read
 (``SYNTH_CANONICALIZE_TCL``), cuts every black-boxed instance out and turns its pins into
 ports of the parent, named after the instance and the pin (``u_screen__rec_o``). A black
@@ -156,14 +156,17 @@ count, or a lower utilization where its cells and hold buffers need the room.
 Glue run            Black boxes                      Pins   Cells   Utilization
 =================== ================================ ====== ======= ===========
 umt_engine_verdict  umt_crc, umt_screen              6,015  4,027   30%
-umt_engine          ratercv, codecfg, SCL core,      13,178 18,559  28%
+umt_engine          ratercv, codecfg, SCL core,      13,178 18,559  7%
                     verdict
 umt_crc             umt_crc_paths                    4,375  16,318  40%
 umt_sched           umt_sched_merge                  2,980  22,050  30%
 umt_ratercv         umt_ratercv_ybuf                 791    15,060  40%
+umt_regs_tables     umt_regs_cand, umt_regs_desc     1,510  12,002  40%
+umt_regs            umt_regs_tables                  1,842  3,762   40%
 =================== ================================ ====== ======= ===========
 
-Pins are counted from the ports of the parent and of its cut-out instances. Cells are
+Pins are counted from the ports of the parent and of its cut-out instances (for the two
+register runs, the pins that the IO placer placed). Cells are
 those of the glue netlist after synthesis (``synth_stat.txt``), and for the units split
 above those of section Run size. The figures of the flow's synthesis step in this chapter
 were measured with that step alone, run inside the make file so that it takes the
