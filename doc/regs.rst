@@ -242,5 +242,18 @@ register. The tick reaches ``coreset_next_o`` with +284.3 ps and +256.8 ps.
 These runs were made before ``cand_o``, ``rnti_set_o`` and ``rnti_pool_o`` were
 registered (section Table copies). Since then the scheduler's candidate read ends at a
 register of umt_regs_tables, and of the scheduler's reads only ``desc_idx_i`` to
-``desc_o`` still runs between two ports of umt_regs_tables and umt_regs. The runs have not
-been repeated on that RTL.
+``desc_o`` still runs between two ports of umt_regs_tables and umt_regs. On that RTL (the
+RTL of revision a205319, on a clean clone of revision 4485c52) the large build's runs
+were repeated with the same commands:
+
+=============== ===== ========== ========== ===========
+Unit run        Build Between    From a     Register to
+                      two ports  port       register
+=============== ===== ========== ========== ===========
+umt_regs_tables large +99.2 ps   +583.3 ps  +1,182.6 ps
+umt_regs        large +112.4 ps  +375.4 ps  +558.8 ps
+=============== ===== ========== ========== ===========
+
+The path between two ports of both runs is now the descriptor read (``desc_idx_i`` to
+``desc_o``), and in umt_regs_tables the candidate read ends at ``cand_o``'s register with
++583.3 ps. Neither run has a register path under 150 ps.
