@@ -28,19 +28,17 @@ Features not yet built
        Hierarchical runs), the five paths that ran between two ports of a unit run are
        registered (register unit, scheduler and SCL core chapters), and umt_top has an
        entry, so every entry of the 33 runs again. On the RTL of revision a205319, which
-       holds the registered feedthroughs and the PBCH mode, 19 entries pass: umt_screen,
+       holds the registered feedthroughs and the PBCH mode, 20 entries pass: umt_screen,
        umt_out, umt_crc, umt_sched_merge, umt_sched, umt_regs_cand, umt_regs_desc,
        umt_regs_tables, umt_regs, umt_llr_in, umt_scl_core_beta, umt_pm_sort_merge,
        umt_pm_sort_merge_normalize, umt_top, umt_engine_verdict, umt_psum_group,
-       umt_ratercv_ybuf, umt_ratercv and umt_scl_pe_lanes (layout chapter, section
-       Results). umt_regs_tables and umt_regs pass as glue runs, after two misses of
-       umt_regs_tables with its copies as macros. umt_engine missed in both of its runs,
-       in global route at 28% and at the clock tree's hold buffer limit at 7%, and is
-       listed below. umt_psum (global-route congestion at its macros) and umt_scl_pe_xbar
-       (four router violations between two pins of its die edge) missed in their first
-       runs, and their second runs, with the macros in two columns and with the pins two
-       tracks apart, had not finished on this revision. umt_codecfg and umt_crc_paths had
-       not finished their first runs. umt_scl_ctrl, umt_nodes_pattern, umt_nodes,
+       umt_ratercv_ybuf, umt_ratercv, umt_scl_pe_lanes and umt_codecfg (layout chapter,
+       section Results). umt_regs_tables and umt_regs pass as glue runs, after two misses of
+       umt_regs_tables with its copies as macros. umt_engine and umt_scl_pe_xbar missed in
+       both of their runs and are listed below. umt_psum missed in global route with the
+       flow's macro placement, and its second run, with the macros in two columns, had no
+       overflow in global route and was killed for memory in detailed route. umt_crc_paths
+       had not finished its first run. umt_scl_ctrl, umt_nodes_pattern, umt_nodes,
        umt_pm_sort_order, umt_pm_sort, umt_scl_pe_mem, umt_scl_pe_chan, umt_scl_pe and
        umt_scl_core have not run under these settings, and the last three wait on the
        abstracts of their units. They are misses of unit-run timing and routing and change
@@ -60,6 +58,17 @@ Features not yet built
        killed for memory (layout chapter, section Results). The engine's paths are timed
        in ``make synth``, which passes, so this is a miss of the unit run's routing and
        neither a data corruption nor a hang.
+   * - Layout of umt_scl_pe_xbar
+     - umt_scl_pe_xbar, the crossbar of one PE path (5,765 pins and no register), missed
+       in both of its runs on the RTL of revision a205319. At 12% with its pins one track
+       apart on M4 and M5 it routed with four violations (a short and three end-of-line
+       keep-outs between two neighbouring pins of its die edge) and +5.8 ps of setup
+       slack. At 4% with its pins two tracks apart it routed with none and failed setup
+       by -91.8 ps between two ports across the wider die. Best figure: four router
+       violations at one pair of pins at 12%. Its paths run from and to registers of the
+       PE array, which ``make synth`` times and passes, so this is a miss of the unit
+       run and neither a data corruption nor a hang. umt_scl_pe, which places it, has not
+       run.
    * - Layout of umt_top
      - umt_top is laid out as a glue run with its five units cut out, and it passes (layout
        chapter, section Hierarchical runs). The run lays out its own logic and the nets

@@ -709,6 +709,9 @@ umt_regs                    80c57e1 4,540  0    +195.8 +26.0 76.6    0:09:38 2.6
 umt_engine                  80c57e1 none   none none   none  282.2   none    none fail, hold buffer limit
 umt_scl_pe_lanes            80c57e1 18,736 0    +97.1  +25.3 101.5   0:36:37 5.9  pass
 umt_ratercv                 80c57e1 17,603 0    +258.8 +24.1 106.4   0:27:20 6.0  pass
+umt_codecfg                 80c57e1 31,697 0    +115.5 +18.4 127.0   0:50:49 10.0 pass
+umt_scl_pe_xbar             80c57e1 14,082 0    -91.8  +79.8 0.0     0:28:57 6.0  fail, setup
+umt_psum                    bad7fcd none   none none   none  none    none    none killed for memory in detailed route
 =========================== ======= ====== ==== ====== ===== ======= ======= ==== ================================
 
 Setup and hold are the worst of both corners in ps, and the port latency is the one in
@@ -745,7 +748,16 @@ run). umt_scl_pe_xbar has no register, so its port latency is zero (section
 Constraints). At 12% with its pins one track apart it routed with four violations left
 from the detailed router's first iterations to its 64th, a short and three end-of-line
 keep-outs on M4 between two neighbouring pins of the left die edge (``phys_b_i[264]``
-and ``phys_b_i[2239]``). Its setup slack was +5.8 ps.
+and ``phys_b_i[2239]``). Its setup slack was +5.8 ps. Its second run, at 4% with its pins
+two tracks apart on a die of 146.5 um, routed with no violation and failed setup at WC
+by -91.8 ps (TNS -23,433.4 ps) from ``ptr_i`` to ``b_o``, a path between two ports that
+now crosses the wider die. Best figure: the run at 12%, four router violations at one
+pair of pins and +5.8 ps of setup slack.
+
+umt_psum's second run, with its macros in two columns (section Settings per run), had no
+overflow in global route. The kernel killed its detailed route for memory in the first
+pass, at 14.7 GB with no violation at a tenth of the pass, when ``.ci/run`` started
+beside it. It is not counted as an attempt.
 
 umt_engine missed in both of its runs on this RTL. At 28% with its pins one track apart
 its global route stopped with 8,352 overflowed edges, 6,107 of them on M7 and 1,499 on M6,
