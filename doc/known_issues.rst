@@ -92,9 +92,9 @@ Features not yet built
        equivalent at the ports of umt_sched (verification chapter, section Mutants). Of
        the entries whose units the mode changed, umt_screen, umt_out, umt_crc,
        umt_sched_merge, umt_sched, umt_regs_cand, umt_regs_desc, umt_regs_tables,
-       umt_regs, umt_llr_in, umt_engine_verdict, umt_ratercv_ybuf, umt_ratercv and umt_top
-       pass ``make pnr``, umt_engine missed twice (Layout of umt_engine above), and
-       umt_codecfg and umt_crc_paths have no finished run (Layout above). The closure
+       umt_regs, umt_llr_in, umt_engine_verdict, umt_ratercv_ybuf, umt_ratercv,
+       umt_codecfg and umt_top pass ``make pnr``, umt_engine missed twice (Layout of
+       umt_engine above), and umt_crc_paths has no finished run (Layout above). The closure
        waits until the layout of every entry is settled, because a run that has not
        finished may still call for an RTL change. Release 1.1, which adds the mode, has
        therefore not closed, and no test shows a data corruption or a hang.
