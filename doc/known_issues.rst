@@ -28,17 +28,16 @@ Features not yet built
        Hierarchical runs), the five paths that ran between two ports of a unit run are
        registered (register unit, scheduler and SCL core chapters), and umt_top has an
        entry, so every entry of the 33 runs again. On the RTL of revision a205319, which
-       holds the registered feedthroughs and the PBCH mode, 20 entries pass: umt_screen,
+       holds the registered feedthroughs and the PBCH mode, 21 entries pass: umt_screen,
        umt_out, umt_crc, umt_sched_merge, umt_sched, umt_regs_cand, umt_regs_desc,
        umt_regs_tables, umt_regs, umt_llr_in, umt_scl_core_beta, umt_pm_sort_merge,
        umt_pm_sort_merge_normalize, umt_top, umt_engine_verdict, umt_psum_group,
-       umt_ratercv_ybuf, umt_ratercv, umt_scl_pe_lanes and umt_codecfg (layout chapter,
-       section Results). umt_regs_tables and umt_regs pass as glue runs, after two misses of
+       umt_ratercv_ybuf, umt_ratercv, umt_scl_pe_lanes, umt_codecfg and umt_crc_paths
+       (layout chapter, section Results). umt_regs_tables and umt_regs pass as glue runs, after two misses of
        umt_regs_tables with its copies as macros. umt_engine and umt_scl_pe_xbar missed in
        both of their runs and are listed below. umt_psum missed in global route with the
        flow's macro placement, and its second run, with the macros in two columns, had no
-       overflow in global route and was killed for memory in detailed route. umt_crc_paths
-       had not finished its first run. umt_scl_ctrl, umt_nodes_pattern, umt_nodes,
+       overflow in global route and was killed for memory in detailed route. umt_scl_ctrl, umt_nodes_pattern, umt_nodes,
        umt_pm_sort_order, umt_pm_sort, umt_scl_pe_mem, umt_scl_pe_chan, umt_scl_pe and
        umt_scl_core have not run under these settings, and the last three wait on the
        abstracts of their units. They are misses of unit-run timing and routing and change
@@ -93,8 +92,8 @@ Features not yet built
        the entries whose units the mode changed, umt_screen, umt_out, umt_crc,
        umt_sched_merge, umt_sched, umt_regs_cand, umt_regs_desc, umt_regs_tables,
        umt_regs, umt_llr_in, umt_engine_verdict, umt_ratercv_ybuf, umt_ratercv,
-       umt_codecfg and umt_top pass ``make pnr``, umt_engine missed twice (Layout of
-       umt_engine above), and umt_crc_paths has no finished run (Layout above). The closure
+       umt_codecfg, umt_crc_paths and umt_top pass ``make pnr``, and umt_engine missed
+       twice (Layout of umt_engine above). The closure
        waits until the layout of every entry is settled, because a run that has not
        finished may still call for an RTL change. Release 1.1, which adds the mode, has
        therefore not closed, and no test shows a data corruption or a hang.
@@ -109,9 +108,9 @@ Targets not met or not measured in full
    * - Target
      - Status
    * - CI time
-     - ``.ci/run`` on a clean clone of revision 0234953 with an empty HOME passed on eight
-       cores in 2,439 s (41 minutes, 102 runs), while three layout runs and the large
-       build's coverage shared the machine. On two cores it has not been measured since
+     - ``.ci/run`` on a clean clone of revision 18af0fa with an empty HOME passed on eight
+       cores in 1,244 s (21 minutes, 102 runs), while two layout runs and a ``make
+       test-full`` shared the machine. On two cores it has not been measured since
        nine tests joined the small CI suite, and the PBCH tests have joined both suites
        since (45 minutes on the pre-release tests). The requirements aim CI at half an
        hour. The time of the checks changes nothing in the design, so it is neither a data

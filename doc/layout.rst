@@ -710,6 +710,7 @@ umt_engine                  80c57e1 none   none none   none  282.2   none    non
 umt_scl_pe_lanes            80c57e1 18,736 0    +97.1  +25.3 101.5   0:36:37 5.9  pass
 umt_ratercv                 80c57e1 17,603 0    +258.8 +24.1 106.4   0:27:20 6.0  pass
 umt_codecfg                 80c57e1 31,697 0    +115.5 +18.4 127.0   0:50:49 10.0 pass
+umt_crc_paths               bad7fcd 26,894 0    +178.8 +18.2 144.4   0:30:35 9.3  pass
 umt_scl_pe_xbar             80c57e1 14,082 0    -91.8  +79.8 0.0     0:28:57 6.0  fail, setup
 umt_psum                    bad7fcd none   none none   none  none    none    none killed for memory in detailed route
 =========================== ======= ====== ==== ====== ===== ======= ======= ==== ================================

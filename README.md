@@ -23,7 +23,7 @@ gate-level checks and the PDCCH and PBCH accuracy runs passed, and `make mutants
 no row unkilled but the two waived and the two proved equivalent (m42 and m48). Later
 revisions change that RTL only in one design assertion, and on them `make coverage
 BUILD=large` and `make test-full` of both builds passed. Release 1.1 has not closed,
-because `make pnr BUILD=small` passes for 20 of its 33 entries (Known issues), and
+because `make pnr BUILD=small` passes for 21 of its 33 entries (Known issues), and
 CI has not been measured on two cores since the suites grew. The Known issues chapter
 lists what is missed, not measured or not built.
 
@@ -151,7 +151,7 @@ stream of a PBCH cell, which the script does itself in NumPy.
 
 "Release 1.0" figures were measured on the revision of release 1.0, from clean clones, and
 so predate the registered feedthroughs and the PBCH mode. "CI" figures come from `.ci/run`
-on a clean clone of revision 0234953, made with an empty HOME. Revision a205319 holds the
+on a clean clone of revision 18af0fa, made with an empty HOME. Revision a205319 holds the
 RTL of both release 1.1 features, and later revisions change only a design assertion of
 umt_llr_in, which synthesis does not read, besides tests, scripts and documents.
 
@@ -169,14 +169,14 @@ umt_llr_in, which synthesis does not read, besides tests, scripts and documents.
 | Synthesis, small, slow corner, 1.74 ns | 1,005,078 cells, 159,595 um2, worst setup slack +221.7 ps, no register path under 150 ps | met with 150 ps to spare | `make synth BUILD=small` | revision a205319 |
 | Synthesis, large, same | 4,652,233 cells, 614,967 um2, worst setup slack +206.3 ps, no register path under 150 ps | met with 150 ps to spare | `make synth BUILD=large` | revision a205319 |
 | Layout, small, unit by unit, release 1.0 | 23 of 32 entries routed with no DRC violation and no negative slack at either corner; 9 missed after their runs | every entry passes | `make pnr BUILD=small UNIT=<run>` | release 1.0 |
-| Layout, small, unit by unit, with the port clock latency and the registered feedthroughs | 20 of 33 entries pass; umt_engine and umt_scl_pe_xbar missed twice and are listed with their best figures (8,352 overflowed edges in global route at 28%, and four router violations at one pair of pins at 12%); umt_psum missed once and its second run was killed for memory; umt_crc_paths had not finished its first run; 9 entries have not run yet (Known issues) | every entry passes | `make pnr BUILD=small UNIT=<run>` | revision a205319 RTL |
+| Layout, small, unit by unit, with the port clock latency and the registered feedthroughs | 21 of 33 entries pass; umt_engine and umt_scl_pe_xbar missed twice and are listed with their best figures (8,352 overflowed edges in global route at 28%, and four router violations at one pair of pins at 12%); umt_psum missed once and its second run was killed for memory; 9 entries have not run yet (Known issues) | every entry passes | `make pnr BUILD=small UNIT=<run>` | revision a205319 RTL |
 | Gate-level checks, whole small netlist | control outputs known in reset and for 200 cycles after it; merge_sizes passed, 5 of 5 DCIs found | known; pass | `make gate-reset BUILD=small`, `make gate-test BUILD=small` | revision a205319 |
 | Tests of both builds | small 70 of 70 runs passed on revision 65bc879; large 61 of 61 passed on revision 80c57e1 and again on revision 65bc879, whose testbench decodes every record through the software header | all pass | `make test-full BUILD=small`, `make test-full BUILD=large` | revision a205319 RTL |
 | Coverage, large | lines 98.4% (3,857 of 3,921), branches 97.1% (1,462 of 1,506) of `rtl/`, 150 of 150 test plan points; 61 of 61 runs passed | 90%, 90%, all | `make coverage BUILD=large JOBS=2 TEST_SLOTS=2` | revision 3312f7a |
-| Coverage, small | lines 98.4% (3,857 of 3,921), branches 97.4% (1,467 of 1,506) of `rtl/`, 150 of 150 test plan points | 90%, 90%, all | `make coverage BUILD=small` | CI |
+| Coverage, small | lines 98.4% (3,858 of 3,921), branches 97.5% (1,468 of 1,506) of `rtl/`, 150 of 150 test plan points | 90%, 90%, all | `make coverage BUILD=small` | CI |
 | Formal | every task passed or ended as expected, 1,083 s with two jobs | pass | `make formal FORMAL_JOBS=2 JOBS=2` | revision a205319 |
 | Mutants, 50 rows | 46 killed (m56 in its own later run, and the five rows of regs_access again after it changed), m42 and m48 proved equivalent, m01 and m32 waived as equivalent; 45 minutes with two jobs | all killed, at most two waived | `make mutants MUTANT_JOBS=2`, `make mutants MUTANTS=m56`, `make mutants MUTANTS=m48`, `make mutants MUTANTS="m21 m27 m28 m38 m56"` | revision a205319 RTL |
-| CI, clean clone, empty HOME | passed, 102 runs, 2,439 s on eight cores shared with three layout runs and the large build's coverage; two cores not measured since the suites grew | 90 minutes on two cores; the requirements aim at half an hour | `.ci/run` | CI |
+| CI, clean clone, empty HOME | passed, 102 runs, 1,244 s on eight cores shared with two layout runs; two cores not measured since the suites grew | 90 minutes on two cores; the requirements aim at half an hour | `.ci/run` | CI |
 
 The per-unit layout figures are in the layout chapter (section Results), the gate-level
 figures in its section Gate-level checks, the coverage of both builds and the CI times in
