@@ -93,6 +93,15 @@ IDENTIFIER = re.compile(r"^[A-Za-z][A-Za-z0-9_]*$")
 BITS = re.compile(r"^(\d+)(?::(\d+))?$")
 
 
+def bit_span(bits):
+    """(high, low) of a bit or bit range such as 31 or 15:8, or None."""
+    match = BITS.match(bits)
+    if not match:
+        return None
+    high = int(match.group(1))
+    return high, int(match.group(2)) if match.group(2) else high
+
+
 class Checker:
     def __init__(self, header):
         self.errors = []
@@ -291,13 +300,11 @@ class Checker:
     def check_header_table(self, rows, row_lines):
         for (bits, field, meaning), line in zip(rows, row_lines):
             where = f"line {line[0]} header {field}"
-            match = BITS.match(bits)
-            if not match or not IDENTIFIER.match(field):
+            span = bit_span(bits)
+            if not span or not IDENTIFIER.match(field):
                 self.fail(f"{where}: unparsed row '{bits} {field}'")
                 continue
-            high = int(match.group(1))
-            low = int(match.group(2)) if match.group(2) else high
-            self.compare_field(where, (high, low), ["UMT_REC_" + field], "record")
+            self.compare_field(where, span, ["UMT_REC_" + field], "record")
             if field == "TYPE":
                 self.compare_codes(where, "UMT_REC_", meaning)
 
@@ -339,12 +346,11 @@ class Checker:
     def check_records(self, rows, row_lines):
         for (record, bits, text), line in zip(rows, row_lines):
             where = f"line {line[0]} {record}"
-            match = BITS.match(bits)
-            if not match or not IDENTIFIER.match(record):
+            span = bit_span(bits)
+            if not span or not IDENTIFIER.match(record):
                 self.fail(f"{where}: unparsed row '{record} {bits} {text}'")
                 continue
-            high = int(match.group(1))
-            low = int(match.group(2)) if match.group(2) else high
+            high, low = span
             label = re.split(r"[,(:;]", text)[0].strip()
             name = RECORD_NAMES.get((record, label))
             if name is None and IDENTIFIER.match(label):

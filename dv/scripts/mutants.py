@@ -615,11 +615,11 @@ def prove(args):
     failed = []
     for name in args.ids:
         row = rows[name]
+        place = Path(args.build_dir).resolve() / "mutants" / "prove" / name
+        if place.exists():
+            shutil.rmtree(place)
+        place.mkdir(parents=True)
         if name in PARENT_PROOFS:
-            place = Path(args.build_dir).resolve() / "mutants" / "prove" / name
-            if place.exists():
-                shutil.rmtree(place)
-            place.mkdir(parents=True)
             status, number, seconds = prove_parent(name, row, place)
             top = PARENT_PROOFS[name][0][-1]
             print(f"{name} {row['file']}:{number} ({top}): sby {status} in {seconds:.0f} s",
@@ -627,9 +627,6 @@ def prove(args):
             if status != "PASS":
                 failed.append(name)
             continue
-        place = Path(args.build_dir).resolve() / "mutants" / "prove" / name
-        if place.exists():
-            shutil.rmtree(place)
         for side in ("gold", "gate"):
             (place / side).mkdir(parents=True)
             shutil.copytree(ROOT / "rtl", place / side / "rtl")
