@@ -6,7 +6,10 @@ active-low asynchronous reset, ``rst_ni``. Because there is one clock domain,
 ``rst_ni`` resets the whole block. While it is low every register and table returns
 to its reset value, every ready and valid output is low and no port accepts a
 transfer. The first transfer can be accepted in the first cycle in which ``rst_ni``
-is sampled high. Deassertion must be synchronous to ``clk_i``.
+is sampled high. Deassertion must be synchronous to ``clk_i``. ``rst_ni`` is also the
+ARESETn of the AXI4-Lite and AXI4 interfaces, so their peers must be reset with the
+block. The stream source need not be, because beats are discarded up to the next
+start-of-block after reset.
 
 Ports
 -----
@@ -163,7 +166,8 @@ Offset      Name              Access Fields
                                      [15:0] target
 0x014       CORESET_COMMIT    RW     write [15:0] first slot; read [31] armed, [15:0] slot
 0x018       TABLE_STATUS      RO     [0] commit armed, [1] pending valid, [2] CORESET commit
-                                     armed, [3] active valid, [4] busy, [31:16] pending slot
+                                     armed, [3] active valid (the last tick applied pending
+                                     tables or a late commit), [4] busy, [31:16] pending slot
 0x020       ERR_STATUS        W1C    one sticky bit per error, see Errors
 0x024       ERR_FIRST         RO     [3:0] first error code, [8] valid, [31:16] slot
 0x028       ABORT_COUNT       RW     [15:0] ABORT records queued, saturating, any write
@@ -214,7 +218,8 @@ ENABLE is 0 and TABLE_STATUS.busy is 0, otherwise SLVERR. A RING_SIZE value outs
 16 returns SLVERR and changes nothing. Writing the ring configuration sets the write,
 issue and read indices to 0. RING_RD_IDX is masked to log2 size + 1 bits. COMMIT and
 CORESET_COMMIT read back the last accepted target, and TABLE_STATUS keeps the last
-pending slot number. RING_ERR_IDX is cleared when ERR_STATUS.AXI_WRITE is cleared.
+pending slot number. Clearing ERR_STATUS.AXI_WRITE clears the valid bit of RING_ERR_IDX,
+and its index keeps its value.
 
 CTRL.ENABLE gates the stream port and the start of new slots. When it is 0,
 ``s_axis_tready_o`` is low, an open stream block is dropped, and ticks advance the slot
@@ -239,7 +244,8 @@ ERR_STATUS has one sticky bit per code. ERR_FIRST captures the code, and the slo
 of the cycle in which the error was raised, for the first error set while ERR_STATUS was
 0 (the lowest code when several are set in one cycle). An error raised in the tick's cycle
 records the counter value before the tick, also for a refused commit, which is judged
-against the new value. ERR_FIRST is cleared when a write to ERR_STATUS leaves it 0.
+against the new value. A write that leaves ERR_STATUS 0 clears the valid bit of ERR_FIRST,
+and its code and slot keep their values.
 
 ==== ==================== ============================================================
 Code Name                 Set by
@@ -249,7 +255,8 @@ Code Name                 Set by
 2    CORESET_COMMIT       CORESET commit refused
 3    CORESET_WR_ARMED     CORESET register write while a CORESET commit is armed
 4    STREAM_RANGE         beat past the cell's CCE count, or block for an unconfigured cell
-5    STREAM_OPEN_AT_TICK  a block still open at a tick
+5    STREAM_OPEN_AT_TICK  a block still open at a tick, raised in the cycle after the
+                          tick's cycle, so ERR_FIRST records the new counter value
 6    STREAM_FRAMING       beat with no open block and no start-of-block (except while beats
                           are discarded after a reset, ENABLE or a framing error), or a
                           start-of-block inside an open block
@@ -263,21 +270,24 @@ Code Name                 Set by
                           Overlapping cells)
 ==== ==================== ============================================================
 
+STREAM_RANGE and STREAM_FRAMING are raised in the second cycle after the beat that causes
+them is accepted.
+
 LLR stream
 ----------
 
 A stream block carries one cell's CCEs from CCE 0 in order, 108 LLRs per CCE, packed
 back to back: LLR j of the block is lane j mod 16 of beat j / 16. The first beat has
 start-of-block set and the cell index in ``tuser[3:1]``, and the last beat has ``tlast``.
-A CCE becomes valid when its 108th LLR is written. Lanes after the last complete CCE of a
-block are ignored. An input of -128 is stored as -127. A block may carry fewer CCEs than
+The bank is written a REG (18 LLRs) at a time, and the LLRs of a REG that its block does
+not complete are ignored. A CCE is invalid from the write of its first REG until its
+sixth REG is written. An input of -128 is stored as -127. A block may carry fewer CCEs than
 the cell has, and CCEs that never arrive stay invalid. A later block for the same cell in
 the same slot overwrites from CCE 0.
 
 llr_in discards beats until the next start-of-block after a reset, after ENABLE is set,
 and after a framing error, without a further error. A start-of-block inside an open
-block ends that block, sets STREAM_FRAMING and starts a new block with that beat. A CCE
-whose first LLR is rewritten is invalid until it is complete again. A global CCE at or
+block ends that block, sets STREAM_FRAMING and starts a new block with that beat. A global CCE at or
 above 256 sets STREAM_RANGE. STREAM_OPEN_AT_TICK is also set for a block that is already
 being discarded. The other stream errors are listed under Errors. A block for
 an unconfigured cell (NUM_CCE 0 or a cell index at or above NUM_CELLS) is discarded up to
@@ -322,7 +332,8 @@ PAIRS = DECODES + SKIPS + MERGED still holds, and the record has no flag for the
 LLR order
 ---------
 
-Within a CCE the 108 LLRs are its six REGs in REG-index order, and within a REG the
+Within CCE j the 108 LLRs are its REGs in the order of its bundles f(6j/L) to
+f(6j/L + 6/L - 1), each bundle's L REGs in increasing index, and within a REG the
 9 data REs in increasing subcarrier order (subcarriers 0, 2, 3, 4, 6, 7, 8, 10 and 11 of
 the RB, since 1, 5 and 9 carry DMRS), two LLRs per RE for the QPSK bit pair. LLRs are
 log(P(b = 0) / P(b = 1)) of the scrambled bits, so positive means 0.
@@ -596,8 +607,8 @@ record's write response returns, in order. A response error still advances the i
 sets AXI_WRITE and captures the first failing index, so firmware sees the gap through
 the sequence numbers. Firmware consumes records and writes the new read index. The
 writer uses a RING_RD_IDX write from the second cycle after the cycle of its AW and W
-handshakes, one cycle later than the register reads back the new value, so the space it
-frees can take a burst from that cycle on. A read index that is ahead of the write index
+handshakes, one cycle later than the register reads back the new value, so a burst that
+waited for that space can raise AWVALID from the third cycle after those handshakes. A read index that is ahead of the write index
 ((write - read) mod 2 size above the ring size) or more than one ring size behind the
 issue index ((issue - read) mod 2 size above the ring size) is a firmware error. The
 writer then issues nothing until the read index is valid again, and bursts already
