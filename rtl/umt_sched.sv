@@ -100,6 +100,7 @@ module umt_sched
   logic [1:0] enum_done_q;
   logic enum_budget;
   logic enum_cut;
+  logic budget_hit;
   logic pair_valid;
   sched_pair_t pair;
   logic pair_stall;
@@ -196,6 +197,10 @@ module umt_sched
 
   // a deadline before the walk has ended leaves pairs of the slot unenumerated
   assign enum_cut = slot_tick_i && (enum_start || (enum_busy && !enum_done));
+
+  // The budget flag and its error are set together in the cycle after the walk's stop, so
+  // a deadline during the drain keeps both.
+  assign budget_hit = enum_busy && enum_budget && !ctx_budget_q[enum_buf_q];
 
   umt_sched_enum #(
     .DESC_COUNT(DESC_COUNT),
@@ -428,7 +433,7 @@ module umt_sched
         ctx_skips_q[enum_buf_q] <= ctx_skips_q[enum_buf_q] + 1'b1;
       end
 
-      if (enum_busy && enum_budget) begin
+      if (budget_hit) begin
         ctx_budget_q[enum_buf_q] <= 1'b1;
       end
 
@@ -551,7 +556,7 @@ module umt_sched
     err_set_o = '0;
     err_set_o[ERR_LIST_FULL] = merge_list_full;
     err_set_o[ERR_DESC_INVALID] = merge_invalid;
-    err_set_o[ERR_ENUM_BUDGET] = enum_done && enum_budget;
+    err_set_o[ERR_ENUM_BUDGET] = budget_hit;
     err_set_o[ERR_OVERRUN] = overrun_now;
     err_set_o[ERR_ENUM_DEADLINE] = enum_cut;
   end
