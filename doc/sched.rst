@@ -94,7 +94,8 @@ any-saturated flags of an AL-aligned CCE group are read from five reduction tree
 the bank's CCE flags, one per aggregation level, so a candidate's CCEs are never
 scanned. The walk spends one cycle loading a descriptor and one moving to the next,
 so a descriptor with n pairs takes n + 2 cycles and an invalid one takes 2. It
-counts pairs and stops at 2 x NUM_CAND with the ENUM_BUDGET flag.
+counts pairs, and in the cycle in which the next pair would be past 2 x NUM_CAND it
+stops and goes to DRAIN.
 
 A PBCH descriptor walks each candidate once per set bit of V_MASK. The walker loads
 V_MASK into a hypothesis register at LOAD and again at each new candidate, takes the
@@ -115,6 +116,10 @@ one cycle, whatever the last descriptor held, so the enumeration always ends thr
 cycles after the walk (the cycle counts of the interface specification, section
 Scheduling). A tick clears the walker and both stages, so the pairs still in them are
 not enumerated. The pairs that have entered merging complete in their own context.
+
+The ENUM_BUDGET flag and error are set in the first DRAIN cycle after a stop at the
+budget, from one signal and once per slot. A deadline during the drain therefore leaves
+the slot with both, and a deadline in the stop cycle itself leaves it with neither.
 
 Class table
 -----------
@@ -281,6 +286,32 @@ queued the context becomes FREE and ``cur_slot_o`` moves to the next slot.
 ``cur_slot_o`` and ``cur_slot_valid_o`` come from registers. They are loaded from the
 next state of both contexts, so they change in the same cycle as the context state
 they describe.
+
+The ENUM_DEADLINE and ENUM_BUDGET flags are set from the condition that raises their
+error and in the same cycle. The LATE_COMMIT flag is looked up when SLOT_END is queued,
+so a refusal in that cycle or later leaves the record without it. The overrun count of
+SLOT_END is counted in the tick's cycle from the signal that raises the OVERRUN error.
+
+============= ======================================== ====================================
+Flag          Set in                                   Error
+============= ======================================== ====================================
+NO_TABLES     first cycle after the tick, without      none
+              tables
+LATE_COMMIT   the cycle in which SLOT_END is queued,   LATE_COMMIT, raised by umt_regs in
+              when ``late_valid_i`` is set and         the cycle of the refused write,
+              ``late_slot_i`` names the slot           which sets ``late_slot_i`` from the
+                                                       next cycle
+ENUM_DEADLINE the tick's cycle, for a context in START ENUM_DEADLINE, same cycle
+              with tables or in ENUM before the
+              enumeration's end
+ENUM_BUDGET   first DRAIN cycle after the stop         ENUM_BUDGET, same cycle
+DEADLINE      the cycle in which SLOT_END is queued,   none
+              past the deadline with ABORTS not 0
+============= ======================================== ====================================
+
+ENUM_DEADLINE and ENUM_BUDGET are raised at the latest in the tick's cycle of the slot's
+deadline, before the tick has moved the slot counter, so ERR_FIRST records the counter
+value of the slot's decode, the slot number of its records plus one.
 
 Timing
 ------
