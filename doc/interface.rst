@@ -125,7 +125,7 @@ late commit the tables therefore stay writable. While a commit is
 armed, writes to the table windows are refused with SLVERR and set TABLE_WR_ARMED. A
 slot with neither pending tables nor an armed late commit is decoded with no
 descriptors, and its SLOT_END record has the NO_TABLES flag. The SLOT_END record of the
-slot named by the most recent refused commit gets the LATE_COMMIT flag when it is written
+slot named by the most recent refused commit gets the LATE_COMMIT flag when it is queued
 after the refusal.
 
 After a commit is applied the shadow copy holds stale contents, so firmware writes the
@@ -262,7 +262,7 @@ Code Name                 Set by
                           start-of-block inside an open block
 7    DESC_INVALID         a pair failed validation (SKIP reasons 1, 2, 4, 5, 6, 8, 9, 11)
 8    LIST_FULL            a pair found the decode list full
-9    ENUM_BUDGET          a slot had more than 2 x NUM_CAND pairs
+9    ENUM_BUDGET          the walk reached a pair past 2 x NUM_CAND
 10   AXI_WRITE            a record write response was SLVERR or DECERR
 11   OVERRUN              a slot was not decoded because the previous one was still closing
 12   ENUM_DEADLINE        a slot's deadline arrived before its enumeration had ended
@@ -413,8 +413,9 @@ Every pair enumerated is accounted for by exactly one of:
 The SLOT_END counts satisfy PAIRS = DECODES + SKIPS + MERGED, including a slot whose
 enumeration was cut short.
 
-Pairs past 2 x NUM_CAND in one slot are not enumerated. The slot's SLOT_END then has the
-ENUM_BUDGET flag. Decodes are dispatched once enumeration ends, from the highest
+When the walk reaches a pair past 2 x NUM_CAND, that pair and the rest are not enumerated,
+the ENUM_BUDGET error is raised and the slot's SLOT_END has the ENUM_BUDGET flag, also when
+the deadline then cuts the enumeration short. Decodes are dispatched once enumeration ends, from the highest
 aggregation level down, in enumeration order within a level, and then the PBCH decodes
 in enumeration order, each to the lowest-numbered engine whose setup stage is free.
 Screen settings are sampled per decode at dispatch, in the cycle in which the engine
@@ -429,7 +430,9 @@ CAND_FIRST is past the table's end, or V_MASK of a PBCH descriptor is 0), so the
 pair is walked in cycle T + 3. A PBCH candidate therefore takes one walk cycle per set
 bit of V_MASK, and its pairs count toward 2 x NUM_CAND like any others. A pair
 walked in cycle c is enumerated when the deadline's cycle is c + 3 or later. The walk stops after the last descriptor, or at
-the descriptor whose next pair would exceed 2 x NUM_CAND. The scheduler never holds back
+the descriptor whose next pair would exceed 2 x NUM_CAND. That stop takes the last walk cycle,
+T + W + 1, and the ENUM_BUDGET flag and error are set when the deadline's cycle is
+T + W + 2 or later. The scheduler never holds back
 a pair for want of SKIP record space (scheduler chapter, section Closing and records), so
 no cycles come on top.
 
@@ -566,7 +569,7 @@ SLOT_END     69:60     DTXS, DTX records
 SLOT_END     79:70     SKIPS, SKIP records
 SLOT_END     89:80     ABORTS, ABORT records
 SLOT_END     99:90     PAIRS, pairs enumerated
-SLOT_END     107:100   overrun slots since the previous SLOT_END was written, saturating
+SLOT_END     107:100   overrun slots since the previous SLOT_END was queued, saturating
 SLOT_END     115:108   flags: [0] NO_TABLES, [1] LATE_COMMIT, [2] ENUM_DEADLINE,
                        [3] ENUM_BUDGET, [4] DEADLINE
 SLOT_END     125:116   MERGED, pairs merged into an earlier decode of the slot
