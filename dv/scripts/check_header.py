@@ -80,7 +80,7 @@ RECORD_NAMES = {
     ("PBCH", "a CCE of the candidate is saturated"): "UMT_PBCH_CCE_SAT",
     ("PBCH", "reliability figure"): "UMT_PBCH_RELIABILITY",
     ("PBCH", "payload a'_0 to a'_31 of TS 38.212 clause 7.1.3"): "UMT_PBCH_PAYLOAD",
-    ("SLOT_END", "overrun slots since the previous SLOT_END was written"):
+    ("SLOT_END", "overrun slots since the previous SLOT_END was queued"):
         "UMT_SLOT_END_OVERRUN",
 }
 
