@@ -410,8 +410,11 @@ synth-link: $(foreach part,$(call reverse,$(SYNTH_PARTS)),$(SYNTH_WORK)/synth_$(
 	python3 syn/synth_link.py --work $(SYNTH_WORK) --build $(BUILD) --top $(SYNTH_TOP) \
 	  --parts $(SYNTH_PARTS) --models $(filter $(UMT_SYNTH_MODELS),$(SYNTH_PARTS)) \
 	  --free-params $(UMT_SYNTH_FREE_PARAMS) --probe $(SYNTH_WORK)/probe.v
-	@$(ORFS) -s DESIGN_NAME=$(SYNTH_TOP) print-WC_LIB_FILES | sed 's/^WC_LIB_FILES: *//' \
-	  > $(SYNTH_WORK)/libs.txt
+	@for corner in WC BC; do \
+	  $(ORFS) -s DESIGN_NAME=$(SYNTH_TOP) print-$${corner}_LIB_FILES | sed "s/^$${corner}_LIB_FILES: *//" \
+	    > $(SYNTH_WORK)/libs_$$corner.txt; \
+	  test -s $(SYNTH_WORK)/libs_$$corner.txt || { echo "synth: no $$corner libraries"; exit 1; }; \
+	done
 
 # a part is timed after the models of the parts listed before it
 define sta_order
@@ -423,9 +426,10 @@ $(foreach part,$(SYNTH_PARTS),$(eval $(call sta_order,$(part))))
 synth-sta-%:
 	@echo "synth: timing $* started at $$(date +%T)"
 	@UMT_ROOT=$(ROOT) UMT_STA_TOP=$* UMT_STA_LINK=$(SYNTH_WORK)/link/$*.txt \
-	  UMT_STA_LIBS="$$(cat $(SYNTH_WORK)/libs.txt)" UMT_STA_PATHS=$(STA_PATHS) \
+	  UMT_STA_LIBS_WC="$$(cat $(SYNTH_WORK)/libs_WC.txt)" \
+	  UMT_STA_LIBS_BC="$$(cat $(SYNTH_WORK)/libs_BC.txt)" UMT_STA_PATHS=$(STA_PATHS) \
 	  UMT_STA_PORTS=$(if $(filter $*,$(SYNTH_TOP)),1,0) \
-	  UMT_STA_MODEL=$(if $(filter $*,$(UMT_SYNTH_MODELS)),$(SYNTH_WORK)/model_$*.lib) \
+	  UMT_STA_MODEL=$(if $(filter $*,$(UMT_SYNTH_MODELS)),$(SYNTH_WORK)/model_$*) \
 	  /usr/bin/time -f "UMT_STA_RUN %e s %M KB" sta -no_init -no_splash -exit syn/sta.tcl \
 	  > $(SYNTH_WORK)/sta_$*.log 2>&1 || \
 	  { tail -20 $(SYNTH_WORK)/sta_$*.log; echo "synth: timing of $* failed"; exit 1; }

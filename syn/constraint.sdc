@@ -1,11 +1,33 @@
-# units are picoseconds, as in the ASAP7 libraries
+# units are picoseconds and femtofarads, as in the ASAP7 libraries
 set clk_period 1740
 set clk_port_name clk_i
+set reset_port_name rst_ni
 
 set input_delay_max 600
-set input_delay_min 50
+set input_delay_min 20
 set output_delay_max 600
-set output_delay_min -20
+set output_delay_min -50
+
+# The release of rst_ni crosses one glue or parent level of the layout per step of depth, and
+# each level is given reset_step of it. A run at depth k sees rst_ni at 600 + k x reset_step,
+# and a glue run must bring it to the reset pin of a cut-out unit by 600 + (k + 1) x reset_step.
+# Four levels then leave the deepest unit 660 ps for its own reset tree and recovery time.
+set reset_step 120
+set reset_level 0
+if {[info exists ::env(UMT_RESET_LEVEL)] && $::env(UMT_RESET_LEVEL) ne ""} {
+  set reset_level $::env(UMT_RESET_LEVEL)
+}
+
+# drive and load. The wire capacitance is that of M2 to M7 in the platform's RC table,
+# weighted by the routed lengths of the glue nets of umt_top on each layer. The unit wire is
+# the longest routed net between two unit pins in the layout of umt_top (186 um), because
+# every output of a unit run takes the same load (the 95th percentile is 107 um).
+set driving_cell BUFx2_ASAP7_75t_R
+set pin_load 0.51
+set wire_cap_per_um 0.172
+set block_wire_um 50
+set unit_wire_um 186
+set reset_slew 80
 
 create_clock -name clk_i -period $clk_period [get_ports $clk_port_name]
 
@@ -16,9 +38,82 @@ create_clock -name clk_i -period $clk_period [get_ports $clk_port_name]
 # tree. Without it every registered input needs hold buffers for the whole insertion delay.
 create_clock -name clk_port -period $clk_period
 
-set data_inputs [delete_from_list [all_inputs] [get_ports $clk_port_name]]
+set data_inputs [delete_from_list [all_inputs] [get_ports "$clk_port_name $reset_port_name"]]
+set reset_input [get_ports $reset_port_name]
 
 set_input_delay -clock clk_port -max $input_delay_max $data_inputs
 set_input_delay -clock clk_port -min $input_delay_min $data_inputs
-set_output_delay -clock clk_port -max $output_delay_max [all_outputs]
-set_output_delay -clock clk_port -min $output_delay_min [all_outputs]
+if {[llength $reset_input]} {
+  set_input_delay -clock clk_port -max [expr {$input_delay_max + $reset_level * $reset_step}] \
+    $reset_input
+  set_input_delay -clock clk_port -min $input_delay_min $reset_input
+}
+
+# the reset pins of the units that a glue run cuts out
+set reset_outputs [get_ports -quiet *__$reset_port_name]
+set data_outputs [delete_from_list [all_outputs] $reset_outputs]
+
+set_output_delay -clock clk_port -max $output_delay_max $data_outputs
+set_output_delay -clock clk_port -min $output_delay_min $data_outputs
+if {[llength $reset_outputs]} {
+  set_output_delay -clock clk_port \
+    -max [expr {$clk_period - $input_delay_max - ($reset_level + 1) * $reset_step}] $reset_outputs
+  set_output_delay -clock clk_port -min $output_delay_min $reset_outputs
+}
+
+# port classes
+set block_inputs {}
+set block_outputs {}
+set unit_inputs {}
+set unit_outputs {}
+set cut_unit_outputs {}
+foreach port $data_inputs {
+  if {[current_design] eq "umt_top" && [string first __ [get_full_name $port]] < 0} {
+    lappend block_inputs $port
+  } else {
+    lappend unit_inputs $port
+  }
+}
+foreach port [all_outputs] {
+  set name [get_full_name $port]
+  if {[string first __ $name] >= 0} {
+    lappend cut_unit_outputs $port
+  } elseif {[current_design] eq "umt_top"} {
+    lappend block_outputs $port
+  } else {
+    lappend unit_outputs $port
+  }
+}
+
+# Every data input is driven as by the port buffer of the neighbouring unit or of the peer
+# block, which the flow sizes like a BUFx2.
+set driven_inputs [concat $block_inputs $unit_inputs]
+if {[llength $driven_inputs]} {
+  set_driving_cell -lib_cell $driving_cell -pin Y $driven_inputs
+}
+
+# A block output drives the peer's input pin over a short wire beside the block.
+if {[llength $block_outputs]} {
+  set_load [expr {$pin_load + $block_wire_um * $wire_cap_per_um}] $block_outputs
+}
+
+# A unit output drives a glue wire of umt_top or umt_engine to the next unit's port buffer.
+if {[llength $unit_outputs]} {
+  set_load [expr {$pin_load + $unit_wire_um * $wire_cap_per_um}] $unit_outputs
+}
+
+# A glue run routes the wire to the pin of a cut-out unit itself, so the pin carries only the
+# input of that unit's port buffer.
+if {[llength $cut_unit_outputs]} {
+  set_load $pin_load $cut_unit_outputs
+}
+
+# The reset net has no buffer before placement, and a driving cell would see every reset pin
+# of the design on one net. The timing runs of make synth therefore give rst_ni the slew that
+# the reset tree of a layout run gives its flops. A layout run buffers the net, so there
+# rst_ni is driven like any unit input.
+if {[llength $reset_input] && [info exists ::env(UMT_STA_TOP)]} {
+  set_input_transition $reset_slew $reset_input
+} elseif {[llength $reset_input]} {
+  set_driving_cell -lib_cell $driving_cell -pin Y $reset_input
+}

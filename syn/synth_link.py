@@ -123,13 +123,14 @@ def main():
         fail(f"part {part} is not instantiated below {args.top}")
 
     # each part's timing run reads its own netlist, the netlists of its sub-parts and the
-    # models of the modelled sub-parts, whose insides their own runs time
+    # models of the modelled sub-parts, whose insides their own runs time. A model line names
+    # the stem of its two corner libraries (<stem>_WC.lib and <stem>_BC.lib).
     for part in args.parts:
         lines = []
 
         def collect(node, root):
             if node in args.models and not root:
-                entry = f"model {os.path.join(args.work, f'model_{node}.lib')}"
+                entry = f"model {os.path.join(args.work, f'model_{node}')}"
             else:
                 entry = f"netlist {os.path.join(link, f'{node}.v')}"
             if entry in lines:

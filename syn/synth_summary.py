@@ -22,6 +22,8 @@ CLOSE_SLACK_PS = 150.0
 # clock, so its group holds exactly the paths to output ports.
 REGISTER_GROUP = "clk_i"
 PORT_GROUP = "clk_port"
+# recovery and removal checks at the reset pins of the registers
+ASYNC_GROUP = "asynchronous"
 
 # instance path of a unit below umt_top, deepest first
 ENGINE_UNITS = [
@@ -141,6 +143,8 @@ def unit_of(path):
 def parse_sta(path):
     """Timing figures, paths and named groups of one part's timing log."""
     timing = None
+    totals = {}
+    reset = {}
     paths = []
     register_paths = []
     groups = {}
@@ -175,13 +179,23 @@ def parse_sta(path):
         if line.strip() == "No paths found." and section is not None:
             empty.add(section)
             continue
-        if line.startswith("UMT_TIMING "):
+        if line.startswith(("UMT_TIMING ", "UMT_HOLD ", "UMT_REG_HOLD ")):
             match = re.match(
-                rf"^UMT_TIMING worst_setup_slack_ps (-?{NUMBER}) tns_ps (-?{NUMBER}) "
+                rf"^(UMT_\S+) worst_(setup|hold)_slack_ps (-?{NUMBER}) tns_ps (-?{NUMBER}) "
                 r"violating_endpoints ([0-9]+)$", line)
-            if not match:
+            if not match or match.group(1) in totals:
                 fail(f"{path}: unparsed timing line: {line}")
-            timing = (float(match.group(1)), float(match.group(2)), int(match.group(3)))
+            totals[match.group(1)] = (float(match.group(3)), float(match.group(4)),
+                                      int(match.group(5)))
+            if match.group(1) == "UMT_TIMING":
+                timing = totals["UMT_TIMING"]
+        elif line.startswith("UMT_RESET "):
+            if len(fields) == 3 and fields[2] in ("none", "no_port"):
+                reset[fields[1]] = fields[2]
+            elif len(fields) == 6 and re.match(rf"^-?{NUMBER}$", fields[2]) and fields[3].isdigit():
+                reset[fields[1]] = (float(fields[2]), int(fields[3]), fields[4], fields[5])
+            else:
+                fail(f"{path}: unparsed line: {line}")
         elif line.startswith(("UMT_PATH ", "UMT_REG_PATH ", "UMT_GROUP ", "UMT_PORT ")):
             tag = fields[0]
             listed = tag in ("UMT_PATH", "UMT_REG_PATH")
@@ -215,6 +229,10 @@ def parse_sta(path):
             run = (float(fields[1]), int(fields[3]))
     if timing is None or count is None or run is None:
         fail(f"{path}: timing, path list or run time missing")
+    if "UMT_HOLD" not in totals or set(reset) != {"recovery", "removal"}:
+        fail(f"{path}: hold figures or reset release lines missing")
+    if register_count is not None and "UMT_REG_HOLD" not in totals:
+        fail(f"{path}: register path list without its hold figures")
     if count != len(paths):
         fail(f"{path} lists {len(paths)} paths, not {count}")
     if section is not None:
@@ -234,18 +252,20 @@ def parse_sta(path):
     # The path list is cut at a count per path group. An endpoint left out of the register
     # group has at least the slack of that group's last listed path, and the port group can
     # leave out only output ports. A group of another clock would leave no bound.
+    # The path lists leave out the asynchronous group, whose paths end at reset pins.
     for group, to_port in path_groups.items():
-        if (group == PORT_GROUP and not to_port) or (group == REGISTER_GROUP and to_port):
+        if (group == PORT_GROUP and not to_port) or (group in (REGISTER_GROUP, ASYNC_GROUP)
+                                                      and to_port):
             fail(f"{path}: path group {group} has a worst path to the wrong kind of endpoint")
     if paths and not path_groups:
         fail(f"{path}: a path list without a worst path of its group")
-    if set(path_groups) - {REGISTER_GROUP, PORT_GROUP}:
+    if set(path_groups) - {REGISTER_GROUP, PORT_GROUP, ASYNC_GROUP}:
         floor = -float("inf")
     else:
         in_group = [entry for entry in paths
                     if PORT_GROUP not in path_groups or "/" in entry[3]]
         floor = in_group[-1][0] if in_group else float("inf")
-    return {"timing": timing, "paths": paths, "register_paths": register_paths,
+    return {"timing": timing, "totals": totals, "reset": reset, "paths": paths, "register_paths": register_paths,
             "register_count": register_count, "groups": groups, "ports": ports, "run": run,
             "floor": floor, "empty": empty}
 
@@ -368,8 +388,33 @@ def main():
     print(f"{args.target}:")
     print(f"cells {total['cells']}, area {total['area']:.1f} um2, flops {total['flops']}, "
           f"RAM macros {total['macros']}")
-    print(f"slow corner at 1740 ps: worst setup slack {worst:.1f} ps, total negative slack "
-          f"{tns:.1f} ps, {violating} failing endpoints")
+    print(f"setup and recovery at 1740 ps, both corners: worst slack {worst:.1f} ps, total "
+          f"negative slack {tns:.1f} ps, {violating} failing endpoints")
+
+    # hold and removal: the whole run of the top and of each model, and the register paths
+    # alone, which the sub-parts time with their ports false
+    hold = min(timing[part]["totals"]["UMT_HOLD"][0] for part in parts)
+    hold_tns = sum(timing[part]["totals"]["UMT_HOLD"][1] * len(prefixes[part]) for part in roots)
+    hold_violating = sum(timing[part]["totals"]["UMT_HOLD"][2] * len(prefixes[part])
+                         for part in roots)
+    register_hold = [timing[part]["totals"]["UMT_HOLD"][0] for part in parts if part != top]
+    if "UMT_REG_HOLD" in timing[top]["totals"]:
+        register_hold.append(timing[top]["totals"]["UMT_REG_HOLD"][0])
+    if not register_hold:
+        fail(f"sta_{top}.log: no hold figures of the register paths")
+    print(f"hold and removal, both corners, ideal clock: worst slack {hold:.1f} ps, total "
+          f"negative slack {hold_tns:.1f} ps, {hold_violating} failing endpoints; register "
+          f"paths alone {min(register_hold):.1f} ps")
+
+    # release of rst_ni, timed from the top's port through every part and model below it
+    for check in ("recovery", "removal"):
+        entry = timing[top]["reset"][check]
+        if entry == "none":
+            fail(f"sta_{top}.log: rst_ni reaches no reset pin for {check}")
+        if entry == "no_port":
+            print(f"reset release: {top} has no rst_ni port")
+            break
+        print(f"reset release, {check}: {entry[0]:.1f} ps, {entry[2]} to {entry[3]}")
     wall = float(read(os.path.join(work, "wall_s"))[0])
     peak = int(read(os.path.join(work, "peak_kb"))[-1])
     print(f"wall time {clock(wall)}, peak memory {peak / 1048576:.1f} GB (largest process)")
