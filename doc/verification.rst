@@ -1116,6 +1116,9 @@ skip_reasons           one slot for each SKIP reason 1 to 6, 8 and 9
 list_full              a decode list filled exactly, then 2 x NUM_CAND - 1 pairs over
                        NUM_CAND candidates
 enum_budget            exactly 2 x NUM_CAND pairs, then one pair more
+budget_deadline        a slot whose walk meets the pair budget in its second
+                       descriptor, with its deadline at every cycle from 20 before to 20
+                       after that stop, see Deadline at the budget stop
 ====================== ================================================================
 
 Every test of the table is in the CI suite of the small build. punct_sizes and
@@ -1222,6 +1225,24 @@ ticks. Each of the two is followed by the same slot with its deadline 30,000 cyc
 its start, which must enumerate every pair and give no ABORT record, and whose records
 the scoreboard compares with the model.
 
+Deadline at the budget stop
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+budget_deadline uses one cell of 32 CCEs and the candidates FIRST_CCE 4 (i mod 8) at
+AL4. Descriptor 0 has NUM_CAND - 2 of them at two sizes and descriptor 1 eight more, so
+the walk meets pair 2 x NUM_CAND + 1 in cycle T + 2 NUM_CAND + 5 (T + 133 in the small
+build and T + 517 in the large one), T being the tick's cycle of the slot's start. Every
+deadline ends a slot of its own, with ERR_STATUS cleared before the slot and read with
+ERR_FIRST after its SLOT_END. A deadline up to the stop cycle must give ENUM_DEADLINE
+without ENUM_BUDGET, and one from three cycles after it ENUM_BUDGET without
+ENUM_DEADLINE. In the two cycles between, the interface specification's walk timing
+fixes neither flag, so the scoreboard takes both from the record and predicts the slot
+as cut only when it has ENUM_DEADLINE. At every deadline the ENUM_BUDGET, ENUM_DEADLINE
+and LATE_COMMIT flags and a nonzero overrun field must match their ERR_STATUS bits, no
+other bit may be set, and ERR_FIRST must be valid exactly when ERR_STATUS is not 0, with
+a set code and, for codes 9 and 12, the slot number plus one. The test fails unless some
+deadline gave no ENUM_BUDGET flag, one gave it with the enumeration cut and one without.
+
 Error codes
 ~~~~~~~~~~~
 
@@ -1256,9 +1277,10 @@ Code Name                 Tests                   Response or record also checke
                                                   6, 8 and 9, and reason 3 with no error
 8    LIST_FULL            list_full               SKIP records with reason 7, none when
                                                   the list is filled exactly
-9    ENUM_BUDGET          enum_budget             SLOT_END with the ENUM_BUDGET flag and
-                                                  2 x NUM_CAND pairs, no flag at exactly
-                                                  2 x NUM_CAND
+9    ENUM_BUDGET          enum_budget,            SLOT_END with the ENUM_BUDGET flag and
+                          budget_deadline         2 x NUM_CAND pairs, no flag at exactly
+                                                  2 x NUM_CAND, flag and error together
+                                                  at every deadline around the stop
 10   AXI_WRITE            error_codes,            RING_ERR_IDX valid and cleared with the
                           write_error             bit, a record lost to firmware
 11   OVERRUN              error_codes, overrun,   OVERRUN_COUNT, SLOT_END overrun fields

@@ -48,6 +48,7 @@ class umt_corner_tests extends umt_dir_tests;
       "skip_reasons": skip_reasons();
       "list_full": list_full();
       "enum_budget": enum_budget();
+      "budget_deadline": budget_deadline();
       default: known = 1'b0;
     endcase
     if (known && !failed && ring_errors != 0) fail(ring_first_error);
@@ -1259,6 +1260,219 @@ class umt_corner_tests extends umt_dir_tests;
     if (partial == 0) fail("no deadline cut the walk between two pairs");
     if (whole_cut == 0) fail("no deadline fell after the last pair and before the end of the enumeration");
     if (after == 0) fail("no deadline fell after the end of the enumeration");
+  endtask
+
+  // budget stop and deadline
+
+  localparam int unsigned BUDGET_MARGIN = 20;
+  localparam logic [31:0] SLOT_END_ERRORS = (32'(1) << umt_pkg::ERR_ENUM_BUDGET) |
+      (32'(1) << umt_pkg::ERR_ENUM_DEADLINE) | (32'(1) << umt_pkg::ERR_LATE_COMMIT) |
+      (32'(1) << umt_pkg::ERR_OVERRUN);
+
+  // NUM_CAND - 2 candidates of two sizes in descriptor 0 and eight more in descriptor 1,
+  // so the walk meets the budget four pairs into descriptor 1
+  static function umt_slot_txn budget_tables();
+    umt_slot_txn txn = new();
+    txn.pool[0] = '{valid: 1'b1, value: 16'h1234};
+    txn.rnti_set[0] = 16'h0001;
+    for (int i = 0; i < umt_pkg::NUM_CAND; i++)
+      txn.cand[i] = '{first_cce: umt_pkg::CCE_W'(4 * (i % 8)), al: umt_pkg::AL4};
+    txn.desc[0].valid = 1'b1;
+    txn.desc[0].two_sizes = 1'b1;
+    txn.desc[0].cell_id = 0;
+    txn.desc[0].rnti_set = 0;
+    txn.desc[0].dci_size0 = 8'd20;
+    txn.desc[0].dci_size1 = 8'd21;
+    txn.desc[0].cand_first = 0;
+    txn.desc[0].cand_count = umt_pkg::CAND_CNT_W'(umt_pkg::NUM_CAND - 2);
+    txn.desc[1] = txn.desc[0];
+    txn.desc[1].dci_size0 = 8'd30;
+    txn.desc[1].dci_size1 = 8'd31;
+    txn.desc[1].cand_count = 8;
+    return txn;
+  endfunction
+
+  // one slot of the budget tables with its deadline about offset cycles after its start,
+  // its SLOT_END and the error registers read after it
+  task automatic budget_point(umt_slot_txn tables, byte values[$], longint unsigned offset,
+                              int unsigned pair_cycles[$], int unsigned stop,
+                              output longint unsigned measured,
+                              output umt_pkg::rec_slot_end_t slot_end, output bit slot_end_seen,
+                              output logic [31:0] status, output logic [31:0] first,
+                              output int unsigned victim);
+    longint unsigned start;
+    int unsigned min_pairs = 0;
+    int unsigned max_pairs = 0;
+    logic [7:0] open_flags = '0;
+
+    settle();
+    port_rec.delete();
+    port_rec_cycle.delete();
+    wr_expect(umt_pkg::REG_ERR_STATUS, ERR_ALL, 0, "ERR_STATUS clear");
+    late_tables(tables, 1'b0);
+    send_cell(0, values);
+    wait_ticks_apart(300);
+    victim = filling.slot;
+    tick_slot();
+    start = port_tick;
+    wait_ticks_apart(int'(offset));
+    tick_slot();
+    measured = port_tick - start;
+
+    // a deadline up to the stop cycle cuts the walk before it meets the budget, and one 3
+    // cycles after it comes after the end of the enumeration; whether the two cycles
+    // between cut the enumeration, and whether the walk met the budget first, is left to
+    // the record
+    if (measured <= longint'(stop) + 2) begin
+      foreach (pair_cycles[p]) begin
+        if (longint'(pair_cycles[p]) + 3 <= measured) min_pairs++;
+        if (longint'(pair_cycles[p]) + 1 <= measured) max_pairs++;
+      end
+      env.scoreboard.cut_enumeration(victim, min_pairs, max_pairs);
+    end
+    if (measured > longint'(stop) && measured <= longint'(stop) + 2) begin
+      open_flags[umt_pkg::SE_ENUM_DEADLINE] = 1'b1;
+      open_flags[umt_pkg::SE_ENUM_BUDGET] = 1'b1;
+      env.scoreboard.leave_flags_open(victim, open_flags);
+    end
+    settle();
+
+    slot_end_seen = 1'b0;
+    foreach (port_rec[i]) begin
+      umt_pkg::rec_hdr_t hdr = header(port_rec[i]);
+      if (int'(hdr.slot) != victim || hdr.rec_type != umt_pkg::REC_SLOT_END) continue;
+      slot_end = umt_pkg::rec_slot_end_t'(port_rec[i]);
+      slot_end_seen = 1'b1;
+    end
+    rd(umt_pkg::REG_ERR_STATUS, status);
+    rd(umt_pkg::REG_ERR_FIRST, first);
+  endtask
+
+  // the deadline swept cycle by cycle across the walk's budget stop; every SLOT_END flag
+  // that has an error must agree with ERR_STATUS, and ERR_FIRST with both
+  task automatic budget_deadline();
+    umt_pkg::coreset_t cells[umt_pkg::NUM_CELLS];
+    umt_slot_txn tables;
+    byte values[$];
+    int unsigned pair_cycles[$];
+    int unsigned walk;
+    int unsigned stop;
+    longint unsigned targets[$];
+    longint shift = 0;
+    bit measured_at[longint unsigned];
+    int unsigned not_reached = 0;
+    int unsigned budget_whole = 0;
+    int unsigned budget_cut = 0;
+
+    // the walk meets pair 2 x NUM_CAND + 1 in the cycle after the last pair it enumerates
+    tables = budget_tables();
+    walk_timing(tables, pair_cycles, walk);
+    if (pair_cycles.size() <= 2 * umt_pkg::NUM_CAND) begin
+      fail($sformatf("the tables hold %0d pairs, not more than 2 x NUM_CAND", pair_cycles.size()));
+      return;
+    end
+    stop = pair_cycles[2 * umt_pkg::NUM_CAND];
+    while (pair_cycles.size() > 2 * umt_pkg::NUM_CAND) void'(pair_cycles.pop_back());
+    noise(values, 32);
+
+    env.mem.aw_ready_percent = 100;
+    env.mem.w_ready_percent = 100;
+    env.fw_min_delay = 5;
+    env.fw_max_delay = 40;
+    bring_up(8);
+    issue_slots = 1'b1;
+    foreach (cells[c]) cells[c] = '0;
+    cells[0] = plain_coreset(0, 32);
+    write_coresets(cells);
+    commit_coresets(cells, env.seq.hw_slot + 1);
+    wait_ticks_apart(300);
+    tick_slot();
+    wait_ticks_apart(300);
+    tick_slot();
+
+    // the first point learns the offset between the wait and the ticks
+    targets.push_back(stop - BUDGET_MARGIN - 4);
+    for (longint unsigned target = stop - BUDGET_MARGIN; target <= stop + BUDGET_MARGIN; target++)
+      targets.push_back(target);
+    foreach (targets[n]) begin
+      longint unsigned measured;
+      umt_pkg::rec_slot_end_t slot_end;
+      bit slot_end_seen;
+      logic [31:0] status;
+      logic [31:0] first;
+      int unsigned victim;
+      bit budget;
+      bit cut;
+      logic [umt_pkg::NUM_ERR-1:0] flagged;
+      string what;
+
+      budget_point(tables, values, longint'(targets[n]) - shift, pair_cycles, stop, measured,
+                   slot_end, slot_end_seen, status, first, victim);
+      if (n == 0) shift = longint'(measured) - longint'(targets[n]);
+      measured_at[measured] = 1'b1;
+      what = $sformatf("deadline %0d cycles after the start, budget stop at %0d", measured, stop);
+      if (!slot_end_seen) begin
+        fail($sformatf("%s: no SLOT_END", what));
+        continue;
+      end
+      budget = slot_end.flags[umt_pkg::SE_ENUM_BUDGET];
+      cut = slot_end.flags[umt_pkg::SE_ENUM_DEADLINE];
+      $display("budget_deadline: %s: PAIRS %0d, flags %02h, overrun %0d, ERR_STATUS %03h, ERR_FIRST %08h",
+               what, slot_end.pairs, slot_end.flags, slot_end.overrun, status, first);
+
+      // flags against the interface specification's walk timing where it fixes them
+      if (measured <= stop && (!cut || budget))
+        fail($sformatf("%s: flags %02h, the deadline cuts the walk before the budget", what,
+                       slot_end.flags));
+      if (measured >= stop + 3 && (cut || !budget))
+        fail($sformatf("%s: flags %02h, the enumeration ended at the budget before the deadline",
+                       what, slot_end.flags));
+
+      // every flag with an error against its ERR_STATUS bit
+      if (budget != status[umt_pkg::ERR_ENUM_BUDGET])
+        fail($sformatf("%s: SLOT_END flags %02h with ENUM_BUDGET %0b, ERR_STATUS %03h with ENUM_BUDGET %0b",
+                       what, slot_end.flags, budget, status, status[umt_pkg::ERR_ENUM_BUDGET]));
+      if (cut != status[umt_pkg::ERR_ENUM_DEADLINE])
+        fail($sformatf("%s: SLOT_END flags %02h with ENUM_DEADLINE %0b, ERR_STATUS %03h with ENUM_DEADLINE %0b",
+                       what, slot_end.flags, cut, status, status[umt_pkg::ERR_ENUM_DEADLINE]));
+      if (slot_end.flags[umt_pkg::SE_LATE_COMMIT] != status[umt_pkg::ERR_LATE_COMMIT])
+        fail($sformatf("%s: SLOT_END flags %02h, ERR_STATUS %03h, LATE_COMMIT differs", what,
+                       slot_end.flags, status));
+      if ((slot_end.overrun != 0) != status[umt_pkg::ERR_OVERRUN])
+        fail($sformatf("%s: SLOT_END overrun field %0d, ERR_STATUS %03h", what, slot_end.overrun,
+                       status));
+      if ((status & ~SLOT_END_ERRORS) != 0)
+        fail($sformatf("%s: ERR_STATUS %03h holds an error that the slot did not raise", what,
+                       status));
+
+      // ERR_FIRST: one of the bits set, and for the enumeration's errors the counter value
+      // while the slot decodes
+      if (first[8] != (status[UMT_NUM_ERR-1:0] != 0))
+        fail($sformatf("%s: ERR_FIRST %08h with ERR_STATUS %03h", what, first, status));
+      else if (first[8] && !status[first[3:0]])
+        fail($sformatf("%s: ERR_FIRST code %0d, ERR_STATUS %03h", what, first[3:0], status));
+      else if (first[8] && first[3:0] inside {4'(umt_pkg::ERR_ENUM_BUDGET), 4'(umt_pkg::ERR_ENUM_DEADLINE)} &&
+               first[31:16] != 16'((victim + 1) % 65536))
+        fail($sformatf("%s: ERR_FIRST slot %0d, expected %0d", what, first[31:16],
+                       (victim + 1) % 65536));
+      flagged = '0;
+      flagged[umt_pkg::ERR_ENUM_BUDGET] = budget;
+      flagged[umt_pkg::ERR_ENUM_DEADLINE] = cut;
+      flagged[umt_pkg::ERR_LATE_COMMIT] = slot_end.flags[umt_pkg::SE_LATE_COMMIT];
+      flagged[umt_pkg::ERR_OVERRUN] = slot_end.overrun != 0;
+      check_software_view(what, env.scoreboard.sw.check_error_bits(status, flagged, '1));
+
+      if (!budget) not_reached++;
+      else if (cut) budget_cut++;
+      else budget_whole++;
+    end
+
+    foreach (targets[n])
+      if (n > 0 && !measured_at.exists(targets[n]))
+        fail($sformatf("no deadline %0d cycles after the start", targets[n]));
+    if (not_reached == 0) fail("no deadline cut the walk before it met the budget");
+    if (budget_cut == 0) fail("no slot had the ENUM_BUDGET flag with its enumeration cut by the deadline");
+    if (budget_whole == 0) fail("no slot had the ENUM_BUDGET flag with its enumeration ended before the deadline");
   endtask
 
   // tables rewritten while the last slot drains

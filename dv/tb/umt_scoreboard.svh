@@ -127,6 +127,10 @@ class umt_scoreboard;
   local int unsigned cut_min_pairs[int unsigned];
   local int unsigned cut_max_pairs[int unsigned];
 
+  // SLOT_END flags that the deadline's cycle leaves open, taken from the record; with
+  // ENUM_DEADLINE open the slot is predicted as cut only when the record has the flag
+  local logic [7:0] open_flags[int unsigned];
+
   function new();
     model = new();
     sw = new();
@@ -269,6 +273,14 @@ class umt_scoreboard;
     cut_max_pairs[slot] = max_pairs;
   endfunction
 
+  function void leave_flags_open(int unsigned slot, logic [7:0] flags);
+    if (!expected.exists(slot)) begin
+      fail($sformatf("SLOT_END flags left open in slot %0d, which was not issued", slot));
+      return;
+    end
+    open_flags[slot] = flags;
+  endfunction
+
   local function void predict_cut(int unsigned slot, umt_pkg::rec_t slot_end);
     umt_pkg::rec_slot_end_t fields = umt_pkg::rec_slot_end_t'(slot_end);
     int unsigned pairs = int'(fields.pairs);
@@ -295,6 +307,7 @@ class umt_scoreboard;
     actual.delete();
     cut_min_pairs.delete();
     cut_max_pairs.delete();
+    open_flags.delete();
     umt_job_log::clear();
   endfunction
 
@@ -320,9 +333,19 @@ class umt_scoreboard;
     int unsigned aborted[$];
     umt_pkg::abort_stage_e abort_stage[int unsigned];
     bit verdict_seen[int unsigned];
+    umt_pkg::rec_slot_end_t end_fields = umt_pkg::rec_slot_end_t'(slot_end);
 
+    if (open_flags.exists(slot) && open_flags[slot][umt_pkg::SE_ENUM_DEADLINE] &&
+        !end_fields.flags[umt_pkg::SE_ENUM_DEADLINE]) begin
+      cut_min_pairs.delete(slot);
+      cut_max_pairs.delete(slot);
+    end
     if (cut_min_pairs.exists(slot)) predict_cut(slot, slot_end);
     outcome = expected[slot];
+    if (open_flags.exists(slot)) begin
+      outcome.flags = (outcome.flags & ~open_flags[slot]) | (end_fields.flags & open_flags[slot]);
+      open_flags.delete(slot);
+    end
 
     for (int i = 0; i + 1 < records.size(); i++) begin
       umt_pkg::rec_hdr_t hdr = records[i][$bits(umt_pkg::rec_hdr_t)-1:0];
