@@ -1320,9 +1320,8 @@ class umt_corner_tests extends umt_dir_tests;
     measured = port_tick - start;
 
     // a deadline up to the stop cycle cuts the walk before it meets the budget, and one 3
-    // cycles after it comes after the end of the enumeration; whether the two cycles
-    // between cut the enumeration, and whether the walk met the budget first, is left to
-    // the record
+    // cycles after it comes after the end of the enumeration. For the two cycles between,
+    // the scoreboard takes both flags from the record and the sweep checks them itself.
     if (measured <= longint'(stop) + 2) begin
       foreach (pair_cycles[p]) begin
         if (longint'(pair_cycles[p]) + 3 <= measured) min_pairs++;
@@ -1426,6 +1425,12 @@ class umt_corner_tests extends umt_dir_tests;
                        slot_end.flags));
       if (measured >= stop + 3 && (cut || !budget))
         fail($sformatf("%s: flags %02h, the enumeration ended at the budget before the deadline",
+                       what, slot_end.flags));
+      if (measured > stop && !budget)
+        fail($sformatf("%s: flags %02h, the walk reached the budget before the deadline", what,
+                       slot_end.flags));
+      if (measured == stop + 1 && !cut)
+        fail($sformatf("%s: flags %02h, the deadline comes before the end of the enumeration",
                        what, slot_end.flags));
 
       // every flag with an error against its ERR_STATUS bit
