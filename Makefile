@@ -463,6 +463,22 @@ pnr_field = awk -v unit=$(1) '!/^\#/ && $$1 == unit { print $$$(2) }' $(PNR_LIST
 # an entry that another entry names as a macro unit is laid out as a block
 PNR_BLOCK = awk '!/^\#/ && NF { print $$4 }' $(PNR_LIST) | tr , '\n' | grep -qx $(PNR_UNIT) && echo 1
 pnr_abstract = $(PNR_OUT)/$(1)/results/asap7/$(1)_$(BUILD)/base/$$($(call pnr_field,$(1),2))
+# depth of an entry in the layout hierarchy: 0 for an entry that no other entry names, and one
+# more than the deepest entry that cuts its module out or places it as a macro unit
+PNR_RESET_LEVEL = awk -v unit=$(PNR_UNIT) ' \
+  function depth(run, seen,   parent, level, best) { \
+    if (seen > 8) { print "pnr: hierarchy loop at " run > "/dev/stderr"; exit 1 } \
+    best = 0; \
+    for (parent in module) { \
+      if (index("," boxes[parent] ",", "," module[run] ",") || index("," macros[parent] ",", "," run ",")) { \
+        level = depth(parent, seen + 1) + 1; \
+        if (level > best) best = level; \
+      } \
+    } \
+    return best; \
+  } \
+  !/^\#/ && NF { module[$$1] = $$2; boxes[$$1] = $$3; macros[$$1] = $$4 } \
+  END { print depth(unit, 0) }' $(PNR_LIST)
 
 pnr-run:
 	@test -n "$$($(call pnr_field,$(PNR_UNIT),1))" || { echo "pnr: $(PNR_UNIT) is not in $(PNR_LIST)"; exit 1; }
@@ -494,17 +510,18 @@ pnr-run:
 	  low_layers=$$(test "$$9" = - || echo $$9); \
 	  abstracts=$$(for unit in $$units; do echo $(call pnr_abstract,$${unit}); done); \
 	  block=$$($(PNR_BLOCK)); \
+	  reset_level=$$($(PNR_RESET_LEVEL)) || exit 1; \
 	  test -z "$$macros" -o -f syn/pnr_macro_$$macros.tcl || \
 	    { echo "pnr $(PNR_UNIT): syn/pnr_macro_$$macros.tcl is missing"; exit 1; }; \
 	  echo "pnr $(PNR_UNIT): module $$module, black boxes '$$blackboxes', macro units '$$units'," \
 	    "parameters '$$params', utilization '$$utilization', density '$$density', macros '$$macros'," \
-	    "pin tracks '$$pin_tracks', M2 and M3 adjustment '$$low_layers'$${block:+, laid out as a macro}"; \
+	    "pin tracks '$$pin_tracks', M2 and M3 adjustment '$$low_layers', reset level $$reset_level$${block:+, laid out as a macro}"; \
 	  settings="WORK_HOME=$(PNR_OUT)/$(PNR_UNIT) DESIGN_NAME=$$module DESIGN_NICKNAME=$(PNR_UNIT)_$(BUILD)"; \
 	  goals="$(PNR_STAGE)$$(test -z "$$block" -o $(PNR_STAGE) != finish || echo ' generate_abstract')"; \
 	  $(ORFS_PNR) $$settings UMT_BLACKBOXES="$$blackboxes" UMT_TOP_PARAMS="$$params" \
 	    UMT_BLOCK="$$block" UMT_ABSTRACTS="$$(echo $$abstracts)" \
 	    UMT_UTILIZATION="$$utilization" UMT_PLACE_DENSITY="$$density" UMT_MACRO_PLACEMENT="$$macros" \
-	    UMT_PIN_TRACKS="$$pin_tracks" UMT_LOW_LAYER_ADJUSTMENT="$$low_layers" \
+	    UMT_PIN_TRACKS="$$pin_tracks" UMT_LOW_LAYER_ADJUSTMENT="$$low_layers" UMT_RESET_LEVEL=$$reset_level \
 	    $$goals > $(PNR_OUT)/$(PNR_UNIT)/flow.log 2>&1 || \
 	    { tail -20 $(PNR_OUT)/$(PNR_UNIT)/flow.log; echo "pnr $(PNR_UNIT): flow failed"; exit 1; }
 

@@ -9,6 +9,8 @@ export VERILOG_INCLUDE_DIRS = $(UMT_ROOT)/rtl
 export VERILOG_DEFINES = $(UMT_DEFINES)
 export VERILOG_TOP_PARAMS = $(UMT_TOP_PARAMS)
 export SDC_FILE = $(UMT_ROOT)/syn/constraint.sdc
+# depth of a layout run in the block's hierarchy, which sets the arrival of rst_ni
+export UMT_RESET_LEVEL
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc

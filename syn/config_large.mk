@@ -8,3 +8,4 @@ export PLACE_DENSITY = 0.55
 # layout
 export PRE_CTS_TCL = $(UMT_ROOT)/syn/pnr_repair.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(UMT_ROOT)/syn/pnr_repair.tcl
+export POST_FINAL_REPORT_TCL = $(UMT_ROOT)/syn/pnr_reset_report.tcl

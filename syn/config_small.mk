@@ -42,3 +42,4 @@ export PLACE_PINS_ARGS = -min_distance $(or $(UMT_PIN_TRACKS),1) -min_distance_i
 export HOLD_SLACK_MARGIN = 20
 export PRE_CTS_TCL = $(UMT_ROOT)/syn/pnr_repair.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(UMT_ROOT)/syn/pnr_repair.tcl
+export POST_FINAL_REPORT_TCL = $(UMT_ROOT)/syn/pnr_reset_report.tcl

@@ -19,7 +19,8 @@ if {[llength $cells] == 0} {
 }
 yosys expose -evert -sep __ {*}$cells
 
-# the clock and reset pins of a cut-out unit would become feedthrough outputs;
-# the unit's own run lays out its clock and reset nets, so they are dropped here
-yosys delete -port $top/o:*__clk_i $top/o:*__rst_ni
+# The clock pin of a cut-out unit is dropped, because the block's clock tree is not laid
+# out by any run and the ports refer to the run's own tree. The reset pin stays an output,
+# so that the run times its part of the reset net to the unit with the unit's budget.
+yosys delete -port $top/o:*__clk_i
 yosys opt_clean -purge

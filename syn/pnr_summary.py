@@ -7,7 +7,10 @@ import re
 import sys
 
 CLOCK_PERIOD_PS = 1740.0
+CORNERS = ("WC", "BC")
 FINISH = "finish__design__instance__"
+# OpenSTA's path group of the recovery and removal checks
+ASYNC_GROUP = "asynchronous"
 
 
 class ReportError(Exception):
@@ -59,7 +62,7 @@ def metrics(path, keys):
 
 
 def worst_paths(path):
-    """Worst hold and setup path of the flow's final report."""
+    """Worst hold and setup path of the flow's final report, and of its asynchronous group."""
     found = {}
     for check, section in re.findall(r"^finish report_checks -path_delay (min|max)\n-+\n(.*?)\n=====",
                                      read_text(path), re.M | re.S):
@@ -68,15 +71,51 @@ def worst_paths(path):
             start = re.search(r"^Startpoint: (\S+)", text, re.M)
             end = re.search(r"^Endpoint: (\S+)", text, re.M)
             corner = re.search(r"^Corner: (\S+)", text, re.M)
+            group = re.search(r"^Path Group: (\S+)", text, re.M)
             slack = re.search(r"^\s+(-?[0-9.]+)\s+slack \((MET|VIOLATED)\)$", text, re.M)
-            if not (start and end and corner and slack):
+            if not (start and end and corner and group and slack):
                 raise ReportError(f"{path}: unparsed {check} path")
             figures = (corner.group(1), float(slack.group(1)), start.group(1), end.group(1))
-            if check not in found or figures[1] < found[check][1]:
-                found[check] = figures
-    if set(found) != {"min", "max"}:
+            keys = [check] + ([f"{check} {ASYNC_GROUP}"] if group.group(1) == ASYNC_GROUP else [])
+            for key in keys:
+                if key not in found or figures[1] < found[key][1]:
+                    found[key] = figures
+    if not {"min", "max"} <= set(found):
         raise ReportError(f"{path}: no worst setup and hold path")
     return found
+
+
+def reset_checks(path, corners):
+    """Recovery and removal at every corner, and the worst release of rst_ni, from the
+    report that the final step writes after the flow's own."""
+    pins = None
+    checks = {}
+    release = {}
+    for line in read_text(path).splitlines():
+        fields = line.split()
+        if not fields or not fields[0].startswith("umt_"):
+            continue
+        if fields[0] == "umt_async_pins" and len(fields) == 2 and fields[1].isdigit():
+            pins = int(fields[1])
+            continue
+        if fields[0] not in ("umt_reset", "umt_reset_release") or len(fields) not in (4, 6):
+            raise ReportError(f"{path}: unparsed line '{line}'")
+        target = checks if fields[0] == "umt_reset" else release
+        if len(fields) == 4 and fields[3] == "none":
+            target[(fields[1], fields[2])] = None
+        elif len(fields) == 6 and re.match(r"^-?[0-9.]+$", fields[3]):
+            target[(fields[1], fields[2])] = (float(fields[3]), fields[4], fields[5])
+        else:
+            raise ReportError(f"{path}: unparsed line '{line}'")
+    if pins is None:
+        raise ReportError(f"{path}: no count of asynchronous pins")
+    for corner in corners:
+        for check in ("recovery", "removal"):
+            if (corner, check) not in checks:
+                raise ReportError(f"{path}: no {check} line at {corner}")
+            if pins and checks[(corner, check)] is None:
+                raise ReportError(f"{path}: {pins} asynchronous pins and no {check} path at {corner}")
+    return pins, checks, release
 
 
 def time_and_memory(log_dir):
@@ -146,6 +185,18 @@ def summarize(unit, out, build):
     for check, key in (("max", "setup_ws"), ("min", "hold_ws")):
         if abs(figures["paths"][check][1] - figures[key]) > 0.05:
             raise ReportError(f"{report_dir}: worst {check} path disagrees with {key}")
+
+    # The final report's asynchronous group holds the worst recovery and removal path of
+    # both corners, so the setup and hold figures include them.
+    figures["reset_pins"], figures["reset"], figures["release"] = reset_checks(
+        os.path.join(report_dir, "6_reset.rpt"), CORNERS)
+    for check, name in (("max", "recovery"), ("min", "removal")):
+        listed = [figures["reset"][(corner, name)] for corner in CORNERS
+                  if figures["reset"][(corner, name)] is not None]
+        group = figures["paths"].get(f"{check} {ASYNC_GROUP}")
+        if (group is None) != (not listed) or (
+                group is not None and abs(group[1] - min(entry[0] for entry in listed)) > 0.05):
+            raise ReportError(f"{report_dir}: {name} of 6_reset.rpt disagrees with 6_finish.rpt")
     figures["seconds"], figures["peak_kb"] = time_and_memory(log_dir)
     return figures
 
@@ -160,6 +211,9 @@ def verdict(figures):
         faults.append(f"setup {figures['setup_ws']:.1f} ps")
     if figures["hold_ws"] < 0:
         faults.append(f"hold {figures['hold_ws']:.1f} ps")
+    for (corner, check), entry in sorted(figures["reset"].items()):
+        if entry is not None and entry[0] < 0:
+            faults.append(f"{check} {entry[0]:.1f} ps at {corner}")
     return faults
 
 
@@ -209,6 +263,19 @@ def main():
             corner, slack, start, end = figures["paths"][check]
             print(f"    worst {kind} {slack:.1f} ps at {corner} from {start} to {end}")
         print(f"    port clock latency {figures['port_latency']:.1f} ps")
+        if figures["reset_pins"]:
+            print("    " + ", ".join(
+                f"{check} {figures['reset'][(corner, check)][0]:.1f} ps at {corner}"
+                for check in ("recovery", "removal") for corner in CORNERS)
+                + f", {figures['reset_pins']} asynchronous pins")
+        else:
+            print("    no asynchronous pin, no recovery or removal check")
+        for delay, kind in (("max", "setup or recovery"), ("min", "hold or removal")):
+            found = [(entry, corner) for (corner, check), entry in figures["release"].items()
+                     if check == delay and entry is not None]
+            if found:
+                entry, corner = min(found)
+                print(f"    release of rst_ni, {kind}: {entry[0]:.1f} ps at {corner} to {entry[2]}")
         if entries[unit]["units"]:
             print(f"    macros from {', '.join(entries[unit]['units'])}")
         if entries[unit]["params"] != "-":
