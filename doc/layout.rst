@@ -144,8 +144,11 @@ umt_regs_tables and umt_regs outside their units is laid out in a glue run. The 
 (``SYNTH_BLACKBOXES``), and ``syn/pnr_glue.tcl``, sourced after the design is read
 (``SYNTH_CANONICALIZE_TCL``), cuts every black-boxed instance out and turns its pins into
 ports of the parent, named after the instance and the pin (``u_screen__rec_o``). A black
-box must be a direct instance of the parent. The clock and reset pins of a cut-out unit
-are dropped, since they would only be feedthroughs of the parent's own clock and reset.
+box must be a direct instance of the parent. The clock pin of a cut-out unit is dropped,
+because no run lays out the block's clock tree and every run refers its ports to its own
+tree (section Constraints). The reset pin stays, as an output that the parent's
+``rst_ni`` drives, so that the glue run lays out and times its part of the reset net
+with the unit's budget.
 
 A glue run has few cells and many pins, so its die is sized by its pins. The IO placer
 puts about 35 pins on a micrometre of die edge (section Flow settings), and the list
@@ -307,12 +310,33 @@ synth BUILD=small``, in which umt_top is the top part (synthesis chapter).
 Constraints
 ~~~~~~~~~~~
 
-Every port of a run carries the block's port constraints from ``syn/constraint.sdc``:
-1,740 ps clock, 600 ps maximum and 50 ps minimum input delay, 600 ps maximum and -20 ps
-minimum output delay, each port with its own minimum and maximum. Inside the block most
-unit ports face a register of the neighbouring unit, so a unit's port paths are timed
-with less time than they have in the block, and its register-to-register paths do not
-depend on them. The constraint file has no timing exception.
+Every port of a run carries the block's port constraints from ``syn/constraint.sdc``, on
+the 1,740 ps clock and with its own minimum and maximum delay. A run at depth k of the
+layout hierarchy (below) sees ``rst_ni`` later than its data inputs.
+
+===================================  ====================  ==============  ====================
+Ports                                Maximum delay         Minimum delay   Drive or load
+===================================  ====================  ==============  ====================
+data inputs                          600 ps                20 ps           BUFx2 driving cell
+data outputs                         600 ps                -50 ps          by class, below
+``rst_ni``                           600 + 150 k ps        20 ps           BUFx2 driving cell
+reset pins of cut-out units          1,740 - 600 -         -50 ps          0.51 fF
+(``<instance>__rst_ni``)             150 (k + 1) ps
+===================================  ====================  ==============  ====================
+
+Inside the block most unit ports face a register of the neighbouring unit, so a unit's
+port paths are timed with less time than they have in the block, and its
+register-to-register paths do not depend on them. The constraint file has no timing
+exception.
+
+The minimum delays compose. Every run guarantees its outputs 50 ps of hold after its port
+clock, and every run assumes that its inputs can change 20 ps after it, so a path between
+two units has 30 ps to spare. The margin covers a difference of up to 30 ps between the
+clock arrivals at the earliest registers of two units that exchange data, because each
+run refers its ports to its own earliest register through the port clock latency
+(below). The block's clock tree must therefore bring the clock to the earliest register
+of every unit within 30 ps of every other unit's. umt_top is a glue run, so no run lays
+out that tree, and this condition on it is checked by no run.
 
 The port delays refer to ``clk_port``, a virtual clock with the period of ``clk_i``. In
 the block, the register on the far side of a unit port hangs on the same clock tree as
@@ -332,10 +356,78 @@ and fails a run whose final constraints lack it.
 Before this change the ports were timed against the ideal edge of ``clk_i`` while the
 registers saw it after the insertion delay, so every registered input needed hold
 buffers for the whole delay (umt_screen 2,872 buffers, umt_llr_in 5,755) and umt_engine
-stopped at a raised buffer limit of 100% of its instances. Hold repair now has the
-flow's own limit. With the new reference, the clock tree step of umt_llr_in measured
+stopped at a raised buffer limit of 100% of its instances. With the new reference, the clock tree step of umt_llr_in measured
 265.0 ps and inserted 1,903 hold buffers, and that of umt_engine measured 161.9 ps and
 inserted 3,040 (``make pnr BUILD=small UNIT=umt_llr_in``, ``UNIT=umt_engine``).
+
+Reset release
+"""""""""""""
+
+The release of ``rst_ni`` is timed from the port of every run to every reset pin, for
+recovery and removal, at both corners, with no false path. On its way to a unit the reset
+crosses the glue and parent runs above it, up to four of them (umt_top, umt_engine,
+umt_scl_core and umt_scl_pe above the PE array's units). The depth k of a run is 0 for
+umt_top and for an entry that no other entry names, and one more than that of the
+deepest entry that cuts its module out or places it as a macro. ``make pnr`` computes it
+from the unit list and passes it to the constraints (``UMT_RESET_LEVEL``), and the run's
+first line prints it (``reset level 3`` for umt_crc).
+
+A run at depth k sees ``rst_ni`` at 600 + 150 k ps. A glue run keeps the reset pin of
+every unit it cuts out and must bring the reset there by 600 + 150 (k + 1) ps, the
+arrival that the unit's own run assumes, so the budgets of the levels add up along the
+net. A hierarchical run times the release into each macro through the ``rst_ni``
+constraints of the macro's abstract, and the macro's own run times it from its pin with
+its own budget. The minimum delays are those of the data ports, so the reset pin of a
+cut-out unit must also hold for 50 ps after the port clock.
+
+Each level has 150 ps. In the glue run of umt_crc (k = 3) with a level of 120 ps, run
+to global route (``make pnr BUILD=small UNIT=umt_crc PNR_STAGE=grt``) and timed in
+OpenROAD on its database with global-route parasitics, the path from ``rst_ni`` to the reset pin of umt_crc_paths took 100.6 ps at WC, most of it in the
+hold buffers that give the pin its 50 ps at BC (+14.2 ps of hold at BC after the repair
+of global route), so a level needs about 100 ps before it crosses a larger die. The
+deepest runs (k = 4) see ``rst_ni`` at 1,200 ps, which leaves them 540 ps for their own
+reset tree and the recovery time. In the same run the tree of umt_crc's own reset pins
+took 216 ps from its port at WC, with +680.9 ps of recovery slack and +56.8 ps of
+removal slack.
+
+Drive and load
+""""""""""""""
+
+Every data input and, in a layout run, ``rst_ni`` is driven by a BUFx2, which stands for
+the port buffer that the flow puts on every output of the neighbouring unit, or for the
+output driver of the peer block. The loads depend on the class of the port, which the
+constraint file tells from the design name and the port name. A port of umt_top whose name
+holds no ``__`` is a block port. A port named ``<instance>__<pin>`` is the pin of a
+cut-out unit in a glue run, and every other port is a unit port.
+
+======================  =========  ======================================================
+Output                  Load       Reason
+======================  =========  ======================================================
+block port              9.1 fF     a peer's input pin (0.51 fF, the input of a BUFx2)
+                                   over 50 um of wire beside the block
+unit port               32.5 fF    the longest glue wire between two unit pins (186 um)
+                                   and the next unit's port buffer
+pin of a cut-out unit   0.51 fF    the unit's port buffer alone, because the glue run
+                                   routes the wire to it itself
+======================  =========  ======================================================
+
+The glue wires were measured on the routed design of umt_top (``make pnr BUILD=small
+UNIT=umt_top`` on revision 65c18c7, before these constraints), whose 3,085 nets between unit pins are bare wires with a median of 56
+um, a 95th percentile of 107 um and a longest of 186 um. The longest stands for every
+unit output, because a unit run gives every output the same load. Wire capacitance is
+0.172 fF/um, the capacitances of M2 to M7 in the platform's RC table weighted by the
+lengths of those nets on each layer (mostly M4 to M7). The glue wires of umt_engine have
+not been measured.
+
+The reset net has no buffers before placement, so ``make synth`` gives ``rst_ni`` an
+input transition of 80 ps in place of a driving cell (synthesis chapter, section Flow
+settings). A layout run buffers the net itself.
+
+The 50 ps that every output guarantees costs hold buffers on the registered outputs, one or
+two on each. The clock tree step of the glue run of umt_crc, whose 1,724 pins to
+umt_crc_paths are mostly registered, found 2,001 endpoints short of hold and stopped at the
+flow's limit of 20% of the instances (3,446 buffers) with +4.7 ps left, so hold repair may
+add buffers up to half the instances (``syn/pnr_repair.tcl``).
 
 Flow settings
 -------------
@@ -357,9 +449,9 @@ Pins                        M4 and M6 horizontally, M5 and M7 vertically, or the
                             layers of a block (section Hierarchical runs), one
                             track apart unless the list gives more (``IO_PLACER_H``,
                             ``IO_PLACER_V``, ``PLACE_PINS_ARGS``)
-Hold repair                 to 20 ps beyond zero (``HOLD_SLACK_MARGIN``), within the
-                            flow's limit of 20% of the instances, against the port
-                            clock latency (section Constraints)
+Hold repair                 to 20 ps beyond zero (``HOLD_SLACK_MARGIN``), with up to
+                            50% of the instances in buffers instead of the flow's
+                            20%, against the port clock latency (section Constraints)
 Route                       the flow's global and detailed router on M2 to M7, or to
                             M5 or M6 in a block, global route with the platform's
                             capacity adjustment of 0.25 on every layer,
@@ -651,7 +743,16 @@ peak GB         largest peak memory of a step
 
 Below its line, the summary names the corner, start point and end point of the worst
 setup and hold path, taken over every path group and corner of the final report, and a
-path whose slack differs from the metric's fails the unit. A hierarchical run also names
+path whose slack differs from the metric's fails the unit. The final report holds the
+recovery and removal checks in their own path group (``asynchronous``), so the setup and
+hold columns include them, but it gives each group at its worst corner only. After the
+final report, ``syn/pnr_reset_report.tcl`` therefore writes ``6_reset.rpt`` with the worst
+recovery and removal path at each corner, the number of asynchronous pins and the worst
+path from ``rst_ni`` at each corner, which also reaches the reset pins of cut-out units
+and the ``rst_ni`` constraints of macros. The summary prints these below the line. It
+fails a run whose report is missing, lacks a check at a corner while the run has
+asynchronous pins, or disagrees with the final report's ``asynchronous`` group, and a
+run with negative recovery or removal slack at either corner. A hierarchical run also names
 its macro units, and the abstracts are checked as section Hierarchical runs says. The
 detailed route step of the flow stops with an error when a net is left unrouted, so a
 unit with a final report has every net routed. A unit passes

@@ -2,7 +2,7 @@ Synthesis and timing
 ====================
 
 The block is synthesized with the OpenROAD flow for ASAP7 and timed before placement at
-the slow corner. It is synthesized in parts, from the lowest part up, so that a module
+the slow and the fast corner. It is synthesized in parts, from the lowest part up, so that a module
 instantiated several times (the four engines of the large build) is mapped once.
 ``make synth BUILD=small`` and ``make synth BUILD=large`` run the whole block, and
 ``make synth-unit UNIT=<module>`` runs one module with the same settings.
@@ -19,13 +19,24 @@ Hierarchy                   kept for every module of a part (``SYNTH_HIERARCHICA
                             ``SYNTH_MINIMUM_KEEP_SIZE = 0``)
 Technology mapping          the flow's abc speed script, clock period 1,740 ps
 RAM                         fakeram and fakeregfile macros behind the RAM wrappers
-Timing corner               WC (slow) NLDM libraries and the macro libraries
-Constraints                 one clock ``clk_i`` at 1,740 ps, 600 ps input and output
-                            delay (50 ps and -20 ps minimum) on the virtual clock
-                            ``clk_port``, whose latency is zero in synthesis
-Exceptions                  paths from ``rst_ni`` are false before placement, because
-                            the reset net is not buffered until placement
+Timing corners              WC (slow) and BC (fast) NLDM libraries with the macro
+                            libraries, setup, hold, recovery and removal at both
+Constraints                 the block's port constraints (layout chapter, section
+                            Constraints) on the virtual clock ``clk_port``, whose
+                            latency is zero in synthesis, with ``rst_ni`` at level 0
+                            and given an 80 ps input transition
+Exceptions                  none in the top's timing run
 =========================== ==========================================================
+
+The reset net has no buffer before placement, because the flow's abc buffers only the nets
+inside the logic that it maps. A driving cell on ``rst_ni`` would therefore see every reset
+pin of the block on one net, so the timing runs give the port the slew of a reset tree
+instead. The release of ``rst_ni`` is timed to every reset pin, for recovery and removal,
+at both corners. Hold and removal are timed against the ideal clock and before hold repair,
+so the paths from the ports and the reset pins fail removal by a few picoseconds (about
+-16 ps with the 20 ps minimum input delay) until the layout runs add their clock trees and
+hold buffers. The register paths alone show the hold between registers, which includes the
+paths between units inside the top's timing run.
 
 Parts
 -----
@@ -64,8 +75,13 @@ that the part does not have or a connection of the wrong width gives an OpenSTA
 warning, which the summary treats as an error.
 
 A part in ``UMT_SYNTH_MODELS`` is read by its parents as a timing model instead of its
-netlist. Its own timing run writes the model (``write_timing_model``) with setup and
-hold constraints of its inputs and the delays to its outputs. This keeps the timing run
+netlist. Its own timing run writes a model for each corner (``write_timing_model``) with
+setup and hold constraints of its inputs and the delays to its outputs. OpenSTA turns the
+recovery and removal checks behind the part's ``rst_ni`` into a setup and a hold
+constraint of that pin, so the parent times the release of the reset into the part
+(umt_screen modelled in ``make synth-unit UNIT=umt_engine_verdict UNIT_PARTS=umt_screen
+UMT_SYNTH_MODELS=umt_screen BUILD=small`` has a removal constraint of 25.1 ps at BC and a
+recovery constraint of -16.2 ps on ``rst_ni``). This keeps the timing run
 of the top small. The four engines of the large build, linked from their netlists,
 would give OpenSTA several million instances at about 4 kB each. The setup constraint
 of a model input does not depend on the input slew, so a path into a model can differ
@@ -78,15 +94,18 @@ Timing
 ------
 
 The top is timed with the block constraints. Every other part is timed for its register
-paths only, with the paths from its inputs and to its outputs false, because its parent
-times its ports, either through its netlist or through its model. The figures of the
+paths only, with the paths from its inputs (``rst_ni`` among them) and to its outputs
+false, because its parent times its ports, either through its netlist or through its
+model. Recovery checks count as setup checks and removal checks as hold checks in the
+totals below. The figures of the
 block come from the top and from the modelled parts, each of which times its own
 endpoints once:
 
-* the worst setup slack is the worst of every part's timing run;
-* the total negative slack and the number of failing endpoints are those of the top
-  plus those of each modelled part times its number of instances. A setup check at a
-  model input counts as one endpoint.
+* the worst setup slack and the worst hold slack are the worst of every part's timing
+  run;
+* the total negative slack and the number of failing endpoints, of setup and of hold, are
+  those of the top plus those of each modelled part times its number of instances. A
+  check at a model input counts as one endpoint.
 
 Three path groups are named and reported on their own. A group whose registers are in
 the block but which has no path ends the target with an error.
@@ -109,7 +128,12 @@ Reported figures
 After the timing runs the target prints, from the reports alone:
 
 * cells, area, flops and RAM macros of the block, counting every instance of a part;
-* worst setup slack, total negative slack and the number of failing endpoints;
+* worst setup slack, total negative slack and the number of failing endpoints, with the
+  recovery checks;
+* the same for hold with the removal checks, and the worst hold slack of the register
+  paths alone (the top's run with its ports false and the runs below the top);
+* the worst recovery and removal path from ``rst_ni``, into a reset pin or the
+  ``rst_ni`` constraint of a model;
 * the wall time of the target and the peak memory of its largest process;
 * for each part its instances, cells and flops without its sub-parts, its worst slack,
   and the wall time and peak memory of its synthesis and timing runs;
@@ -141,8 +165,9 @@ fakeram or fakeregfile cell. A pin of a path is placed in the unit of the instan
 holds its cell. A pin on a model is placed in the modelled part. A failed part run, a
 missing netlist, report or section, a line that does not parse, a pin outside every
 known instance, a path table out of slack order, a module with area but no cell count, a
-named group without a path and a module whose slack has neither a figure nor a bound
-(section Module table) end the target with an error. So does an empty register
+named group without a path, a module whose slack has neither a figure nor a bound
+(section Module table), a timing log without its hold figures or its reset lines and a
+top whose ``rst_ni`` reaches no reset pin end the target with an error. So does an empty register
 path table or a missing port-to-port path, unless OpenSTA's own report in the top's
 timing run states that the set is empty (``No paths found.``).
 ``make synth-report`` prints the figures of the last ``make synth`` run of the build
@@ -179,8 +204,10 @@ above it, up to the first modelled part or the top. Each run lists the worst
 groups a path by the clock that captures it. Paths into registers, RAM macros and model
 inputs are in the ``clk_i`` group, from a port or not. Paths to output ports are in the
 ``clk_port`` group, which only the top's run has, because the other runs set their ports
-false. The last listed path of the ``clk_i`` group therefore bounds every endpoint of a
-module that the run leaves out, and the slack column holds one of the following:
+false. The recovery checks at the reset pins are in the ``asynchronous`` group, which the
+lists leave out. The last listed path of the ``clk_i`` group therefore bounds every
+endpoint of a module that the run leaves out, and the slack column holds one of the
+following:
 
 ===================  ===========================================================================
 Value                Meaning
@@ -199,7 +226,8 @@ The path groups are taken from the first report of each timing log, which shows 
 path of every group. A group of any other clock leaves no bound, because its paths cannot
 be told from those of ``clk_i``. The target then ends with an error that names every
 module and model without a figure. A ``clk_port`` group whose worst path does not end at
-an output port, or a ``clk_i`` group whose worst path does, is an error as well.
+an output port, or a ``clk_i`` or ``asynchronous`` group whose worst path does, is an
+error as well.
 
 OpenSTA sorts the unrounded slacks, so neighbouring lines of a path list can be out of
 order by 0.1 ps. A larger step ends the target with an error. A bound is taken from the
