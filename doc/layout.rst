@@ -420,8 +420,9 @@ lengths of those nets on each layer (mostly M4 to M7). The glue wires of umt_eng
 not been measured.
 
 The reset net has no buffers before placement, so ``make synth`` gives ``rst_ni`` an
-input transition of 80 ps in place of a driving cell (synthesis chapter, section Flow
-settings). A layout run buffers the net itself.
+input transition in place of a driving cell (synthesis chapter, section Flow settings).
+Its 210 ps are the largest slew at a reset pin of the glue run of umt_crc above, at WC
+(197 ps on average over its 39 reset pins). A layout run buffers the net itself.
 
 The 50 ps that every output guarantees costs hold buffers on the registered outputs, one or
 two on each. The clock tree step of the glue run of umt_crc, whose 1,724 pins to

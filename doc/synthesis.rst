@@ -24,7 +24,7 @@ Timing corners              WC (slow) and BC (fast) NLDM libraries with the macr
 Constraints                 the block's port constraints (layout chapter, section
                             Constraints) on the virtual clock ``clk_port``, whose
                             latency is zero in synthesis, with ``rst_ni`` at level 0
-                            and given an 80 ps input transition
+                            and given a 210 ps input transition
 Exceptions                  none in the top's timing run
 =========================== ==========================================================
 
@@ -32,11 +32,13 @@ The reset net has no buffer before placement, because the flow's abc buffers onl
 inside the logic that it maps. A driving cell on ``rst_ni`` would therefore see every reset
 pin of the block on one net, so the timing runs give the port the slew of a reset tree
 instead. The release of ``rst_ni`` is timed to every reset pin, for recovery and removal,
-at both corners. Hold and removal are timed against the ideal clock and before hold repair,
-so the paths from the ports and the reset pins fail removal by a few picoseconds (about
--16 ps with the 20 ps minimum input delay) until the layout runs add their clock trees and
-hold buffers. The register paths alone show the hold between registers, which includes the
-paths between units inside the top's timing run.
+at both corners. Hold and removal are timed against the ideal clock and before hold repair.
+The release of ``rst_ni`` therefore fails removal by about 27 ps at every reset pin (the
+20 ps minimum input delay against a removal time of about 47 ps at the 210 ps slew) until
+the layout runs add their reset trees and hold buffers. The register paths alone give the
+hold between registers, which includes the paths between units inside the top's timing
+run (``make synth-unit UNIT=umt_screen BUILD=small``: -27.2 ps at the reset pins, from
+the removal of rst_ni, and +36.9 ps for the register paths).
 
 Parts
 -----

@@ -29,7 +29,7 @@ set pin_load 0.51
 set wire_cap_per_um 0.172
 set block_wire_um 50
 set unit_wire_um 186
-set reset_slew 80
+set reset_slew 210
 
 create_clock -name clk_i -period $clk_period [get_ports $clk_port_name]
 
@@ -112,8 +112,8 @@ if {[llength $cut_unit_outputs]} {
 
 # The reset net has no buffer before placement, and a driving cell would see every reset pin
 # of the design on one net. The timing runs of make synth therefore give rst_ni the slew that
-# the reset tree of a layout run gives its flops. A layout run buffers the net, so there
-# rst_ni is driven like any unit input.
+# the reset tree of a layout run gives its flops (up to 210 ps at the slow corner in the glue
+# of umt_crc). A layout run buffers the net, so there rst_ni is driven like any unit input.
 if {[llength $reset_input] && [info exists ::env(UMT_STA_TOP)]} {
   set_input_transition $reset_slew $reset_input
 } elseif {[llength $reset_input]} {
