@@ -11,8 +11,10 @@ set output_delay_min -50
 # The release of rst_ni crosses one glue or parent level of the layout per step of depth, and
 # each level is given reset_step of it. A run at depth k sees rst_ni at 600 + k x reset_step,
 # and a glue run must bring it to the reset pin of a cut-out unit by 600 + (k + 1) x reset_step.
-# Four levels then leave the deepest unit 660 ps for its own reset tree and recovery time.
-set reset_step 120
+# A glue level needs about 100 ps at the slow corner, most of it in the hold buffers that give
+# the reset pin of a cut-out unit its 50 ps at the fast corner, and four levels leave the
+# deepest unit 540 ps for its own reset tree and recovery time.
+set reset_step 150
 set reset_level 0
 if {[info exists ::env(UMT_RESET_LEVEL)] && $::env(UMT_RESET_LEVEL) ne ""} {
   set reset_level $::env(UMT_RESET_LEVEL)
@@ -27,7 +29,7 @@ set pin_load 0.51
 set wire_cap_per_um 0.172
 set block_wire_um 50
 set unit_wire_um 186
-set reset_slew 80
+set reset_slew 210
 
 create_clock -name clk_i -period $clk_period [get_ports $clk_port_name]
 
@@ -110,8 +112,8 @@ if {[llength $cut_unit_outputs]} {
 
 # The reset net has no buffer before placement, and a driving cell would see every reset pin
 # of the design on one net. The timing runs of make synth therefore give rst_ni the slew that
-# the reset tree of a layout run gives its flops. A layout run buffers the net, so there
-# rst_ni is driven like any unit input.
+# the reset tree of a layout run gives its flops (up to 210 ps at the slow corner in the glue
+# of umt_crc). A layout run buffers the net, so there rst_ni is driven like any unit input.
 if {[llength $reset_input] && [info exists ::env(UMT_STA_TOP)]} {
   set_input_transition $reset_slew $reset_input
 } elseif {[llength $reset_input]} {
