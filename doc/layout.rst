@@ -325,7 +325,7 @@ reset pins of cut-out units          1,740 - 600 -         -50 ps          0.51 
 ===================================  ====================  ==============  ====================
 
 Inside the block most unit ports face a register of the neighbouring unit, so a unit's
-port paths are timed with less time than they have in the block, and its
+port paths are timed for setup with less time than they have in the block, and its
 register-to-register paths do not depend on them. The constraint file has no timing
 exception.
 
@@ -380,15 +380,26 @@ constraints of the macro's abstract, and the macro's own run times it from its p
 its own budget. The minimum delays are those of the data ports, so the reset pin of a
 cut-out unit must also hold for 50 ps after the port clock.
 
-Each level has 150 ps. In the glue run of umt_crc (k = 3) with a level of 120 ps, run
-to global route (``make pnr BUILD=small UNIT=umt_crc PNR_STAGE=grt``) and timed in
-OpenROAD on its database with global-route parasitics, the path from ``rst_ni`` to the reset pin of umt_crc_paths took 100.6 ps at WC, most of it in the
-hold buffers that give the pin its 50 ps at BC (+14.2 ps of hold at BC after the repair
-of global route), so a level needs about 100 ps before it crosses a larger die. The
-deepest runs (k = 4) see ``rst_ni`` at 1,200 ps, which leaves them 540 ps for their own
-reset tree and the recovery time. In the same run the tree of umt_crc's own reset pins
-took 216 ps from its port at WC, with +680.9 ps of recovery slack and +56.8 ps of
-removal slack.
+Each level has 150 ps. In the glue run of umt_crc (k = 3) with a level of 120 ps, run to
+global route (``make pnr BUILD=small UNIT=umt_crc PNR_STAGE=grt``) and timed in OpenROAD
+on its database with global-route parasitics, the path from ``rst_ni`` to the reset pin of
+umt_crc_paths took 100.6 ps at WC, most of it in the hold buffers that give the pin its 50
+ps at BC (+14.2 ps of hold at BC after the repair of global route). A level therefore
+needs about 100 ps on a small glue die, and the rest of its 150 ps is left for the wire
+across a larger one. The deepest runs (k = 4) see ``rst_ni`` at 1,200 ps, which leaves
+them 540 ps for their own reset tree and the recovery time. In the same run the tree to
+umt_crc's own reset pins took 216 ps from its port at WC, with +680.9 ps of recovery slack
+and +56.8 ps of removal slack.
+
+The abstract of a macro carries the release. The flow's abstract step writes its timing
+models with OpenSTA's ``write_timing_model``, which turns the recovery and removal checks
+behind ``rst_ni`` into a setup and a hold constraint of that pin against ``clk_i``. The
+same command on the routed design of umt_regs_desc (``make pnr BUILD=small
+UNIT=umt_regs_desc``, at k = 3), with its parasitics and zero source latency as the
+abstract step sets them, gave a setup constraint of 160.3 ps and a hold constraint of 64.5
+ps at WC, and 88.0 ps and 40.3 ps at BC. That run passed with +449.9 ps of recovery slack
+and +35.3 ps of removal slack at WC (+522.2 ps and +59.5 ps at BC) over its 1,476
+asynchronous pins.
 
 Drive and load
 """"""""""""""
@@ -412,23 +423,25 @@ pin of a cut-out unit   0.51 fF    the unit's port buffer alone, because the glu
 ======================  =========  ======================================================
 
 The glue wires were measured on the routed design of umt_top (``make pnr BUILD=small
-UNIT=umt_top`` on revision 65c18c7, before these constraints), whose 3,085 nets between unit pins are bare wires with a median of 56
-um, a 95th percentile of 107 um and a longest of 186 um. The longest stands for every
-unit output, because a unit run gives every output the same load. Wire capacitance is
-0.172 fF/um, the capacitances of M2 to M7 in the platform's RC table weighted by the
-lengths of those nets on each layer (mostly M4 to M7). The glue wires of umt_engine have
-not been measured.
+UNIT=umt_top`` on revision 65c18c7, before these constraints), whose 3,085 nets between
+unit pins are bare wires with a median of 56 um, a 95th percentile of 107 um and a longest
+of 186 um. The longest stands for every unit output, because a unit run gives every output
+the same load. Wire capacitance is 0.172 fF/um, the capacitances of M2 to M7 in the
+platform's RC table weighted by the lengths of those nets on each layer (mostly M4 to M7).
+The glue wires of umt_engine have not been measured.
 
 The reset net has no buffers before placement, so ``make synth`` gives ``rst_ni`` an
 input transition in place of a driving cell (synthesis chapter, section Flow settings).
 Its 210 ps are the largest slew at a reset pin of the glue run of umt_crc above, at WC
 (197 ps on average over its 39 reset pins). A layout run buffers the net itself.
 
-The 50 ps that every output guarantees costs hold buffers on the registered outputs, one or
-two on each. The clock tree step of the glue run of umt_crc, whose 1,724 pins to
-umt_crc_paths are mostly registered, found 2,001 endpoints short of hold and stopped at the
-flow's limit of 20% of the instances (3,446 buffers) with +4.7 ps left, so hold repair may
-add buffers up to half the instances (``syn/pnr_repair.tcl``).
+The 50 ps that every output guarantees costs hold buffers on the registered outputs, one
+or two on each. The clock tree step of the glue run of umt_crc, whose 1,724 pins to
+umt_crc_paths are mostly registered, found 2,001 endpoints short of hold and stopped at
+the flow's limit of 20% of the instances (3,446 buffers) with +4.7 ps left. Hold repair
+may therefore add buffers up to half the instances (``syn/pnr_repair.tcl``). With that
+limit the same step inserted 5,789 buffers (24.7% more area) and ended at +12.3 ps, short
+of its 20 ps margin only at the reset pin of umt_crc_paths.
 
 Flow settings
 -------------
