@@ -320,7 +320,11 @@ Ports                                Maximum delay         Minimum delay   Drive
 data inputs                          600 ps                20 ps           BUFx2 driving cell
 data outputs                         600 ps                -50 ps          by class, below
 ``rst_ni``                           600 + 150 k ps        20 ps           BUFx2 driving cell
-reset pins of cut-out units          1,740 - 600 -         -50 ps          0.51 fF
+outputs of cut-out units (inputs     600 ps                50 ps           BUFx2 driving cell
+of a glue run)
+inputs of cut-out units (outputs     600 ps                -20 ps          0.51 fF
+of a glue run)
+reset pins of cut-out units          1,740 - 600 -         -20 ps          0.51 fF
 (``<instance>__rst_ni``)             150 (k + 1) ps
 ===================================  ====================  ==============  ====================
 
@@ -336,7 +340,11 @@ clock arrivals at the earliest registers of two units that exchange data, becaus
 run refers its ports to its own earliest register through the port clock latency
 (below). The block's clock tree must therefore bring the clock to the earliest register
 of every unit within 30 ps of every other unit's. umt_top is a glue run, so no run lays
-out that tree, and this condition on it is checked by no run.
+out that tree, and this condition on it is checked by no run. A glue run takes the unit's
+side at the pins of the units that it cuts out (``<instance>__<pin>``): it assumes the
+50 ps of hold that the unit guarantees at its outputs and gives the unit the 20 ps that
+the unit assumes at its inputs, so a wire of the glue between two such pins needs no hold
+buffer.
 
 The port delays refer to ``clk_port``, a virtual clock with the period of ``clk_i``. In
 the block, the register on the far side of a unit port hangs on the same clock tree as
@@ -378,13 +386,13 @@ arrival that the unit's own run assumes, so the budgets of the levels add up alo
 net. A hierarchical run times the release into each macro through the ``rst_ni``
 constraints of the macro's abstract, and the macro's own run times it from its pin with
 its own budget. The minimum delays are those of the data ports, so the reset pin of a
-cut-out unit must also hold for 50 ps after the port clock.
+cut-out unit must hold for the 20 ps that the unit assumes.
 
 Each level has 150 ps. In the glue run of umt_crc (k = 3) with a level of 120 ps, run to
 global route (``make pnr BUILD=small UNIT=umt_crc PNR_STAGE=grt``) and timed in OpenROAD
 on its database with global-route parasitics, the path from ``rst_ni`` to the reset pin of
-umt_crc_paths took 100.6 ps at WC, most of it in the hold buffers that give the pin its 50
-ps at BC (+14.2 ps of hold at BC after the repair of global route). A level therefore
+umt_crc_paths took 100.6 ps at WC, most of it in hold buffers, because in that run the pin had to
+hold for 50 ps at BC (+14.2 ps of hold at BC after the repair of global route). A level therefore
 needs about 100 ps on a small glue die, and the rest of its 150 ps is left for the wire
 across a larger one. The deepest runs (k = 4) see ``rst_ni`` at 1,200 ps, which leaves
 them 540 ps for their own reset tree and the recovery time. In the same run the tree to
