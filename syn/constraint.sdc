@@ -11,9 +11,9 @@ set output_delay_min -50
 # The release of rst_ni crosses one glue or parent level of the layout per step of depth, and
 # each level is given reset_step of it. A run at depth k sees rst_ni at 600 + k x reset_step,
 # and a glue run must bring it to the reset pin of a cut-out unit by 600 + (k + 1) x reset_step.
-# A glue level needs about 100 ps at the slow corner, most of it in the hold buffers that give
-# the reset pin of a cut-out unit its 50 ps at the fast corner, and four levels leave the
-# deepest unit 540 ps for its own reset tree and recovery time.
+# The glue of umt_crc took about 100 ps at the slow corner from rst_ni to the reset pin of
+# umt_crc_paths, most of it in hold buffers, and four levels leave the deepest unit 540 ps
+# for its own reset tree and recovery time.
 set reset_step 150
 set reset_level 0
 if {[info exists ::env(UMT_RESET_LEVEL)] && $::env(UMT_RESET_LEVEL) ne ""} {
