@@ -1,5 +1,4 @@
-# post-synthesis timing of one part, setup and recovery at the slow corner, hold and removal
-# at the fast corner
+# post-synthesis timing of one part at the slow and the fast corner
 define_corners WC BC
 foreach corner {WC BC} {
   foreach lib $::env(UMT_STA_LIBS_$corner) {
@@ -117,8 +116,7 @@ proc totals_line {tag check delay} {
     [sta::endpoint_violation_count $delay]]
 }
 
-# setup and recovery at the slow corner, hold and removal at the fast corner; the totals
-# cover both corners and every check of their kind
+# every check at both corners, the totals over both corners and every check of their kind
 report_checks -path_delay max -group_path_count 1 -fields {slew cap fanout} -digits 1
 totals_line UMT_TIMING setup max
 report_checks -path_delay min -group_path_count 1 -fields {slew cap fanout} -digits 1
