@@ -772,9 +772,11 @@ final report, ``syn/pnr_reset_report.tcl`` therefore writes ``6_reset.rpt`` with
 recovery and removal path at each corner, the number of asynchronous pins and the worst
 path from ``rst_ni`` at each corner, which also reaches the reset pins of cut-out units
 and the ``rst_ni`` constraints of macros. The summary prints these below the line. It
-fails a run whose report is missing, lacks a check at a corner while the run has
-asynchronous pins, or disagrees with the final report's ``asynchronous`` group, and a
-run with negative recovery or removal slack at either corner. A hierarchical run also names
+fails a run whose report is missing, lacks a line, lacks a check at a corner while the run
+has asynchronous pins, finds no path from ``rst_ni`` at a corner while the run has
+asynchronous pins or reset pins of cut-out units, or disagrees with the final report's
+``asynchronous`` group, and a run with negative recovery or removal slack at either
+corner. A hierarchical run also names
 its macro units, and the abstracts are checked as section Hierarchical runs says. The
 detailed route step of the flow stops with an error when a net is left unrouted, so a
 unit with a final report has every net routed. A unit passes

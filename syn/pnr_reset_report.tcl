@@ -32,6 +32,8 @@ foreach corner $::env(CORNERS) {
       umt_reset_line $umt_reset_file "umt_reset_release $corner $delay" \
         [find_timing_paths -path_delay $delay -from $umt_reset_port -group_path_count 1 \
            -scenes $corner]
+    } else {
+      puts $umt_reset_file "umt_reset_release $corner $delay no_port"
     }
   }
 }

@@ -101,8 +101,12 @@ def reset_checks(path, corners):
         if fields[0] not in ("umt_reset", "umt_reset_release") or len(fields) not in (4, 6):
             raise ReportError(f"{path}: unparsed line '{line}'")
         target = checks if fields[0] == "umt_reset" else release
+        if (fields[1], fields[2]) in target:
+            raise ReportError(f"{path}: second line '{line}'")
         if len(fields) == 4 and fields[3] == "none":
             target[(fields[1], fields[2])] = None
+        elif len(fields) == 4 and fields[3] == "no_port" and target is release:
+            target[(fields[1], fields[2])] = "no_port"
         elif len(fields) == 6 and re.match(r"^-?[0-9.]+$", fields[3]):
             target[(fields[1], fields[2])] = (float(fields[3]), fields[4], fields[5])
         else:
@@ -115,6 +119,9 @@ def reset_checks(path, corners):
                 raise ReportError(f"{path}: no {check} line at {corner}")
             if pins and checks[(corner, check)] is None:
                 raise ReportError(f"{path}: {pins} asynchronous pins and no {check} path at {corner}")
+        for delay in ("max", "min"):
+            if (corner, delay) not in release:
+                raise ReportError(f"{path}: no {delay} release line of rst_ni at {corner}")
     return pins, checks, release
 
 
@@ -197,6 +204,15 @@ def summarize(unit, out, build):
         if (group is None) != (not listed) or (
                 group is not None and abs(group[1] - min(entry[0] for entry in listed)) > 0.05):
             raise ReportError(f"{report_dir}: {name} of 6_reset.rpt disagrees with 6_finish.rpt")
+
+    # every reset pin of the run and every reset pin of a cut-out unit hangs on rst_ni
+    cut_resets = set(re.findall(r"^set_output_delay .*\[get_ports \{(\S+__rst_ni)\}\]$", sdc_text,
+                                re.M))
+    for (corner, delay), entry in figures["release"].items():
+        if not isinstance(entry, tuple) and (figures["reset_pins"] or cut_resets):
+            raise ReportError(f"{report_dir}: {figures['reset_pins']} asynchronous pins and "
+                              f"{len(cut_resets)} reset pins of cut-out units, and no {delay} "
+                              f"path from rst_ni at {corner}")
     figures["seconds"], figures["peak_kb"] = time_and_memory(log_dir)
     return figures
 
@@ -272,7 +288,7 @@ def main():
             print("    no asynchronous pin, no recovery or removal check")
         for delay, kind in (("max", "setup or recovery"), ("min", "hold or removal")):
             found = [(entry, corner) for (corner, check), entry in figures["release"].items()
-                     if check == delay and entry is not None]
+                     if check == delay and isinstance(entry, tuple)]
             if found:
                 entry, corner = min(found)
                 print(f"    release of rst_ni, {kind}: {entry[0]:.1f} ps at {corner} to {entry[2]}")
