@@ -11,7 +11,7 @@ proc umt_reset_line {file tag paths} {
       set worst $path
     }
   }
-  puts $file [format "%s %.1f %s %s" $tag [get_property $worst slack] \
+  puts $file [format "%s %.2f %s %s" $tag [get_property $worst slack] \
     [get_full_name [get_property $worst startpoint]] [get_full_name [get_property $worst endpoint]]]
 }
 
