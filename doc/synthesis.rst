@@ -25,7 +25,8 @@ Constraints                 the block's port constraints (layout chapter, sectio
                             Constraints) on the virtual clock ``clk_port``, whose
                             latency is zero in synthesis, with ``rst_ni`` at level 0
                             and given a 210 ps input transition
-Exceptions                  none in the top's timing run
+Exceptions                  none for the block's figures. The register path list of
+                            the top's run is made afterwards with its ports false.
 =========================== ==========================================================
 
 The reset net has no buffer before placement, because the flow's abc buffers only the nets
