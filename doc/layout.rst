@@ -322,9 +322,9 @@ data outputs                         600 ps                -50 ps          by cl
 ``rst_ni``                           600 + 150 k ps        20 ps           BUFx2 driving cell
 outputs of cut-out units (inputs     600 ps                50 ps           BUFx2 driving cell
 of a glue run)
-inputs of cut-out units (outputs     600 ps                -50 ps          0.51 fF
+inputs of cut-out units (outputs     600 ps                -20 ps          0.51 fF
 of a glue run)
-reset pins of cut-out units          1,740 - 600 -         -50 ps          0.51 fF
+reset pins of cut-out units          1,740 - 600 -         -20 ps          0.51 fF
 (``<instance>__rst_ni``)             150 (k + 1) ps
 ===================================  ====================  ==============  ====================
 
@@ -340,11 +340,13 @@ clock arrivals at the earliest registers of two units that exchange data, becaus
 run refers its ports to its own earliest register through the port clock latency
 (below). The block's clock tree must therefore bring the clock to the earliest register
 of every unit within 30 ps of every other unit's. umt_top is a glue run, so no run lays
-out that tree, and this condition on it is checked by no run. At an output of a unit
-that it cuts out (``<instance>__<pin>``) a glue run counts on the 50 ps of hold that the
-unit guarantees there, and its own outputs, the inputs of the cut-out units among them,
-guarantee 50 ps like those of any run. A wire of the glue between two units therefore
-needs no hold buffer, and the path keeps its 30 ps.
+out that tree, and this condition on it is checked by no run. At the pins of a unit that
+it cuts out (``<instance>__<pin>``) a glue run takes the unit's side: it counts on the
+50 ps of hold that the unit guarantees at its outputs and gives the unit the 20 ps that
+the unit assumes at its inputs. A glue wire between two units therefore needs no hold
+buffer and leaves their 30 ps untouched. A path that starts at a block input, at
+``rst_ni`` or at a register of the glue and ends in a cut-out unit has no such margin,
+because it is held only to the 20 ps that the unit assumes.
 
 The port delays refer to ``clk_port``, a virtual clock with the period of ``clk_i``. In
 the block, the register on the far side of a unit port hangs on the same clock tree as
@@ -386,8 +388,7 @@ arrival that the unit's own run assumes, so the budgets of the levels add up alo
 net. A hierarchical run times the release into each macro through the ``rst_ni``
 constraints of the macro's abstract, and the macro's own run times it from its pin with
 its own budget. The minimum delays are those of the data ports, so the reset pin of a
-cut-out unit must hold for 50 ps, and a glue level adds about 30 ps of hold delay to the
-20 ps at which its own ``rst_ni`` may change.
+cut-out unit must hold for the 20 ps that the unit assumes.
 
 Each level has 150 ps. In the glue run of umt_crc (k = 3) with a level of 120 ps, run to
 global route (``make pnr BUILD=small UNIT=umt_crc PNR_STAGE=grt``) and timed in OpenROAD

@@ -60,21 +60,29 @@ set_output_delay -clock clk_port -min $output_delay_min $data_outputs
 if {[llength $reset_outputs]} {
   set_output_delay -clock clk_port \
     -max [expr {$clk_period - $input_delay_max - ($reset_level + 1) * $reset_step}] $reset_outputs
-  set_output_delay -clock clk_port -min $output_delay_min $reset_outputs
 }
 
-# An output of a cut-out unit is an input of the glue, which can count on the 50 ps of hold
-# that the unit guarantees there. The glue's outputs, the pins into cut-out units among
-# them, guarantee 50 ps like those of any run, so a glue wire between two units needs no
-# hold buffer and a path between units keeps the 30 ps between the two minimum delays.
+# A pin of a cut-out unit, its reset pin among them, faces that unit, so its minimum delay
+# mirrors the unit's own run. The glue counts on the 50 ps of hold that the unit guarantees
+# at its outputs and gives the unit the 20 ps that it assumes at its inputs. A glue wire
+# between two units then needs no hold buffer and leaves their 30 ps untouched.
 set cut_inputs {}
 foreach port $data_inputs {
   if {[string first __ [get_full_name $port]] >= 0} {
     lappend cut_inputs $port
   }
 }
+set cut_outputs {}
+foreach port [all_outputs] {
+  if {[string first __ [get_full_name $port]] >= 0} {
+    lappend cut_outputs $port
+  }
+}
 if {[llength $cut_inputs]} {
   set_input_delay -clock clk_port -min [expr {-$output_delay_min}] $cut_inputs
+}
+if {[llength $cut_outputs]} {
+  set_output_delay -clock clk_port -min [expr {-$input_delay_min}] $cut_outputs
 }
 
 # port classes
