@@ -445,13 +445,14 @@ input transition in place of a driving cell (synthesis chapter, section Flow set
 Its 210 ps are the largest slew at a reset pin of the glue run of umt_crc above, at WC
 (197 ps on average over its 39 reset pins). A layout run buffers the net itself.
 
-The 50 ps that every output guarantees costs hold buffers on the registered outputs, one
-or two on each. The clock tree step of the glue run of umt_crc, whose 1,724 pins to
-umt_crc_paths are mostly registered, found 2,001 endpoints short of hold and stopped at
-the flow's limit of 20% of the instances (3,446 buffers) with +4.7 ps left. Hold repair
-may therefore add buffers up to half the instances (``syn/pnr_repair.tcl``). With that
-limit the same step inserted 5,789 buffers (24.7% more area) and ended at +12.3 ps, short
-of its 20 ps margin only at the reset pin of umt_crc_paths.
+The 50 ps that every output of a unit run guarantees costs hold buffers on its registered
+outputs, one or two on each. The clock tree step of the glue run of umt_crc, made while
+its 1,724 pins to umt_crc_paths still had to hold for 50 ps as well (they are mostly
+registered), found 2,001 endpoints short of hold and stopped at the flow's limit of 20%
+of the instances (3,446 buffers) with +4.7 ps left. With a limit of half the instances
+the same step inserted 5,789 buffers (24.7% more area) and ended at +12.3 ps. Those pins
+now need 20 ps, but a unit run with as many registered outputs needs the same, so hold
+repair may add buffers up to half the instances (``syn/pnr_repair.tcl``).
 
 Flow settings
 -------------

@@ -32,8 +32,8 @@ proc umt_set_port_latency {} {
 }
 
 # Hold repair may add buffers up to half the instances, past the flow's 20%, because every
-# output guarantees 50 ps of hold after the port clock and a run with thousands of
-# registered outputs needs one or two buffers on each (umt_crc stopped at the flow's limit).
+# output of a unit run guarantees 50 ps of hold after the port clock and a run with
+# thousands of registered outputs needs one or two buffers on each.
 if {[info commands ::umt_flow_repair_timing] eq ""} {
   rename ::repair_timing ::umt_flow_repair_timing
   proc ::repair_timing {args} {
