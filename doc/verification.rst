@@ -2278,7 +2278,9 @@ connections and assertions, which the draw leaves out, and the draw took none of
 five changed lines of umt_scl_pe and umt_scl_pe_chan. Every earlier row still stands on
 its recorded line. The rows of ratercv, crc, screen and out and rows m25, m28 and m30
 had been renumbered to their unchanged lines after the RTL moved them, and the line
-numbers below are those of the present RTL.
+numbers below are those of the present RTL. The ENUM_BUDGET mend of umt_sched changed no
+line that a row names and moved m25 to line 441, where it was run again on revision
+23bf310.
 
 The whole table ran as one ``make mutants MUTANT_JOBS=2`` (``MUTANT_BUILD_JOBS=1``) on a
 clean clone of revision 3ad3634, whose RTL is that of revision a205319, in 45 minutes
@@ -2309,6 +2311,8 @@ dce8fc4                                     build 24 s and run 5 s, mutant row 3
                                             CI run, sharing its lane)
 ``MUTANT_SET=ci``,       7      6 min       7 killed with the messages the table records,
 4960b89                                     passed (on the clone of the m56 run, after it)
+``MUTANTS=m25``,         1      1 min       killed, assertion dispatch_once, passed
+23bf310                                     (reference build 22 s and run 14 s, row 21 s)
 ======================== ====== =========== ===================================================
 
 No row was gone, timed out, crashed or failed to build, and every result in the table
