@@ -591,15 +591,15 @@ Run time
 
 ``make formal FORMAL_JOBS=2 JOBS=2`` ran the twelve scheduler tasks, the three sorter
 tasks and the six wrapper simulations from an empty build folder on a clean clone of
-revision a205319 in 1,083 s (18 minutes) and passed, on an eight-core machine that it
-shared with synthesis and layout runs at a load of 11 to 14. Its largest process, a Yosys
-step, was seen at 0.4 GB of resident memory. The scheduler safety task took 626 s,
-merge_stage 340 s, stall_cover 284 s, hold_cover 244 s (it fails as expected, section
-Enumeration hold) and cover 186 s, and the other tasks ran beside them two at a time.
-stall_cover, at 284 s of its 600 s limit, has the least margin, and a time-out fails the
-target (known issues). On the pre-release RTL the same target took 1,124 s at a load of
-about 10 to 12, and an earlier tree 1,969 s at a load of about 20, so the times follow the
-load of the machine far more than the task list.
+revision ff179e8, which holds the ENUM_BUDGET mend of umt_sched, in 1,003 s (17 minutes)
+and passed, on an eight-core machine that it shared with synthesis, layout and test runs
+at a load of about 4 to 6. The scheduler safety task took 641 s, merge_stage 349 s,
+stall_cover 234 s, hold_cover 222 s (it fails as expected, section Enumeration hold) and
+cover 184 s, and the other tasks ran beside them two at a time. stall_cover, at 234 s of
+its 600 s limit, has the least margin, and a time-out fails the target (known issues).
+On revision a205319 the same target took 1,083 s at a load of 11 to 14, and an earlier
+tree 1,969 s at a load of about 20, so the times follow the load of the machine far more
+than the task list.
 
 ``make formal-ci`` runs the sorter's list2 and cover tasks, the scheduler's
 merge_stage, safety_prove and merge_stage_cover tasks and the pm_sort_list2 and

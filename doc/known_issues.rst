@@ -178,13 +178,14 @@ Formal
        rate that the targets bound.
    * - make formal run time
      - ``make formal FORMAL_JOBS=2 JOBS=2`` passed with every task, the three hold tasks
-       included, in 1,083 s from an empty build folder at a load of 11 to 14 from other
-       builds, on a clean clone of revision a205319 (formal chapter, section Run time).
+       included, in 1,003 s from an empty build folder at a load of about 4 to 6 from
+       other builds, on a clean clone of revision ff179e8 (formal chapter, section Run
+       time).
        It stays outside CI, which runs ``make formal-ci``. This concerns when the proofs
        run, not what they find, so it is neither a data corruption nor a hang.
    * - stall_cover time limit
-     - stall_cover took 284 s of its 600 s time limit in that run, the least margin of any
-       task (hold_cover 244 s of 900 s, safety 626 s of 2,700 s). On a busier machine it
+     - stall_cover took 234 s of its 600 s time limit in that run, the least margin of any
+       task (hold_cover 222 s of 900 s, safety 641 s of 2,700 s). On a busier machine it
        can time out, which fails ``make formal`` although the cover is reached. A time-out
        is a failure of the check, not of the design, so it is neither a data corruption
        nor a hang.

@@ -174,7 +174,7 @@ umt_llr_in, which synthesis does not read, besides tests, scripts and documents.
 | Tests of both builds | small 70 of 70 runs passed on revision 65bc879; large 61 of 61 passed on revision 80c57e1 and again on revision 65bc879, whose testbench decodes every record through the software header | all pass | `make test-full BUILD=small`, `make test-full BUILD=large` | revision a205319 RTL |
 | Coverage, large | lines 98.4% (3,857 of 3,921), branches 97.1% (1,462 of 1,506) of `rtl/`, 150 of 150 test plan points; 61 of 61 runs passed | 90%, 90%, all | `make coverage BUILD=large JOBS=2 TEST_SLOTS=2` | revision 3312f7a |
 | Coverage, small | lines 98.4% (3,858 of 3,921), branches 97.5% (1,468 of 1,506) of `rtl/`, 150 of 150 test plan points | 90%, 90%, all | `make coverage BUILD=small` | CI |
-| Formal | every task passed or ended as expected, 1,083 s with two jobs | pass | `make formal FORMAL_JOBS=2 JOBS=2` | revision a205319 |
+| Formal | every task passed or ended as expected, 1,003 s with two jobs | pass | `make formal FORMAL_JOBS=2 JOBS=2` | revision ff179e8 |
 | Mutants, 50 rows | 46 killed (m56 in its own later run, and the five rows of regs_access again after it changed), m42 and m48 proved equivalent, m01 and m32 waived as equivalent; 45 minutes with two jobs | all killed, at most two waived | `make mutants MUTANT_JOBS=2`, `make mutants MUTANTS=m56`, `make mutants MUTANTS=m48`, `make mutants MUTANTS="m21 m27 m28 m38 m56"` | revision a205319 RTL |
 | CI, clean clone, empty HOME | passed, 102 runs, 1,244 s on eight cores shared with two layout runs; two cores not measured since the suites grew | 90 minutes on two cores; the requirements aim at half an hour | `.ci/run` | CI |
 
