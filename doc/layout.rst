@@ -1379,23 +1379,27 @@ matched in every cycle: 300 jobs (266 done, 34 aborted, 18,703 cycles, 8 minutes
 Measured runs
 ~~~~~~~~~~~~~
 
-Both checks ran on the netlist of ``make synth BUILD=small`` of revision a205319
-(1,005,078 cells), on a clean clone, beside layout runs and other runs, the test with
-``JOBS=2``.
+Both checks ran on the netlist of ``make synth BUILD=small`` of revision 3e310c0
+(1,005,136 cells), which holds the ENUM_BUDGET mend of umt_sched, on a clean clone, beside
+layout, synthesis and test runs, the test with ``JOBS=2``. Its part netlists are those of
+the ``make synth BUILD=small`` run of revision bd4a82a (synthesis chapter, section
+Results) line for line, attribute lines aside. The wall times come from the times of the
+logs, and the peak memory was not measured in these runs.
 
-=============================== ================================== ========== =============
-Command                         Result                             Wall time  Peak memory
-=============================== ================================== ========== =============
-``make gate-test BUILD=small``  merge_sizes (seed 1) passed: two   1,762 s    3.5 GB
+=============================== ================================== ==========
+Command                         Result                             Wall time
+=============================== ================================== ==========
+``make gate-test BUILD=small``  merge_sizes (seed 1) passed: two   2,266 s
                                 slots, 5 DCI and 6 DTX records and
                                 11 jobs as the model predicts, 5
                                 of 5 sent DCIs found
-``make gate-reset BUILD=small`` passed: all ten control outputs    201 s      10.2 GB
+``make gate-reset BUILD=small`` passed: all ten control outputs    291 s
                                 unknown before reset, known in
                                 reset and for 200 cycles after it
-=============================== ================================== ========== =============
+=============================== ================================== ==========
 
-The 1,762 s of ``make gate-test`` are the build of the part libraries and the testbench
+The same checks on the netlist of revision a205319 took 1,762 s at 3.5 GB and 201 s at
+10.2 GB, with the same results. In that run the 1,762 s of ``make gate-test`` were the build of the part libraries and the testbench
 from nothing (1,725 s) and the run (37 s for 39,285 cycles). Its peak memory is that of
 the largest process, as ``/usr/bin/time`` gives it, which was Verilator on the
 umt_scl_core library. The testbench itself was verilated in 451 s at 2.5 GB.
