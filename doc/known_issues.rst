@@ -238,7 +238,7 @@ Weaknesses
    * - Reach of the gate-level checks
      - ``make gate-test BUILD=small`` (merge_sizes, seed 1) and ``make gate-reset
        BUILD=small`` passed on the whole netlist of ``make synth BUILD=small`` of
-       revision a205319 (1,005,078 cells). The reset check needs about 10 GB. Only merge_sizes
+       revision 3e310c0 (1,005,136 cells). The reset check needs about 10 GB. Only merge_sizes
        has run on a netlist. Tests that judge decode times or verdict timing cannot run
        there, because those probes read zero in the gate build. The SCL core testbench
        (``GATE_BENCH=scl_core``) has run only on an earlier netlist of the SCL core, where
@@ -260,6 +260,48 @@ Weaknesses
        is the smallest clock arrival at a register of the run, so registers that the tree
        reaches later still need hold buffers for the difference. It costs area and changes
        no logic, so it is neither a data corruption nor a hang.
+   * - Hold between units in the layout
+     - Every run guarantees 50 ps of hold at its outputs and assumes 20 ps at its inputs,
+       against its own port clock latency, so a path between two units has 30 ps for the
+       difference between the clock arrivals at the earliest registers of the two units
+       (layout chapter, section Constraints). Whether the block's clock tree keeps that
+       difference within 30 ps is checked by no run, because umt_top is a glue run and no
+       run lays out that tree. The port clock latencies of earlier unit runs range from
+       about 70 ps to 282 ps, so the tree would have to balance them. A path from a block
+       input, from ``rst_ni`` or from a register of a glue run into a cut-out unit keeps
+       no margin, because it is held only to the 20 ps that the unit assumes. ``make
+       synth`` times hold between the registers of different units on the assembled
+       netlist with an ideal clock, where it passes (synthesis chapter, section Results).
+       This is a gap in the layout's sign-off and not a known fault, so it is neither a
+       data corruption nor a hang.
+   * - Setup budgets through glue runs
+     - The 600 ps maximum delays of a glue run's ports stand beside those of the units
+       that it cuts out, so a path from a block port through the glue of umt_top into a
+       unit is allowed 600 ps before the glue, 540 ps in it and the unit's own share, more
+       than one cycle in all. Only the reset has a budget per level of the layout
+       hierarchy. Setup of the whole paths between units and from the block ports rests
+       on ``make synth``, which times the assembled netlist with ideal wires and passes.
+       This is a gap in the layout's sign-off and not a known fault, so it is neither a
+       data corruption nor a hang.
+   * - Loads of unit outputs
+     - The load of every unit output, 32.5 fF, comes from the longest glue net between
+       two unit pins in the layout of umt_top (186 um). The glue wires of umt_engine and
+       of the other glue runs have not been measured, because the run of umt_engine
+       misses in global route. A longer wire there would load its driver more than the
+       unit runs assume. It concerns timing margin, not logic, so it is neither a data
+       corruption nor a hang.
+   * - Reset release before layout
+     - ``make synth`` times the release of ``rst_ni`` to every reset pin at both corners,
+       but before placement the reset net has no buffers, so the timing runs give the
+       port a 210 ps input transition, the largest reset slew of the glue run of umt_crc,
+       in place of the tree. Removal then fails by about 27 ps at every reset pin until
+       the layout adds the tree and its hold buffers, and the target reports it without
+       judging it. The trees themselves are timed in the layout runs, and only the runs
+       listed under Layout above have run with the reset budgets. The release of the
+       merges of the sorter (umt_pm_sort_merge and umt_pm_sort_merge_normalize) is timed
+       at level 0 in their own runs, because no entry cuts them out, although inside
+       umt_pm_sort they sit at level 3. This is a gap in sign-off and not a known fault,
+       so it is neither a data corruption nor a hang.
    * - Merge write context at a tick
      - The merge writes a decode two cycles after its lookup, into the context of the
        cycle before (``write_buf_q`` in umt_sched), so that the last pair before a tick
