@@ -244,28 +244,39 @@ Results
 -------
 
 Both builds were synthesized and timed with the parts flow on a clean clone of revision
-a205319, which holds the registered feedthroughs and the PBCH decode mode. The two runs
-were made one after the other with ``SYNTH_JOBS=2`` on an eight-core machine shared with
-layout and test runs, so the wall times are upper bounds. The peak memory is that of the
-largest single process.
+bd4a82a, which holds the ENUM_BUDGET mend of umt_sched and the port constraints of the
+layout chapter (section Constraints). Later revisions change the constraint file only for
+the pins of cut-out units in glue runs, which make synth does not have, and its comments.
+The two runs were made one after the other with ``SYNTH_JOBS=2`` on an eight-core machine
+shared with layout and test runs, so the wall times are upper bounds. The peak memory is
+that of the largest single process.
 
-============================  ==========================  ==========================
-Figure                        ``make synth BUILD=small``  ``make synth BUILD=large``
-============================  ==========================  ==========================
+Hold and removal are timed against the ideal clock and before any hold repair. Their
+worst figures come from the release of ``rst_ni`` at its 20 ps minimum input delay
+(section Flow settings) and from the block's ports, and the register paths alone, the
+paths between units among them, hold at both corners.
 
-Cells                         1,005,078                   4,652,233
-Area                          159,595 um2                 614,967 um2
-Flops                         120,137                     473,685
-RAM macros                    20                          40
-Worst setup slack             +221.7 ps                   +206.3 ps
-Total negative slack          0 ps                        0 ps
-Failing endpoints             0                           0
-Register paths under 150 ps   0                           0
-Worst input port path         +665.2 ps                   +605.8 ps
-Worst output port path        +664.3 ps                   +664.3 ps
-Wall time, SYNTH_JOBS 2       16 min 9 s                  23 min 15 s
-Peak memory, largest process  3.2 GB                      3.9 GB
-============================  ==========================  ==========================
+=================================  ==========================  ==========================
+Figure                             ``make synth BUILD=small``  ``make synth BUILD=large``
+=================================  ==========================  ==========================
+Cells                              1,005,136                   4,652,049
+Area                               159,597 um2                 614,964 um2
+Flops                              120,137                     473,685
+RAM macros                         20                          40
+Worst setup or recovery slack      +221.7 ps                   +206.3 ps
+Total negative slack, setup        0 ps                        0 ps
+Failing endpoints, setup           0                           0
+Register paths under 150 ps        0                           0
+Worst input port path              +660.8 ps                   +601.5 ps
+Worst output port path             +603.0 ps                   +603.0 ps
+Recovery from ``rst_ni``           +1,109.0 ps                 +1,109.0 ps
+Removal from ``rst_ni``            -27.2 ps                    -27.2 ps
+Worst hold or removal slack        -27.2 ps                    -27.2 ps
+Failing endpoints, hold            17,022                      37,213
+Hold of the register paths alone   +13.3 ps                    +23.5 ps
+Wall time, SYNTH_JOBS 2            24 min 8 s                  31 min 37 s
+Peak memory, largest process       4.0 GB                      5.0 GB
+=================================  ==========================  ==========================
 
 Parts
 ~~~~~
@@ -276,11 +287,11 @@ Cells are those of one instance without its sub-parts.
 Part             Small: instances, cells  Large: instances, cells  Worst slack, small  Worst slack, large
 ===============  =======================  =======================  ==================  ==================
 umt_scl_pe_path  8, 42,208                32, 58,112               +791.5 ps           +824.2 ps
-umt_scl_pe       1, 103,094               4, 177,919               +791.5 ps           +824.2 ps
+umt_scl_pe       1, 103,094               4, 177,919               +693.8 ps           +763.9 ps
 umt_psum_group   8, 10,272                32, 10,599               +1,032.3 ps         +1,039.2 ps
-umt_psum         1, 31,634                4, 31,572                +766.3 ps           +800.7 ps
+umt_psum         1, 31,634                4, 31,572                +766.2 ps           +795.8 ps
 umt_engine       1, 328,136               4, 335,137               +221.7 ps           +221.3 ps
-umt_top          1, 122,374               1, 274,969               +254.9 ps           +206.3 ps
+umt_top          1, 122,432               1, 274,785               +254.9 ps           +206.3 ps
 ===============  =======================  =======================  ==================  ==================
 
 Units
@@ -303,7 +314,7 @@ screen           10,949   1,427       1,385   0       10,949   1,427       1,385
 ratercv          52,920   7,460       8,380   0       53,074   7,425       8,380   212,296
 codecfg          27,560   3,516       3,365   0       27,802   3,533       3,365   111,208
 engine, other    23,752   3,863       6,406   0       23,752   3,863       6,406   95,008
-sched            48,058   10,125      8,509   12      106,046  23,430      15,861  106,046
+sched            48,116   10,127      8,509   12      105,862  23,427      15,861  105,862
 regs             45,388   6,119       7,176   0       135,828  17,814      19,812  135,828
 llr_in           13,532   28,699      2,134   8       15,964   28,969      2,342   15,964
 out              15,378   2,068       2,501   0       17,113   2,226       2,505   17,113
@@ -325,19 +336,19 @@ umt_sched_merge (37,436 large), umt_scl_pe_lanes (35,805 large) and umt_ratercv_
 
 The top's timing run lists the 216 paths to output ports in its ``clk_port`` group and
 20,000 paths in its ``clk_i`` group. The last of these bounds the modules that only the
-top times (+1,335.7 ps small, +867.2 ps large).
+top times (+1,335.7 ps small, +829.9 ps large).
 
 ==================  =====  ==============  ==================  =====  ================  ==================
 Module              Small  Small cells     Small worst slack   Large  Large cells       Large worst slack
 ==================  =====  ==============  ==================  =====  ================  ==================
-umt_arb_rr          2      1               no register         2      40                at least +867.2 ps
+umt_arb_rr          2      1               no register         2      40                at least +829.9 ps
 umt_codecfg         1      27,560          +681.8 ps           4      27,802            +685.6 ps
 umt_crc             1      16,473          at least +877.5 ps  4      16,444            at least +890.6 ps
 umt_crc_paths       1      22,923          at least +877.5 ps  4      23,997            at least +890.6 ps
 umt_engine          1      16,595          at least +877.5 ps  4      16,595            +807.3 ps
 umt_engine_verdict  1      1,832           at least +877.5 ps  4      1,832             at least +890.6 ps
 umt_fifo            5      209 to 10,922   +254.9 ps           8      209 to 10,922     +206.3 ps
-umt_llr_in          1      13,521          +815.1 ps           1      15,914            +760.2 ps
+umt_llr_in          1      13,521          +815.7 ps           1      15,914            +763.7 ps
 umt_nodes           1      3,434           at least +877.5 ps  4      3,434             at least +890.6 ps
 umt_nodes_least     1      18,963          +490.0 ps           4      18,963            +490.0 ps
 umt_nodes_pattern   1      13,375          +288.2 ps           4      13,270            +287.9 ps
@@ -350,25 +361,25 @@ umt_psum            1      1,571           +767.4 ps           4      1,509     
 umt_psum_group      8      10,272          +412.9 ps           32     10,599            +421.9 ps
 umt_psum_info       1      30,063          +681.6 ps           4      30,063            +661.4 ps
 umt_ram_1p          2      1               no register         2      1                 no register
-umt_ram_1r1w        4      0 to 450        +1,311.9 ps         4      489 to 695        +745.0 ps
-umt_ram_macro_1p    8      1               +1,016.4 ps         8      1                 at least +867.2 ps
-umt_ram_macro_2p    12     2               +822.6 ps           32     2                 +656.6 ps
+umt_ram_1r1w        4      0 to 450        +1,319.3 ps         4      489 to 695        +745.0 ps
+umt_ram_macro_1p    8      1               +1,016.8 ps         8      1                 at least +829.9 ps
+umt_ram_macro_2p    12     2               +831.9 ps           32     2                 +655.4 ps
 umt_ratercv         1      6,319           +860.7 ps           4      6,396             at least +890.6 ps
 umt_ratercv_order   1      8,342           +695.5 ps           4      8,323             +665.2 ps
 umt_ratercv_scram   1      2,730           +642.7 ps           4      2,730             +609.8 ps
 umt_ratercv_ybuf    1      35,529          +647.2 ps           4      35,625            +612.7 ps
-umt_regs            1      2,088           +761.4 ps           1      4,478             +841.9 ps
-umt_regs_axil       1      359             +786.9 ps           1      359               at least +867.2 ps
+umt_regs            1      2,088           +761.4 ps           1      4,478             at least +829.9 ps
+umt_regs_axil       1      359             +786.1 ps           1      359               at least +829.9 ps
 umt_regs_cand       3      4,997           +750.6 ps           3      20,282            +552.7 ps
-umt_regs_desc       3      4,450 to 4,452  +833.0 ps           3      18,564 to 18,567  +682.0 ps
-umt_regs_rnti       3      3,130           +830.0 ps           3      3,130             +781.9 ps
+umt_regs_desc       3      4,450 to 4,452  +819.4 ps           3      18,564 to 18,567  +682.0 ps
+umt_regs_rnti       3      3,130           +816.5 ps           3      3,130             +781.9 ps
 umt_regs_status     1      1,214           +607.2 ps           1      1,201             +547.5 ps
-umt_regs_tables     1      3,994           +543.2 ps           1      3,856             +272.9 ps
-umt_sched           1      5,242           +717.3 ps           1      27,083            +637.9 ps
-umt_sched_close     1      1,738           +608.9 ps           1      4,893             +560.6 ps
-umt_sched_dispatch  1      7,956           +672.4 ps           1      26,245            +489.8 ps
-umt_sched_enum      1      5,172           +575.5 ps           1      5,810             +621.4 ps
-umt_sched_merge     1      25,109          +863.8 ps           1      37,436            +677.8 ps
+umt_regs_tables     1      3,994           +543.2 ps           1      3,856             +296.2 ps
+umt_sched           1      5,300           +726.7 ps           1      26,773            +638.0 ps
+umt_sched_close     1      1,738           +618.2 ps           1      4,893             +560.6 ps
+umt_sched_dispatch  1      7,956           +681.7 ps           1      26,245            +489.8 ps
+umt_sched_enum      1      5,172           +575.5 ps           1      5,936             +606.6 ps
+umt_sched_merge     1      25,109          +863.8 ps           1      37,436            +678.6 ps
 umt_scl_core        1      12,029          +787.3 ps           4      11,856            +782.5 ps
 umt_scl_core_beta   4      8,895           +705.4 ps           16     8,895             +705.4 ps
 umt_scl_ctrl        1      6,608           +584.6 ps           4      6,606             +675.6 ps
@@ -379,12 +390,12 @@ umt_scl_pe_mem      8      24,077          +498.3 ps           32     22,307    
 umt_scl_pe_path     8      0               no register         32     0                 no register
 umt_scl_pe_xbar     8      9,176           no register         32     18,351            no register
 umt_screen          1      10,949          at least +877.5 ps  4      10,949            at least +890.6 ps
-umt_top             1      18              +1,110.0 ps         1      18                at least +867.2 ps
+umt_top             1      18              +1,096.5 ps         1      18                at least +829.9 ps
 ==================  =====  ==============  ==================  =====  ================  ==================
 
 The paths from outside umt_engine end at its timing model's inputs and are not counted
-in the modules inside it. ``make synth-report`` gives their worst slack as +298.5 ps
-(small) and +358.3 ps (large), both from the engine model's ``job_ready_o`` to its
+in the modules inside it. ``make synth-report`` gives their worst slack as +292.8 ps
+(small) and +352.6 ps (large), both from the engine model's ``job_ready_o`` to its
 ``job_valid_i``.
 
 Worst paths
@@ -399,7 +410,7 @@ Build  Slack      Depth  Path
 small  +221.7 ps  22     umt_scl_ctrl node register to the PE crossbar pointers (``read_ptr_q``)
 small  +254.9 ps  30     umt_out issue index to the write FIFO ready
 small  +288.2 ps  30     umt_nodes pattern keys to the pattern penalty
-small  +298.5 ps  4      engine model ``job_ready_o`` to its ``job_valid_i``
+small  +292.8 ps  4      engine model ``job_ready_o`` to its ``job_valid_i``
 small  +412.9 ps  21     engine abort register to the umt_psum groups
 small  +426.9 ps  25     engine abort register to the umt_nodes pair sums
 small  +432.4 ps  21     engine record output (model) to the umt_out DTX count
@@ -408,29 +419,30 @@ small  +512.5 ps  23     SCL core selection landing (``sel_done``) to the umt_ps
 small  +543.2 ps  26     umt_sched_close skip count to the active candidate table of umt_regs
 large  +206.3 ps  29     umt_out ring size to the write FIFO ready
 large  +221.3 ps  21     umt_scl_ctrl node register to the PE crossbar pointers (``read_ptr_q``)
-large  +272.9 ps  32     umt_sched_close skip count to the active candidate table of umt_regs
 large  +287.9 ps  30     umt_nodes pattern keys to the pattern penalty
+large  +296.2 ps  31     umt_sched_close skip count to the active candidate table of umt_regs
 large  +317.8 ps  23     engine record output (model) to the umt_out PBCH count
 large  +332.9 ps  26     engine abort register to the umt_nodes pair sums
-large  +358.3 ps  1      engine model ``job_ready_o`` to its ``job_valid_i``
+large  +352.6 ps  1      engine model ``job_ready_o`` to its ``job_valid_i``
 large  +421.9 ps  26     SCL core selection landing (``sel_done``) to the umt_psum groups
 large  +480.6 ps  18     umt_scl_ctrl node stage to the umt_psum groups
 large  +489.8 ps  24     umt_sched_merge lookup address (``p1_addr_q``) to the dispatch list links
                          of umt_sched_dispatch (``next_q``)
 =====  =========  =====  ==========================================================================
 
-No register path of either build has less than 150 ps. The worst port paths are +665.2
-ps (small) and +605.8 ps (large) from ``m_axi_wready_i`` into the record FIFO count of
-umt_out, and +664.3 ps in both builds from the write FIFO's read pointer to
-``m_axi_wlast_o``. OpenSTA found no path from an input port to an output port in either
+No register path of either build has less than 150 ps. The worst port paths are +660.8
+ps (small) and +601.5 ps (large) from ``m_axi_wready_i`` into the record FIFO count of
+umt_out, and +603.0 ps in both builds from the write FIFO's read pointer to
+``m_axi_wlast_o``, which drives the load of a block output (layout chapter, section
+Constraints). OpenSTA found no path from an input port to an output port in either
 build.
 
 ===================  ===================  ===================
 Named group          Small                Large
 ===================  ===================  ===================
-scl_read_stage       +825.9 ps, depth 18  +825.8 ps, depth 18
+scl_read_stage       +693.8 ps, depth 9   +763.9 ps, depth 11
 scl_calc_stage       +791.5 ps, depth 18  +824.2 ps, depth 18
-slot_tick_to_tables  +918.6 ps, depth 14  +912.4 ps, depth 14
+slot_tick_to_tables  +919.2 ps, depth 14  +916.1 ps, depth 14
 ===================  ===================  ===================
 
 The read stage is the step into the PE operand registers of every path slice, the calc
@@ -439,7 +451,7 @@ memories, and slot_tick_to_tables the path from ``slot_tick_i``'s port register 
 table write enables of umt_regs. umt_scl_pe registers the crossbar pointers of its path
 slices (``read_ptr_q``), so the step from umt_scl_ctrl's node stage ends there and is
 the worst register path of the engine in both builds. The worst path into the operand
-registers starts at an operand register.
+registers starts at the calc valid register of umt_scl_pe (``calc_valid_o``).
 
 Timing fixes
 ~~~~~~~~~~~~
