@@ -3142,6 +3142,13 @@ take far longer than their runs. The instrumented nodes testbench of the small b
 the slowest to build, took 199 s to build and 44 s to run at ``-O0`` against 331 s and
 3 s at ``-O1`` (two jobs on two cores at a load of about 14).
 
+On revision e20f7df, which holds the ENUM_BUDGET mend of umt_sched and budget_deadline,
+``make test-full BUILD=small JOBS=2`` passed all 71 runs (62 tests and nine unit
+testbenches) in 1,085 s, and ``make test-full BUILD=large JOBS=2`` passed all 62 runs (53
+tests and nine unit testbenches) in 3,238 s, with the frames of bler_awgn_short built
+first. Both ran from an empty build folder on one clean clone, one after the other, on an
+eight-core machine shared with synthesis, layout and gate-level runs.
+
 On revision a205319, the RTL with the registered feedthroughs and the PBCH mode,
 ``make test-full BUILD=small JOBS=2`` passed all 69 runs (60 tests and nine unit
 testbenches) in 818 s. ``make test-full BUILD=large JOBS=2`` made 61 runs (52 tests and
