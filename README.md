@@ -18,14 +18,18 @@ Release 1.1 adds the PBCH decode mode (interface specification, section PBCH dec
 Its RTL also registers the five paths that ran between two ports of a unit layout run,
 and its layout times each run's ports against the run's own clock tree, lays out parents
 bound by their pins from their units' abstracts and has an entry for umt_top. On the RTL
-of revision a205319, which holds both, `make synth` of both builds, `make formal`, the
-gate-level checks and the PDCCH and PBCH accuracy runs passed, and `make mutants` leaves
-no row unkilled but the two waived and the two proved equivalent (m42 and m48). Later
-revisions change that RTL only in one design assertion, and on them `make coverage
-BUILD=large` and `make test-full` of both builds passed. Release 1.1 has not closed,
-because `make pnr BUILD=small` passes for 21 of its 33 entries (Known issues), and
-CI has not been measured on two cores since the suites grew. The Known issues chapter
-lists what is missed, not measured or not built.
+of revision a205319, which holds both, the PDCCH and PBCH accuracy runs passed, and `make
+mutants` leaves no row unkilled but the two waived and the two proved equivalent (m42 and
+m48). Since then the scheduler raises the ENUM_BUDGET error in the cycle that sets its
+SLOT_END flag, and the constraints give every port a drive and a load, give the runs
+minimum delays that compose between units within a stated clock skew, and time the release of `rst_ni` in `make synth` and in every
+layout run (layout chapter, section Constraints). On that RTL `make synth` of both builds,
+`make formal`, the gate-level checks, `make test-full` of both builds and the mutant row
+of the changed file passed. The accuracy runs and `make coverage BUILD=large` were not
+repeated after the mend, which changes no decode. Release 1.1 has not closed, because
+every entry of `make pnr BUILD=small` runs again under the new constraints and only some
+have (Known issues), and CI has not been measured on two cores since the suites grew.
+The Known issues chapter lists what is missed, not measured or not built.
 
 ```
               AXI4-Lite                                   slot_tick_i
@@ -114,7 +118,10 @@ size. The sorter and the PE array, which ran at list 4 and with four path slices
 are now hierarchical runs. umt_top is a glue run with its five units cut out, because the
 platform's seven metal layers give a hierarchy three levels and a hierarchical umt_top
 would need two more. The paths between its units are timed in `make synth` (layout
-chapter, section Hierarchical runs).
+chapter, section Hierarchical runs), for setup and recovery and, before hold repair, for
+hold and removal at both corners. In the layout, hold between units rests on the minimum
+delays of the runs and on a bound of 30 ps between the clock arrivals of the units, which
+no run checks (Known issues).
 
 `.ci/run` installs what the checks need, apt packages included, and passes with an empty
 HOME. It runs the header check (`make check-header`, which compares `sw/umt_regs.h` with
