@@ -78,25 +78,21 @@ Features not yet built
        layout shows of the block's floorplan and changes no logic, so it is neither a data
        corruption nor a hang.
    * - PBCH decode mode, closure
-     - The mode is built in every unit, and its closure runs have run on the RTL of
-       revision a205319 but for the layout. ``make synth`` of both builds has no register
-       path under 150 ps (+221.7 ps small, +206.3 ps large), and the gate-level checks
-       pass on its small netlist (synthesis chapter, section Results, and layout chapter,
-       section Gate-level checks). ``make test-full`` of both builds passed on later
-       revisions with the same RTL (70 of 70 small runs on revision 65bc879, 61 of 61
-       large runs on revision 80c57e1), and ``make coverage BUILD=large`` passed all 61
-       runs of the large list with 150 of 150 test plan points on revision 3312f7a. The whole ``make formal`` and the four accuracy runs pass (verification
-       and formal chapters), and pbch_noise and bler_pbch pass in both builds. ``make
-       mutants`` with twelve new rows left m48 as a survivor, which is now proved
-       equivalent at the ports of umt_sched (verification chapter, section Mutants). Of
-       the entries whose units the mode changed, umt_screen, umt_out, umt_crc,
-       umt_sched_merge, umt_sched, umt_regs_cand, umt_regs_desc, umt_regs_tables,
-       umt_regs, umt_llr_in, umt_engine_verdict, umt_ratercv_ybuf, umt_ratercv,
-       umt_codecfg, umt_crc_paths and umt_top pass ``make pnr``, and umt_engine missed
-       twice (Layout of umt_engine above). The closure
-       waits until the layout of every entry is settled, because a run that has not
-       finished may still call for an RTL change. Release 1.1, which adds the mode, has
-       therefore not closed, and no test shows a data corruption or a hang.
+     - The mode is built in every unit, and its closure runs have run but for the layout.
+       On revision bd4a82a, which adds the ENUM_BUDGET mend of umt_sched and the present
+       constraints, ``make synth`` of both builds has no register path under 150 ps
+       (+221.7 ps small, +206.3 ps large), and the gate-level checks pass on the small
+       netlist (synthesis chapter, section Results, and layout chapter, section
+       Gate-level checks). ``make test-full`` of both builds (71 of 71 small runs, 62 of
+       62 large runs), the whole ``make formal`` and the mutant row of the changed file
+       passed on the same RTL. The accuracy runs, pbch_noise and bler_pbch in both builds
+       and ``make coverage BUILD=large`` passed on the RTL of revision a205319 and were not
+       repeated after the mend, which changes only when the scheduler raises an error.
+       ``make mutants`` with twelve new rows left m48 as a survivor, which is proved
+       equivalent at the ports of umt_sched (verification chapter, section Mutants). The
+       layout runs again over every entry under the present constraints (Layout above).
+       Release 1.1, which adds the mode, has therefore not closed, and no test shows a
+       data corruption or a hang.
 
 Targets not met or not measured in full
 ---------------------------------------
