@@ -251,8 +251,10 @@ Weaknesses
    * - Hold at unit ports
      - Before the port delays referred to the run's clock tree, every registered input of
        a unit laid out alone needed hold buffers for the whole insertion delay (umt_screen
-       2,872 buffers, 13.6% more area). With the present constraints umt_screen needs 435
-       and umt_llr_in 1,903 (layout chapter, section Constraints). The port clock latency
+       2,872 buffers, 13.6% more area). With the port clock latency umt_screen needed 435
+       and umt_llr_in 1,903 (layout chapter, section Constraints). The present minimum
+       delays, which give every output 50 ps of hold, raise umt_screen to 1,099 in its
+       clock tree step. The port clock latency
        is the smallest clock arrival at a register of the run, so registers that the tree
        reaches later still need hold buffers for the difference. It costs area and changes
        no logic, so it is neither a data corruption nor a hang.
