@@ -21,28 +21,29 @@ Features not yet built
    * - Item
      - Reason
    * - Layout
-     - ``make pnr BUILD=small`` has not passed over the whole list. Since release 1.0 the
-       port delays of a run refer to the run's own clock tree, hold repair keeps a 20 ps
-       margin (layout chapter, sections Constraints and Flow settings), parents bound by
-       their pins are laid out hierarchically from their units' abstracts (section
-       Hierarchical runs), the five paths that ran between two ports of a unit run are
-       registered (register unit, scheduler and SCL core chapters), and umt_top has an
-       entry, so every entry of the 33 runs again. On the RTL of revision a205319, which
-       holds the registered feedthroughs and the PBCH mode, 21 entries pass: umt_screen,
-       umt_out, umt_crc, umt_sched_merge, umt_sched, umt_regs_cand, umt_regs_desc,
-       umt_regs_tables, umt_regs, umt_llr_in, umt_scl_core_beta, umt_pm_sort_merge,
-       umt_pm_sort_merge_normalize, umt_top, umt_engine_verdict, umt_psum_group,
-       umt_ratercv_ybuf, umt_ratercv, umt_scl_pe_lanes, umt_codecfg and umt_crc_paths
-       (layout chapter, section Results). umt_regs_tables and umt_regs pass as glue runs, after two misses of
-       umt_regs_tables with its copies as macros. umt_engine and umt_scl_pe_xbar missed in
-       both of their runs and are listed below. umt_psum missed in global route with the
-       flow's macro placement, and its second run, with the macros in two columns, had no
-       overflow in global route and was killed for memory in detailed route. umt_scl_ctrl, umt_nodes_pattern, umt_nodes,
-       umt_pm_sort_order, umt_pm_sort, umt_scl_pe_mem, umt_scl_pe_chan, umt_scl_pe and
-       umt_scl_core have not run under these settings, and the last three wait on the
-       abstracts of their units. They are misses of unit-run timing and routing and change
-       no logic, so they are neither a data corruption nor a hang, and a release needs
-       ``make pnr`` to pass before a layout is handed over.
+     - ``make pnr BUILD=small`` has not passed over the whole list. The present constraints
+       give every port a drive and a load, take minimum delays of 20 ps in and -50 ps out
+       with the pins of cut-out units mirrored, and time the release of ``rst_ni`` with a
+       budget per level of the layout hierarchy (layout chapter, section Constraints), so
+       every entry runs again. Under them PASSLIST pass, and umt_sched missed twice (below)
+       (layout chapter, section Runs under the present constraints). The other entries
+       have not run under these constraints. Their last results, under the earlier
+       constraints, are in the same chapter: there umt_engine and umt_scl_pe_xbar missed
+       twice (below), umt_psum missed once and its second run was killed for memory, and
+       umt_scl_ctrl, umt_nodes_pattern, umt_nodes, umt_pm_sort_order, umt_pm_sort,
+       umt_scl_pe_mem, umt_scl_pe_chan, umt_scl_pe and umt_scl_core never ran. They are
+       misses of unit-run timing and routing and change no logic, so they are neither a
+       data corruption nor a hang, and a release needs ``make pnr`` to pass before a
+       layout is handed over.
+   * - Layout of umt_sched
+     - umt_sched, the scheduler's glue with umt_sched_merge cut out, missed in both of its
+       runs under the present constraints, on the RTL with the ENUM_BUDGET mend. At 30%
+       its clock tree step inserted 2,392 hold buffers for the 50 ps of output hold, and
+       global route stopped with 21 overflowed edges. At 25% it stopped with 244, most of
+       them on the pin layers M6 and M4. Best figure: 21 overflowed edges in global route
+       at 30%. Under the earlier constraints it passed at 30% with +94.6 ps of setup and
+       +13.5 ps of hold. Its paths are timed in ``make synth``, which passes, so this is a
+       miss of the unit run's routing and neither a data corruption nor a hang.
    * - Layout of umt_engine
      - umt_engine, the glue of the engine with its rate recovery, code configuration, SCL
        core and verdict cut out, missed in both of its runs on the RTL of revision
@@ -104,9 +105,9 @@ Targets not met or not measured in full
    * - Target
      - Status
    * - CI time
-     - ``.ci/run`` on a clean clone of revision 18af0fa with an empty HOME passed on eight
-       cores in 1,244 s (21 minutes, 102 runs), while two layout runs and a ``make
-       test-full`` shared the machine. On two cores it has not been measured since
+     - ``.ci/run`` on a clean clone of revision ebea6f9 with an empty HOME passed on eight
+       cores in 2,171 s (36 minutes, 104 runs), while three layout runs shared the
+       machine at a load of about 10. On two cores it has not been measured since
        nine tests joined the small CI suite, and the PBCH tests have joined both suites
        since (45 minutes on the pre-release tests). The requirements aim CI at half an
        hour. The time of the checks changes nothing in the design, so it is neither a data

@@ -790,6 +790,41 @@ fails the unit. ``make pnr`` fails when any unit fails.
 Results
 -------
 
+Runs under the present constraints
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The drives and loads, the minimum delays and the reset levels of section Constraints
+apply to every entry, so every entry runs again, and each earlier result below is out of
+date. The runs below were made with ``make pnr BUILD=small UNIT=<run>`` on clean clones of
+the revisions in the table, with three cores each, three or four at a time beside
+synthesis, test and CI runs on an eight-core machine. These revisions hold the RTL of
+revision ff179e8, with the ENUM_BUDGET mend of umt_sched, and the constraints of revision
+7cd41d5 or, for runs without the pin of a cut-out unit, the same constraints in an
+earlier wording (cd18cf8). Later revisions change the unit list (umt_sched) and documents.
+
+=========================== ======= ===== ====== ==== ====== ===== ======== ======= ======= ======= ==== =============================
+Run                         Tree    Level Cells  DRC  Setup  Hold  Recovery Removal Port    Wall    Peak Verdict
+                                                                                    latency         GB
+=========================== ======= ===== ====== ==== ====== ===== ======== ======= ======= ======= ==== =============================
+ROWS
+=========================== ======= ===== ====== ==== ====== ===== ======== ======= ======= ======= ==== =============================
+
+Setup, hold, recovery and removal are the worst of both corners in ps, the level is the
+reset level of section Constraints, and the port latency is the one in the run's final
+constraints, in ps. The merges of the sorter have no reset pin. umt_top's worst setup path
+is the release of ``rst_ni`` to the reset pin of umt_out, which its level gives 150 ps.
+umt_regs_cand's worst setup path runs between two ports, from ``act_index_i`` to
+``act_cand_o``, which now drives the load of a unit output. umt_screen inserted 1,099
+hold buffers in its clock tree step, where it inserted 435 under the earlier minimum
+delays.
+
+umt_sched missed in both of its runs. At 30%, where it had passed under the earlier
+constraints, its clock tree step inserted 2,392 hold buffers and global route stopped with
+21 overflowed edges (10 on M6 and 7 on M4). At 25% it inserted 2,285 and global route
+stopped with 244 (138 on M6 and 66 on M4), at the pins of the larger die. Best figure:
+21 overflowed edges in global route at 30%, where its list entry stays. Its paths are
+timed in ``make synth``, which passes, so the miss is one of the unit run's routing.
+
 Runs with the port clock latency
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -158,9 +158,10 @@ stream of a PBCH cell, which the script does itself in NumPy.
 
 "Release 1.0" figures were measured on the revision of release 1.0, from clean clones, and
 so predate the registered feedthroughs and the PBCH mode. "CI" figures come from `.ci/run`
-on a clean clone of revision 18af0fa, made with an empty HOME. Revision a205319 holds the
-RTL of both release 1.1 features, and later revisions change only a design assertion of
-umt_llr_in, which synthesis does not read, besides tests, scripts and documents.
+on a clean clone of revision ebea6f9, made with an empty HOME. Revision a205319 holds the
+RTL of both release 1.1 features. Revision ff179e8 adds the ENUM_BUDGET mend of umt_sched,
+the only change of the RTL since then but for a design assertion of umt_llr_in, which
+synthesis does not read.
 
 | Figure | Result | Target | Measured by | Tree |
 |---|---|---|---|---|
@@ -183,7 +184,7 @@ umt_llr_in, which synthesis does not read, besides tests, scripts and documents.
 | Coverage, small | lines 98.4% (3,858 of 3,921), branches 97.5% (1,468 of 1,506) of `rtl/`, 150 of 150 test plan points | 90%, 90%, all | `make coverage BUILD=small` | CI |
 | Formal | every task passed or ended as expected, 1,003 s with two jobs | pass | `make formal FORMAL_JOBS=2 JOBS=2` | revision ff179e8 |
 | Mutants, 50 rows | 46 killed (m56 in its own later run, and the five rows of regs_access again after it changed), m42 and m48 proved equivalent, m01 and m32 waived as equivalent; 45 minutes with two jobs | all killed, at most two waived | `make mutants MUTANT_JOBS=2`, `make mutants MUTANTS=m56`, `make mutants MUTANTS=m48`, `make mutants MUTANTS="m21 m27 m28 m38 m56"`, and m25 again after the ENUM_BUDGET mend moved it (`make mutants MUTANTS=m25`, revision 23bf310) | revision a205319 RTL |
-| CI, clean clone, empty HOME | passed, 102 runs, 1,244 s on eight cores shared with two layout runs; two cores not measured since the suites grew | 90 minutes on two cores; the requirements aim at half an hour | `.ci/run` | CI |
+| CI, clean clone, empty HOME | passed, 104 runs, 2,171 s on eight cores shared with three layout runs; two cores not measured since the suites grew | 90 minutes on two cores; the requirements aim at half an hour | `.ci/run` | CI |
 
 The per-unit layout figures are in the layout chapter (section Results), the gate-level
 figures in its section Gate-level checks, the coverage of both builds and the CI times in
