@@ -806,7 +806,18 @@ earlier wording (cd18cf8). Later revisions change the unit list (umt_sched) and 
 Run                         Tree    Level Cells  DRC  Setup  Hold  Recovery Removal Port    Wall    Peak Verdict
                                                                                     latency         GB
 =========================== ======= ===== ====== ==== ====== ===== ======== ======= ======= ======= ==== =============================
-ROWS
+umt_regs_desc               cd18cf8 3     5,244  0    +70.5  +27.1 +449.9   +35.3   79.8    0:14:39 3.7  pass
+umt_top                     7cd41d5 0     394    0    +35.0  +15.1 +1,109.9 +24.3   0.1     0:17:18 5.9  pass
+umt_regs_cand               cd18cf8 3     5,621  0    +1.5   +27.4 +443.1   +44.7   79.5    0:15:40 6.2  pass
+umt_sched                   7cd41d5 1     none   none none   none  none     none    none    none    none fail, global-route congestion
+umt_pm_sort_merge           e7b7e4b 0     5,757  0    +293.3 +35.8 none     none    70.9    0:13:49 2.7  pass
+umt_screen                  23bf310 3     13,047 0    +492.4 +27.8 +532.8   +31.7   98.1    0:27:22 4.3  pass
+umt_pm_sort_merge_normalize e7b7e4b 0     6,655  0    +160.2 +28.1 none     none    75.2    0:20:53 2.9  pass
+umt_sched                   555b16d 1     none   none none   none  none     none    none    none    none fail, global-route congestion
+umt_out                     7cd41d5 1     16,138 0    +82.8  +22.4 +758.1   +50.2   105.0   0:38:17 5.5  pass
+umt_regs_tables             23bf310 2     16,532 0    +3.8   +23.9 +102.8   +44.9   104.0   0:41:04 5.3  pass
+umt_engine_verdict          e7b7e4b 2     none   none none   none  none     none    none    none    none stopped in detailed route
+umt_regs                    23bf310 1     4,666  0    +36.8  +23.5 +489.1   +29.4   77.4    0:13:22 2.4  pass
 =========================== ======= ===== ====== ==== ====== ===== ======== ======= ======= ======= ==== =============================
 
 Setup, hold, recovery and removal are the worst of both corners in ps, the level is the
@@ -816,7 +827,8 @@ is the release of ``rst_ni`` to the reset pin of umt_out, which its level gives 
 umt_regs_cand's worst setup path runs between two ports, from ``act_index_i`` to
 ``act_cand_o``, which now drives the load of a unit output. umt_screen inserted 1,099
 hold buffers in its clock tree step, where it inserted 435 under the earlier minimum
-delays.
+delays. umt_engine_verdict was stopped in its first pass of detailed route when the
+results were written down, so it is not counted as an attempt.
 
 umt_sched missed in both of its runs. At 30%, where it had passed under the earlier
 constraints, its clock tree step inserted 2,392 hold buffers and global route stopped with
