@@ -26,8 +26,8 @@ Features not yet built
        with the pins of cut-out units mirrored, and time the release of ``rst_ni`` with a
        budget per level of the layout hierarchy (layout chapter, section Constraints), so
        every entry runs again. Under them umt_top, umt_regs_desc, umt_regs_cand, umt_screen,
-       umt_pm_sort_merge, umt_pm_sort_merge_normalize, umt_out, umt_regs_tables and umt_regs
-       pass, umt_engine_verdict was stopped in detailed route, and umt_sched missed twice (below)
+       umt_pm_sort_merge, umt_pm_sort_merge_normalize, umt_out, umt_regs_tables, umt_regs
+       and umt_engine_verdict pass, and umt_sched missed twice (below)
        (layout chapter, section Runs under the present constraints). The other entries
        have not run under these constraints. Their last results, under the earlier
        constraints, are in the same chapter: there umt_engine and umt_scl_pe_xbar missed

@@ -816,19 +816,17 @@ umt_pm_sort_merge_normalize e7b7e4b 0     6,655  0    +160.2 +28.1 none     none
 umt_sched                   555b16d 1     none   none none   none  none     none    none    none    none fail, global-route congestion
 umt_out                     7cd41d5 1     16,138 0    +82.8  +22.4 +758.1   +50.2   105.0   0:38:17 5.5  pass
 umt_regs_tables             23bf310 2     16,532 0    +3.8   +23.9 +102.8   +44.9   104.0   0:41:04 5.3  pass
-umt_engine_verdict          e7b7e4b 2     none   none none   none  none     none    none    none    none stopped in detailed route
+umt_engine_verdict          e7b7e4b 2     12,707 0    +53.3  +23.6 +741.7   +48.4   96.2    0:28:16 4.4  pass
 umt_regs                    23bf310 1     4,666  0    +36.8  +23.5 +489.1   +29.4   77.4    0:13:22 2.4  pass
 =========================== ======= ===== ====== ==== ====== ===== ======== ======= ======= ======= ==== =============================
 
 Setup, hold, recovery and removal are the worst of both corners in ps, the level is the
 reset level of section Constraints, and the port latency is the one in the run's final
-constraints, in ps. The merges of the sorter have no reset pin. umt_top's worst setup path
-is the release of ``rst_ni`` to the reset pin of umt_out, which its level gives 150 ps.
-umt_regs_cand's worst setup path runs between two ports, from ``act_index_i`` to
+constraints, in ps. The merges of the sorter have no reset pin. umt_regs_cand's worst setup path runs between two ports, from ``act_index_i`` to
 ``act_cand_o``, which now drives the load of a unit output. umt_screen inserted 1,099
 hold buffers in its clock tree step, where it inserted 435 under the earlier minimum
-delays. umt_engine_verdict was stopped in its first pass of detailed route when the
-results were written down, so it is not counted as an attempt.
+delays. In the glue runs of umt_top and umt_engine_verdict the worst setup path is
+the release of ``rst_ni`` to the reset pin of a cut-out unit, within its level's 150 ps.
 
 umt_sched missed in both of its runs. At 30%, where it had passed under the earlier
 constraints, its clock tree step inserted 2,392 hold buffers and global route stopped with
