@@ -62,10 +62,8 @@ if {[llength $reset_outputs]} {
     -max [expr {$clk_period - $input_delay_max - ($reset_level + 1) * $reset_step}] $reset_outputs
 }
 
-# A pin of a cut-out unit, its reset pin among them, faces that unit, so its minimum delay
-# mirrors the unit's own run. The glue counts on the 50 ps of hold that the unit guarantees
-# at its outputs and gives the unit the 20 ps that it assumes at its inputs. A glue wire
-# between two units then needs no hold buffer and leaves their 30 ps untouched.
+# port classes. A glue run names the pins of its cut-out units <instance>__<pin>, and the
+# other ports of umt_top are block ports.
 set cut_inputs {}
 foreach port $data_inputs {
   if {[string first __ [get_full_name $port]] >= 0} {
@@ -73,35 +71,11 @@ foreach port $data_inputs {
   }
 }
 set cut_outputs {}
+set block_outputs {}
+set unit_outputs {}
 foreach port [all_outputs] {
   if {[string first __ [get_full_name $port]] >= 0} {
     lappend cut_outputs $port
-  }
-}
-if {[llength $cut_inputs]} {
-  set_input_delay -clock clk_port -min [expr {-$output_delay_min}] $cut_inputs
-}
-if {[llength $cut_outputs]} {
-  set_output_delay -clock clk_port -min [expr {-$input_delay_min}] $cut_outputs
-}
-
-# port classes
-set block_inputs {}
-set block_outputs {}
-set unit_inputs {}
-set unit_outputs {}
-set cut_unit_outputs {}
-foreach port $data_inputs {
-  if {[current_design] eq "umt_top" && [string first __ [get_full_name $port]] < 0} {
-    lappend block_inputs $port
-  } else {
-    lappend unit_inputs $port
-  }
-}
-foreach port [all_outputs] {
-  set name [get_full_name $port]
-  if {[string first __ $name] >= 0} {
-    lappend cut_unit_outputs $port
   } elseif {[current_design] eq "umt_top"} {
     lappend block_outputs $port
   } else {
@@ -109,11 +83,21 @@ foreach port [all_outputs] {
   }
 }
 
+# A pin of a cut-out unit, its reset pin among them, faces that unit, so its minimum delay
+# mirrors the unit's own run. The glue counts on the 50 ps of hold that the unit guarantees
+# at its outputs and gives the unit the 20 ps that it assumes at its inputs. A glue wire
+# between two units then needs no hold buffer and leaves their 30 ps untouched.
+if {[llength $cut_inputs]} {
+  set_input_delay -clock clk_port -min [expr {-$output_delay_min}] $cut_inputs
+}
+if {[llength $cut_outputs]} {
+  set_output_delay -clock clk_port -min [expr {-$input_delay_min}] $cut_outputs
+}
+
 # Every data input is driven as by the port buffer of the neighbouring unit or of the peer
 # block, which the flow sizes like a BUFx2.
-set driven_inputs [concat $block_inputs $unit_inputs]
-if {[llength $driven_inputs]} {
-  set_driving_cell -lib_cell $driving_cell -pin Y $driven_inputs
+if {[llength $data_inputs]} {
+  set_driving_cell -lib_cell $driving_cell -pin Y $data_inputs
 }
 
 # A block output drives the peer's input pin over a short wire beside the block.
@@ -128,8 +112,8 @@ if {[llength $unit_outputs]} {
 
 # A glue run routes the wire to the pin of a cut-out unit itself, so the pin carries only the
 # input of that unit's port buffer.
-if {[llength $cut_unit_outputs]} {
-  set_load $pin_load $cut_unit_outputs
+if {[llength $cut_outputs]} {
+  set_load $pin_load $cut_outputs
 }
 
 # The reset net has no buffer before placement, and a driving cell would see every reset pin
