@@ -463,22 +463,8 @@ pnr_field = awk -v unit=$(1) '!/^\#/ && $$1 == unit { print $$$(2) }' $(PNR_LIST
 # an entry that another entry names as a macro unit is laid out as a block
 PNR_BLOCK = awk '!/^\#/ && NF { print $$4 }' $(PNR_LIST) | tr , '\n' | grep -qx $(PNR_UNIT) && echo 1
 pnr_abstract = $(PNR_OUT)/$(1)/results/asap7/$(1)_$(BUILD)/base/$$($(call pnr_field,$(1),2))
-# depth of an entry in the layout hierarchy: 0 for an entry that no other entry names, and one
-# more than the deepest entry that cuts its module out or places it as a macro unit
-PNR_RESET_LEVEL = awk -v unit=$(PNR_UNIT) ' \
-  function depth(run, seen,   parent, level, best) { \
-    if (seen > 8) { print "pnr: hierarchy loop at " run > "/dev/stderr"; exit 1 } \
-    best = 0; \
-    for (parent in module) { \
-      if (index("," boxes[parent] ",", "," module[run] ",") || index("," macros[parent] ",", "," run ",")) { \
-        level = depth(parent, seen + 1) + 1; \
-        if (level > best) best = level; \
-      } \
-    } \
-    return best; \
-  } \
-  !/^\#/ && NF { module[$$1] = $$2; boxes[$$1] = $$3; macros[$$1] = $$4 } \
-  END { print depth(unit, 0) }' $(PNR_LIST)
+# reset level of an entry, by the same rule as the check of the summary
+PNR_RESET_LEVEL = python3 syn/pnr_summary.py --list $(PNR_LIST) --level $(PNR_UNIT)
 
 pnr-run:
 	@test -n "$$($(call pnr_field,$(PNR_UNIT),1))" || { echo "pnr: $(PNR_UNIT) is not in $(PNR_LIST)"; exit 1; }

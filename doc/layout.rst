@@ -379,8 +379,9 @@ crosses the glue and parent runs above it, up to four of them (umt_top, umt_engi
 umt_scl_core and umt_scl_pe above the PE array's units). The depth k of a run is 0 for
 umt_top and for an entry that no other entry names, and one more than that of the
 deepest entry that cuts its module out or places it as a macro. ``make pnr`` computes it
-from the unit list and passes it to the constraints (``UMT_RESET_LEVEL``), and the run's
-first line prints it (``reset level 3`` for umt_crc).
+from the unit list with the summary script (``syn/pnr_summary.py --level``) and passes it
+to the constraints (``UMT_RESET_LEVEL``), and the run's first line prints it (``reset
+level 3`` for umt_crc).
 
 A run at depth k sees ``rst_ni`` at 600 + 150 k ps. A glue run keeps the reset pin of
 every unit it cuts out and must bring the reset there by 600 + 150 (k + 1) ps, the
@@ -779,7 +780,16 @@ fails a run whose report is missing, lacks a line, lacks a check at a corner whi
 has asynchronous pins, finds no path from ``rst_ni`` at a corner while the run has
 asynchronous pins or reset pins of cut-out units, or disagrees with the final report's
 ``asynchronous`` group, and a run with negative recovery or removal slack at either
-corner. A hierarchical run also names
+corner.
+
+The summary also computes the reset level of every entry from the present unit list and
+prints it with the maximum delays of ``rst_ni`` and of the reset pins of cut-out units
+in the final constraints. A run whose delays are not the budgets of its level (section
+Constraints) fails, which catches a run resumed with ``PNR_RESUME=1`` or made before the
+list changed. A run without an ``rst_ni`` port has no input delay to compare, and its
+line says so. A final constraint file that lacks the delay of a port that
+``6_reset.rpt`` finds, or has a delay line that does not parse, fails the run. A
+hierarchical run also names
 its macro units, and the abstracts are checked as section Hierarchical runs says. The
 detailed route step of the flow stops with an error when a net is left unrouted, so a
 unit with a final report has every net routed. A unit passes

@@ -8,6 +8,7 @@ import sys
 
 CLOCK_PERIOD_PS = 1740.0
 CORNERS = ("WC", "BC")
+CONSTRAINTS = os.path.join(os.path.dirname(os.path.abspath(__file__)), "constraint.sdc")
 FINISH = "finish__design__instance__"
 # OpenSTA's path group of the recovery and removal checks
 ASYNC_GROUP = "asynchronous"
@@ -26,14 +27,45 @@ def read_list(path):
                 continue
             if len(fields) < 10:
                 raise ReportError(f"{path}: short entry '{line.strip()}'")
+            boxes = [] if fields[2] == "-" else fields[2].split(",")
             units = [] if fields[3] == "-" else fields[3].split(",")
-            entries[fields[0]] = {"module": fields[1], "units": units, "params": fields[4],
-                                  "note": " ".join(fields[10:])}
+            entries[fields[0]] = {"module": fields[1], "boxes": boxes, "units": units,
+                                  "params": fields[4], "note": " ".join(fields[10:])}
     for name, entry in entries.items():
         for unit in entry["units"]:
             if unit not in entries:
                 raise ReportError(f"{path}: macro unit {unit} of {name} has no entry")
     return entries
+
+
+def reset_levels(entries):
+    """Depth of every entry in the layout hierarchy: 0 for an entry that no other entry names,
+    and one more than the deepest entry that cuts its module out or places it as a macro unit."""
+    levels = {}
+
+    def level(name, below):
+        if name in below:
+            raise ReportError(f"hierarchy loop at {name}")
+        if name not in levels:
+            parents = [parent for parent, entry in entries.items()
+                       if entries[name]["module"] in entry["boxes"] or name in entry["units"]]
+            levels[name] = max((level(parent, below | {name}) + 1 for parent in parents),
+                               default=0)
+        return levels[name]
+
+    for name in entries:
+        level(name, set())
+    return levels
+
+
+def reset_budget(path):
+    """Clock period, maximum input delay and reset step of the constraint file."""
+    values = dict(re.findall(r"^set (clk_period|input_delay_max|reset_step) (-?[0-9.]+)$",
+                             read_text(path), re.M))
+    for name in ("clk_period", "input_delay_max", "reset_step"):
+        if name not in values:
+            raise ReportError(f"{path}: no {name}")
+    return {name: float(value) for name, value in values.items()}
 
 
 def abstract_faults(unit, entries, out, build):
@@ -125,6 +157,29 @@ def reset_checks(path, corners):
     return pins, checks, release
 
 
+def max_port_delays(sdc, text):
+    """Maximum input delays of rst_ni and maximum output delays of the reset pins of cut-out
+    units in the final constraints."""
+    reset = []
+    cut = {}
+    for line in text.splitlines():
+        if not line.startswith(("set_input_delay ", "set_output_delay ")):
+            continue
+        match = re.match(r"^set_(input|output)_delay (-?[0-9.]+) (.*)\[get_ports \{([^{}]+)\}\]$",
+                         line)
+        if not match:
+            raise ReportError(f"{sdc}: unparsed line '{line}'")
+        kind, value, options, ports = match.groups()
+        if "-min" in options.split():
+            continue
+        for port in ports.split():
+            if kind == "input" and port == "rst_ni":
+                reset.append(float(value))
+            elif kind == "output" and port.endswith("__rst_ni"):
+                cut.setdefault(port, []).append(float(value))
+    return reset, cut
+
+
 def time_and_memory(log_dir):
     seconds = 0.0
     peak_kb = 0
@@ -206,8 +261,13 @@ def summarize(unit, out, build):
             raise ReportError(f"{report_dir}: {name} of 6_reset.rpt disagrees with 6_finish.rpt")
 
     # every reset pin of the run and every reset pin of a cut-out unit hangs on rst_ni
-    cut_resets = set(re.findall(r"^set_output_delay .*\[get_ports \{(\S+__rst_ni)\}\]$", sdc_text,
-                                re.M))
+    figures["reset_delay"], cut_resets = max_port_delays(sdc, sdc_text)
+    figures["cut_reset_delays"] = cut_resets
+    reset_port = any(entry != "no_port" for entry in figures["release"].values())
+    if reset_port and not figures["reset_delay"]:
+        raise ReportError(f"{sdc}: no maximum input delay of rst_ni")
+    if figures["reset_delay"] and not reset_port:
+        raise ReportError(f"{sdc}: a maximum input delay of rst_ni, a port that 6_reset.rpt lacks")
     for (corner, delay), entry in figures["release"].items():
         if not isinstance(entry, tuple) and (figures["reset_pins"] or cut_resets):
             raise ReportError(f"{report_dir}: {figures['reset_pins']} asynchronous pins and "
@@ -233,15 +293,48 @@ def verdict(figures):
     return faults
 
 
+def reset_level_faults(figures, level, budget):
+    """Reset budgets of the final constraints that are not those of the entry's level."""
+    faults = []
+    input_delay = budget["input_delay_max"] + level * budget["reset_step"]
+    output_delay = budget["clk_period"] - input_delay - budget["reset_step"]
+    cut_delays = [value for values in figures["cut_reset_delays"].values() for value in values]
+    for name, delays, wanted in (("rst_ni input delay", figures["reset_delay"], input_delay),
+                                 ("cut-out reset pin output delay", cut_delays, output_delay)):
+        stale = sorted({value for value in delays if abs(value - wanted) > 0.05})
+        if stale:
+            faults.append(f"{name} {', '.join(f'{value:.1f}' for value in stale)} ps where reset "
+                          f"level {level} needs {wanted:.1f} ps")
+    return faults
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--list", required=True)
-    parser.add_argument("--out", required=True)
+    parser.add_argument("--out")
     parser.add_argument("--build", default="small")
+    parser.add_argument("--level", action="store_true",
+                        help="print the reset level of each unit and stop")
     parser.add_argument("units", nargs="+")
     args = parser.parse_args()
+    if not args.level and args.out is None:
+        parser.error("--out is required")
 
-    entries = read_list(args.list)
+    try:
+        entries = read_list(args.list)
+        levels = reset_levels(entries)
+        budget = None if args.level else reset_budget(CONSTRAINTS)
+    except ReportError as error:
+        print(f"pnr: {error}", file=sys.stderr)
+        return 1
+    if args.level:
+        for unit in args.units:
+            if unit not in entries:
+                print(f"pnr: {unit} is not in {args.list}", file=sys.stderr)
+                return 1
+            print(levels[unit])
+        return 0
+
     failed = False
     print(f"{'unit':<28} {'cells':>7} {'area um2':>9} {'util':>5} {'macros':>6} {'routed':>7} "
           f"{'drc':>4} {'setup':>7} {'tns':>9} {'hold':>6} {'wall':>8} {'peak GB':>7}  verdict")
@@ -256,7 +349,7 @@ def main():
             print(f"{unit:<28} FAIL: {error}")
             failed = True
             continue
-        faults = verdict(figures)
+        faults = verdict(figures) + reset_level_faults(figures, levels[unit], budget)
 
         # a parent is timed and routed against its units' abstracts, and a unit that a
         # parent places must leave its own
@@ -279,6 +372,18 @@ def main():
             corner, slack, start, end = figures["paths"][check]
             print(f"    worst {kind} {slack:.1f} ps at {corner} from {start} to {end}")
         print(f"    port clock latency {figures['port_latency']:.1f} ps")
+        budgets = ["no rst_ni port, so no input delay to check"]
+        if figures["reset_delay"]:
+            budgets = [f"rst_ni input delay {figures['reset_delay'][0]:.1f} ps"]
+        if figures["cut_reset_delays"]:
+            delays = [value for values in figures["cut_reset_delays"].values() for value in values]
+            low, high = min(delays), max(delays)
+            spread = f"{low:.1f}" if high == low else f"{low:.1f} to {high:.1f}"
+            count = len(figures["cut_reset_delays"])
+            plural = "s" if count > 1 else ""
+            budgets.append(f"output delay {spread} ps at the reset pin{plural} of {count} "
+                           f"cut-out unit{plural}")
+        print(f"    reset level {levels[unit]}: {', '.join(budgets)}")
         if figures["reset_pins"]:
             print("    " + ", ".join(
                 f"{check} {figures['reset'][(corner, check)][0]:.1f} ps at {corner}"
