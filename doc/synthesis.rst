@@ -134,7 +134,8 @@ After the timing runs the target prints, from the reports alone:
 * worst setup slack, total negative slack and the number of failing endpoints, with the
   recovery checks;
 * the same for hold with the removal checks, and the worst hold slack of the register
-  paths alone (the top's run with its ports false and the runs below the top);
+  paths alone (the top's run with its ports false and the runs below the top), or that
+  no part has a register hold path;
 * the worst recovery and removal path from ``rst_ni``, into a reset pin or the
   ``rst_ni`` constraint of a model;
 * the wall time of the target and the peak memory of its largest process;
@@ -169,8 +170,10 @@ holds its cell. A pin on a model is placed in the modelled part. A failed part r
 missing netlist, report or section, a line that does not parse, a pin outside every
 known instance, a path table out of slack order, a module with area but no cell count, a
 named group without a path, a module whose slack has neither a figure nor a bound
-(section Module table), a timing log without its hold figures or its reset lines and a
-top whose ``rst_ni`` reaches no reset pin end the target with an error. So does an empty register
+(section Module table), a timing log without its hold figures or its reset lines, a
+timing log that lists paths but has no worst setup or hold slack (OpenSTA prints an
+infinite slack where a check has no path) and a top whose ``rst_ni`` reaches no reset pin
+end the target with an error. So does an empty register
 path table or a missing port-to-port path, unless OpenSTA's own report in the top's
 timing run states that the set is empty (``No paths found.``).
 ``make synth-report`` prints the figures of the last ``make synth`` run of the build

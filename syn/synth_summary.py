@@ -3,8 +3,9 @@
 
 A missing report, section or line, a line that does not parse, a path pin outside every
 known instance, a path list out of slack order, a named path group without a path, an
-empty register path table that the top's timing run does not report as empty or a module
-whose worst slack has neither a figure nor a bound gives exit code 1.
+empty register path table that the top's timing run does not report as empty, a timing log
+that lists paths without a worst setup or hold slack or a module whose worst slack has
+neither a figure nor a bound gives exit code 1.
 """
 
 import argparse
@@ -17,6 +18,8 @@ MACRO = re.compile(r"^fake(ram|regfile)")
 NUMBER = r"[0-9][0-9.eE+-]*"
 GROUPS = ("scl_read_stage", "scl_calc_stage", "slot_tick_to_tables")
 CLOSE_SLACK_PS = 150.0
+# OpenSTA's worst slack of a check without a path is INF (1e30 s), printed in ps
+NO_PATH_PS = 1e20
 
 # OpenSTA groups paths by the clock that captures them. The port delays refer to the virtual
 # clock, so its group holds exactly the paths to output ports.
@@ -185,8 +188,9 @@ def parse_sta(path):
                 r"violating_endpoints ([0-9]+)$", line)
             if not match or match.group(1) in totals:
                 fail(f"{path}: unparsed timing line: {line}")
-            totals[match.group(1)] = (float(match.group(3)), float(match.group(4)),
-                                      int(match.group(5)))
+            worst_slack = float(match.group(3))
+            totals[match.group(1)] = (None if abs(worst_slack) >= NO_PATH_PS else worst_slack,
+                                      float(match.group(4)), int(match.group(5)))
             if match.group(1) == "UMT_TIMING":
                 timing = totals["UMT_TIMING"]
         elif line.startswith("UMT_RESET "):
@@ -235,6 +239,12 @@ def parse_sta(path):
         fail(f"{path}: register path list without its hold figures")
     if count != len(paths):
         fail(f"{path} lists {len(paths)} paths, not {count}")
+
+    # a listed setup path has a hold check at its endpoint
+    for tag, listed in (("UMT_TIMING", paths), ("UMT_HOLD", paths),
+                        ("UMT_REG_HOLD", register_paths)):
+        if listed and totals.get(tag, (None,))[0] is None:
+            fail(f"{path} lists paths but has no worst slack in {tag}")
     if section is not None:
         fail(f"{path}: section {section} has no result line")
     if register_count is None and register_paths:
@@ -380,7 +390,10 @@ def main():
 
     # timing of every part; the top and the modelled parts each time their own endpoints
     timing = {part: parse_sta(os.path.join(work, f"sta_{part}.log")) for part in parts}
-    worst = min(timing[part]["timing"][0] for part in parts)
+    worst = min((timing[part]["timing"][0] for part in parts
+                 if timing[part]["timing"][0] is not None), default=None)
+    if worst is None:
+        fail("no setup path in any part")
     roots = [top] + [part for part in args.models if part != top]
     tns = sum(timing[part]["timing"][1] * len(prefixes[part]) for part in roots)
     violating = sum(timing[part]["timing"][2] * len(prefixes[part]) for part in roots)
@@ -393,7 +406,10 @@ def main():
 
     # hold and removal: the whole run of the top and of each model, and the register paths
     # alone, which the sub-parts time with their ports false
-    hold = min(timing[part]["totals"]["UMT_HOLD"][0] for part in parts)
+    hold = min((timing[part]["totals"]["UMT_HOLD"][0] for part in parts
+                if timing[part]["totals"]["UMT_HOLD"][0] is not None), default=None)
+    if hold is None:
+        fail("no hold path in any part")
     hold_tns = sum(timing[part]["totals"]["UMT_HOLD"][1] * len(prefixes[part]) for part in roots)
     hold_violating = sum(timing[part]["totals"]["UMT_HOLD"][2] * len(prefixes[part])
                          for part in roots)
@@ -402,9 +418,11 @@ def main():
         register_hold.append(timing[top]["totals"]["UMT_REG_HOLD"][0])
     if not register_hold:
         fail(f"sta_{top}.log: no hold figures of the register paths")
+    register_hold = [slack for slack in register_hold if slack is not None]
     print(f"hold and removal, both corners, ideal clock: worst slack {hold:.1f} ps, total "
-          f"negative slack {hold_tns:.1f} ps, {hold_violating} failing endpoints; register "
-          f"paths alone {min(register_hold):.1f} ps")
+          f"negative slack {hold_tns:.1f} ps, {hold_violating} failing endpoints; "
+          + (f"register paths alone {min(register_hold):.1f} ps" if register_hold
+             else f"no register hold path in {parts[0] if len(parts) == 1 else 'any part'}"))
 
     # release of rst_ni, timed from the top's port through every part and model below it
     for check in ("recovery", "removal"):
@@ -426,8 +444,9 @@ def main():
             step_seconds, step_kb = run_figures(part_file("logs", part, step))
             seconds, kilobytes = seconds + step_seconds, max(kilobytes, step_kb)
         sta_seconds, sta_kb = timing[part]["run"]
+        slack = timing[part]["timing"][0]
         rows.append((part, len(prefixes[part]), own[part]["cells"], own[part]["flops"],
-                     f"{timing[part]['timing'][0]:.1f}", clock(seconds),
+                     "no path" if slack is None else f"{slack:.1f}", clock(seconds),
                      f"{kilobytes / 1048576:.2f}", clock(sta_seconds), f"{sta_kb / 1048576:.2f}"))
     print("\nparts, each synthesized once; cells and flops of one instance without its sub-parts")
     table(rows, ("part", "instances", "cells", "flops", "worst slack ps", "synthesis",
