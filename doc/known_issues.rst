@@ -6,10 +6,7 @@ weakness found by reasoning, with its reason. Tests listed here still run, and t
 failure is reported apart from the others. A release carries no known data corruption or
 hang, so every entry also says why it is neither.
 
-The figures below name the revision they were measured on. "Release revision" is the
-RTL of release 1.0, on which the release runs were made from a clean clone. The release
-adds to that clone only documents, tests and a make rule, and no RTL. "Pre-release" is the
-RTL before the layout fixes of umt_scl_core_beta and the register tables.
+The figures below name the revision they were measured on.
 
 Features not yet built
 ----------------------
@@ -71,31 +68,6 @@ Features not yet built
        PE array, which ``make synth`` times and passes, so this is a miss of the unit
        run and neither a data corruption nor a hang. umt_scl_pe, which places it, has not
        run.
-   * - Layout of umt_top
-     - umt_top is laid out as a glue run with its five units cut out, and it passes (layout
-       chapter, section Hierarchical runs). The run lays out its own logic and the nets
-       between its units as wires between pins of its die edge, not next to placed
-       units, because a hierarchical entry would need five levels of blocks and the
-       platform's seven metal layers give three. The paths between its units are timed in
-       ``make synth BUILD=small``, in which umt_top is the top part. This limits what the
-       layout shows of the block's floorplan and changes no logic, so it is neither a data
-       corruption nor a hang.
-   * - PBCH decode mode, closure
-     - The mode is built in every unit, and its closure runs have run but for the layout.
-       On revision bd4a82a, which adds the ENUM_BUDGET mend of umt_sched and the present
-       constraints, ``make synth`` of both builds has no register path under 150 ps
-       (+221.7 ps small, +206.3 ps large), and the gate-level checks pass on the small
-       netlist (synthesis chapter, section Results, and layout chapter, section
-       Gate-level checks). ``make test-full`` of both builds (71 of 71 small runs, 62 of
-       62 large runs), the whole ``make formal`` and the mutant row of the changed file
-       passed on the same RTL. The accuracy runs, pbch_noise and bler_pbch in both builds
-       and ``make coverage BUILD=large`` passed on the RTL of revision a205319 and were not
-       repeated after the mend, which changes only when the scheduler raises an error.
-       ``make mutants`` with twelve new rows left m48 as a survivor, which is proved
-       equivalent at the ports of umt_sched (verification chapter, section Mutants). The
-       layout runs again over every entry under the present constraints (Layout above).
-       Release 1.1, which adds the mode, has therefore not closed, and no test shows a
-       data corruption or a hang.
 
 Targets not met or not measured in full
 ---------------------------------------
@@ -109,11 +81,27 @@ Targets not met or not measured in full
    * - CI time
      - ``.ci/run`` on a clean clone of revision ebea6f9 with an empty HOME passed on eight
        cores in 2,171 s (36 minutes, 104 runs), while three layout runs shared the
-       machine at a load of about 10. On two cores it has not been measured since
-       nine tests joined the small CI suite, and the PBCH tests have joined both suites
-       since (45 minutes on the pre-release tests). The requirements aim CI at half an
+       machine at a load of about 10. On two cores it passed in 2,726 s (45 minutes) on
+       revision c598932 and has not been measured since nine tests joined the small CI
+       suite and the PBCH tests joined both suites. The requirements aim CI at half an
        hour. The time of the checks changes nothing in the design, so it is neither a data
        corruption nor a hang.
+   * - PBCH decode mode, closure
+     - The mode is built in every unit, and every closure run but the layout has passed.
+       On revision bd4a82a, which holds the ENUM_BUDGET mend of umt_sched, ``make synth``
+       of both builds has no register path under 150 ps (+221.7 ps small, +206.3 ps
+       large). The gate-level checks pass on the identical small netlist of revision
+       3e310c0 (synthesis chapter, section Results, and layout chapter, section
+       Gate-level checks). ``make test-full`` of both builds (71 of 71 small runs, 62 of
+       62 large runs), the whole ``make formal`` and the mutant row of the changed file
+       passed on the same RTL. The accuracy runs, pbch_noise and bler_pbch in both builds
+       and ``make coverage BUILD=large`` passed on the RTL of revision a205319 and were not
+       repeated after the mend, which changes only when the scheduler raises an error.
+       ``make mutants`` with twelve new rows left m48 as a survivor, which is proved
+       equivalent at the ports of umt_sched (verification chapter, section Mutants). The
+       layout runs again over every entry under the present constraints (Layout above).
+       Release 1.1, which adds the mode, has therefore not closed, and no test shows a
+       data corruption or a hang.
 
 Formal
 ------
@@ -194,10 +182,9 @@ Failing tests
 
 No test of the CI suites or of the full lists is known to fail.
 
-The release 1.0 runs of ``make test-full`` passed all 54 runs of the small build and 54
-of the 55 of the large build, whose one failure (bler_awgn_short, for want of its frames)
-was a make rule, since fixed. Those runs and the long accuracy runs were made on the RTL
-of release 1.0.
+On the RTL of release 1.0 (revision cdd208e) ``make test-full`` passed all 54 runs of the
+small build and 54 of the 55 of the large build. The one failure, bler_awgn_short, found
+no frames in an empty build folder. ``make test-full BUILD=large`` builds them first.
 
 Weaknesses
 ----------
@@ -252,15 +239,24 @@ Weaknesses
        a netlist that differs from its RTL, so it is neither a data corruption nor a
        hang.
    * - Hold at unit ports
-     - Before the port delays referred to the run's clock tree, every registered input of
-       a unit laid out alone needed hold buffers for the whole insertion delay (umt_screen
-       2,872 buffers, 13.6% more area). With the port clock latency umt_screen needed 435
-       and umt_llr_in 1,903 (layout chapter, section Constraints). The present minimum
-       delays, which give every output 50 ps of hold, raise umt_screen to 1,099 in its
-       clock tree step. The port clock latency
-       is the smallest clock arrival at a register of the run, so registers that the tree
-       reaches later still need hold buffers for the difference. It costs area and changes
-       no logic, so it is neither a data corruption nor a hang.
+     - The port clock latency of a unit run is the smallest clock arrival at a register of
+       the run, so the registered inputs that the tree reaches later need hold buffers for
+       the difference. The clock tree step of ``make pnr BUILD=small UNIT=<run>`` inserted
+       1,903 of them in umt_llr_in on revision 108942a and 435 in umt_screen on revision
+       c8b7eb0. The present minimum delays, which give every output 50 ps of hold, raise
+       umt_screen to 1,099 on revision 23bf310. Against the ideal clock edge umt_screen
+       took 2,872 (13.6% more area) in its passing run of layout chapter, section Earlier
+       runs. It costs area and changes no logic, so it is neither a data corruption nor a
+       hang.
+   * - Layout of umt_top
+     - umt_top is laid out as a glue run with its five units cut out, and it passes (layout
+       chapter, section Hierarchical runs). The run lays out its own logic and the nets
+       between its units as wires between pins of its die edge, not next to placed
+       units, because a hierarchical entry would need five levels of blocks and the
+       platform's seven metal layers give three. The paths between its units are timed in
+       ``make synth BUILD=small``, in which umt_top is the top part. This limits what the
+       layout shows of the block's floorplan and changes no logic, so it is neither a data
+       corruption nor a hang.
    * - Hold between units in the layout
      - Every run guarantees 50 ps of hold at its outputs and assumes 20 ps at its inputs,
        against its own port clock latency, so a path between two units has 30 ps for the
@@ -298,11 +294,8 @@ Weaknesses
        in place of the tree. Removal then fails by about 27 ps at every reset pin until
        the layout adds the tree and its hold buffers, and the target reports it without
        judging it. The trees themselves are timed in the layout runs, and only the runs
-       listed under Layout above have run with the reset budgets. The release of the
-       merges of the sorter (umt_pm_sort_merge and umt_pm_sort_merge_normalize) is timed
-       at level 0 in their own runs, because no entry cuts them out, although inside
-       umt_pm_sort they sit at level 3. This is a gap in sign-off and not a known fault,
-       so it is neither a data corruption nor a hang.
+       listed under Layout above have run with the reset budgets. This is a gap in
+       sign-off and not a known fault, so it is neither a data corruption nor a hang.
    * - Merge write context at a tick
      - The merge writes a decode two cycles after its lookup, into the context of the
        cycle before (``write_buf_q`` in umt_sched), so that the last pair before a tick
