@@ -7,29 +7,11 @@ every (CCE set, DCI size) pair with a CRC-aided list-8 polar SCL decoder with fa
 checks the CRC against up to 16 RNTIs in one pass, screens false alarms, and writes DCI
 records into a memory ring over AXI4. It targets ASAP7 at 575 MHz (1.74 ns) on one clock.
 
-Release 1.0 holds the RTL of both builds, the testbench and reference model, the proofs,
-the synthesis and layout scripts and the specification in `doc/`. The release runs
-(`make test-full` and `make synth` of both builds, `make coverage BUILD=large`, `make
-formal`, `make mutants`, the gate-level checks and the two long accuracy runs) passed on
-the release revision. Its layout did not pass: `make pnr BUILD=small` met its criteria
-for 23 of its 32 entries.
-
-Release 1.1 adds the PBCH decode mode (interface specification, section PBCH decoding).
-Its RTL also registers the five paths that ran between two ports of a unit layout run,
-and its layout times each run's ports against the run's own clock tree, lays out parents
-bound by their pins from their units' abstracts and has an entry for umt_top. On the RTL
-of revision a205319, which holds both, the PDCCH and PBCH accuracy runs passed, and `make
-mutants` leaves no row unkilled but the two waived and the two proved equivalent (m42 and
-m48). Since then the scheduler raises the ENUM_BUDGET error in the cycle that sets its
-SLOT_END flag, and the constraints give every port a drive and a load, give the runs
-minimum delays that compose between units within a stated clock skew, and time the release of `rst_ni` in `make synth` and in every
-layout run (layout chapter, section Constraints). On that RTL `make synth` of both builds,
-`make formal`, the gate-level checks, `make test-full` of both builds and the mutant row
-of the changed file passed. The accuracy runs and `make coverage BUILD=large` were not
-repeated after the mend, which changes no decode. Release 1.1 has not closed, because
-every entry of `make pnr BUILD=small` runs again under the new constraints and only some
-have (Known issues), and CI has not been measured on two cores since the suites grew.
-The Known issues chapter lists what is missed, not measured or not built.
+Release 1.1 adds the PBCH decode mode (interface specification, section PBCH decoding) to
+the PDCCH decoder of release 1.0. It has not closed, because every entry of `make pnr
+BUILD=small` runs again under the present constraints and only some have, and CI has not
+been measured on two cores since the suites grew. The Known issues chapter lists what is
+missed, not measured or not built.
 
 ```
               AXI4-Lite                                   slot_tick_i
@@ -110,14 +92,14 @@ make gate-test BUILD=small                 # one top-level test on the synthesiz
 
 `SHARDS=N` splits the two long accuracy runs over N simulations and judges their merged
 counts. `make pnr` lays out the small build unit by unit, because the block has about a
-million cells, from one configuration and one constraint file. A unit too large for one
-run (about 45,000 cells) is divided into its submodules. Its own logic is then a glue run
-or, where that glue would be bound by its pins, a hierarchical run that places the
-submodules' own layouts as hard macros from their abstracts. Every entry runs at full
-size. The sorter and the PE array, which ran at list 4 and with four path slices before,
-are now hierarchical runs. umt_top is a glue run with its five units cut out, because the
-platform's seven metal layers give a hierarchy three levels and a hierarchical umt_top
-would need two more. The paths between its units are timed in `make synth` (layout
+million cells, from one configuration and one constraint file. A run must stay below about
+45,000 cells, and layout adds cells, so a unit with more than about 35,000 cells after
+synthesis is divided into its submodules. Its own logic is then a glue run or, where that
+glue would be bound by its pins, a hierarchical run that places the submodules' own
+layouts as hard macros from their abstracts. Every entry runs at full size, and the sorter
+and the PE array are hierarchical runs. umt_top is a glue run with its five units cut out,
+because the platform's seven metal layers give a hierarchy three levels and a hierarchical
+umt_top would need two more. The paths between its units are timed in `make synth` (layout
 chapter, section Hierarchical runs), for setup and recovery and, before hold repair, for
 hold and removal at both corners. In the layout, hold between units rests on the minimum
 delays of the runs and on a bound of 30 ps between the clock arrivals of the units, which
@@ -156,12 +138,12 @@ stream of a PBCH cell, which the script does itself in NumPy.
 
 ## Results
 
-"Release 1.0" figures were measured on the revision of release 1.0, from clean clones, and
-so predate the registered feedthroughs and the PBCH mode. "CI" figures come from `.ci/run`
-on a clean clone of revision ebea6f9, made with an empty HOME. Revision a205319 holds the
-RTL of both release 1.1 features. Revision ff179e8 adds the ENUM_BUDGET mend of umt_sched,
-the only change of the RTL since then but for a design assertion of umt_llr_in, which
-synthesis does not read.
+"Release 1.0" figures were measured on clean clones with the RTL of release 1.0 (revision
+cdd208e), and so predate the registered feedthroughs and the PBCH mode. "CI" figures come
+from `.ci/run` on a clean clone of revision ebea6f9, made with an empty HOME. Revision
+a205319 holds the RTL of both release 1.1 features. Revision ff179e8 holds the ENUM_BUDGET
+mend of umt_sched, the only change of the RTL since then but for a design assertion of
+umt_llr_in, which synthesis does not read.
 
 | Figure | Result | Target | Measured by | Tree |
 |---|---|---|---|---|
@@ -185,7 +167,7 @@ synthesis does not read.
 | Coverage, small | lines 98.4% (3,858 of 3,921), branches 97.5% (1,468 of 1,506) of `rtl/`, 150 of 150 test plan points | 90%, 90%, all | `make coverage BUILD=small` | CI |
 | Formal | every task passed or ended as expected, 1,003 s with two jobs | pass | `make formal FORMAL_JOBS=2 JOBS=2` | revision ff179e8 |
 | Mutants, 50 rows | 46 killed (m56 in its own later run, and the five rows of regs_access again after it changed), m42 and m48 proved equivalent, m01 and m32 waived as equivalent; 45 minutes with two jobs | all killed, at most two waived | `make mutants MUTANT_JOBS=2`, `make mutants MUTANTS=m56`, `make mutants MUTANTS=m48`, `make mutants MUTANTS="m21 m27 m28 m38 m56"`, and m25 again after the ENUM_BUDGET mend moved it (`make mutants MUTANTS=m25`, revision 23bf310) | revision a205319 RTL |
-| CI, clean clone, empty HOME | passed, 104 runs, 2,171 s on eight cores shared with three layout runs; two cores not measured since the suites grew | 90 minutes on two cores; the requirements aim at half an hour | `.ci/run` | CI |
+| CI, clean clone, empty HOME | passed, 104 runs, 2,171 s on eight cores shared with three layout runs; two cores not measured since the suites grew | half an hour, the requirements' aim | `.ci/run` | CI |
 
 The per-unit layout figures are in the layout chapter (section Results), the gate-level
 figures in its section Gate-level checks, the coverage of both builds and the CI times in
