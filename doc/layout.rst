@@ -198,7 +198,7 @@ the glues of the sorter at list 8, umt_top, umt_engine and umt_scl_core:
 Glue         Pins   Cells  Buffers Flops Layout
 ============ ====== ====== ======= ===== ==========================================
 umt_pm_sort  8,514  4,238  4,201   14    hierarchical run
-umt_top      7,702  4,094  4,076   1     glue run
+umt_top      7,707  4,099  4,081   1     glue run
 umt_engine   13,178 18,559 3,202   4,798 glue run
 umt_scl_core 21,632 22,989 12,078  1,995 hierarchical run
 ============ ====== ====== ======= ===== ==========================================
@@ -262,7 +262,7 @@ for other runs, because its pins are on M4 and M5 only. umt_scl_ctrl (3,118 pins
 umt_scl_pe_xbar (5,765 pins) were therefore given utilizations of 25% and 12%, which give
 them about a third and a fifth more slots than pins on the dies that their earlier runs
 imply. At 12% two neighbouring pins of umt_scl_pe_xbar on M4, one track apart at the die
-edge, were left shorted by the detailed router (section Results), so its entry now places
+edge, were left shorted by the detailed router (section Results), so its entry places
 its pins two tracks apart at 4%. The other blocks have room to spare. Macros fill their own area, so the parents
 are given 50% or 60%, which leaves channels of standard cells between the macros.
 
@@ -291,21 +291,22 @@ operands of all eight paths into the eight crossbar macros (5,120 bits into each
 its channels and the M6 layer above the macros, and it is the run most likely to be
 congested.
 
-umt_top is not laid out hierarchically. A parent places only blocks, and umt_engine
-would have to be one. The SCL core below it is already a parent, and as a block with
-unit macros the engine would lay out its own logic with all the logic below it that no
-block of standard cells holds, about 158,000 cells, far past the run limit. A
-hierarchical entry for umt_top would need two more levels, which the platform's M1 to M7
-do not give. Its entry is therefore a glue run with its five units cut out. Its own logic
-(the slot tick register with its output inverter, the OR of the error flags and a tie
-cell) and the nets between its units are laid out, and each such net runs as a wire
-from the pin of one unit to the pin of another, because the flow removes the synthesis
-buffers between two ports and leaves 74 cells. Its 7,702 pins fix the die. At 7% with
-the pins one track apart, two shorts on M6 between pins of neighbouring tracks at the
-die edge were left from the 27th iteration of the detailed router to the 46th, where
-the run was stopped, so the entry takes 2% with the pins two tracks
-apart (8,944 pin slots). The paths inside its units and between them are timed in ``make
-synth BUILD=small``, in which umt_top is the top part (synthesis chapter).
+umt_top is not laid out hierarchically. A parent places only blocks, and umt_engine would
+have to be one. The SCL core below it is already a parent, and as a block with unit macros
+the engine would lay out its own logic with all the logic below it that no block of
+standard cells holds, about 158,000 cells, far past the run limit. A hierarchical entry
+for umt_top would need two more levels, which the platform's M1 to M7 do not give. Its
+entry is therefore a glue run with its five units cut out. Its own logic (the slot tick
+register with its output inverter, the OR of the error flags and a tie cell) and the nets
+between its units are laid out, and each such net runs as a wire from the pin of one unit
+to the pin of another, because the flow removes the synthesis buffers between two ports.
+Under the present constraints the run has 394 cells, 312 of them hold buffers (``make pnr
+BUILD=small UNIT=umt_top`` on revision 7cd41d5). Its 7,707 pins fix the die. At 7% with
+the pins one track apart, two shorts on M6 between pins of neighbouring tracks at the die
+edge were left from the 27th iteration of the detailed router to the 46th, where the run
+was stopped, so the entry takes 2% with the pins two tracks apart (8,948 pin slots). The
+paths inside its units and between them are timed in ``make synth BUILD=small``, in which
+umt_top is the top part (synthesis chapter).
 
 Constraints
 ~~~~~~~~~~~
@@ -363,12 +364,14 @@ ports, where the latency would sit at both ends, so its latency is zero. The fig
 the run's later constraint files, and the summary reports it (``port clock latency``)
 and fails a run whose final constraints lack it.
 
-Before this change the ports were timed against the ideal edge of ``clk_i`` while the
-registers saw it after the insertion delay, so every registered input needed hold
-buffers for the whole delay (umt_screen 2,872 buffers, umt_llr_in 5,755) and umt_engine
-stopped at a raised buffer limit of 100% of its instances. With the new reference, the clock tree step of umt_llr_in measured
-265.0 ps and inserted 1,903 hold buffers, and that of umt_engine measured 161.9 ps and
-inserted 3,040 (``make pnr BUILD=small UNIT=umt_llr_in``, ``UNIT=umt_engine``).
+Against the ideal edge of ``clk_i`` every registered input would need hold buffers for
+the whole insertion delay, because its register sees the edge only after the tree. Timed
+that way, umt_screen took 2,872 buffers in its passing run of section Earlier runs,
+umt_llr_in needed 5,755 in its trial at 72% (section Settings per run), and both release
+1.0 runs of umt_engine stopped at a buffer limit of 100% of the instances. Against the
+port clock latency, on revision 108942a, the clock tree step of umt_llr_in measured 265.0
+ps and inserted 1,903 hold buffers, and that of umt_engine measured 161.9 ps and inserted
+3,040 (``make pnr BUILD=small UNIT=umt_llr_in``, ``UNIT=umt_engine``).
 
 Reset release
 """""""""""""
@@ -390,26 +393,26 @@ constraints of the macro's abstract, and the macro's own run times it from its p
 its own budget. The minimum delays are those of the data ports, so the reset pin of a
 cut-out unit must hold for the 20 ps that the unit assumes.
 
-Each level has 150 ps. In the glue run of umt_crc (k = 3) with a level of 120 ps, run to
-global route (``make pnr BUILD=small UNIT=umt_crc PNR_STAGE=grt``) and timed in OpenROAD
-on its database with global-route parasitics, the path from ``rst_ni`` to the reset pin of
-umt_crc_paths took 100.6 ps at WC, most of it in hold buffers, because in that run the pin had to
-hold for 50 ps at BC (+14.2 ps of hold at BC after the repair of global route). A level therefore
-needs about 100 ps on a small glue die, and the rest of its 150 ps is left for the wire
-across a larger one. The deepest runs (k = 4) see ``rst_ni`` at 1,200 ps, which leaves
-them 540 ps for their own reset tree and the recovery time. In the same run the tree to
-umt_crc's own reset pins took 216 ps from its port at WC, with +680.9 ps of recovery slack
-and +56.8 ps of removal slack.
+Each level has 150 ps. In the glue run of umt_crc (k = 3) on revision 9bb719c, with a
+level of 120 ps, run to global route (``make pnr BUILD=small UNIT=umt_crc PNR_STAGE=grt``)
+and timed in OpenROAD on its database with global-route parasitics, the path from
+``rst_ni`` to the reset pin of umt_crc_paths took 100.6 ps at WC, most of it in hold
+buffers, because in that run the pin had to hold for 50 ps at BC (+14.2 ps of hold at BC
+after the repair of global route). A level therefore needs about 100 ps on a small glue
+die, and the rest of its 150 ps is left for the wire across a larger one. The deepest runs
+(k = 4) see ``rst_ni`` at 1,200 ps, which leaves them 540 ps for their own reset tree and
+the recovery time. In the same run the tree to umt_crc's own reset pins took 216 ps from
+its port at WC, with +680.9 ps of recovery slack and +56.8 ps of removal slack.
 
 The abstract of a macro carries the release. The flow's abstract step writes its timing
 models with OpenSTA's ``write_timing_model``, which turns the recovery and removal checks
 behind ``rst_ni`` into a setup and a hold constraint of that pin against ``clk_i``. The
 same command on the routed design of umt_regs_desc (``make pnr BUILD=small
-UNIT=umt_regs_desc``, at k = 3), with its parasitics and zero source latency as the
-abstract step sets them, gave a setup constraint of 160.3 ps and a hold constraint of 64.5
-ps at WC, and 88.0 ps and 40.3 ps at BC. That run passed with +449.9 ps of recovery slack
-and +35.3 ps of removal slack at WC (+522.2 ps and +59.5 ps at BC) over its 1,476
-asynchronous pins.
+UNIT=umt_regs_desc`` on revision cd18cf8, at k = 3), with its parasitics and zero source
+latency as the abstract step sets them, gave a setup constraint of 160.3 ps and a hold
+constraint of 64.5 ps at WC, and 88.0 ps and 40.3 ps at BC. That run passed with +449.9 ps
+of recovery slack and +35.3 ps of removal slack at WC (+522.2 ps and +59.5 ps at BC) over
+its 1,476 asynchronous pins.
 
 Drive and load
 """"""""""""""
@@ -445,14 +448,16 @@ input transition in place of a driving cell (synthesis chapter, section Flow set
 Its 210 ps are the largest slew at a reset pin of the glue run of umt_crc above, at WC
 (197 ps on average over its 39 reset pins). A layout run buffers the net itself.
 
-The 50 ps that every output of a unit run guarantees costs hold buffers on its registered
-outputs, one or two on each. The clock tree step of the glue run of umt_crc, made while
-its 1,724 pins to umt_crc_paths still had to hold for 50 ps as well (they are mostly
-registered), found 2,001 endpoints short of hold and stopped at the flow's limit of 20%
-of the instances (3,446 buffers) with +4.7 ps left. With a limit of half the instances
-the same step inserted 5,789 buffers (24.7% more area) and ended at +12.3 ps. Those pins
-now need 20 ps, but a unit run with as many registered outputs needs the same, so hold
-repair may add buffers up to half the instances (``syn/pnr_repair.tcl``).
+The 50 ps that every output of a unit run guarantees costs hold buffers on its
+registered outputs, one or two on each, so hold repair may add buffers up to half the
+instances (``syn/pnr_repair.tcl``). The clock tree step of the glue run of umt_crc on
+revision 9bb719c, where its 1,724 pins to umt_crc_paths (mostly registered) had to hold
+for 50 ps as well, found 2,001 endpoints short of hold and stopped at the flow's limit
+of 20% of the instances (3,446 buffers) with +4.7 ps left. With the limit of half the
+instances (revision ca2ccf7) the same step inserted 5,789 buffers (24.7% more area) and
+ended at +12.3 ps. The pins of cut-out units need only 20 ps, because they mirror the
+unit's minimum delays, but a unit run with as many registered outputs needs as many
+buffers.
 
 Flow settings
 -------------
@@ -766,6 +771,9 @@ wall            sum of the elapsed times of the steps
 peak GB         largest peak memory of a step
 =============== ==================================================================
 
+The routed column is printed as the detailed router reports it and is not compared with
+the number of nets in the design.
+
 Below its line, the summary names the corner, start point and end point of the worst
 setup and hold path, taken over every path group and corner of the final report, and a
 path whose slack differs from the metric's fails the unit. The final report holds the
@@ -846,8 +854,8 @@ mode. Later revisions changed a design assertion of umt_llr_in, which synthesis 
 read, the layout list and documents, so the runs on revisions a205319, d8110f7, 5cd6502
 and 9ca5dfd lay out the same unit sources. They were made with ``make pnr BUILD=small
 UNIT=<run>`` on clean clones, three cores each (two for umt_top), two to four at a time
-beside the other release runs and ``.ci/run`` on an eight-core machine, and the summary
-judges them with the present figures (section Reported figures).
+beside the other release runs and ``.ci/run`` on an eight-core machine, and were judged
+by the summary of their time, which had no reset report.
 
 =========================== ======= ====== ==== ====== ===== ======= ======= ==== ================================
 Run                         Tree    Cells  DRC  Setup  Hold  Port    Wall    Peak Verdict
@@ -896,20 +904,21 @@ between two ports by -27.3 ps. umt_crc is a glue run with
 umt_crc_paths cut out. umt_regs_cand and umt_regs_desc ran as blocks on M2 to M5 (section
 Hierarchical runs).
 
-umt_regs_tables, as a block with six unit macros, missed in both of its runs in global route
-(GRT-0116). At 60% the overflow came to 4,218 edges, 1,079 of them on M2 and 2,781 on M3.
-At 45% with M2 and M3 derated to 0.45 it came to 18,569 edges (4,708 on M2, 11,490 on
-M3), because the derating took more of the low layers' capacity than the larger die gave
-back. A third attempt with the macros in two rows at 40%, run to global route only, had
-no overflow but failed setup between two ports (section Settings per run). Its entry is
-now a glue run with its candidate and descriptor copies cut out, as in release 1.0, and umt_regs a glue run with umt_regs_tables cut out, and both pass. The
-path from ``active_copy_i`` to ``rnti_set_o``, on which the glue run failed in release
-1.0, is registered since. umt_regs_cand and umt_regs_desc, which no entry places as macros
-now, ran again on all layers and pass. In a glue run the scheduler's reads of the active
-copies, from ``cand_idx_i`` and ``desc_idx_i`` through a copy to ``cand_o`` and
+umt_regs_tables, as a block with six unit macros, missed in both of its runs in global
+route (GRT-0116). At 60% the overflow came to 4,218 edges, 1,079 of them on M2 and 2,781
+on M3. At 45% with M2 and M3 derated to 0.45 it came to 18,569 edges (4,708 on M2, 11,490
+on M3), because the derating took more of the low layers' capacity than the larger die
+gave back. A third attempt with the macros in two rows at 40%, run to global route only,
+had no overflow but failed setup between two ports (section Settings per run). Its entry
+is a glue run with its candidate and descriptor copies cut out, as in release 1.0, and
+umt_regs a glue run with umt_regs_tables cut out, and both pass. The path from
+``active_copy_i`` to ``rnti_set_o``, on which the glue run failed in release 1.0, ends at
+a register of umt_regs_tables. umt_regs_cand and umt_regs_desc, which no entry places as
+macros, ran again on all layers and pass. In a glue run the scheduler's reads of the
+active copies, from ``cand_idx_i`` and ``desc_idx_i`` through a copy to ``cand_o`` and
 ``desc_o``, are two paths, each with the port delays at both ends, where as one path
-through a macro between two ports of the block with unit macros they cannot meet the
-540 ps that the port delays leave.
+through a macro between two ports of the block with unit macros they cannot meet the 540
+ps that the port delays leave.
 
 The runs from umt_engine_verdict on were made on clones of the revisions in the table,
 whose unit sources are those of revision a205319, with four cores each (two for
@@ -961,10 +970,10 @@ Runs on trees before the PBCH mode
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The runs below were made under the same constraints and settings on earlier trees. The
-module sources of umt_llr_in, umt_crc_paths and umt_codecfg are those of revision
-a205319, and the package that they read gained the PBCH fields since. umt_engine's own
-source gained five lines of the PBCH mode. The other units of the table have changed
-since and have passed again above.
+module sources of umt_llr_in, umt_crc_paths and umt_codecfg are those of revision a205319,
+and the package that they read gained the PBCH fields since. umt_engine's own source
+gained five lines of the PBCH mode. umt_screen, umt_out, umt_regs_cand and umt_regs_desc
+have changed since and have passed again above.
 
 ================ ========== ====== ====== ======= ====== ======= ======= =============================
 Run              Tree       Cells  DRC    Setup   Hold   Port    Wall    Verdict
@@ -980,24 +989,23 @@ umt_codecfg      c8b7eb0    none   none   none    none   none    none    stopped
 umt_engine       108942a    none   6      none    none   161.9   none    killed in detailed route
 ================ ========== ====== ====== ======= ====== ======= ======= =============================
 
-Setup and hold are the worst of both corners in ps, and the port latency is the one in
-the run's final constraints, in ps. umt_llr_in ran with its list settings of release 1.0
-(65% utilization) and before the hold margin. It routed with no DRC violation, and its
-one hold failure runs from a register (``carry_q``) into a RAM macro's input, where
-detailed route moved the parasitics after the last repair. That run led to the 20 ps
-hold margin. umt_crc_paths ran at 28% utilization with its pins two tracks apart: its
-global route completed, where both earlier runs failed for congestion at the pins of
-``surv_bits_i``, with 2,755 hold buffers after the clock tree, and its detailed route was
-stopped in the first pass (6,268 violations) to free memory for CI. umt_codecfg was
-stopped in detailed route for the same reason. These two have no completed run under the
-present settings. umt_engine's clock tree step met hold with 3,040 buffers, where its
-release 1.0 runs stopped at a buffer limit of 100% of the instances, and the repair after
-global route found no hold violation. Its detailed route was killed by the kernel for
-memory in its 53rd iteration, after 2 h 49 min at up to 11.6 GB, while CI and other runs
-shared the machine, with 6 violations left (four shorts on M4 and M6, two spacings on
-M5), the count it had held since its 33rd iteration at the latest. Its port latency is that of
-the clock tree step. umt_regs_cand and umt_regs_desc ran as blocks on M2 to M5 (section
-Hierarchical runs).
+Setup and hold are the worst of both corners in ps, and the port latency is the one in the
+run's final constraints, in ps. umt_llr_in ran with its list settings of release 1.0 (65%
+utilization) and before the hold margin. It routed with no DRC violation, and its one hold
+failure runs from a register (``carry_q``) into a RAM macro's input, where detailed route
+moved the parasitics after the last repair. That run led to the 20 ps hold margin.
+umt_crc_paths ran at 28% utilization with its pins two tracks apart: its global route
+completed, where both earlier runs failed for congestion at the pins of ``surv_bits_i``,
+with 2,755 hold buffers after the clock tree, and its detailed route was stopped in the
+first pass (6,268 violations) to free memory for CI. umt_codecfg was stopped in detailed
+route for the same reason. Both have passed since in the runs above. umt_engine's clock
+tree step met hold with 3,040 buffers, where its release 1.0 runs stopped at a buffer
+limit of 100% of the instances, and the repair after global route found no hold violation.
+Its detailed route was killed by the kernel for memory in its 53rd iteration, after 2 h 49
+min at up to 11.6 GB, while CI and other runs shared the machine, with 6 violations left
+(four shorts on M4 and M6, two spacings on M5), the count it had held since its 33rd
+iteration at the latest. Its port latency is that of the clock tree step. umt_regs_cand
+and umt_regs_desc ran as blocks on M2 to M5 (section Hierarchical runs).
 
 Earlier runs
 ~~~~~~~~~~~~
@@ -1184,17 +1192,13 @@ umt_pm_sort        The glue at list 8 was killed by the kernel for memory in det
 umt_crc            Passes in its second start. The first, on this revision, was killed by
                    the kernel for memory in detailed route at 6.7 GB, while test builds
                    ran beside the two layout runs.
-umt_top            Passes in its second run, at 2% with the pins two tracks apart. The first,
-                   at 7% with the pins one track apart, was stopped after 46 iterations of
-                   the detailed router with two shorts on M6 between neighbouring pins of
-                   the die edge, the count it had held since its 27th iteration.
 ================== ============================================================================
 
 The first run of umt_screen on an earlier tree stopped in the clock tree step, where hold
 repair reached the flow's limit of 20% of the instances (2,490 buffers, worst hold slack
 -35 ps left). The limit was then raised to 100% of the instances, and the runs above used
-the raised limit from the start. Hold repair has had the flow's own limit again since the
-port delays refer to the run's clock tree (section Constraints).
+the raised limit from the start. The present limit is half the instances (section Flow
+settings).
 
 The PE array's entry now lays the array out at full size with its crossbar ports as
 macros (section Hierarchical runs), so they are no longer pins of a glue. A division of
@@ -1256,9 +1260,9 @@ the block with unit macros, and failed setup by -341.2 ps on the same path betwe
 ports. The run took 8 minutes 23 seconds to the end of global route at 0.8 GB. Its
 detailed route was not run.
 
-The hierarchical entries of the SCL core (umt_nodes, umt_pm_sort, umt_psum, umt_scl_pe and
-umt_scl_core) and the settings of umt_crc_paths, umt_scl_ctrl and umt_scl_pe_xbar in the
-present list have not been run to their end (section Runs with the port clock latency).
+No hierarchical entry of the SCL core (umt_nodes, umt_pm_sort, umt_psum, umt_scl_pe and
+umt_scl_core) has run to its final report, and umt_scl_ctrl has not run with the settings
+of the present list (section Runs with the port clock latency).
 
 Gate-level checks
 -----------------
