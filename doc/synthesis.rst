@@ -39,7 +39,7 @@ The release of ``rst_ni`` therefore fails removal by about 27 ps at every reset 
 the layout runs add their reset trees and hold buffers. The register paths alone give the
 hold between registers, which includes the paths between units inside the top's timing
 run (``make synth-unit UNIT=umt_screen BUILD=small``: -27.2 ps at the reset pins, from
-the removal of rst_ni, and +36.9 ps for the register paths).
+the removal of rst_ni, and +36.9 ps for the register paths, on revision e310764).
 
 Parts
 -----
@@ -483,13 +483,13 @@ record FIFO replaced by a      count
 queue with a head register
 =============================  ===============================  ===================  ===================
 
-The figures after the first two changes come from a run of both builds on the revision
-before the third, whose worst path in both builds then ran from the engine's new abort
-register through ``sel_done`` into the partial sums. The record queue did not move the
-DTX path, because that path starts at the scheduler's context state and not at the
-record FIFO, so umt_sched_close was returned to the common FIFO (umt_fifo). umt_sched
-now computes the next state of both slot contexts in one block, which loads the context
-registers, and registers the current slot and its valid flag from it. Both outputs
+The figures after the first two changes come from a run of both builds on revision
+fe7f08b, the one before the third, whose worst path in both builds then ran from the
+engine's new abort register through ``sel_done`` into the partial sums. The record queue
+did not move the DTX path, because that path starts at the scheduler's context state and
+not at the record FIFO, so umt_sched_close was returned to the common FIFO (umt_fifo).
+umt_sched now computes the next state of both slot contexts in one block, which loads the
+context registers, and registers the current slot and its valid flag from it. Both outputs
 equal the former combinational ones in every cycle, which an assertion in umt_sched
 checks. The DTX count's worst path now starts at an engine's record output.
 
@@ -511,17 +511,17 @@ and output delay), so its port paths are only indicative. Its register-to-regist
 paths do not depend on them. The sorter and umt_nodes figures are in the path-metric sorter
 chapter. These runs were made before the parts flow, with the unit as the only part.
 
-================================================  =======  ==========  =====  ===========  ================
-Command                                           Cells    Area (um2)  Flops  Worst slack  Worst reg to reg
-================================================  =======  ==========  =====  ===========  ================
-``make synth-unit UNIT=umt_codecfg BUILD=small``  27,149   3,490       3,365  +281 ps      +633 ps
-``make synth-unit UNIT=umt_crc BUILD=small``      39,187   5,114       4,653  +462 ps      +926 ps
-``make synth-unit UNIT=umt_screen BUILD=small``   10,750   1,418       1,383  +798 ps      +1,047 ps
-``make synth-unit UNIT=umt_llr_in BUILD=small``   13,536   28,659      2,130  +510 ps      +1,016 ps
-``make synth-unit UNIT=umt_out BUILD=small``      15,416   2,069       2,491  +108 ps      +213 ps
-``make synth-unit UNIT=umt_psum BUILD=small``     119,716  13,089      5,664  +276 ps      no path listed
-``make synth-unit UNIT=umt_ratercv BUILD=small``  51,063   7,248       8,234  +607 ps      +642 ps
-================================================  =======  ==========  =====  ===========  ================
+================================================  =======  ==========  =====  ===========  ================  ========
+Command                                           Cells    Area (um2)  Flops  Worst slack  Worst reg to reg  Revision
+================================================  =======  ==========  =====  ===========  ================  ========
+``make synth-unit UNIT=umt_codecfg BUILD=small``  27,149   3,490       3,365  +281 ps      +633 ps           2d54cda
+``make synth-unit UNIT=umt_crc BUILD=small``      39,187   5,114       4,653  +462 ps      +926 ps           a306369
+``make synth-unit UNIT=umt_screen BUILD=small``   10,750   1,418       1,383  +798 ps      +1,047 ps         2d54cda
+``make synth-unit UNIT=umt_llr_in BUILD=small``   13,536   28,659      2,130  +510 ps      +1,016 ps         2d54cda
+``make synth-unit UNIT=umt_out BUILD=small``      15,416   2,069       2,491  +108 ps      +213 ps           42e1d8b
+``make synth-unit UNIT=umt_psum BUILD=small``     119,716  13,089      5,664  +276 ps      no path listed    74a27ea
+``make synth-unit UNIT=umt_ratercv BUILD=small``  51,063   7,248       8,234  +607 ps      +642 ps           3de4846
+================================================  =======  ==========  =====  ===========  ================  ========
 
 umt_llr_in contains its eight RAM macros (two banks of four fakeram7_2048x39), which
 make up most of its area. Every worst path of these runs starts or ends at a port:
@@ -559,15 +559,15 @@ of path, and every worst path of a unit starts or ends at a port. In the first f
 every register is also reached from a port, so their register paths come only from the
 second list of the top's timing run, with its ports false (section Reported figures).
 
-=================  ======  =====  ======  ===========  =========  ===========  ===============  ==========
-Unit               Cells   Flops  Macros  Reg to reg   Input      Output       Input to output  Wall time
-=================  ======  =====  ======  ===========  =========  ===========  ===============  ==========
-umt_scl_ctrl       6,784   34     0       +866.2 ps    +310.8 ps  +310.8 ps    +310.8 ps        49 s
-umt_scl_core_beta  8,927   576    0       +1,319.6 ps  +785.1 ps  +1,042.0 ps  no path          22 s
-umt_psum_group     10,272  536    0       +1,032.3 ps  +514.4 ps  +1,040.6 ps  no path          45 s
-umt_psum_info      30,419  1,320  0       +1,039.1 ps  +548.0 ps  +635.6 ps    no path          1 min 32 s
-umt_sched          45,723  8,087  12      +504.8 ps    +311.1 ps  +334.0 ps    +334.0 ps        2 min 0 s
-=================  ======  =====  ======  ===========  =========  ===========  ===============  ==========
+=================  ======  =====  ======  ===========  =========  ===========  ===============  ==========  ========
+Unit               Cells   Flops  Macros  Reg to reg   Input      Output       Input to output  Wall time   Revision
+=================  ======  =====  ======  ===========  =========  ===========  ===============  ==========  ========
+umt_scl_ctrl       6,784   34     0       +866.2 ps    +310.8 ps  +310.8 ps    +310.8 ps        49 s        ae921d8
+umt_scl_core_beta  8,927   576    0       +1,319.6 ps  +785.1 ps  +1,042.0 ps  no path          22 s        d7ccfb7
+umt_psum_group     10,272  536    0       +1,032.3 ps  +514.4 ps  +1,040.6 ps  no path          45 s        ae921d8
+umt_psum_info      30,419  1,320  0       +1,039.1 ps  +548.0 ps  +635.6 ps    no path          1 min 32 s  ae921d8
+umt_sched          45,723  8,087  12      +504.8 ps    +311.1 ps  +334.0 ps    +334.0 ps        2 min 0 s   ae921d8
+=================  ======  =====  ======  ===========  =========  ===========  ===============  ==========  ========
 
 The worst paths are the following:
 
