@@ -1642,8 +1642,9 @@ simulation, timing every decode of it with the same probe and the same target, b
 decode in a full slot waits for the decode stage with its recovered LLRs held back. It
 prints each isolated time, the worst and mean full-slot time per AL and the worst of each.
 
-In the CI run of this revision both tests passed in both builds with their suite seeds
-(``make test BUILD=large`` and ``make coverage BUILD=small``).
+In the CI run of revision ebea6f9 (section Continuous integration) both tests passed in
+both builds with their suite seeds (``make test BUILD=large`` and ``make coverage
+BUILD=small``).
 
 ================================ ============ ============ ============ ===============
 Figure                           Large        Small        Target       Test
@@ -1656,11 +1657,20 @@ Worst decode time, AL8 and AL16  1,228 cycles 1,248 cycles 1,400, 1,700 both
 
 The isolated decodes give the same worst times as the full slot in both builds.
 
-The registers later added on the paths between two ports of the register tables, the
-merge, the channel bank and the PE array's glue (register unit, scheduler and SCL core
-chapters) move no cycle seen at the block's ports. With them, both tests gave every figure
-of the table again in both builds, with the suite seeds (``make test BUILD=<build>
-TEST=slot_throughput SEED=31`` and ``TEST=decode_time SEED=1``).
+Both tests then run the slot with eight PBCH decodes (section PBCH tests) and report the
+same figures for it. In the large build it holds 108 AL4, 56 AL8, 28 AL16 and 8 PBCH
+decodes, and in the small build 10 AL8, 30 AL16 and 8 PBCH decodes. No decode was
+aborted.
+
+================================ ============ ============ ============
+Figure, slot with PBCH           Large        Small        Target
+================================ ============ ============ ============
+First dispatch after the tick    274 cycles   74 cycles
+Last verdict of the slot         cycle 58,512 cycle 54,047 71,875
+Decodes per engine               50           48
+Worst PBCH decode time           675 cycles   693 cycles   1,400, 1,700
+Worst PDCCH decode time          1,228 cycles 1,248 cycles 1,400, 1,700
+================================ ============ ============ ============
 
 Accuracy and false-alarm tests
 ------------------------------
@@ -2922,29 +2932,21 @@ in the teardown that the coverage module's final block now skips.
 Results
 ~~~~~~~
 
-The figures below are those of the test_small step of the final clean-clone run of
-``.ci/run`` on this revision (``make coverage BUILD=small``, four lanes of two jobs on
-eight cores shared with two layout runs, ``make coverage BUILD=large`` and other
-builds). It ran the tests of the small CI suite and the nine unit testbenches of
-``dv/unit/units.txt``, and all 52 passed and left their coverage files.
+The figures below are those of the test_small step of the clean-clone run of ``.ci/run``
+on revision ebea6f9 (``make coverage BUILD=small``, section Continuous integration). It
+ran the 61 tests of the small CI suite and the nine unit testbenches of
+``dv/unit/units.txt``, and all 70 passed and left their coverage files.
 
 ========================================== ========================= ==========
 Figure                                     Small build               Target
 ========================================== ========================= ==========
-lines of ``rtl/``                          3,666 of 3,736 (98.1%)    90%
-branches of ``rtl/``                       1,405 of 1,444 (97.3%)    90%
-test plan cover points                     117 of 117 hit            all
+lines of ``rtl/``                          3,858 of 3,921 (98.4%)    90%
+branches of ``rtl/``                       1,468 of 1,506 (97.5%)    90%
+test plan cover points                     150 of 150 hit            all
 unreachable test plan cover points         8, none hit               none hit
-design cover points (``UMT_COVER``)        22 of 25 hit
-runs judged                                52 passed, 0 failed       all pass
+design cover points (``UMT_COVER``)        24 of 25 hit
+runs judged                                70 passed, 0 failed       all pass
 ========================================== ========================= ==========
-
-``make coverage BUILD=small JOBS=2`` passed again once held_verdict_high had joined the
-small CI suite, with 53 runs passed and none failed, the same line and branch figures and
-122 of 122 test plan cover points, held_cg.al included. It took 1,530 s on the shared
-machine at a load of about 13, with the instrumented top-level testbench already built
-(372 s before it), 843 s of unit testbench builds, 672 s of top-level runs one after
-another and 12 s of unit runs.
 
 An earlier ``make coverage BUILD=small JOBS=2`` on the tree before the module splits,
 the overlapping-cells check and the edge tests passed with lines 98.2%, branches 97.1%
@@ -2953,34 +2955,32 @@ instrumented top-level testbench took 656 s to build, the unit testbenches 56 s 
 each (2,179 s in all, nodes the longest), the top-level runs 835 s one after another and
 the unit runs 26 s.
 
-The points hit exactly once are ``cover_reset_slot_closing``, ``cover_error_enum_budget``,
-``cover_slot_end_enum_budget``, the CLASS_BUDGET bin of ``skip_reason`` and the empty
-bin of ``drawn_sets_cg.rntis``. The design cover points that were not hit are
-``read_contention`` in umt_llr_in (needs two engines) and ``count_with_clear`` and
-``error_with_clear`` in umt_regs_status.
+The points hit exactly once are ``cover_reset_slot_closing``,
+``cover_pbch_skip_pdcch_mode``, the CLASS_BUDGET bin of ``pbch_records_cg.skip_reason``,
+the empty bin of ``drawn_sets_cg.rntis`` and each of the five bins of ``held_cg.al``. The
+design cover point that was not hit is ``read_contention`` in umt_llr_in, which needs two
+engines.
 
-This run leaves 70 lines and 39 branches not hit, as many as the run before. The list
-below was read from that run, on the tree before the splits of umt_crc, the SCL core's
-proposal betas and the partial sums, and was not checked line by line against this run,
-in which four of the lines listed under umt_crc are in umt_crc_paths. These lines and
-branches were not hit. A branch arm is listed when its lines are hit
-elsewhere or it has none of its own (an absent ``else`` or one side of a conditional
-operator).
+This run leaves 63 lines and 38 branches not hit. The files and line counts below are
+those of its report. The lines themselves were read from the annotated sources of an
+earlier run and were not checked one by one against this run. A branch arm is listed
+when its lines are hit elsewhere or it has none of its own (an absent ``else`` or one side
+of a conditional operator).
 
 ======================= ================================================================
 File                    Not hit
 ======================= ================================================================
 umt_ratercv_scram       the Gold-sequence step functions, which only compute
-                        localparams at elaboration (24 lines)
+                        localparams at elaboration (18 lines)
 umt_engine              the arms of ``code_log2`` and ``code_mode``, which end in
                         ``return`` (8 lines); the saturating arm of the reported
                         metric and of the decode-time and verdict-time counters
 umt_codecfg             the arms of ``classify`` and of the mode case in the frozen-bit
                         function, which end in ``return``; the second pre-freeze rule of
                         puncturing (E below 3N/4); the lower clamp of the code size;
-                        the sub-block check function (13 lines)
+                        the sub-block check function (12 lines)
 umt_nodes_pattern       the arms of ``pattern_mask``, which end in ``return`` (2 lines)
-umt_crc                 ``pattern_entry``, which only computes localparams (4 lines)
+umt_crc_paths           ``pattern_entry``, which only computes localparams (4 lines)
 umt_scl_core            the saturation of the metric offset and of a path metric after
                         a rate-0 node (4 lines)
 umt_scl_ctrl            the ``default`` arms of the state case and of the node class
@@ -3051,18 +3051,16 @@ exactly once are ``cover_reset_slot_closing``, ``cover_pbch_skip_pdcch_mode`` an
 CLASS_BUDGET bin of ``pbch_records_cg.skip_reason``, the last two by pbch_errors.
 ``cover_pbch_abort`` is hit 64 times, by the aimed deadlines of pbch_deadline. The design
 cover points not hit are ``count_with_clear`` and ``error_with_clear`` in
-umt_regs_status, as in the small build.
+umt_regs_status, which the small build's CI suite hits.
 
 The run on revision a205319, before the stimulus of pbch_deadline and pbch_mixed was
 fixed, gave the same line and branch counts but missed ``cover_pbch_abort``, because the
 first part of pbch_deadline failed in the large build before its aimed deadline ran.
 
-The 64 lines not hit fall in the files and groups of the small build's list above, with
-the same count in each file except umt_ratercv_scram, which leaves 18 lines of its
-Gold-sequence step functions rather than 24. Besides the arms of those lines, the 44
-branches not hit include the side of the row select in umt_ram_1r1w that the build's
-constants never select, and the out-of-range arms of the descriptor and candidate index
-checks in umt_regs_tables.
+The 64 lines not hit fall in the files and groups of the small build's list above. Besides
+the arms of those lines, the 44 branches not hit include the side of the row select in
+umt_ram_1r1w that the build's constants never select, and the out-of-range arms of the
+descriptor and candidate index checks in umt_regs_tables.
 
 Continuous integration
 ----------------------
@@ -3097,20 +3095,21 @@ of test_small holds no ``coverage: passed`` line.
 Suites
 ~~~~~~
 
-CI must finish within 90 minutes on two cores and 45 minutes on eight. Both builds run
-the same fixed-point algorithm and the same register, stream and ring logic, and the
+The requirements aim CI at half an hour once every unit runs at the top level. Both builds
+run the same fixed-point algorithm and the same register, stream and ring logic, and the
 large build simulates several times slower than the small one, so the small build runs
 every test and the large build's CI suite keeps only the tests whose outcome depends on
-four engines or on the large build's sizes. These are the random and case slots,
-decode time and slot throughput (the large build's targets), merging, deadlines,
-record order, the ring and reset under traffic, the candidate and descriptor budgets,
-overlapping cells, slot boundaries, and the short noise and accuracy runs that guard
-the long runs of the large build. The tests that left a CI suite are listed in
-``dv/tests/full_<build>.txt``, and ``make test-full BUILD=<build>`` runs them together
-with the CI suite. blind_slot seed 11 of the small build is run by the README command.
+four engines or on the large build's sizes. These are the random and case slots, decode
+time and slot throughput (the large build's targets), merging, deadlines, record order,
+the ring and reset under traffic, the candidate and descriptor budgets, overlapping cells,
+slot boundaries, and the short noise and accuracy runs that guard the long runs of the
+large build. The tests that left a CI suite are listed in ``dv/tests/full_<build>.txt``,
+and ``make test-full BUILD=<build>`` runs them together with the CI suite. blind_slot seed
+11 of the small build is run by the README command.
 
-These tests left the large build's CI suite on this revision. Each stays in the small
-build's CI suite.
+The tests below are in the small build's CI suite and in the large build's full list. The
+first eight left the large build's CI suite in revision 623d3d9, and the PBCH tests were
+placed there when they joined the suites in revision 6889216.
 
 ====================== ==== ====== =========================================================
 Test                   Seed CPU    Reason
@@ -3217,6 +3216,34 @@ first killed row of each unit whose test is a unit testbench (``MUTANT_SET=ci``,
 each of ratercv, pm_sort, screen, sched, codecfg, nodes and crc). ``make mutants`` runs
 the whole table outside CI.
 
+Whole run on eight cores
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``.ci/run`` ran on a clean clone of revision ebea6f9 with an empty HOME, on an eight-core
+machine that three layout runs shared at a load of about 10, and passed in 2,171 s (36
+minutes). All 104 runs passed: 70 in test_small (the 61 tests of the small CI suite and
+the nine unit testbenches), 33 in test_large (30 tests and three unit testbenches) and
+the README command. The four lanes had two jobs each. The step times are taken from the
+times of the step logs.
+
+============================ ========== ===============================================
+Step                         Wall time  Lane
+============================ ========== ===============================================
+python environment, header   201 s      before the lanes
+check and lint
+test_small                   1,657 s    first
+mutants                      762 s      second, then readme and elab_small
+test_large                   1,970 s    third
+elab_large                   465 s      fourth, then formal
+formal                       767 s      fourth
+readme                       352 s      second
+elab_small                   59 s       second
+============================ ========== ===============================================
+
+test_large ended last, 1,970 s after the lanes started. Its testbench took 971 s to build,
+and that of test_small 565 s. The run is above the half hour at which the requirements aim
+CI (known issues).
+
 Seed soak
 ~~~~~~~~~
 
@@ -3252,12 +3279,12 @@ or a fault of the design.
 Step times
 ~~~~~~~~~~
 
-Each step was measured alone on this revision from an empty build folder, with
+Each step was measured alone on revision 983b0d2 from an empty build folder, with
 ``taskset`` on two cores and ``JOBS=2`` (``MUTANT_JOBS=2`` and ``FORMAL_JOBS=2`` for
 mutants and formal), while the eight-core machine also ran two layout runs and other
 builds and simulations at a load average of 13 to 17. Other processes were not kept off
 the two cores, so every figure holds their share. test_small was measured with the unit
-list, the unit build level and the suites of this revision, test_large in parts.
+list, the unit build level and the suites of that revision, test_large in parts.
 
 ================ ================================================== ==========
 Step             Target                                             Wall time
@@ -3329,45 +3356,44 @@ step table is that of the frames, the step's build, the 25 tests and the three u
 testbenches. The six unit testbenches that left the large build's CI suite took 298 s
 to build and run in test_small, so the large step saves about as much again.
 
-test_small ran the 43 tests of the small suite and the nine unit testbenches, and all
-52 passed. Coverage passed with the figures of section Coverage: 3,666 of 3,736 lines
-(98.1%) and 1,405 of 1,444 branches (97.3%) of ``rtl/``, and 117 of 117 test plan cover
-points. It was stopped for memory for about 150 s during the testbench build, which is
-left out. The instrumented testbench took 705 s to build, the unit testbenches 595 s
-(22 s to 176 s, scl_core the longest), the top-level runs 871 s (599 s of CPU time) and
-the unit runs 141 s. A second build of the instrumented testbench took 445 s of wall
-time and 414 s of CPU time, and a build of the plain small testbench, as the README
-command makes it, 297 s and 305 s.
+test_small ran the 43 tests of the small suite and the nine unit testbenches, and all 52
+passed. Coverage passed with 3,666 of 3,736 lines (98.1%) and 1,405 of 1,444 branches
+(97.3%) of ``rtl/``, and 117 of 117 test plan cover points. It was stopped for memory for
+about 150 s during the testbench build, which is left out. The instrumented testbench took
+705 s to build, the unit testbenches 595 s (22 s to 176 s, scl_core the longest), the
+top-level runs 871 s (599 s of CPU time) and the unit runs 141 s. A second build of the
+instrumented testbench took 445 s of wall time and 414 s of CPU time, and a build of the
+plain small testbench, as the README command makes it, 297 s and 305 s.
 
-After the change, ``make test BUILD=large JOBS=2`` with ``TEST_SLOTS=2``, as a lane of
-the eight-core run takes it, ran on two cores at a load of about 10 and passed all 28
-runs (25 tests and three unit testbenches) in 906 s. The frames took 53 s and the
-testbench build 455 s. The unit testbenches were left from the earlier ``make unit``
-runs, so their builds took no time, and from an empty folder they add about 250 s.
+With the eight tests moved out, on revision e47b045, ``make test BUILD=large JOBS=2`` with
+``TEST_SLOTS=2``, as a lane of the eight-core run takes it, ran on two cores at a load of
+about 10 and passed all 28 runs (25 tests and three unit testbenches) in 906 s. The frames
+took 53 s and the testbench build 455 s. The unit testbenches were left from the earlier
+``make unit`` runs, so their builds took no time, and from an empty folder they add about
+250 s.
 
 Two-core estimate
 ~~~~~~~~~~~~~~~~~
 
-On two cores each step gets one job, and a lane's time is about the CPU time of its
-steps, because the builds gain little from a second job. The large testbench build
-took 809 s of CPU time against 864 s of wall time with two jobs. With the CPU times
-above, and the wall times where no CPU time was measured, the steps come to about
-1,760 s for test_small, 1,790 s for test_large, 2,050 s for mutants (the sum of its
-builds and runs, which ran two at a time), 610 s for elab_large, 580 s for formal
-(twice its two-job time), 330 s for readme and 120 s for elab_small. The lanes start
-test_small and mutants. The first lane then takes test_large, and the second elab_large,
-formal, readme and elab_small, which gives lanes of about 3,550 s and 3,690 s. With
-lint before them, CI is estimated at about 64 minutes on two cores that nothing else
-shares, against the 90 minutes that CI must meet. Under the load of these measurements
-the steps took up to about twice their CPU time, so a shared machine can take it past
-90 minutes. On eight cores, with two jobs and two simulations at a time per lane, the
-four lanes come to about 18 to 23 minutes each by the two-job figures, about 26 minutes
-with lint. The whole run below took 45 minutes on two cores.
+On two cores each step gets one job, and a lane's time is about the CPU time of its steps,
+because the builds gain little from a second job. The large testbench build took 809 s of
+CPU time against 864 s of wall time with two jobs. With the CPU times above, and the wall
+times where no CPU time was measured, the steps come to about 1,760 s for test_small,
+1,790 s for test_large, 2,050 s for mutants (the sum of its builds and runs, which ran two
+at a time), 610 s for elab_large, 580 s for formal (twice its two-job time), 330 s for
+readme and 120 s for elab_small. The lanes start test_small and mutants. The first lane
+then takes test_large, and the second elab_large, formal, readme and elab_small, which
+gives lanes of about 3,550 s and 3,690 s. With lint before them, CI is estimated at about
+64 minutes on two cores that nothing else shares. Under the load of these measurements the
+steps took up to about twice their CPU time. On eight cores, with two jobs and two
+simulations at a time per lane, the four lanes come to about 18 to 23 minutes each by the
+two-job figures, about 26 minutes with lint. The whole run below took 45 minutes on two
+cores.
 
 Whole run on two cores
 ~~~~~~~~~~~~~~~~~~~~~~
 
-``.ci/run`` ran on a clean clone of this revision with an empty HOME, pinned to two
+``.ci/run`` ran on a clean clone of revision c598932 with an empty HOME, pinned to two
 cores with ``taskset -c 0,1``, and passed in 2,726 s (45 minutes) with 82 runs passed and
 none failed (28 of the large build, 53 of the small build's coverage step and the README
 command). Two layout runs used the other six cores of the machine at the same time,
@@ -3388,10 +3414,9 @@ readme                       322 s      first
 elab_small                   59 s       first
 ============================ ========== ===============================================
 
-The second lane ended last, 2,563 s after the lanes started. The two-core figure meets
-the 90 minutes that CI must meet, and is above the half hour at which the requirements
-aim CI once every unit runs at the top level (known issues). A whole run on eight cores
-has not been made on this revision.
+The second lane ended last, 2,563 s after the lanes started. The run is above the half
+hour at which the requirements aim CI (known issues). It has not been repeated on two
+cores since nine tests joined the small CI suite and the PBCH tests joined both suites.
 
 Simulation speed
 ----------------
