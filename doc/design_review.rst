@@ -93,12 +93,14 @@ Plan review
      - high
      - Rate-1 and SPC nodes are decided in one selection from per-path 8 best children of
        13 flip patterns, then bitonic merges at one level per cycle.
-     - ``make synth BUILD=large`` and ``make synth BUILD=small``, with no register path under 150 ps in umt_pm_sort or umt_nodes (synthesis chapter);
-       ``make synth-unit UNIT=umt_pm_sort BUILD=small`` and ``make synth-unit
-       UNIT=umt_nodes BUILD=large`` (sorter and fast node chapters), run on an earlier
-       tree whose sorter and node RTL is unchanged; ``decode_time`` at AL4, AL8 and
-       AL16; ``bler_awgn_short`` checks AWGN decodes against the model. The BLER figures
-       come from ``make test BUILD=large TEST=bler_awgn SHARDS=3``, which is in no suite.
+     - ``make synth BUILD=large`` and ``make synth BUILD=small``, with no register path
+       under 150 ps in umt_pm_sort or umt_nodes (synthesis chapter); ``make synth-unit
+       UNIT=umt_pm_sort BUILD=small`` on revision 4072f8b, before the merges gained the
+       survivors' parent and rank outputs, and ``make synth-unit UNIT=umt_nodes
+       BUILD=large`` on revision a8deeac, whose node RTL is unchanged (sorter and fast
+       node chapters); ``decode_time`` at AL4, AL8 and AL16; ``bler_awgn_short`` checks
+       AWGN decodes against the model. The BLER figures come from ``make test BUILD=large
+       TEST=bler_awgn SHARDS=3``, which is in no suite.
    * - 9
      - The split count was about 124, not 70, and the per-node ordering was not budgeted.
      - medium
@@ -309,13 +311,14 @@ Where the tests run
      - ``make formal``, ``make synth`` of both builds and ``make synth-unit``
 
 Every test of the CI suites and unit testbenches named above passed in the clean-clone CI
-run (``.ci/run``) of revision 0234953, which takes the small build's CI suite and its unit
+run (``.ci/run``) of revision ebea6f9, which takes the small build's CI suite and its unit
 testbenches through ``make coverage BUILD=small`` and the large build's through ``make
-test BUILD=large``. On the RTL of revision a205319, which holds the PBCH mode, ``make
-test-full BUILD=small`` passed all 69 runs. ``make test-full BUILD=large`` passed 59 of
-its 61 runs, and the other two (pbch_mixed and pbch_deadline) failed for their stimulus,
-which has been fixed since. ``make coverage BUILD=large`` on revision 3312f7a, which runs
-the large build's full list with its CI suite on the same RTL but for one design
-assertion, then passed all 61 runs. ``make formal``, ``make synth`` of both builds and the
-long runs (noise_only, bler_awgn, pbch_noise and bler_pbch) passed on the RTL of revision
-a205319. The runs of ``make synth-unit`` were made on earlier trees, as the rows say.
+test BUILD=large``. On revision e20f7df, which holds the RTL of the PBCH mode and the
+ENUM_BUDGET mend of umt_sched, ``make test-full BUILD=small`` passed all 71 runs and
+``make test-full BUILD=large`` all 62. ``make coverage BUILD=large`` on revision 3312f7a,
+which runs the large build's full list with its CI suite on the RTL of revision a205319
+but for one design assertion, passed all 61 runs. ``make synth`` of both builds passed on
+revision bd4a82a and ``make formal`` on revision ff179e8, both with the RTL of e20f7df.
+The long runs (noise_only, bler_awgn, pbch_noise and bler_pbch) passed on the RTL of
+revision a205319. The runs of ``make synth-unit`` were made on earlier trees, as the rows
+say.
