@@ -79,13 +79,14 @@ Targets not met or not measured in full
    * - Target
      - Status
    * - CI time
-     - ``.ci/run`` on a clean clone of revision ebea6f9 with an empty HOME passed on eight
-       cores in 2,171 s (36 minutes, 104 runs), while three layout runs shared the
-       machine at a load of about 10. On two cores it passed in 2,726 s (45 minutes) on
-       revision c598932 and has not been measured since nine tests joined the small CI
-       suite and the PBCH tests joined both suites. The requirements aim CI at half an
-       hour. The time of the checks changes nothing in the design, so it is neither a data
-       corruption nor a hang.
+     - ``.ci/run`` on a clean clone with an empty HOME passed on two cores in 3,728 s (62
+       minutes, 104 runs, revision 0ea194f), pinned to two cores while two layout runs used
+       the other six, and on eight cores in 2,171 s (36 minutes, revision ebea6f9) while
+       three layout runs shared the machine. Both are within the 120 minutes that CI
+       allows a two-core machine and above the half hour at which the requirements aim
+       CI. The two test suites take most of it (verification chapter, section Continuous
+       integration). The time of the checks changes nothing in the design, so it is
+       neither a data corruption nor a hang.
    * - PBCH decode mode, closure
      - The mode is built in every unit, and every closure run but the layout has passed.
        On revision bd4a82a, which holds the ENUM_BUDGET mend of umt_sched, ``make synth``

@@ -3387,36 +3387,37 @@ gives lanes of about 3,550 s and 3,690 s. With lint before them, CI is estimated
 64 minutes on two cores that nothing else shares. Under the load of these measurements the
 steps took up to about twice their CPU time. On eight cores, with two jobs and two
 simulations at a time per lane, the four lanes come to about 18 to 23 minutes each by the
-two-job figures, about 26 minutes with lint. The whole run below took 45 minutes on two
+two-job figures, about 26 minutes with lint. The whole run below took 62 minutes on two
 cores.
 
 Whole run on two cores
 ~~~~~~~~~~~~~~~~~~~~~~
 
-``.ci/run`` ran on a clean clone of revision c598932 with an empty HOME, pinned to two
-cores with ``taskset -c 0,1``, and passed in 2,726 s (45 minutes) with 82 runs passed and
-none failed (28 of the large build, 53 of the small build's coverage step and the README
-command). Two layout runs used the other six cores of the machine at the same time,
-pinned there, so the two cores were not shared but memory and caches were. The step
-times are taken from the step logs.
+``.ci/run`` ran on a clean clone of revision 0ea194f with an empty HOME, pinned to two
+cores with ``taskset -c 6,7``, and passed in 3,728 s (62 minutes). All 104 runs passed:
+70 in test_small, 33 in test_large and the README command. Two layout runs used the other
+six cores of the machine at the same time, pinned there, so the two cores were not shared
+but memory and caches were. The step times are taken from the creation and modification
+times of the step logs.
 
 ============================ ========== ===============================================
 Step                         Wall time  Lane
 ============================ ========== ===============================================
-python environment and lint  163 s      before the lanes
-test_small                   1,696 s    first, then elab_large, formal, readme and
-                                        elab_small
-mutants                      694 s      second, then test_large
-test_large                   1,869 s    second
-elab_large                   222 s      first
-formal                       99 s       first
-readme                       322 s      first
-elab_small                   59 s       first
+python environment, header   145 s      before the lanes
+check and lint
+test_small                   2,499 s    first, then elab_large, formal and readme
+mutants                      742 s      second, then test_large and elab_small
+test_large                   2,594 s    second
+elab_large                   233 s      first
+formal                       528 s      first
+readme                       323 s      first
+elab_small                   52 s       second
 ============================ ========== ===============================================
 
-The second lane ended last, 2,563 s after the lanes started. The run is above the half
-hour at which the requirements aim CI (known issues). It has not been repeated on two
-cores since nine tests joined the small CI suite and the PBCH tests joined both suites.
+The first lane ended last, 3,583 s after the lanes started. The run is within the
+120 minutes that the CI service allows a two-core machine and twice the half hour at which
+the requirements aim CI (known issues). The earlier run on revision c598932, with 82 runs,
+took 2,726 s under the same pinning.
 
 Simulation speed
 ----------------

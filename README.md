@@ -9,9 +9,8 @@ records into a memory ring over AXI4. It targets ASAP7 at 575 MHz (1.74 ns) on o
 
 Release 1.1 adds the PBCH decode mode (interface specification, section PBCH decoding) to
 the PDCCH decoder of release 1.0. It has not closed, because every entry of `make pnr
-BUILD=small` runs again under the present constraints and only some have, and CI has not
-been measured on two cores since the suites grew. The Known issues chapter lists what is
-missed, not measured or not built.
+BUILD=small` runs again under the present constraints and only some have. The Known
+issues chapter lists what is missed, not measured or not built.
 
 ```
               AXI4-Lite                                   slot_tick_i
@@ -167,7 +166,7 @@ umt_llr_in, which synthesis does not read.
 | Coverage, small | lines 98.4% (3,858 of 3,921), branches 97.5% (1,468 of 1,506) of `rtl/`, 150 of 150 test plan points | 90%, 90%, all | `make coverage BUILD=small` | CI |
 | Formal | every task passed or ended as expected, 1,003 s with two jobs | pass | `make formal FORMAL_JOBS=2 JOBS=2` | revision ff179e8 |
 | Mutants, 50 rows | 46 killed (m56 in its own later run, and the five rows of regs_access again after it changed), m42 and m48 proved equivalent, m01 and m32 waived as equivalent; 45 minutes with two jobs | all killed, at most two waived | `make mutants MUTANT_JOBS=2`, `make mutants MUTANTS=m56`, `make mutants MUTANTS=m48`, `make mutants MUTANTS="m21 m27 m28 m38 m56"`, and m25 again after the ENUM_BUDGET mend moved it (`make mutants MUTANTS=m25`, revision 23bf310) | revision a205319 RTL |
-| CI, clean clone, empty HOME | passed, 104 runs, 2,171 s on eight cores shared with three layout runs; two cores not measured since the suites grew | half an hour, the requirements' aim | `.ci/run` | CI |
+| CI, clean clone, empty HOME | passed, 104 runs, 3,728 s on two cores (revision 0ea194f); 2,171 s on eight cores shared with three layout runs (revision ebea6f9) | half an hour, the requirements' aim; 120 minutes on two cores, the limit of CI | `.ci/run` | CI |
 
 The per-unit layout figures are in the layout chapter (section Results), the gate-level
 figures in its section Gate-level checks, the coverage of both builds and the CI times in
