@@ -814,11 +814,16 @@ Runs under the present constraints
 The drives and loads, the minimum delays and the reset levels of section Constraints
 apply to every entry, so every entry runs again, and each earlier result below is out of
 date. The runs below were made with ``make pnr BUILD=small UNIT=<run>`` on clean clones of
-the revisions in the table, with three cores each, three or four at a time beside
-synthesis, test and CI runs on an eight-core machine. These revisions hold the RTL of
+the revisions in the table on an eight-core machine. These revisions hold the RTL of
 revision ff179e8, with the ENUM_BUDGET mend of umt_sched, and the constraints of revision
 7cd41d5 or, for runs without the pin of a cut-out unit, the same constraints in an
-earlier wording (cd18cf8). Later revisions change the unit list (umt_sched) and documents.
+earlier wording (cd18cf8). Revision 0ea194f words the same constraints once more, with the
+ports classified once, and OpenSTA writes the same constraints from it. The runs on the
+earlier revisions had three cores each, three or four at a time beside synthesis, test and
+CI runs, and those on 0ea194f three or four cores each, two at a time, beside a two-core
+CI run in their first hour. The runs were judged by the summary of their revision, and the
+summary of the present revision, which also checks the reset budgets against each entry's
+level (section Reported figures), passes every run of the table that passed.
 
 =========================== ======= ===== ====== ==== ====== ===== ======== ======= ======= ======= ==== =============================
 Run                         Tree    Level Cells  DRC  Setup  Hold  Recovery Removal Port    Wall    Peak Verdict
@@ -836,15 +841,23 @@ umt_out                     7cd41d5 1     16,138 0    +82.8  +22.4 +758.1   +50.
 umt_regs_tables             23bf310 2     16,532 0    +3.8   +23.9 +102.8   +44.9   104.0   0:41:04 5.3  pass
 umt_engine_verdict          e7b7e4b 2     12,707 0    +53.3  +23.6 +741.7   +48.4   96.2    0:28:16 4.4  pass
 umt_regs                    23bf310 1     4,666  0    +36.8  +23.5 +489.1   +29.4   77.4    0:13:22 2.4  pass
+umt_scl_core_beta           0ea194f 3     8,246  0    +453.4 +30.7 none     none    73.3    0:24:24 3.4  pass
+umt_crc_paths               0ea194f 4     28,188 0    +144.4 +22.0 +451.4   +64.1   142.7   1:07:20 9.3  pass
+umt_crc                     0ea194f 3     19,698 0    +81.1  +15.5 +550.4   +59.3   108.7   0:47:24 6.6  pass
+umt_ratercv                 0ea194f 2     17,776 0    +65.4  +18.8 +535.7   +50.2   108.3   0:19:36 6.1  pass
+umt_llr_in                  0ea194f 1     17,962 0    +117.5 +27.3 +528.9   +55.1   200.4   0:49:24 11.1 pass
 =========================== ======= ===== ====== ==== ====== ===== ======== ======= ======= ======= ==== =============================
 
 Setup, hold, recovery and removal are the worst of both corners in ps, the level is the
 reset level of section Constraints, and the port latency is the one in the run's final
-constraints, in ps. The merges of the sorter have no reset pin. umt_regs_cand's worst setup path runs between two ports, from ``act_index_i`` to
+constraints, in ps. The merges of the sorter and umt_scl_core_beta keep no register with
+an asynchronous reset after synthesis, so they have no recovery or removal check.
+umt_regs_cand's worst setup path runs between two ports, from ``act_index_i`` to
 ``act_cand_o``, which now drives the load of a unit output. umt_screen inserted 1,099
 hold buffers in its clock tree step, where it inserted 435 under the earlier minimum
-delays. In the glue runs of umt_top and umt_engine_verdict the worst setup path is
-the release of ``rst_ni`` to the reset pin of a cut-out unit, within its level's 150 ps.
+delays. In the glue runs of umt_top, umt_engine_verdict, umt_crc and umt_ratercv the worst
+setup path is the release of ``rst_ni`` to the reset pin of a cut-out unit, within its
+level's 150 ps.
 
 umt_sched missed in both of its runs. At 30%, where it had passed under the earlier
 constraints, its clock tree step inserted 2,392 hold buffers and global route stopped with
