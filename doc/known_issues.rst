@@ -22,11 +22,15 @@ Features not yet built
        give every port a drive and a load, take minimum delays of 20 ps in and -50 ps out
        with the pins of cut-out units mirrored, and time the release of ``rst_ni`` with a
        budget per level of the layout hierarchy (layout chapter, section Constraints), so
-       every entry runs again. Under them umt_top, umt_regs_desc, umt_regs_cand, umt_screen,
-       umt_pm_sort_merge, umt_pm_sort_merge_normalize, umt_out, umt_regs_tables, umt_regs
-       and umt_engine_verdict pass, and umt_sched missed twice (below)
-       (layout chapter, section Runs under the present constraints). The other entries
-       have not run under these constraints. Their last results, under the earlier
+       every entry runs again. Under them 17 of the 33 entries pass: umt_top, umt_regs,
+       umt_regs_tables, umt_regs_cand, umt_regs_desc, umt_screen, umt_out,
+       umt_engine_verdict, the two sorter merges, umt_scl_core_beta, umt_crc_paths,
+       umt_crc, umt_ratercv, umt_ratercv_ybuf, umt_llr_in and umt_codecfg. umt_sched missed
+       twice (below) (layout chapter, section Runs under the present constraints). The
+       other 15 have not run under these constraints: umt_sched_merge, umt_scl_ctrl,
+       umt_nodes_pattern, umt_nodes, umt_pm_sort_order, umt_pm_sort, umt_psum_group,
+       umt_psum, umt_scl_pe_lanes, umt_scl_pe_mem, umt_scl_pe_chan, umt_scl_pe_xbar,
+       umt_scl_pe, umt_scl_core and umt_engine. Their last results, under the earlier
        constraints, are in the same chapter: there umt_engine and umt_scl_pe_xbar missed
        twice (below), umt_psum missed once and its second run was killed for memory, and
        umt_scl_ctrl, umt_nodes_pattern, umt_nodes, umt_pm_sort_order, umt_pm_sort,
@@ -81,7 +85,8 @@ Targets not met or not measured in full
    * - CI time
      - ``.ci/run`` on a clean clone with an empty HOME passed on two cores in 3,728 s (62
        minutes, 104 runs, revision 0ea194f), pinned to two cores while two layout runs used
-       the other six, and on eight cores in 2,171 s (36 minutes, revision ebea6f9) while
+       the other six, on four cores in 1,878 s (31 minutes, revision 6d564d0) beside a
+       layout run, and on eight cores in 2,171 s (36 minutes, revision ebea6f9) while
        three layout runs shared the machine. Both are within the 120 minutes that CI
        allows a two-core machine and above the half hour at which the requirements aim
        CI. The two test suites take most of it (verification chapter, section Continuous

@@ -847,6 +847,7 @@ umt_crc                     0ea194f 3     19,698 0    +81.1  +15.5 +550.4   +59.
 umt_ratercv                 0ea194f 2     17,776 0    +65.4  +18.8 +535.7   +50.2   108.3   0:19:36 6.1  pass
 umt_llr_in                  0ea194f 1     17,962 0    +117.5 +27.3 +528.9   +55.1   200.4   0:49:24 11.1 pass
 umt_codecfg                 0ea194f 2     31,784 0    +147.0 +24.1 +412.9   +45.7   128.4   0:56:33 10.0 pass
+umt_ratercv_ybuf            0ea194f 3     35,772 0    +50.4  +15.2 +556.9   +54.7   156.2   1:09:51 12.4 pass
 =========================== ======= ===== ====== ==== ====== ===== ======== ======= ======= ======= ==== =============================
 
 Setup, hold, recovery and removal are the worst of both corners in ps, the level is the

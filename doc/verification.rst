@@ -3419,6 +3419,11 @@ The first lane ended last, 3,583 s after the lanes started. The run is within th
 the requirements aim CI (known issues). The earlier run on revision c598932, with 82 runs,
 took 2,726 s under the same pinning.
 
+On revision 6d564d0, whose code differs from that of 0ea194f only in the layout and
+synthesis summaries and in the make rule that takes the reset level from the layout
+summary, ``.ci/run`` ran on a clean clone pinned to four cores (``taskset -c 4-7``) while a
+layout run used the other four, and passed all 104 runs in 1,878 s (31 minutes).
+
 Simulation speed
 ----------------
 
