@@ -22,15 +22,15 @@ Features not yet built
        give every port a drive and a load, take minimum delays of 20 ps in and -50 ps out
        with the pins of cut-out units mirrored, and time the release of ``rst_ni`` with a
        budget per level of the layout hierarchy (layout chapter, section Constraints), so
-       every entry runs again. Under them 17 of the 33 entries pass: umt_top, umt_regs,
+       every entry runs again. Under them 18 of the 33 entries pass: umt_top, umt_regs,
        umt_regs_tables, umt_regs_cand, umt_regs_desc, umt_screen, umt_out,
        umt_engine_verdict, the two sorter merges, umt_scl_core_beta, umt_crc_paths,
-       umt_crc, umt_ratercv, umt_ratercv_ybuf, umt_llr_in and umt_codecfg. umt_sched missed
-       twice (below) (layout chapter, section Runs under the present constraints). The
-       other 15 have not run under these constraints: umt_sched_merge, umt_scl_ctrl,
-       umt_nodes_pattern, umt_nodes, umt_pm_sort_order, umt_pm_sort, umt_psum_group,
-       umt_psum, umt_scl_pe_lanes, umt_scl_pe_mem, umt_scl_pe_chan, umt_scl_pe_xbar,
-       umt_scl_pe, umt_scl_core and umt_engine. Their last results, under the earlier
+       umt_crc, umt_ratercv, umt_ratercv_ybuf, umt_llr_in, umt_codecfg and
+       umt_scl_pe_lanes. umt_sched missed twice (below) (layout chapter, section Runs under
+       the present constraints). The other 14 have not run under these constraints:
+       umt_sched_merge, umt_scl_ctrl, umt_nodes_pattern, umt_nodes, umt_pm_sort_order,
+       umt_pm_sort, umt_psum_group, umt_psum, umt_scl_pe_mem, umt_scl_pe_chan,
+       umt_scl_pe_xbar, umt_scl_pe, umt_scl_core and umt_engine. Their last results, under the earlier
        constraints, are in the same chapter: there umt_engine and umt_scl_pe_xbar missed
        twice (below), umt_psum missed once and its second run was killed for memory, and
        umt_scl_ctrl, umt_nodes_pattern, umt_nodes, umt_pm_sort_order, umt_pm_sort,

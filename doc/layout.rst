@@ -820,8 +820,8 @@ revision ff179e8, with the ENUM_BUDGET mend of umt_sched, and the constraints of
 earlier wording (cd18cf8). Revision 0ea194f words the same constraints once more, with the
 ports classified once, and OpenSTA writes the same constraints from it. The runs on the
 earlier revisions had three cores each, three or four at a time beside synthesis, test and
-CI runs, and those on 0ea194f three or four cores each, two at a time, beside a two-core
-CI run in their first hour. The runs were judged by the summary of their revision, and the
+CI runs, and those on 0ea194f three or four cores each, two at a time, beside a CI run
+pinned to two or four cores, but for umt_scl_pe_lanes, which ran last with eight cores. The runs were judged by the summary of their revision, and the
 summary of the present revision, which also checks the reset budgets against each entry's
 level (section Reported figures), passes every run of the table that passed.
 
@@ -848,6 +848,7 @@ umt_ratercv                 0ea194f 2     17,776 0    +65.4  +18.8 +535.7   +50.
 umt_llr_in                  0ea194f 1     17,962 0    +117.5 +27.3 +528.9   +55.1   200.4   0:49:24 11.1 pass
 umt_codecfg                 0ea194f 2     31,784 0    +147.0 +24.1 +412.9   +45.7   128.4   0:56:33 10.0 pass
 umt_ratercv_ybuf            0ea194f 3     35,772 0    +50.4  +15.2 +556.9   +54.7   156.2   1:09:51 12.4 pass
+umt_scl_pe_lanes            0ea194f 4     19,216 0    +73.2  +23.5 +457.6   +55.3   102.5   0:22:24 7.5  pass
 =========================== ======= ===== ====== ==== ====== ===== ======== ======= ======= ======= ==== =============================
 
 Setup, hold, recovery and removal are the worst of both corners in ps, the level is the
