@@ -30,11 +30,12 @@ Features not yet built
        the present constraints). The other 14 have not run under these constraints:
        umt_sched_merge, umt_scl_ctrl, umt_nodes_pattern, umt_nodes, umt_pm_sort_order,
        umt_pm_sort, umt_psum_group, umt_psum, umt_scl_pe_mem, umt_scl_pe_chan,
-       umt_scl_pe_xbar, umt_scl_pe, umt_scl_core and umt_engine. Their last results, under the earlier
-       constraints, are in the same chapter: there umt_engine and umt_scl_pe_xbar missed
-       twice (below), umt_psum missed once and its second run was killed for memory, and
-       umt_scl_ctrl, umt_nodes_pattern, umt_nodes, umt_pm_sort_order, umt_pm_sort,
-       umt_scl_pe_mem, umt_scl_pe_chan, umt_scl_pe and umt_scl_core never ran. They are
+       umt_scl_pe_xbar, umt_scl_pe, umt_scl_core and umt_engine. Their last results, under
+       the earlier constraints, are in the same chapter: there umt_engine and
+       umt_scl_pe_xbar missed twice (below), umt_psum missed once and its second run was
+       killed for memory, and umt_scl_ctrl, umt_nodes_pattern, umt_nodes,
+       umt_pm_sort_order, umt_pm_sort, umt_scl_pe_mem, umt_scl_pe_chan, umt_scl_pe and
+       umt_scl_core never ran. They are
        misses of unit-run timing and routing and change no logic, so they are neither a
        data corruption nor a hang, and a release needs ``make pnr`` to pass before a
        layout is handed over.
@@ -87,7 +88,7 @@ Targets not met or not measured in full
        minutes, 104 runs, revision 0ea194f), pinned to two cores while two layout runs used
        the other six, on four cores in 1,878 s (31 minutes, revision 6d564d0) beside a
        layout run, and on eight cores in 2,171 s (36 minutes, revision ebea6f9) while
-       three layout runs shared the machine. Both are within the 120 minutes that CI
+       three layout runs shared the machine. All three are within the 120 minutes that CI
        allows a two-core machine and above the half hour at which the requirements aim
        CI. The two test suites take most of it (verification chapter, section Continuous
        integration). The time of the checks changes nothing in the design, so it is
