@@ -262,7 +262,8 @@ def summarize(unit, out, build):
 
     # every reset pin of the run and every reset pin of a cut-out unit hangs on rst_ni
     figures["reset_delay"], cut_resets = max_port_delays(sdc, sdc_text)
-    figures["cut_reset_delays"] = cut_resets
+    figures["cut_reset_pins"] = len(cut_resets)
+    figures["cut_reset_delays"] = [value for values in cut_resets.values() for value in values]
     reset_port = any(entry != "no_port" for entry in figures["release"].values())
     if reset_port and not figures["reset_delay"]:
         raise ReportError(f"{sdc}: no maximum input delay of rst_ni")
@@ -298,9 +299,9 @@ def reset_level_faults(figures, level, budget):
     faults = []
     input_delay = budget["input_delay_max"] + level * budget["reset_step"]
     output_delay = budget["clk_period"] - input_delay - budget["reset_step"]
-    cut_delays = [value for values in figures["cut_reset_delays"].values() for value in values]
     for name, delays, wanted in (("rst_ni input delay", figures["reset_delay"], input_delay),
-                                 ("cut-out reset pin output delay", cut_delays, output_delay)):
+                                 ("cut-out reset pin output delay", figures["cut_reset_delays"],
+                                  output_delay)):
         stale = sorted({value for value in delays if abs(value - wanted) > 0.05})
         if stale:
             faults.append(f"{name} {', '.join(f'{value:.1f}' for value in stale)} ps where reset "
@@ -376,10 +377,9 @@ def main():
         if figures["reset_delay"]:
             budgets = [f"rst_ni input delay {figures['reset_delay'][0]:.1f} ps"]
         if figures["cut_reset_delays"]:
-            delays = [value for values in figures["cut_reset_delays"].values() for value in values]
-            low, high = min(delays), max(delays)
+            low, high = min(figures["cut_reset_delays"]), max(figures["cut_reset_delays"])
             spread = f"{low:.1f}" if high == low else f"{low:.1f} to {high:.1f}"
-            count = len(figures["cut_reset_delays"])
+            count = figures["cut_reset_pins"]
             plural = "s" if count > 1 else ""
             budgets.append(f"output delay {spread} ps at the reset pin{plural} of {count} "
                            f"cut-out unit{plural}")
