@@ -170,13 +170,19 @@ def max_port_delays(sdc, text):
         if not match:
             raise ReportError(f"{sdc}: unparsed line '{line}'")
         kind, value, options, ports = match.groups()
-        if "-min" in options.split():
-            continue
+        minimum = "-min" in options.split()
         for port in ports.split():
+            if kind == "output" and port.endswith("__rst_ni"):
+                cut.setdefault(port, [])
+            if minimum:
+                continue
             if kind == "input" and port == "rst_ni":
                 reset.append(float(value))
             elif kind == "output" and port.endswith("__rst_ni"):
-                cut.setdefault(port, []).append(float(value))
+                cut[port].append(float(value))
+    unbounded = sorted(port for port, values in cut.items() if not values)
+    if unbounded:
+        raise ReportError(f"{sdc}: no maximum output delay of {', '.join(unbounded)}")
     return reset, cut
 
 
