@@ -22,19 +22,21 @@ Features not yet built
        give every port a drive and a load, take minimum delays of 20 ps in and -50 ps out
        with the pins of cut-out units mirrored, and time the release of ``rst_ni`` with a
        budget per level of the layout hierarchy (layout chapter, section Constraints), so
-       every entry runs again. Under them 18 of the 33 entries pass: umt_top, umt_regs,
+       every entry runs again. Under them 22 of the 33 entries pass: umt_top, umt_regs,
        umt_regs_tables, umt_regs_cand, umt_regs_desc, umt_screen, umt_out,
        umt_engine_verdict, the two sorter merges, umt_scl_core_beta, umt_crc_paths,
-       umt_crc, umt_ratercv, umt_ratercv_ybuf, umt_llr_in, umt_codecfg and
-       umt_scl_pe_lanes. umt_sched missed twice (below) (layout chapter, section Runs under
-       the present constraints). The other 14 have not run under these constraints:
-       umt_sched_merge, umt_scl_ctrl, umt_nodes_pattern, umt_nodes, umt_pm_sort_order,
-       umt_pm_sort, umt_psum_group, umt_psum, umt_scl_pe_mem, umt_scl_pe_chan,
-       umt_scl_pe_xbar, umt_scl_pe, umt_scl_core and umt_engine. Their last results, under
-       the earlier constraints, are in the same chapter: there umt_engine and
-       umt_scl_pe_xbar missed twice (below), umt_psum missed once and its second run was
-       killed for memory, and umt_scl_ctrl, umt_nodes_pattern, umt_nodes,
-       umt_pm_sort_order, umt_pm_sort, umt_scl_pe_mem, umt_scl_pe_chan, umt_scl_pe and
+       umt_crc, umt_ratercv, umt_ratercv_ybuf, umt_llr_in, umt_codecfg, umt_scl_pe_lanes,
+       umt_scl_pe_mem, umt_scl_pe_chan, umt_nodes_pattern and umt_pm_sort_order (layout
+       chapter, section Runs under the present constraints). umt_sched missed twice
+       (below). umt_scl_pe_xbar failed setup by -151.8 ps in its first run (below), and
+       umt_nodes and umt_pm_sort stopped in global route with 124,504 and 320,118
+       overflowed edges in their first runs, mostly on M2 and M3. None of the three has
+       had a second run under these constraints. The other 7 have not run under them:
+       umt_sched_merge, umt_scl_ctrl, umt_psum_group, umt_psum, umt_scl_pe, umt_scl_core
+       and umt_engine. umt_psum, umt_scl_pe and umt_scl_core place the layouts of their
+       macro units and run after them. Under the earlier constraints, in the same
+       chapter, umt_engine and umt_scl_pe_xbar missed twice (below), umt_psum missed once
+       and its second run was killed for memory, and umt_scl_ctrl, umt_scl_pe and
        umt_scl_core never ran. They are
        misses of unit-run timing and routing and change no logic, so they are neither a
        data corruption nor a hang, and a release needs ``make pnr`` to pass before a
@@ -71,7 +73,10 @@ Features not yet built
        by -91.8 ps between two ports across the wider die. Best figure: four router
        violations at one pair of pins at 12%. Its paths run from and to registers of the
        PE array, which ``make synth`` times and passes, so this is a miss of the unit
-       run and neither a data corruption nor a hang. umt_scl_pe, which places it, has not
+       run and neither a data corruption nor a hang. Under the present constraints, which
+       give its ports a drive and a load, its first run, at 4% with its pins two tracks
+       apart, routed with no violation and failed setup at WC by -151.8 ps from
+       ``ptr_i`` to ``b_o``, at all 640 outputs. umt_scl_pe, which places it, has not
        run.
 
 Targets not met or not measured in full

@@ -796,7 +796,8 @@ in the final constraints. A run whose delays are not the budgets of its level (s
 Constraints) fails, which catches a run resumed with ``PNR_RESUME=1`` or made before the
 list changed. A run without an ``rst_ni`` port has no input delay to compare, and its
 line says so. A final constraint file that lacks the delay of a port that
-``6_reset.rpt`` finds, or has a delay line that does not parse, fails the run. A
+``6_reset.rpt`` finds, has a reset pin of a cut-out unit with a minimum but no maximum
+output delay, or has a delay line that does not parse, fails the run. A
 hierarchical run also names
 its macro units, and the abstracts are checked as section Hierarchical runs says. The
 detailed route step of the flow stops with an error when a net is left unrouted, so a
@@ -821,9 +822,16 @@ earlier wording (cd18cf8). Revision 0ea194f words the same constraints once more
 ports classified once, and OpenSTA writes the same constraints from it. The runs on the
 earlier revisions had three cores each, three or four at a time beside synthesis, test and
 CI runs, and those on 0ea194f three or four cores each, two at a time, beside a CI run
-pinned to two or four cores, but for umt_scl_pe_lanes, which ran last with eight cores. The runs were judged by the summary of their revision, and the
-summary of the present revision, which also checks the reset budgets against each entry's
-level (section Reported figures), passes every run of the table that passed.
+pinned to two or four cores, but for umt_scl_pe_lanes, which ran last with eight cores.
+Revision 2fffd60 has the RTL and constraints of 0ea194f, and its runs had four cores
+each, two at a time, with no other run of the flow beside them. umt_scl_pe_lanes ran on
+it again, so that umt_scl_pe can find its abstract in the same work folder, and gave the
+same cells and slacks. The runs were judged by the summary of their revision. The summary
+of revision 2fffd60, which also checks the reset budgets against each entry's level
+(section Reported figures), passed every run of the table that passed before it. The
+summary of revision a3e9a7e, which also fails a run whose constraints leave the reset pin
+of a cut-out unit without a maximum output delay, gives the runs on 2fffd60 the same
+verdicts. It was not run on the earlier runs, whose work folders are gone.
 
 =========================== ======= ===== ====== ==== ====== ===== ======== ======= ======= ======= ==== =============================
 Run                         Tree    Level Cells  DRC  Setup  Hold  Recovery Removal Port    Wall    Peak Verdict
@@ -849,6 +857,14 @@ umt_llr_in                  0ea194f 1     17,962 0    +117.5 +27.3 +528.9   +55.
 umt_codecfg                 0ea194f 2     31,784 0    +147.0 +24.1 +412.9   +45.7   128.4   0:56:33 10.0 pass
 umt_ratercv_ybuf            0ea194f 3     35,772 0    +50.4  +15.2 +556.9   +54.7   156.2   1:09:51 12.4 pass
 umt_scl_pe_lanes            0ea194f 4     19,216 0    +73.2  +23.5 +457.6   +55.3   102.5   0:22:24 7.5  pass
+umt_scl_pe_xbar             2fffd60 4     14,232 0    -151.8 +40.2 none     none    0.0     0:26:22 6.3  fail, setup
+umt_pm_sort_order           2fffd60 4     28,341 0    +247.2 +22.8 none     none    122.4   0:49:27 10.1 pass
+umt_nodes_pattern           2fffd60 4     33,293 0    +113.5 +19.3 +431.4   +90.8   149.5   0:36:49 10.8 pass
+umt_nodes                   2fffd60 3     none   none none   none  none     none    none    none    none fail, global-route congestion
+umt_scl_pe_mem              2fffd60 4     24,216 0    +58.6  +17.3 +411.9   +78.9   129.6   0:29:27 9.0  pass
+umt_pm_sort                 2fffd60 3     none   none none   none  none     none    none    none    none fail, global-route congestion
+umt_scl_pe_chan             2fffd60 4     24,688 0    +177.6 +31.8 none     none    115.1   0:34:37 8.2  pass
+umt_scl_pe_lanes            2fffd60 4     19,216 0    +73.2  +23.5 +457.6   +55.3   102.5   0:20:16 6.3  pass
 =========================== ======= ===== ====== ==== ====== ===== ======== ======= ======= ======= ==== =============================
 
 Setup, hold, recovery and removal are the worst of both corners in ps, the level is the
@@ -868,6 +884,23 @@ constraints, its clock tree step inserted 2,392 hold buffers and global route st
 stopped with 244 (138 on M6 and 66 on M4), at the pins of the larger die. Best figure:
 21 overflowed edges in global route at 30%, where its list entry stays. Its paths are
 timed in ``make synth``, which passes, so the miss is one of the unit run's routing.
+
+umt_scl_pe_xbar, which has no register, routed at 4% with its pins two tracks apart
+and failed setup at WC by -151.8 ps (TNS -50,920.8 ps) from ``ptr_i`` to ``b_o``, where
+its run under the earlier constraints failed by -91.8 ps. Each of the 640 outputs
+misses. The path is the pointer's buffer tree across the die of 146.5 um, whose
+pins set its size, into the mux and the load of a unit output, within the 540 ps that
+the port delays leave between two ports. The abstract of this run is the one that
+umt_scl_pe would place.
+
+umt_nodes and umt_pm_sort, the two blocks with unit macros that ran, stopped in global
+route (GRT-0116) at the default 40%. umt_nodes, with its umt_nodes_pattern macro,
+ended with 124,504 overflowed edges, 45,731 on M2 and 73,461 on M3, after 16 minutes of
+global route. umt_pm_sort, with its umt_pm_sort_order macro, ended with 320,118, 131,005
+on M2 and 146,872 on M3, after 1 h 51 min. umt_nodes had passed at the same settings on
+an earlier tree (first table of section Results), and umt_pm_sort had not run with its
+macro before. The overflow is on the low layers, which the macros block and the logic of
+their own shares. These were their first runs under the present constraints.
 
 Runs with the port clock latency
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
