@@ -22,18 +22,18 @@ Features not yet built
        give every port a drive and a load, take minimum delays of 20 ps in and -50 ps out
        with the pins of cut-out units mirrored, and time the release of ``rst_ni`` with a
        budget per level of the layout hierarchy (layout chapter, section Constraints), so
-       every entry runs again. Under them 22 of the 33 entries pass: umt_top, umt_regs,
+       every entry runs again. Under them 23 of the 33 entries pass: umt_top, umt_regs,
        umt_regs_tables, umt_regs_cand, umt_regs_desc, umt_screen, umt_out,
        umt_engine_verdict, the two sorter merges, umt_scl_core_beta, umt_crc_paths,
        umt_crc, umt_ratercv, umt_ratercv_ybuf, umt_llr_in, umt_codecfg, umt_scl_pe_lanes,
-       umt_scl_pe_mem, umt_scl_pe_chan, umt_nodes_pattern and umt_pm_sort_order (layout
+       umt_scl_pe_mem, umt_scl_pe_chan, umt_nodes_pattern, umt_pm_sort_order and
+       umt_psum_group (layout
        chapter, section Runs under the present constraints). umt_sched missed twice
        (below). umt_scl_pe_xbar failed setup by -151.8 ps in its first run (below), and
        umt_nodes and umt_pm_sort stopped in global route with 124,504 and 320,118
        overflowed edges in their first runs, mostly on M2 and M3. None of the three has
-       had a second run under these constraints. The other 7 have not run under them:
-       umt_sched_merge, umt_scl_ctrl, umt_psum_group, umt_psum, umt_scl_pe, umt_scl_core
-       and umt_engine. umt_psum, umt_scl_pe and umt_scl_core place the layouts of their
+       had a second run under these constraints. The other 6 have not run under them:
+       umt_sched_merge, umt_scl_ctrl, umt_psum, umt_scl_pe, umt_scl_core and umt_engine. umt_psum, umt_scl_pe and umt_scl_core place the layouts of their
        macro units and run after them. Under the earlier constraints, in the same
        chapter, umt_engine and umt_scl_pe_xbar missed twice (below), umt_psum missed once
        and its second run was killed for memory, and umt_scl_ctrl, umt_scl_pe and
@@ -95,7 +95,8 @@ Targets not met or not measured in full
        layout run, and on eight cores in 2,171 s (36 minutes, revision ebea6f9) while
        three layout runs shared the machine. All three are within the 120 minutes that CI
        allows a two-core machine and above the half hour at which the requirements aim
-       CI. The two test suites take most of it (verification chapter, section Continuous
+       CI. The last run, on four cores beside a layout run (revision a3e9a7e), took
+       1,601 s (27 minutes), within the half hour. The two test suites take most of it (verification chapter, section Continuous
        integration). The time of the checks changes nothing in the design, so it is
        neither a data corruption nor a hang.
    * - PBCH decode mode, closure

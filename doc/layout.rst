@@ -865,6 +865,7 @@ umt_scl_pe_mem              2fffd60 4     24,216 0    +58.6  +17.3 +411.9   +78.
 umt_pm_sort                 2fffd60 3     none   none none   none  none     none    none    none    none fail, global-route congestion
 umt_scl_pe_chan             2fffd60 4     24,688 0    +177.6 +31.8 none     none    115.1   0:34:37 8.2  pass
 umt_scl_pe_lanes            2fffd60 4     19,216 0    +73.2  +23.5 +457.6   +55.3   102.5   0:20:16 6.3  pass
+umt_psum_group              2fffd60 4     9,409  0    +99.9  +43.0 none     none    76.4    0:19:39 4.3  pass
 =========================== ======= ===== ====== ==== ====== ===== ======== ======= ======= ======= ==== =============================
 
 Setup, hold, recovery and removal are the worst of both corners in ps, the level is the

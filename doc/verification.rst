@@ -3423,6 +3423,8 @@ On revision 6d564d0, whose code differs from that of 0ea194f only in the layout 
 synthesis summaries and in the make rule that takes the reset level from the layout
 summary, ``.ci/run`` ran on a clean clone pinned to four cores (``taskset -c 4-7``) while a
 layout run used the other four, and passed all 104 runs in 1,878 s (31 minutes).
+On revision a3e9a7e, whose code differs from that of 6d564d0 only in the layout summary,
+it passed all 104 runs in 1,601 s (27 minutes) under the same pinning beside a layout run.
 
 Simulation speed
 ----------------
