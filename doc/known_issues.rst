@@ -76,8 +76,8 @@ Features not yet built
        run and neither a data corruption nor a hang. Under the present constraints, which
        give its ports a drive and a load, its first run, at 4% with its pins two tracks
        apart, routed with no violation and failed setup at WC by -151.8 ps from
-       ``ptr_i`` to ``b_o``, at all 640 outputs. umt_scl_pe, which places it, has not
-       run.
+       ``ptr_i`` to ``b_o``, with 640 endpoints failing after the repair of global
+       route. umt_scl_pe, which places it, has not run.
 
 Targets not met or not measured in full
 ---------------------------------------
