@@ -573,13 +573,13 @@ placed logic to another. A smaller die shortens that wire, and the denser placem
 keeps the cells of those paths closer together.
 
 umt_engine ran at 26% and then 28% in release 1.0, where both runs stopped in the clock
-tree step when hold repair reached its buffer limit on the registers fed from the pins
-of its cut-out units. On the final RTL it ran at 28% with its pins one track apart and
-then at 7% with its pins two tracks apart (section Results). The first stopped in global
-route with congestion at the pins on M6 and M7, and the second, whose die is twice as
-wide, stopped in the clock tree step at the buffer limit again, because its registers'
-clock arrivals spread over a wider tree than the port reference (the smallest arrival)
-covers. The entry keeps the second setting.
+tree step when hold repair reached its buffer limit on the registers fed from the pins of
+its cut-out units. On the RTL of revision a205319 it ran at 28% with its pins one track
+apart and then at 7% with its pins two tracks apart (section Results). The first stopped
+in global route with congestion at the pins on M6 and M7, and the second, whose die is
+twice as wide, stopped in the clock tree step at the buffer limit again, because its
+registers' clock arrivals spread over a wider tree than the port reference (the smallest
+arrival) covers. The entry keeps the second setting.
 
 umt_llr_in runs at a utilization of 55% with its macros placed by
 ``syn/pnr_macro_pairs.tcl``, and with M2 and M3 derated to 0.45. Its eight macros
@@ -821,9 +821,10 @@ earlier wording (cd18cf8). Revision 0ea194f words the same constraints once more
 ports classified once, and OpenSTA writes the same constraints from it. The runs on the
 earlier revisions had three cores each, three or four at a time beside synthesis, test and
 CI runs, and those on 0ea194f three or four cores each, two at a time, beside a CI run
-pinned to two or four cores, but for umt_scl_pe_lanes, which ran last with eight cores. The runs were judged by the summary of their revision, and the
-summary of the present revision, which also checks the reset budgets against each entry's
-level (section Reported figures), passes every run of the table that passed.
+pinned to two or four cores, but for umt_scl_pe_lanes, which ran last with eight cores.
+The runs were judged by the summary of their revision, and the summary of revision
+60236d4, which also checks the reset budgets against each entry's level (section
+Reported figures), passes every run of the table that passed.
 
 =========================== ======= ===== ====== ==== ====== ===== ======== ======= ======= ======= ==== =============================
 Run                         Tree    Level Cells  DRC  Setup  Hold  Recovery Removal Port    Wall    Peak Verdict
@@ -968,15 +969,15 @@ overflow in global route. The kernel killed its detailed route for memory in the
 pass, at 14.7 GB with no violation at a tenth of the pass, when ``.ci/run`` started
 beside it. It is not counted as an attempt.
 
-umt_engine missed in both of its runs on this RTL. At 28% with its pins one track apart
-its global route stopped with 8,352 overflowed edges, 6,107 of them on M7 and 1,499 on M6,
-at the pins of the die edge, in 12 minutes of global route. At 7% with its pins two
-tracks apart the die grew from 104.6 um to 207.2 um a side, the clock tree's smallest
-arrival at a register, and so the port latency, rose from 172.1 ps to 282.2 ps, and hold
-repair after the clock tree found 4,258 endpoints that violated and stopped at the flow's
-buffer limit after 6,044 buffers (RSZ-0060). Best figure: the run at 28%, which met hold
-after the clock tree with 5,330 buffers and missed in global route with 8,352 overflowed
-edges.
+umt_engine missed in both of its runs on the unit sources of revision a205319. At 28%
+with its pins one track apart its global route stopped with 8,352 overflowed edges, 6,107
+of them on M7 and 1,499 on M6, at the pins of the die edge, in 12 minutes of global
+route. At 7% with its pins two tracks apart the die grew from 104.6 um to 207.2 um a
+side, the clock tree's smallest arrival at a register, and so the port latency, rose from
+172.1 ps to 282.2 ps, and hold repair after the clock tree found 4,258 endpoints that
+violated and stopped at the flow's buffer limit after 6,044 buffers (RSZ-0060). Best
+figure: the run at 28%, which met hold after the clock tree with 5,330 buffers and missed
+in global route with 8,352 overflowed edges.
 
 umt_llr_in passes at 55% with its macros placed in pairs and M2 and M3 derated to 0.45.
 After global route its setup slack was +169.4 ps and its hold slack +23.8 ps, with no
@@ -1039,13 +1040,14 @@ Earlier runs
 
 The runs below were made one unit at a time with ``make pnr BUILD=small UNIT=<run>`` on
 an eight-core machine that other work shared. The first table holds every run whose
-unit has the RTL of this revision. The runs of this revision were made on a clean clone
-of it, two at a time with three cores each (``NUM_CORES``), pinned to six cores for the
-later ones while ``.ci/run`` used the other two, and were judged by the present summary
-(section Reported figures), whose setup and hold columns are the worst of both corners.
-The earlier runs of the same table were made on clean clones of earlier trees, at a load
-of 4 to 17, with two or three cores, and judged by the summary of that time, whose setup
-column was WC and hold column BC. The RTL of their units is the same as in this revision.
+unit has the RTL of revision 7ad299f, which is also the RTL of release 1.0 (revision
+cdd208e). The runs on that RTL were made on clean clones, two at a time with three cores
+each (``NUM_CORES``), pinned to six cores for the later ones while ``.ci/run`` used the
+other two, and were judged by the summary of revision 7ad299f (section Reported
+figures), whose setup and hold columns are the worst of both corners. The earlier runs
+of the same table were made on clean clones of earlier trees, at a load of 4 to 17, with
+two or three cores, and judged by the summary of that time, whose setup column was WC and
+hold column BC. The RTL of their units is the same as in revision 7ad299f.
 umt_screen and umt_out placed their pins two tracks apart on M4 and M5, and the other
 runs had the denser pin placement of section Flow settings with the settings of section
 Settings per run.
@@ -1059,27 +1061,27 @@ umt_out                      17,353  2,256.7   43.7%  0       17,791  0    +103.
 umt_scl_ctrl                 9,313   811.7     52.6%  0       12,392  0    +158.3  0.0     +28.3  2:45:59  6.1    pass     earlier tree
 umt_engine_verdict           11,926  1,438.3   35.6%  0       14,685  0    +204.1  0.0     +21.6  1:24:08  4.2    pass     earlier tree
 umt_psum_group               9,384   1,119.9   39.0%  0       9,457   0    +293.7  0.0     +18.3  1:50:31  3.7    pass     earlier tree
-umt_scl_pe_xbar              13,696  1,138.8   32.8%  0       18,821  0    +14.1   0.0     +79.0  0:35:20  2.5    pass     this revision
-umt_ratercv                  16,943  2,254.4   43.9%  0       17,237  0    +255.2  0.0     +29.6  0:52:44  5.4    pass     this revision
-umt_scl_pe_lanes             22,996  2,534.5   47.3%  0       24,266  0    +53.3   0.0     +19.7  0:56:29  6.4    pass     this revision
-umt_crc                      19,143  2,424.8   42.6%  0       21,159  0    +400.3  0.0     +26.3  0:43:56  6.5    pass     this revision
-umt_scl_core_beta            8,362   973.7     39.2%  0       8,450   0    +548.7  0.0     +17.4  0:19:12  3.4    pass     this revision
-umt_pm_sort (list 4)         12,151  1,687.3   42.5%  0       12,450  0    +244.5  0.0     +24.9  0:23:00  4.4    pass     this revision
-umt_regs_cand                5,630   689.3     42.4%  0       5,624   0    +24.0   0.0     +7.7   0:11:01  2.7    pass     this revision
-umt_regs_desc                4,749   593.3     43.7%  0       4,760   0    +125.0  0.0     +12.5  0:10:01  3.6    pass     this revision
-umt_regs                     4,914   596.9     43.4%  0       5,690   0    +113.6  0.0     +11.2  0:09:25  3.4    pass     this revision
-umt_pm_sort_merge            6,122   803.6     44.4%  0       6,458   0    +341.6  0.0     +15.0  0:11:15  2.6    pass     this revision
-umt_pm_sort_merge_normalize  7,195   922.8     44.7%  0       7,532   0    +166.8  0.0     +16.1  0:11:39  3.0    pass     this revision
-umt_codecfg                  31,802  3,868.1   44.5%  0       31,634  0    +38.9   0.0     +24.7  0:39:23  9.7    pass     this revision
-umt_pm_sort_order            37,808  4,594.2   50.0%  0       39,086  0    +162.3  0.0     +43.6  1:02:08  10.3   pass     this revision
-umt_nodes                    27,415  3,019.2   48.4%  0       32,913  0    +113.5  0.0     +26.5  0:57:42  9.2    pass     this revision
-umt_nodes_pattern            36,598  4,608.0   43.9%  0       36,763  0    +28.3   0.0     +28.2  0:36:19  10.1   pass     this revision
-umt_scl_pe_mem               26,925  3,953.3   43.9%  0       27,001  0    +79.6   0.0     +40.0  0:45:14  8.8    pass     this revision
-umt_psum                     32,967  3,545.5   40.8%  0       33,701  0    +6.6    0.0     +30.0  1:06:21  10.1   pass     this revision
-umt_ratercv_ybuf             37,504  5,444.7   42.5%  0       37,373  0    +32.7   0.0     +47.9  0:56:55  11.9   pass     this revision
-umt_regs_tables              14,692  1,746.2   44.0%  0       15,186  0    -9.1    -53.9   +19.1  0:24:53  4.8    fail     this revision
-umt_scl_pe_chan              26,824  3,773.5   42.2%  0       26,763  0    -10.7   -32.0   +41.9  0:56:18  9.3    fail     this revision
-umt_sched_merge              31,826  5,614.7   44.8%  4       32,150  0    -27.3   -123.4  +33.3  0:56:56  10.5   fail     this revision
+umt_scl_pe_xbar              13,696  1,138.8   32.8%  0       18,821  0    +14.1   0.0     +79.0  0:35:20  2.5    pass     7ad299f RTL
+umt_ratercv                  16,943  2,254.4   43.9%  0       17,237  0    +255.2  0.0     +29.6  0:52:44  5.4    pass     7ad299f RTL
+umt_scl_pe_lanes             22,996  2,534.5   47.3%  0       24,266  0    +53.3   0.0     +19.7  0:56:29  6.4    pass     7ad299f RTL
+umt_crc                      19,143  2,424.8   42.6%  0       21,159  0    +400.3  0.0     +26.3  0:43:56  6.5    pass     7ad299f RTL
+umt_scl_core_beta            8,362   973.7     39.2%  0       8,450   0    +548.7  0.0     +17.4  0:19:12  3.4    pass     7ad299f RTL
+umt_pm_sort (list 4)         12,151  1,687.3   42.5%  0       12,450  0    +244.5  0.0     +24.9  0:23:00  4.4    pass     7ad299f RTL
+umt_regs_cand                5,630   689.3     42.4%  0       5,624   0    +24.0   0.0     +7.7   0:11:01  2.7    pass     7ad299f RTL
+umt_regs_desc                4,749   593.3     43.7%  0       4,760   0    +125.0  0.0     +12.5  0:10:01  3.6    pass     7ad299f RTL
+umt_regs                     4,914   596.9     43.4%  0       5,690   0    +113.6  0.0     +11.2  0:09:25  3.4    pass     7ad299f RTL
+umt_pm_sort_merge            6,122   803.6     44.4%  0       6,458   0    +341.6  0.0     +15.0  0:11:15  2.6    pass     7ad299f RTL
+umt_pm_sort_merge_normalize  7,195   922.8     44.7%  0       7,532   0    +166.8  0.0     +16.1  0:11:39  3.0    pass     7ad299f RTL
+umt_codecfg                  31,802  3,868.1   44.5%  0       31,634  0    +38.9   0.0     +24.7  0:39:23  9.7    pass     7ad299f RTL
+umt_pm_sort_order            37,808  4,594.2   50.0%  0       39,086  0    +162.3  0.0     +43.6  1:02:08  10.3   pass     7ad299f RTL
+umt_nodes                    27,415  3,019.2   48.4%  0       32,913  0    +113.5  0.0     +26.5  0:57:42  9.2    pass     7ad299f RTL
+umt_nodes_pattern            36,598  4,608.0   43.9%  0       36,763  0    +28.3   0.0     +28.2  0:36:19  10.1   pass     7ad299f RTL
+umt_scl_pe_mem               26,925  3,953.3   43.9%  0       27,001  0    +79.6   0.0     +40.0  0:45:14  8.8    pass     7ad299f RTL
+umt_psum                     32,967  3,545.5   40.8%  0       33,701  0    +6.6    0.0     +30.0  1:06:21  10.1   pass     7ad299f RTL
+umt_ratercv_ybuf             37,504  5,444.7   42.5%  0       37,373  0    +32.7   0.0     +47.9  0:56:55  11.9   pass     7ad299f RTL
+umt_regs_tables              14,692  1,746.2   44.0%  0       15,186  0    -9.1    -53.9   +19.1  0:24:53  4.8    fail     7ad299f RTL
+umt_scl_pe_chan              26,824  3,773.5   42.2%  0       26,763  0    -10.7   -32.0   +41.9  0:56:18  9.3    fail     7ad299f RTL
+umt_sched_merge              31,826  5,614.7   44.8%  4       32,150  0    -27.3   -123.4  +33.3  0:56:56  10.5   fail     7ad299f RTL
 ===========================  ======  ========  =====  ======  ======  ===  ======  ======  =====  =======  =====  =======  =============
 
 Slacks are in ps. Every run of the table is routed with no DRC violation, and every one
@@ -1092,8 +1094,8 @@ between two of their ports, which a unit run constrains with 600 ps at each end 
 Constraints). The cells include the hold buffers that the unit ports need (weaknesses in
 the known issues).
 
-These runs were made on the pre-release RTL, whose units have changed since, so they do
-not count for this revision:
+These runs were made on the pre-release RTL, before the changes in the last column, so
+they do not count for the RTL of revision 7ad299f:
 
 ============================ ====== ======== ======== ======= ======= =======================================
 Run                          Cells  WC setup BC hold  Wall    Peak GB Change since
@@ -1130,12 +1132,13 @@ umt_regs_tables    Misses after two runs. The first, on the pre-release RTL, fai
                    WC by -15.5 ps (TNS -137.1 ps) on paths from ``rd_index_i`` through the
                    range checks and the table select to ``rd_data_o``, between two ports.
                    The register port's read of the tables was then registered (register
-                   unit chapter). The second run, on this revision, failed setup at WC by
-                   -9.1 ps (TNS -53.9 ps) on the scheduler's read of the active tables,
-                   from ``active_copy_i`` through the copy multiplexer to ``rnti_set_o``,
-                   again between two ports. Both routed with no DRC violation and met
-                   hold. In the block these paths run between registers of umt_regs and
-                   umt_sched, and whole-block synthesis passes. Best figure -9.1 ps.
+                   unit chapter). The second run, on the RTL of revision 7ad299f, failed
+                   setup at WC by -9.1 ps (TNS -53.9 ps) on the scheduler's read of the
+                   active tables, from ``active_copy_i`` through the copy multiplexer to
+                   ``rnti_set_o``, again between two ports. Both routed with no DRC
+                   violation and met hold. In the block these paths run between registers
+                   of umt_regs and umt_sched, and whole-block synthesis passes. Best
+                   figure -9.1 ps.
 umt_scl_core_beta  Passes in its second run, after the lane registered its read and the
                    sorter began to give the survivors' parent and rank a cycle ahead (SCL
                    core chapter, section Proposal beta partition). The first run failed
@@ -1215,9 +1218,9 @@ umt_pm_sort        The glue at list 8 was killed by the kernel for memory in det
                    6 minutes into the first pass at 13.7 GB (37 cells and 8,514 pins at a
                    utilization of 0.18%). Its entry now lays out the whole sorter at list
                    4, which passes in the table above.
-umt_crc            Passes in its second start. The first, on this revision, was killed by
-                   the kernel for memory in detailed route at 6.7 GB, while test builds
-                   ran beside the two layout runs.
+umt_crc            Passes in its second start. The first, on the RTL of revision 7ad299f,
+                   was killed by the kernel for memory in detailed route at 6.7 GB, while
+                   test builds ran beside the two layout runs.
 ================== ============================================================================
 
 The first run of umt_screen on an earlier tree stopped in the clock tree step, where hold
@@ -1239,8 +1242,8 @@ The hierarchical flow was first run on the register tables, which give all three
 in short runs: umt_regs_cand and umt_regs_desc as blocks of standard cells,
 umt_regs_tables as a block with their six copies as macros, and umt_regs as the parent of
 umt_regs_tables. The runs were made one at a time with ``make pnr BUILD=small UNIT=<run>
-NUM_CORES=2`` on a copy of this revision, beside two layout runs of other entries of about
-10 GB each, and each was to stay below 6 GB. Wall time and peak memory are those of
+NUM_CORES=2`` on a copy of revision 5695a2d, beside two layout runs of other entries of
+about 10 GB each, and each was to stay below 6 GB. Wall time and peak memory are those of
 ``/usr/bin/time`` for the whole command (the largest process), and slacks are in ps.
 
 =============== ======================= ===== ======== ===== ====== === ====== ====== ===== ======= =======

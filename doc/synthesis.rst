@@ -459,7 +459,7 @@ registers starts at the calc valid register of umt_scl_pe (``calc_valid_o``).
 Timing fixes
 ~~~~~~~~~~~~
 
-Four changes of this release raised the paths that had less than 150 ps. Each leaves
+Four changes of release 1.0 raised the paths that had less than 150 ps. Each leaves
 every port of the block the same in every cycle. A fifth, tried on the DTX path and
 taken out again, is in the last row.
 

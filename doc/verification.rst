@@ -1405,7 +1405,7 @@ must report every DCI that the floating-point reference decoded, with as many ve
 records as cell 0 alone. The scoreboard compares every record with the model.
 
 Each test of the class was run alone with its suite seed on the top-level testbench of
-this revision, in both builds. overrun_at_close, skip_store_full and coreset_duration0
+revision b88767e, in both builds. overrun_at_close, skip_store_full and coreset_duration0
 pass. In both builds the calibration tick found the last SLOT_END written 25 cycles after
 the release, and the tick 6 cycles after the release was the one whose overrun went into
 the following SLOT_END. Over its two rounds skip_store_full matched 513 SKIP records in
@@ -1494,9 +1494,8 @@ and 0 otherwise, and ERR_STATUS must hold exactly OVERRUN after part 2, OVERRUN 
 ENUM_DEADLINE after part 3, ENUM_DEADLINE after part 4 and nothing after the others.
 SLOT must count both ticks of a pair.
 
-Both tests were run alone with their suite seeds (``make test BUILD=<build>
-TEST=<test> SEED=<seed> JOBS=2``) on the testbench of this revision and pass in both
-builds.
+Both tests were run alone with their suite seeds (``make test BUILD=<build> TEST=<test>
+SEED=<seed> JOBS=2``) on the testbench of revision 4ab5f95 and pass in both builds.
 
 ================ ====== ===================================================== ========
 Test             Build  Outcome                                               Run
@@ -1854,9 +1853,9 @@ wrote a SKIP record. The four tests run with a longer ``TEST_TIMEOUT`` (Makefile
 revision a205319 and ``JOBS=2``, on an eight-core machine shared with coverage, mutant,
 formal, layout and test runs. noise_only and the large build's bler_pbch ran on a clean
 clone of that revision. pbch_noise, bler_awgn and the small build's bler_pbch ran later
-with the present testbench and generator, in which pbch_noise runs the generator's
-frames and the bler_awgn frames carry the reference's decisions. The wall times below
-are those of the simulations.
+with the testbench and generator of revision cecded7, in which pbch_noise runs the
+generator's frames and the bler_awgn frames carry the reference's decisions. The wall
+times below are those of the simulations.
 
 ================================================== ====== ===============================
 Command                                            Result Wall time
@@ -1945,10 +1944,10 @@ the same 1% points.
 noise_only through the model planned 20,061 decodes in 129 slots. None gave a DCI and
 none had a CRC match for any of the 16 RNTIs.
 
-With the present testbench, every accuracy test was also run with shortening plusargs
-(section Shortened runs), in shards and alone, in the large build, and noise_only,
-noise_only_short and the PBCH tests in the small build. Every one of these runs ended
-FAILED with a reason that names its plusarg, and the PBCH tests failed under
+With the testbench of revision cecded7, every accuracy test was also run with shortening
+plusargs (section Shortened runs), in shards and alone, in the large build, and
+noise_only, noise_only_short and the PBCH tests in the small build. Every one of these
+runs ended FAILED with a reason that names its plusarg, and the PBCH tests failed under
 ``+UMT_SHARDS=3`` with a reason that names the shards.
 
 After the dispatchers took over marking the accuracy tests (revision d9c1740),
@@ -2284,12 +2283,12 @@ Seed 8 was drawn with ``--since cdd208e`` over regs, sched, scl_core, ratercv, c
 screen, engine and out, the units that the registered feedthroughs and the PBCH decode
 mode changed after release 1.0. It took six control and six datapath rows, so 25 of the
 50 rows are control. The changed lines of umt_engine and umt_engine_verdict are port
-connections and assertions, which the draw leaves out, and the draw took none of the
-five changed lines of umt_scl_pe and umt_scl_pe_chan. Every earlier row still stands on
-its recorded line. The rows of ratercv, crc, screen and out and rows m25, m28 and m30
-had been renumbered to their unchanged lines after the RTL moved them, and the line
-numbers below are those of the present RTL. The ENUM_BUDGET mend of umt_sched changed no
-line that a row names and moved m25 to line 441, where it was run again on revision
+connections and assertions, which the draw leaves out, and the draw took none of the five
+changed lines of umt_scl_pe and umt_scl_pe_chan. Every earlier row still stands on its
+recorded line. The rows of ratercv, crc, screen and out and rows m25, m28 and m30 had
+been renumbered to their unchanged lines after the RTL moved them, and the line numbers
+below are those of the RTL of revision a205319. The ENUM_BUDGET mend of umt_sched changed
+no line that a row names and moved m25 to line 441, where it was run again on revision
 23bf310.
 
 The whole table ran as one ``make mutants MUTANT_JOBS=2`` (``MUTANT_BUILD_JOBS=1``) on a
@@ -2909,7 +2908,7 @@ given there. The PBCH points marked new (28 bins and properties) bring it to 150
 large build's run (section Large build) hit 27 of them. cover_held_verdict_other_k
 and the bins AL1, AL2 and AL4 of held_cg.al are hit by held_verdict, and the bins AL8 and
 AL16 only by held_verdict_high, so both tests are in the small CI suite. On the
-instrumented small testbench of this revision, held_verdict (seed 54) hit those three
+instrumented small testbench of revision b009b41, held_verdict (seed 54) hit those three
 bins and held_verdict_high (seed 55) the other two, once per round each. The three
 reset points count only a reset after a clock out of reset, so the random state before
 the first reset does not hit them. On an earlier revision of the instrumented small
