@@ -173,13 +173,11 @@ def max_port_delays(sdc, text):
         minimum = "-min" in options.split()
         for port in ports.split():
             if kind == "output" and port.endswith("__rst_ni"):
-                cut.setdefault(port, [])
-            if minimum:
-                continue
-            if kind == "input" and port == "rst_ni":
+                delays = cut.setdefault(port, [])
+                if not minimum:
+                    delays.append(float(value))
+            elif kind == "input" and port == "rst_ni" and not minimum:
                 reset.append(float(value))
-            elif kind == "output" and port.endswith("__rst_ni"):
-                cut[port].append(float(value))
     unbounded = sorted(port for port, values in cut.items() if not values)
     if unbounded:
         raise ReportError(f"{sdc}: no maximum output delay of {', '.join(unbounded)}")
