@@ -891,8 +891,8 @@ and failed setup at WC by -151.8 ps (TNS -50,920.8 ps) from ``ptr_i`` to ``b_o``
 its run under the earlier constraints failed by -91.8 ps. 640 endpoints still missed
 after the repair of global route. The path is the pointer's buffer tree across the die
 of 146.5 um, whose pins set its size, into the mux and the load of a unit output,
-within the 540 ps that the port delays leave between two ports. The abstract of this run is the one that
-umt_scl_pe would place.
+within the 540 ps that the port delays leave between two ports. The abstract of this
+run is the one that umt_scl_pe would place.
 
 umt_nodes and umt_pm_sort, the two blocks with unit macros that ran, stopped in global
 route (GRT-0116) at the default 40%. umt_nodes, with its umt_nodes_pattern macro,
