@@ -262,8 +262,10 @@ for other runs, because its pins are on M4 and M5 only. umt_scl_ctrl (3,118 pins
 umt_scl_pe_xbar (5,765 pins) were therefore given utilizations of 25% and 12%, which give
 them about a third and a fifth more slots than pins on the dies that their earlier runs
 imply. At 12% two neighbouring pins of umt_scl_pe_xbar on M4, one track apart at the die
-edge, were left shorted by the detailed router (section Results), so its entry places
-its pins two tracks apart at 4%. The other blocks have room to spare. Macros fill their own area, so the parents
+edge, were left shorted by the detailed router (section Results). Its entry placed its
+pins two tracks apart at 4% under the earlier constraints, and that die failed setup
+between two ports under the present ones, so the entry is back at 12% with its pins
+one track apart. The other blocks have room to spare. Macros fill their own area, so the parents
 are given 50% or 60%, which leaves channels of standard cells between the macros.
 
 ================ ======================== ========================================= ==========================
