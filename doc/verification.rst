@@ -1124,8 +1124,12 @@ budget_deadline        a slot whose walk meets the pair budget in its second
 Every test of the table is in the CI suite of the small build. punct_sizes and
 repetition_al16 are in the full list of the large build, because rate recovery and the
 frozen sets do not depend on the build, and the others are in the CI suite of both
-builds. Each passed with its suite seed in both builds on this revision (section
-Continuous integration).
+builds. Each passed with its suite seed in both builds in ``make test-full`` on revision
+e20f7df, which completed budget_deadline and holds the ENUM_BUDGET mend of umt_sched
+(section Continuous integration). The clean-clone CI runs of revisions ebea6f9, 0ea194f,
+6d564d0 and a3e9a7e, whose RTL and testbench are those of e20f7df, passed every test of
+the table again in the small build, and every one but punct_sizes and repetition_al16,
+which its CI suite does not hold, in the large build.
 
 Rate-matching boundaries
 ~~~~~~~~~~~~~~~~~~~~~~~~
