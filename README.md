@@ -167,7 +167,7 @@ umt_llr_in, which synthesis does not read.
 | Coverage, small | lines 98.4% (3,858 of 3,921), branches 97.5% (1,468 of 1,506) of `rtl/`, 150 of 150 test plan points | 90%, 90%, all | `make coverage BUILD=small` | CI |
 | Formal | every task passed or ended as expected, 1,003 s with two jobs | pass | `make formal FORMAL_JOBS=2 JOBS=2` | revision ff179e8 |
 | Mutants, 50 rows | 46 killed (m56 in its own later run, and the five rows of regs_access again after it changed), m42 and m48 proved equivalent, m01 and m32 waived as equivalent; 45 minutes with two jobs | all killed, at most two waived | `make mutants MUTANT_JOBS=2`, `make mutants MUTANTS=m56`, `make mutants MUTANTS=m48`, `make mutants MUTANTS="m21 m27 m28 m38 m56"`, and m25 again after the ENUM_BUDGET mend moved it (`make mutants MUTANTS=m25`, revision 23bf310) | revision a205319 RTL |
-| CI, clean clone, empty HOME | passed, 104 runs, 1,601 s on four cores beside a layout run on the other four (revision a3e9a7e); 3,728 s on two cores (revision 0ea194f) | half an hour, the requirements' aim; 120 minutes on two cores, the limit of CI | `.ci/run` | CI |
+| CI, clean clone, empty HOME | passed, 104 runs, 1,601 s on four cores beside a layout run on the other four (revision a3e9a7e); 3,728 s on two cores (revision 0ea194f) | half an hour, the requirements' aim; 120 minutes on two cores, the limit of CI | `.ci/run` | revisions a3e9a7e and 0ea194f |
 
 The per-unit layout figures are in the layout chapter (section Results), the gate-level
 figures in its section Gate-level checks, the coverage of both builds and the CI times in
