@@ -43,13 +43,15 @@ Features not yet built
        layout is handed over.
    * - Layout of umt_sched
      - umt_sched, the scheduler's glue with umt_sched_merge cut out, missed in both of its
-       runs under the present constraints, on the RTL with the ENUM_BUDGET mend. At 30%
+       runs under the present constraints (``make pnr BUILD=small UNIT=umt_sched`` on
+       revisions 7cd41d5 and 555b16d), on the RTL with the ENUM_BUDGET mend. At 30%
        its clock tree step inserted 2,392 hold buffers for the 50 ps of output hold, and
        global route stopped with 21 overflowed edges. At 25% it stopped with 244, most of
        them on the pin layers M6 and M4. Best figure: 21 overflowed edges in global route
        at 30%. Under the earlier constraints it passed at 30% with +94.6 ps of setup and
-       +13.5 ps of hold. Its paths are timed in ``make synth``, which passes, so this is a
-       miss of the unit run's routing and neither a data corruption nor a hang.
+       +13.5 ps of hold (revision a205319). Its paths are timed in ``make synth``, which
+       passes, so this is a miss of the unit run's routing and neither a data corruption
+       nor a hang.
    * - Layout of umt_engine
      - umt_engine, the glue of the engine with its rate recovery, code configuration, SCL
        core and verdict cut out, missed in both of its runs on the RTL of revision
@@ -295,7 +297,8 @@ Weaknesses
        data corruption nor a hang.
    * - Loads of unit outputs
      - The load of every unit output, 32.5 fF, comes from the longest glue net between
-       two unit pins in the layout of umt_top (186 um). The glue wires of umt_engine and
+       two unit pins in the layout of umt_top (186 um, ``make pnr BUILD=small
+       UNIT=umt_top`` on revision 65c18c7). The glue wires of umt_engine and
        of the other glue runs have not been measured, because the run of umt_engine
        misses in global route. A longer wire there would load its driver more than the
        unit runs assume. It concerns timing margin, not logic, so it is neither a data
@@ -303,12 +306,13 @@ Weaknesses
    * - Reset release before layout
      - ``make synth`` times the release of ``rst_ni`` to every reset pin at both corners,
        but before placement the reset net has no buffers, so the timing runs give the
-       port a 210 ps input transition, the largest reset slew of the glue run of umt_crc,
-       in place of the tree. Removal then fails by about 27 ps at every reset pin until
-       the layout adds the tree and its hold buffers, and the target reports it without
-       judging it. The trees themselves are timed in the layout runs, and only the runs
-       listed under Layout above have run with the reset budgets. This is a gap in
-       sign-off and not a known fault, so it is neither a data corruption nor a hang.
+       port a 210 ps input transition, the largest reset slew of the glue run of umt_crc
+       on revision 9bb719c, in place of the tree. Removal then fails by about 27 ps at
+       every reset pin (-27.2 ps in ``make synth`` of both builds on revision bd4a82a)
+       until the layout adds the tree and its hold buffers, and the target reports it
+       without judging it. The trees themselves are timed in the layout runs, and only
+       the runs listed under Layout above have run with the reset budgets. This is a gap
+       in sign-off and not a known fault, so it is neither a data corruption nor a hang.
    * - Merge write context at a tick
      - The merge writes a decode two cycles after its lookup, into the context of the
        cycle before (``write_buf_q`` in umt_sched), so that the last pair before a tick
