@@ -562,8 +562,9 @@ buses (``surv_bits_i``, and ``job_o`` with ``rnti_pool_i``), in two runs each at
 gives a die edge a fifth longer and 43% more core area per cell. In umt_sched the same
 spacing made global route worse (GRT-0232, congestion too high to finish, after GRT-0116
 with the pins one track apart), so its entry returns to one track and takes 30%, for an
-edge 15% longer and a third more core area per cell. umt_sched passes with it, and
-umt_crc_paths has been stopped in its first detailed-route pass (section Results).
+edge 15% longer and a third more core area per cell. umt_sched passed with it under the
+earlier constraints and missed under the present ones, and umt_crc_paths passes under
+both (section Results).
 
 umt_scl_pe_chan and umt_sched_merge run at a utilization of 55% and a placement density
 of 0.65. Their first runs, at the defaults, routed with no violation and failed setup at
@@ -899,9 +900,10 @@ route (GRT-0116) at the default 40%. umt_nodes, with its umt_nodes_pattern macro
 ended with 124,504 overflowed edges, 45,731 on M2 and 73,461 on M3, after 16 minutes of
 global route. umt_pm_sort, with its umt_pm_sort_order macro, ended with 320,118, 131,005
 on M2 and 146,872 on M3, after 1 h 51 min. umt_nodes had passed at the same settings on
-an earlier tree (first table of section Results), and umt_pm_sort had not run with its
-macro before. The overflow is on the low layers, which the macros block and the logic of
-their own shares. These were their first runs under the present constraints.
+an earlier tree as a glue run with umt_nodes_pattern cut out (first table of section
+Earlier runs), and umt_pm_sort had not run with its macro before. The overflow is on the
+low layers, which the macros block and the logic of their own shares. These were their
+first runs under the present constraints.
 
 Runs with the port clock latency
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -957,9 +959,9 @@ umt_psum                    bad7fcd none   none none   none  none    none    non
 =========================== ======= ====== ==== ====== ===== ======= ======= ==== ================================
 
 Setup and hold are the worst of both corners in ps, and the port latency is the one in
-the run's final constraints, in ps. umt_sched passes at 30% with its pins one track apart,
+the run's final constraints, in ps. umt_sched passed at 30% with its pins one track apart,
 where both of its release 1.0 runs stopped in global route for congestion, and
-umt_sched_merge passes with its registered read, where its release 1.0 run failed setup
+umt_sched_merge passed with its registered read, where its release 1.0 run failed setup
 between two ports by -27.3 ps. umt_crc is a glue run with
 umt_crc_paths cut out. umt_regs_cand and umt_regs_desc ran as blocks on M2 to M5 (section
 Hierarchical runs).
