@@ -163,11 +163,11 @@ NUM_PATHS  ``LIST_SIZE`` path slices and crossbar ports of umt_scl_pe, and the p
 The pointers keep their width (``PATH_W``) at any size. A crossbar port selects on the
 low ``$clog2(NUM_PATHS)`` bits of its pointer, so a smaller array has a shallower
 multiplexer, and assertions check that every pointer and every copy parent names a path
-of the array. The smaller size exists for the layout of the PE array's glue alone, which
-runs with four paths to stay within the size of a layout run (layout chapter, section
-Glue runs). Its crossbar ports are 4:1 multiplexers, one level shallower than the 8:1 of
-the block, so the run of umt_scl_pe_xbar at full size stands for the depth of the
-crossbar.
+of the array. The smaller size was made for the layout of the PE array's glue, which ran
+with four paths in earlier revisions to stay within the size of a layout run, with
+crossbar ports of 4:1 multiplexers in place of the 8:1 of the block. The array is now
+laid out at full size, with its crossbar ports as macros (layout chapter, section Run
+size), and no entry of the layout list sets the smaller size.
 
 Partial-sum partition
 ---------------------
