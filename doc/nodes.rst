@@ -173,8 +173,8 @@ The small run simulates 217,241 cycles (378 us at 1.74 ns), in 12.6 s of process
 before the change and 11.9 s after it. The large figure before the change is the one
 measured with the previous design. The large build was not measured right after the
 change. Later changes to the SCL core, its step pipeline among them, moved both builds,
-and the decode times of this revision (1,228 cycles large, 1,248 small) are in the
-verification chapter (section Slot throughput and decode time).
+and the decode times of the CI run of revision ebea6f9 (1,228 cycles large, 1,248 small)
+are in the verification chapter (section Slot throughput and decode time).
 
 Verification
 ------------

@@ -328,9 +328,10 @@ umt_psum         small 32,254 1,376 +264 ps     ``upd_parent_i`` to the partial 
                                                 group
 ================ ===== ====== ===== =========== ============================================
 
-The rows of the partial sums were made on this revision. The row of umt_psum is the part
-umt_psum of ``make synth-unit UNIT=umt_psum UNIT_PARTS=umt_psum_group BUILD=small``,
-with umt_psum_info inside and without the eight groups. With them, umt_psum has 114,430
+The rows of the partial sums were made on revision c794f48, which divided the partial
+sums by bit position. The row of umt_psum is the part umt_psum of ``make synth-unit
+UNIT=umt_psum UNIT_PARTS=umt_psum_group BUILD=small``, with umt_psum_info inside and
+without the eight groups. With them, umt_psum has 114,430
 cells (12,746 um2) against 119,716 when it was synthesized whole before its division,
 and its worst path runs through the copy pointers, the parent copy and the combine of a
 group. Its worst register path, +1,032 ps, lies within a group. Every endpoint of
