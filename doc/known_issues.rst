@@ -110,8 +110,9 @@ Targets not met or not measured in full
        Gate-level checks). ``make test-full`` of both builds (71 of 71 small runs, 62 of
        62 large runs), the whole ``make formal`` and the mutant row of the changed file
        passed on the same RTL. The accuracy runs, pbch_noise and bler_pbch in both builds
-       and ``make coverage BUILD=large`` passed on the RTL of revision a205319 and were not
-       repeated after the mend, which changes only when the scheduler raises an error.
+       passed on the RTL of revision a205319, and ``make coverage BUILD=large`` on revision
+       3312f7a, whose RTL differs from it in one design assertion of umt_llr_in. They were
+       not repeated after the mend, which changes only when the scheduler raises an error.
        ``make mutants`` with twelve new rows left m48 as a survivor, which is proved
        equivalent at the ports of umt_sched (verification chapter, section Mutants). The
        layout runs again over every entry under the present constraints (Layout above).
