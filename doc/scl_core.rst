@@ -163,11 +163,11 @@ NUM_PATHS  ``LIST_SIZE`` path slices and crossbar ports of umt_scl_pe, and the p
 The pointers keep their width (``PATH_W``) at any size. A crossbar port selects on the
 low ``$clog2(NUM_PATHS)`` bits of its pointer, so a smaller array has a shallower
 multiplexer, and assertions check that every pointer and every copy parent names a path
-of the array. The smaller size exists for the layout of the PE array's glue alone, which
-runs with four paths to stay within the size of a layout run (layout chapter, section
-Glue runs). Its crossbar ports are 4:1 multiplexers, one level shallower than the 8:1 of
-the block, so the run of umt_scl_pe_xbar at full size stands for the depth of the
-crossbar.
+of the array. The smaller size was made for the layout of the PE array's glue, which ran
+with four paths in earlier revisions to stay within the size of a layout run, with
+crossbar ports of 4:1 multiplexers in place of the 8:1 of the block. The array is now
+laid out at full size, with its crossbar ports as macros (layout chapter, section Run
+size), and no entry of the layout list sets the smaller size.
 
 Partial-sum partition
 ---------------------
@@ -328,9 +328,10 @@ umt_psum         small 32,254 1,376 +264 ps     ``upd_parent_i`` to the partial 
                                                 group
 ================ ===== ====== ===== =========== ============================================
 
-The rows of the partial sums were made on this revision. The row of umt_psum is the part
-umt_psum of ``make synth-unit UNIT=umt_psum UNIT_PARTS=umt_psum_group BUILD=small``,
-with umt_psum_info inside and without the eight groups. With them, umt_psum has 114,430
+The rows of the partial sums were made on revision c794f48, which divided the partial
+sums by bit position. The row of umt_psum is the part umt_psum of ``make synth-unit
+UNIT=umt_psum UNIT_PARTS=umt_psum_group BUILD=small``, with umt_psum_info inside and
+without the eight groups. With them, umt_psum has 114,430
 cells (12,746 um2) against 119,716 when it was synthesized whole before its division,
 and its worst path runs through the copy pointers, the parent copy and the combine of a
 group. Its worst register path, +1,032 ps, lies within a group. Every endpoint of
