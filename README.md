@@ -156,8 +156,8 @@ umt_llr_in, which synthesis does not read.
 | Decoded PBCH records in noise-only PBCH decodes, large and small | 0 in 2,160 decodes with all eight hypotheses in each build, 2,000 of them Gaussian noise and 32 each all zero, saturated, all +127, all -127 and all -128, every record matching the model | none in 2,000, none from all-zero or saturated input | `make test BUILD=large TEST=pbch_noise`, `make test BUILD=small TEST=pbch_noise` | revision a205319 RTL |
 | False DCIs in noise-only decodes against 16 RNTIs, large | 0 in 20,028, none from all-zero or saturated input, every record matching the model | at most 2, none from all-zero or saturated input | `make test BUILD=large TEST=noise_only SHARDS=3` | revision a205319 |
 | BLER at 1%, QPSK over AWGN, 2,000 frames per point, large | -0.92, -2.97 and -4.29 dB at AL2, AL4 and AL8 against the reference's -0.88, -3.02 and -4.28 dB; 79 frames that the reference decoded were missed | within 0.25 dB of the reference | `make test BUILD=large TEST=bler_awgn SHARDS=3` | revision a205319 RTL |
-| Synthesis, small, 1.74 ns, both corners | 1,005,136 cells, 159,597 um2, worst setup and recovery slack +221.7 ps, no register path under 150 ps; hold of the register paths +13.3 ps, removal from `rst_ni` -27.2 ps before the layout adds its reset trees (Known issues) | met with 150 ps to spare | `make synth BUILD=small` | revision bd4a82a |
-| Synthesis, large, same | 4,652,049 cells, 614,964 um2, worst setup and recovery slack +206.3 ps, no register path under 150 ps; hold of the register paths +23.5 ps, removal from `rst_ni` -27.2 ps before layout | met with 150 ps to spare | `make synth BUILD=large` | revision bd4a82a |
+| Synthesis, small, 1.74 ns, both corners | 1,005,136 cells, 159,597 um2, worst setup and recovery slack +221.7 ps, no register path under 150 ps; hold of the register paths +13.3 ps, removal from `rst_ni` -27.2 ps before the layout adds its reset trees (Known issues) | no negative slack at 1.74 ns at either corner (the 150 ps is the project's margin for the layout) | `make synth BUILD=small` | revision bd4a82a |
+| Synthesis, large, same | 4,652,049 cells, 614,964 um2, worst setup and recovery slack +206.3 ps, no register path under 150 ps; hold of the register paths +23.5 ps, removal from `rst_ni` -27.2 ps before layout | no negative slack at 1.74 ns at either corner (the 150 ps is the project's margin for the layout) | `make synth BUILD=large` | revision bd4a82a |
 | Layout, small, unit by unit, release 1.0 | 23 of 32 entries routed with no DRC violation and no negative slack at either corner; 9 missed after their runs | every entry passes | `make pnr BUILD=small UNIT=<run>` | release 1.0 |
 | Layout, small, unit by unit, with the port clock latency and the registered feedthroughs, earlier constraints | 21 of 33 entries pass; umt_engine and umt_scl_pe_xbar missed twice and are listed with their best figures (8,352 overflowed edges in global route at 28%, and four router violations at one pair of pins at 12%); umt_psum missed once and its second run was killed for memory; 9 entries have not run yet (Known issues) | every entry passes | `make pnr BUILD=small UNIT=<run>` | revision a205319 RTL |
 | Layout, small, unit by unit, present constraints | 23 of 33 entries pass (umt_top, umt_regs, umt_regs_tables, umt_regs_cand, umt_regs_desc, umt_screen, umt_out, umt_engine_verdict, the two sorter merges, umt_scl_core_beta, umt_crc_paths, umt_crc, umt_ratercv, umt_ratercv_ybuf, umt_llr_in, umt_codecfg, umt_scl_pe_lanes, umt_scl_pe_mem, umt_scl_pe_chan, umt_nodes_pattern, umt_pm_sort_order and umt_psum_group); umt_sched missed twice and is listed with its best figure (21 overflowed edges in global route at 30%); umt_scl_pe_xbar (setup -151.8 ps), umt_nodes and umt_pm_sort (global-route congestion) failed their first runs; 6 entries have not run under these constraints (Known issues) | every entry passes | `make pnr BUILD=small UNIT=<run>` | RTL of revision ff179e8, constraints of 7cd41d5 and 0ea194f (same in 2fffd60) |
