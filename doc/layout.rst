@@ -681,6 +681,16 @@ whose model takes a setup time of 428 ps. The entry takes 40%, which gives less 
 more hold margin on a smaller die. The runs took 19 and 21.5 minutes from synthesis to the
 end of global route, at peaks of 1.7 GB and 1.9 GB. Detailed route was not run.
 
+umt_nodes and umt_pm_sort each place one unit macro. Their first runs under the present
+constraints left it to the flow's macro placer at 40% and stopped in global route with
+most of the overflow on M2 and M3 (section Runs under the present constraints), the
+layers that a macro blocks. Their entries now take ``syn/pnr_macro_middle.tcl`` at 50%,
+the utilization of umt_scl_pe and umt_scl_core. The script centres the macro on the site
+grid, so that each of its four pin edges faces a channel of the same width, and stops
+when a channel would be under 5 um. From the cell counts of synthesis the channels come
+to about 30 um in umt_nodes and 38 um in umt_pm_sort, three to four times those that
+cleared umt_psum.
+
 A third hierarchical attempt at umt_regs_tables, as a block with its six table copies as
 unit macros, was run to global route only. Its copies were placed in two rows, in the way
 that ``syn/pnr_macro_sides.tcl`` places two masters with more pins on their top and bottom
