@@ -276,8 +276,8 @@ def summarize(unit, out, build):
     for (corner, delay), entry in figures["release"].items():
         if not isinstance(entry, tuple) and (figures["reset_pins"] or cut_resets):
             raise ReportError(f"{report_dir}: {figures['reset_pins']} asynchronous pins and "
-                              f"{len(cut_resets)} reset pins of cut-out units, and no {delay} "
-                              f"path from rst_ni at {corner}")
+                              f"{figures['cut_reset_pins']} reset pins of cut-out units, "
+                              f"and no {delay} path from rst_ni at {corner}")
     figures["seconds"], figures["peak_kb"] = time_and_memory(log_dir)
     return figures
 
