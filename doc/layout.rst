@@ -808,9 +808,11 @@ prints it with the maximum delays of ``rst_ni`` and of the reset pins of cut-out
 in the final constraints. A run whose delays are not the budgets of its level (section
 Constraints) fails, which catches a run resumed with ``PNR_RESUME=1`` or made before the
 list changed. A run without an ``rst_ni`` port has no input delay to compare, and its
-line says so. A final constraint file that lacks the delay of a port that
-``6_reset.rpt`` finds, has a reset pin of a cut-out unit with a minimum but no maximum
-output delay, or has a delay line that does not parse, fails the run. A
+line says so. A final constraint file fails the run when it lacks the delay of a port
+that ``6_reset.rpt`` finds, when a port with a delay, a driving cell or a load lacks the
+minimum or the maximum delay of its direction (a reset pin of a cut-out unit among
+them), or when one of those lines does not parse. A port with none of them is not seen
+by this check. A
 hierarchical run also names
 its macro units, and the abstracts are checked as section Hierarchical runs says. The
 detailed route step of the flow stops with an error when a net is left unrouted, so a

@@ -159,10 +159,20 @@ def reset_checks(path, corners):
 
 def max_port_delays(sdc, text):
     """Maximum input delays of rst_ni and maximum output delays of the reset pins of cut-out
-    units in the final constraints."""
+    units in the final constraints. Every port with a delay, a driving cell or a load must
+    have both a minimum and a maximum delay of its direction."""
     reset = []
     cut = {}
+    bounds = {"input": {}, "output": {}}
     for line in text.splitlines():
+        if line.startswith(("set_driving_cell ", "set_load ")):
+            match = re.match(r"^set_(driving_cell|load) .*\[get_ports \{([^{}]+)\}\]$", line)
+            if not match:
+                raise ReportError(f"{sdc}: unparsed line '{line}'")
+            kind = "input" if match.group(1) == "driving_cell" else "output"
+            for port in match.group(2).split():
+                bounds[kind].setdefault(port, set())
+            continue
         if not line.startswith(("set_input_delay ", "set_output_delay ")):
             continue
         match = re.match(r"^set_(input|output)_delay (-?[0-9.]+) (.*)\[get_ports \{([^{}]+)\}\]$",
@@ -172,15 +182,19 @@ def max_port_delays(sdc, text):
         kind, value, options, ports = match.groups()
         minimum = "-min" in options.split()
         for port in ports.split():
+            bounds[kind].setdefault(port, set()).add("minimum" if minimum else "maximum")
             if kind == "output" and port.endswith("__rst_ni"):
                 delays = cut.setdefault(port, [])
                 if not minimum:
                     delays.append(float(value))
             elif kind == "input" and port == "rst_ni" and not minimum:
                 reset.append(float(value))
-    unbounded = sorted(port for port, values in cut.items() if not values)
-    if unbounded:
-        raise ReportError(f"{sdc}: no maximum output delay of {', '.join(unbounded)}")
+    for kind in ("input", "output"):
+        for bound in ("minimum", "maximum"):
+            missing = sorted(port for port, have in bounds[kind].items() if bound not in have)
+            if missing:
+                raise ReportError(f"{sdc}: no {bound} {kind} delay of {', '.join(missing[:5])}"
+                                  + (f" and {len(missing) - 5} more" if len(missing) > 5 else ""))
     return reset, cut
 
 
