@@ -809,16 +809,18 @@ in the final constraints. A run whose delays are not the budgets of its level (s
 Constraints) fails, which catches a run resumed with ``PNR_RESUME=1`` or made before the
 list changed. A run without an ``rst_ni`` port has no input delay to compare, and its
 line says so. A final constraint file fails the run when it lacks the delay of a port
-that ``6_reset.rpt`` finds, when a port with a delay, a driving cell or a load lacks the
-minimum or the maximum delay of its direction (a reset pin of a cut-out unit among
-them), or when one of those lines does not parse. A port with none of them is not seen
-by this check. A hierarchical run also names its macro units, and the abstracts are
-checked as section Hierarchical runs says. The detailed route step of the flow stops
-with an error when a net is left unrouted, so a unit with a final report has every net
-routed. A unit passes
-with no router DRC violation, the 1,740 ps clock and no negative setup or hold slack. A
-missing report, metric or path, a line that does not parse or a step that did not finish
-fails the unit. ``make pnr`` fails when any unit fails.
+that ``6_reset.rpt`` finds, when a port with a delay, a driving cell, an input transition
+or a load lacks the minimum or the maximum delay of its direction at either edge (a reset
+pin of a cut-out unit among them), or when one of those lines does not parse. OpenSTA
+writes one line without ``-min`` and ``-max`` when both delays of a port are equal, and
+such a port fails too because its delays are not separate. A port with none of those
+lines is not seen by this check. A hierarchical run also names its macro units, and the
+abstracts are checked as section Hierarchical runs says. The detailed route step of the
+flow stops with an error when a net is left unrouted, so a unit with a final report has
+every net routed. A unit passes with no router DRC violation, the 1,740 ps clock and no
+negative setup or hold slack. A missing report, metric or path, a line that does not
+parse or a step that did not finish fails the unit. ``make pnr`` fails when any unit
+fails.
 
 Results
 -------

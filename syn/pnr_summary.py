@@ -159,17 +159,20 @@ def reset_checks(path, corners):
 
 def max_port_delays(sdc, text):
     """Maximum input delays of rst_ni and maximum output delays of the reset pins of cut-out
-    units in the final constraints. Every port with a delay, a driving cell or a load must
-    have both a minimum and a maximum delay of its direction."""
+    units in the final constraints. Every port with a delay, a driving cell, an input
+    transition or a load must have separate minimum and maximum delays of its direction at
+    both edges."""
     reset = []
     cut = {}
     bounds = {"input": {}, "output": {}}
+    shared = {"input": set(), "output": set()}
     for line in text.splitlines():
-        if line.startswith(("set_driving_cell ", "set_load ")):
-            match = re.match(r"^set_(driving_cell|load) .*\[get_ports \{([^{}]+)\}\]$", line)
+        if line.startswith(("set_driving_cell ", "set_input_transition ", "set_load ")):
+            match = re.match(r"^set_(driving_cell|input_transition|load) .*"
+                             r"\[get_ports \{([^{}]+)\}\]$", line)
             if not match:
                 raise ReportError(f"{sdc}: unparsed line '{line}'")
-            kind = "input" if match.group(1) == "driving_cell" else "output"
+            kind = "output" if match.group(1) == "load" else "input"
             for port in match.group(2).split():
                 bounds[kind].setdefault(port, set())
             continue
@@ -180,21 +183,43 @@ def max_port_delays(sdc, text):
         if not match:
             raise ReportError(f"{sdc}: unparsed line '{line}'")
         kind, value, options, ports = match.groups()
-        minimum = "-min" in options.split()
+        options = options.split()
+        minimum = "-min" in options
+
+        # write_sdc leaves out -min and -max when both delays are equal, and -rise and -fall
+        # likewise, so such a line sets both
+        edges = [edge for edge in ("rise", "fall") if f"-{edge}" in options] or ["rise", "fall"]
+        limits = [limit for option, limit in (("-min", "minimum"), ("-max", "maximum"))
+                  if option in options]
         for port in ports.split():
-            bounds[kind].setdefault(port, set()).add("minimum" if minimum else "maximum")
+            if not limits:
+                shared[kind].add(port)
+            bounds[kind].setdefault(port, set()).update(
+                (limit, edge) for limit in limits or ["minimum", "maximum"] for edge in edges)
             if kind == "output" and port.endswith("__rst_ni"):
                 delays = cut.setdefault(port, [])
                 if not minimum:
                     delays.append(float(value))
             elif kind == "input" and port == "rst_ni" and not minimum:
                 reset.append(float(value))
+
+    # one message for every gap, with the edge named where only one edge lacks the delay
+    gaps = {}
     for kind in ("input", "output"):
-        for bound in ("minimum", "maximum"):
-            missing = sorted(port for port, have in bounds[kind].items() if bound not in have)
-            if missing:
-                raise ReportError(f"{sdc}: no {bound} {kind} delay of {', '.join(missing[:5])}"
-                                  + (f" and {len(missing) - 5} more" if len(missing) > 5 else ""))
+        for limit in ("minimum", "maximum"):
+            for name in (limit, f"rise {limit}", f"fall {limit}"):
+                gaps[f"no {name} {kind} delay"] = []
+            for port, have in sorted(bounds[kind].items()):
+                edges = [edge for edge in ("rise", "fall") if (limit, edge) not in have]
+                if edges:
+                    name = limit if len(edges) == 2 else f"{edges[0]} {limit}"
+                    gaps[f"no {name} {kind} delay"].append(port)
+        gaps[f"no separate minimum and maximum {kind} delay"] = sorted(shared[kind])
+    faults = [f"{gap} of {', '.join(ports[:5])}"
+              + (f" and {len(ports) - 5} more" if len(ports) > 5 else "")
+              for gap, ports in gaps.items() if ports]
+    if faults:
+        raise ReportError(f"{sdc}: {'; '.join(faults)}")
     return reset, cut
 
 
