@@ -22,32 +22,33 @@ Features not yet built
        give every port a drive and a load, take minimum delays of 20 ps in and -50 ps out
        with the pins of cut-out units mirrored, and time the release of ``rst_ni`` with a
        budget per level of the layout hierarchy (layout chapter, section Constraints), so
-       every entry runs again. Under them 23 of the 33 entries pass: umt_top, umt_regs,
-       umt_regs_tables, umt_regs_cand, umt_regs_desc, umt_screen, umt_out,
-       umt_engine_verdict, the two sorter merges, umt_scl_core_beta, umt_crc_paths,
-       umt_crc, umt_ratercv, umt_ratercv_ybuf, umt_llr_in, umt_codecfg, umt_scl_pe_lanes,
-       umt_scl_pe_mem, umt_scl_pe_chan, umt_nodes_pattern, umt_pm_sort_order and
-       umt_psum_group (layout
-       chapter, section Runs under the present constraints). umt_sched missed twice
-       (below). umt_scl_pe_xbar failed setup by -151.8 ps in its first run (below), and
-       umt_nodes and umt_pm_sort stopped in global route with 124,504 and 320,118
-       overflowed edges in their first runs, mostly on M2 and M3. None of the three has
-       had a second run under these constraints. The other 6 have not run under them:
-       umt_sched_merge, umt_scl_ctrl, umt_psum, umt_scl_pe, umt_scl_core and umt_engine. umt_psum, umt_scl_pe and umt_scl_core place the layouts of their
-       macro units and run after them. Under the earlier constraints, in the same
-       chapter, umt_engine and umt_scl_pe_xbar missed twice (below), umt_psum missed once
-       and its second run was killed for memory, and umt_scl_ctrl, umt_scl_pe and
-       umt_scl_core never ran. They are
-       misses of unit-run timing and routing and change no logic, so they are neither a
-       data corruption nor a hang, and a release needs ``make pnr`` to pass before a
-       layout is handed over.
+       every entry runs again. Under them 23 of the 33 entries pass (``make pnr
+       BUILD=small UNIT=<run>`` on the revisions of layout chapter, section Runs under the
+       present constraints): umt_top, umt_regs, umt_regs_tables, umt_regs_cand,
+       umt_regs_desc, umt_screen, umt_out, umt_engine_verdict, the two sorter merges,
+       umt_scl_core_beta, umt_crc_paths, umt_crc, umt_ratercv, umt_ratercv_ybuf,
+       umt_llr_in, umt_codecfg, umt_scl_pe_lanes, umt_scl_pe_mem, umt_scl_pe_chan,
+       umt_nodes_pattern, umt_pm_sort_order and umt_psum_group. umt_sched and
+       umt_scl_pe_xbar missed twice (below). umt_nodes and umt_pm_sort stopped in global
+       route with a total overflow of 124,504 and 320,118 in their first runs, mostly on
+       M2 and M3, and their entries now centre the macro at 50% for their second runs.
+       The detailed route of umt_psum was killed for memory above 20.9 GB before it
+       finished (below). The other 5 have not run under these constraints:
+       umt_sched_merge, umt_scl_ctrl, umt_scl_pe, umt_scl_core and umt_engine.
+       umt_scl_pe and umt_scl_core place the layouts of their macro units and run after
+       them in the same work folder. Under the earlier constraints, in the same chapter,
+       umt_engine and umt_scl_pe_xbar missed twice (below), umt_psum missed once and its
+       second run was killed for memory, and umt_scl_ctrl, umt_scl_pe and umt_scl_core
+       never ran. They are misses of unit-run timing and routing and change no logic, so
+       they are neither a data corruption nor a hang, and a release needs ``make pnr`` to
+       pass before a layout is handed over.
    * - Layout of umt_sched
      - umt_sched, the scheduler's glue with umt_sched_merge cut out, missed in both of its
        runs under the present constraints (``make pnr BUILD=small UNIT=umt_sched`` on
        revisions 7cd41d5 and 555b16d), on the RTL with the ENUM_BUDGET mend. At 30%
        its clock tree step inserted 2,392 hold buffers for the 50 ps of output hold, and
-       global route stopped with 21 overflowed edges. At 25% it stopped with 244, most of
-       them on the pin layers M6 and M4. Best figure: 21 overflowed edges in global route
+       global route stopped with a total overflow of 21. At 25% it stopped with 244, most of
+       them on the pin layers M6 and M4. Best figure: a total overflow of 21 in global route
        at 30%. Under the earlier constraints it passed at 30% with +94.6 ps of setup and
        +13.5 ps of hold (revision a205319). Its paths are timed in ``make synth``, which
        passes, so this is a miss of the unit run's routing and neither a data corruption
@@ -56,11 +57,11 @@ Features not yet built
      - umt_engine, the glue of the engine with its rate recovery, code configuration, SCL
        core and verdict cut out, missed in both of its runs on the RTL of revision
        a205319. At 28% with its 13,178 pins one track apart its global route stopped
-       with 8,352 overflowed edges, 6,107 on M7 and 1,499 on M6, at the pins of the die
+       with a total overflow of 8,352, 6,107 on M7 and 1,499 on M6, at the pins of the die
        edge. At 7% with the pins two tracks apart the die doubled its side, and hold
        repair after the clock tree stopped at the flow's buffer limit after 6,044
        buffers, with 4,258 endpoints violating, because the registers' clock arrivals
-       spread far beyond the port reference. Best figure: 8,352 overflowed edges in
+       spread far beyond the port reference. Best figure: a total overflow of 8,352 in
        global route at 28%, where the clock tree step met hold with 5,330 buffers. An
        earlier tree's run at 28% had routed to 6 detailed-route violations when it was
        killed for memory (layout chapter, section Results). The engine's paths are timed
@@ -68,18 +69,31 @@ Features not yet built
        neither a data corruption nor a hang.
    * - Layout of umt_scl_pe_xbar
      - umt_scl_pe_xbar, the crossbar of one PE path (5,765 pins and no register), missed
-       in both of its runs on the RTL of revision a205319. At 12% with its pins one track
-       apart on M4 and M5 it routed with four violations (a short and three end-of-line
-       keep-outs between two neighbouring pins of its die edge) and +5.8 ps of setup
-       slack. At 4% with its pins two tracks apart it routed with none and failed setup
-       by -91.8 ps between two ports across the wider die. Best figure: four router
-       violations at one pair of pins at 12%. Its paths run from and to registers of the
-       PE array, which ``make synth`` times and passes, so this is a miss of the unit
-       run and neither a data corruption nor a hang. Under the present constraints, which
-       give its ports a drive and a load, its first run, at 4% with its pins two tracks
-       apart, routed with no violation and failed setup at WC by -151.8 ps from
-       ``ptr_i`` to ``b_o``, with 640 endpoints failing after the repair of global
-       route. umt_scl_pe, which places it, has not run.
+       in both of its runs under the present constraints (``make pnr BUILD=small
+       UNIT=umt_scl_pe_xbar``). At 4% with its pins two tracks apart (revision 2fffd60)
+       it routed with no violation and failed setup at WC by -151.8 ps from ``ptr_i`` to
+       ``b_o``, the pointer's buffer tree crossing a die of 146.5 um within the 540 ps
+       that the port delays leave between two ports. At 12% with its pins one track apart
+       (revision 5d5033b) the die shrank to 85.4 um, setup failed by -12.4 ps from
+       ``ptr_i`` to ``a_o``, and the detailed router left four violations (a short and
+       three end-of-line keep-outs on M4) between two neighbouring pins at the left die
+       edge. Best figure: -12.4 ps of setup with four router violations at one pair of
+       pins, at 12%. Its two runs under the earlier constraints (revision a205319) had
+       missed in the same ways, with four router violations and +5.8 ps at 12% and -91.8
+       ps at 4%. Its paths run from and to registers of the PE array, which ``make
+       synth`` times and passes, so this is a miss of the unit run and neither a data
+       corruption nor a hang. umt_scl_pe, which places it, has not run.
+   * - Layout of umt_psum
+     - The detailed route of umt_psum, with its eight umt_psum_group macros in two
+       columns, was killed for memory in its first pass in both tries under the present
+       constraints, after a global route with no overflow (``make pnr BUILD=small
+       UNIT=umt_psum`` on revision 5d9f55e). With four threads beside another layout run
+       the kernel stopped it at 20.9 GB, and the same run continued from global route
+       with two threads beside a CI run stopped at 14.9 GB. Its second run under the
+       earlier constraints had been stopped at 14.7 GB in the same step. The router
+       needs more memory than a 24 GB machine leaves beside other work, so the entry has
+       no layout result, and umt_scl_core, which places it, cannot run. This is a limit
+       of the layout machine and neither a data corruption nor a hang.
 
 Targets not met or not measured in full
 ---------------------------------------

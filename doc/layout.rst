@@ -559,7 +559,7 @@ of 28%). The second run, with these settings, passed in 39 minutes at a peak of 
 
 umt_crc_paths and umt_sched were congested in global route at the pins of their widest
 buses (``surv_bits_i``, and ``job_o`` with ``rnti_pool_i``), in two runs each at 40%
-(section Results). In umt_crc_paths, pins two tracks apart halved the overflowed edges
+(section Results). In umt_crc_paths, pins two tracks apart halved the overflow
 (3,832 to 1,970), so its entry keeps that spacing and takes a utilization of 28%, which
 gives a die edge a fifth longer and 43% more core area per cell. In umt_sched the same
 spacing made global route worse (GRT-0232, congestion too high to finish, after GRT-0116
@@ -659,8 +659,8 @@ with the umt_psum_group abstract of the first run. The first row is that run. Sl
 those after the repair that follows global route, in ps.
 
 ================ =========== ======== ======== ========== ======== ======= ========= ====== =====
-Macro placement  Utilization Die (um) Channels Overflowed On M2    On M3   Wire (um) Setup  Hold
-                                      (um)     edges
+Macro placement  Utilization Die (um) Channels Total      On M2    On M3   Wire (um) Setup  Hold
+                                      (um)     overflow
 ================ =========== ======== ======== ========== ======== ======= ========= ====== =====
 flow's macro     40%         268.1             58,285     31,322   22,931  698,456
 placer
@@ -670,7 +670,7 @@ two columns,     35%         286.5    12.22    0          0        0       521,3
 equal channels
 ================ =========== ======== ======== ========== ======== ======= ========= ====== =====
 
-The first run also overflowed 2,334 edges on M4, 1,147 on M5 and 551 on M6. With the
+The first run also had an overflow of 2,334 on M4, 1,147 on M5 and 551 on M6. With the
 columns, global route cleared the overflow of its first pass in eight extra iterations at
 40% and in six at 35%. At 40% it used 15.1% of M2, 20.1% of M3 and 4.6% of M6, against
 23.4%, 26.0% and 3.8% in the first run. The IO placer put 1,092 of the 2,141 pins on the
@@ -722,8 +722,8 @@ revision 9ca5dfd. The first two rows are the runs of section Results, and only t
 overflow of the run at 60% is known.
 
 ======================= =========== =========== ======== ========== ======== ======= =========
-Macro placement         Utilization M2 and M3   Die (um) Overflowed On M2    On M3   Wire (um)
-                                    adjustment           edges
+Macro placement         Utilization M2 and M3   Die (um) Total      On M2    On M3   Wire (um)
+                                    adjustment           overflow
 ======================= =========== =========== ======== ========== ======== ======= =========
 flow's macro placer     60%         0.25                 4,218      1,079    2,781
 flow's macro placer     45%         0.45        167.3    18,569     4,708    11,490  261,215
@@ -848,6 +848,15 @@ each entry's level (section Reported figures), passed every run of the table tha
 before it. The summary of revision a3e9a7e, which also fails a run whose constraints leave
 the reset pin of a cut-out unit without a maximum output delay, gives the runs on 2fffd60
 the same verdicts. It was not run on the earlier runs, whose work folders are gone.
+Revisions 5d9f55e and 5d5033b also have the RTL and constraints of 0ea194f, and differ
+from 2fffd60 in documents and in the entries of umt_scl_pe_xbar, umt_nodes and
+umt_pm_sort in the unit list. Their runs had four cores each, two at a time, on a
+machine on which umt_psum_group, run again so that umt_psum could place its abstract,
+gave the cells and slacks of its run on 2fffd60 in 0:43:40 against 0:19:39. They were
+judged by the summary of revision 808b5b7, which also fails a run whose constraints give
+a port a delay, a drive or a load without separate minimum and maximum delays at both
+edges (section Reported figures). Every port of umt_psum_group and umt_scl_pe_xbar has
+them.
 
 =========================== ======= ===== ====== ==== ====== ===== ======== ======= ======= ======= ==== =============================
 Run                         Tree    Level Cells  DRC  Setup  Hold  Recovery Removal Port    Wall    Peak Verdict
@@ -882,6 +891,9 @@ umt_pm_sort                 2fffd60 3     none   none none   none  none     none
 umt_scl_pe_chan             2fffd60 4     24,688 0    +177.6 +31.8 none     none    115.1   0:34:37 8.2  pass
 umt_scl_pe_lanes            2fffd60 4     19,216 0    +73.2  +23.5 +457.6   +55.3   102.5   0:20:16 6.3  pass
 umt_psum_group              2fffd60 4     9,409  0    +99.9  +43.0 none     none    76.4    0:19:39 4.3  pass
+umt_psum_group              5d9f55e 4     9,409  0    +99.9  +43.0 none     none    76.4    0:43:40 4.4  pass
+umt_scl_pe_xbar             5d5033b 4     14,005 4    -12.4  +37.2 none     none    0.0     1:24:37 3.5  fail, setup and DRC
+umt_psum                    5d9f55e 3     none   none none   none  none     none    none    none    none fail, killed for memory
 =========================== ======= ===== ====== ==== ====== ===== ======== ======= ======= ======= ==== =============================
 
 Setup, hold, recovery and removal are the worst of both corners in ps, the level is the
@@ -897,9 +909,9 @@ level's 150 ps.
 
 umt_sched missed in both of its runs. At 30%, where it had passed under the earlier
 constraints, its clock tree step inserted 2,392 hold buffers and global route stopped with
-21 overflowed edges (10 on M6 and 7 on M4). At 25% it inserted 2,285 and global route
+a total overflow of 21 (10 on M6 and 7 on M4). At 25% it inserted 2,285 and global route
 stopped with 244 (138 on M6 and 66 on M4), at the pins of the larger die. Best figure:
-21 overflowed edges in global route at 30%, where its list entry stays. Its paths are
+a total overflow of 21 in global route at 30%, where its list entry stays. Its paths are
 timed in ``make synth``, which passes, so the miss is one of the unit run's routing.
 
 umt_scl_pe_xbar, which has no register, routed at 4% with its pins two tracks apart
@@ -907,12 +919,29 @@ and failed setup at WC by -151.8 ps (TNS -50,920.8 ps) from ``ptr_i`` to ``b_o``
 its run under the earlier constraints failed by -91.8 ps. 640 endpoints still missed
 after the repair of global route. The path is the pointer's buffer tree across the die
 of 146.5 um, whose pins set its size, into the mux and the load of a unit output,
-within the 540 ps that the port delays leave between two ports. The abstract of this
-run is the one that umt_scl_pe would place.
+within the 540 ps that the port delays leave between two ports. Its second run, at 12%
+with its pins one track apart, had a die of 85.4 um and failed setup at WC by -12.4 ps
+(TNS -106.3 ps) from ``ptr_i`` to ``a_o``. Its detailed router left four violations, a
+short and three end-of-line keep-outs on M4 between the pins of ``phys_b_i[2452]`` and
+``phys_b_i[264]`` at the left die edge, the same fault as in its run at 12% under the
+earlier constraints. Best figure: -12.4 ps of setup with four router violations at one
+pair of pins, at 12%, where its list entry stays. The crossbar has missed twice under
+the present constraints and is listed in the known issues.
+
+umt_psum, with its eight umt_psum_group macros in two columns (section Settings per
+run), finished global route with no overflow and 515,722 um of wire on its die of 268.1
+um, and was killed for memory in the first pass of its detailed router. With four
+threads the router's memory rose from 7.9 GB at 10% of the pass to 18.9 GB at 20%, and
+the kernel stopped it at 20.9 GB, after 40% with 3,325 violations, beside another layout run of
+3.4 GB. The run was continued from global route (``PNR_RESUME=1``) with two threads
+beside a CI run and was stopped again at 14.9 GB, after 10% of the same pass. Under the
+earlier constraints its second run had been killed at 14.7 GB in the same step. The
+router needed more than 20.9 GB, which a 24 GB machine does not leave beside other
+work, so neither stop is counted as an attempt at the layout.
 
 umt_nodes and umt_pm_sort, the two blocks with unit macros that ran, stopped in global
 route (GRT-0116) at the default 40%. umt_nodes, with its umt_nodes_pattern macro,
-ended with 124,504 overflowed edges, 45,731 on M2 and 73,461 on M3, after 16 minutes of
+ended with a total overflow of 124,504, 45,731 on M2 and 73,461 on M3, after 16 minutes of
 global route. umt_pm_sort, with its umt_pm_sort_order macro, ended with 320,118, 131,005
 on M2 and 146,872 on M3, after 1 h 51 min. umt_nodes had passed at the same settings on
 an earlier tree as a glue run with umt_nodes_pattern cut out (first table of section
@@ -1001,7 +1030,7 @@ The runs from umt_engine_verdict on were made on clones of the revisions in the 
 whose unit sources are those of revision a205319, with four cores each (two for
 umt_psum_group, umt_psum and umt_scl_pe_lanes), two or three at a time beside the other
 work of the machine. umt_psum, which places eight umt_psum_group macros (24,913 um2) and
-31,634 cells of its own at 40%, stopped in global route with 58,285 overflowed edges,
+31,634 cells of its own at 40%, stopped in global route with a total overflow of 58,285,
 31,322 of them on M2 and 22,931 on M3, around macros that the flow's macro placer had
 packed 2 um apart, and its entry now places them in two columns (section Settings per
 run). umt_scl_pe_xbar has no register, so its port latency is zero (section
@@ -1020,14 +1049,14 @@ pass, at 14.7 GB with no violation at a tenth of the pass, when ``.ci/run`` star
 beside it. It is not counted as an attempt.
 
 umt_engine missed in both of its runs on the unit sources of revision a205319. At 28%
-with its pins one track apart its global route stopped with 8,352 overflowed edges, 6,107
-of them on M7 and 1,499 on M6, at the pins of the die edge, in 12 minutes of global
+with its pins one track apart its global route stopped with a total overflow of 8,352,
+6,107 on M7 and 1,499 on M6, at the pins of the die edge, in 12 minutes of global
 route. At 7% with its pins two tracks apart the die grew from 104.6 um to 207.2 um a
 side, the clock tree's smallest arrival at a register, and so the port latency, rose from
 172.1 ps to 282.2 ps, and hold repair after the clock tree found 4,258 endpoints that
 violated and stopped at the flow's buffer limit after 6,044 buffers (RSZ-0060). Best
 figure: the run at 28%, which met hold after the clock tree with 5,330 buffers and missed
-in global route with 8,352 overflowed edges.
+in global route with a total overflow of 8,352.
 
 umt_llr_in passes at 55% with its macros placed in pairs and M2 and M3 derated to 0.45.
 After global route its setup slack was +169.4 ps and its hold slack +23.8 ps, with no
@@ -1198,9 +1227,10 @@ umt_codecfg        Passes in its second run, with the settings of section Settin
                    The first, with the earlier pin placement, was stopped by hand in
                    detailed route after 2 h 20 min with 1,752 router violations at 10 GB.
 umt_crc_paths      Misses after two runs. Both stopped in global route with congestion
-                   (GRT-0116), at the pins of ``surv_bits_i`` on the left die edge: 3,832
-                   overflowed edges with the pins one track apart and 1,970 with them two
-                   tracks apart. Best figure: 1,970 overflowed edges in global route.
+                   (GRT-0116), at the pins of ``surv_bits_i`` on the left die edge, with
+                   a total overflow of 3,832 with the pins one track apart and 1,970
+                   with them two tracks apart. Best figure: a total overflow of 1,970 in
+                   global route.
 umt_sched          Misses after two runs. The first stopped in global route with
                    congestion (GRT-0116) at the pins of ``job_o`` and ``rnti_pool_i`` on
                    the top die edge, and the second, with the pins two tracks apart,

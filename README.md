@@ -10,8 +10,9 @@ records into a memory ring over AXI4. It targets ASAP7 at 575 MHz (1.74 ns) on o
 Release 1.1 adds the PBCH decode mode (interface specification, section PBCH decoding) to
 the PDCCH decoder of release 1.0. It has not closed, because every entry of `make pnr
 BUILD=small` runs again under the present constraints, where 23 of its 33 entries pass,
-umt_sched missed twice, three failed their first runs and 6 have not run. The Known issues chapter lists what is missed, not
-measured or not built.
+umt_sched and umt_scl_pe_xbar missed twice, two failed their first runs, the detailed
+route of umt_psum was killed for memory and 5 have not run. The Known issues chapter
+lists what is missed, not measured or not built.
 
 ```
               AXI4-Lite                                   slot_tick_i
@@ -159,8 +160,8 @@ umt_llr_in, which synthesis does not read.
 | Synthesis, small, 1.74 ns, both corners | 1,005,136 cells, 159,597 um2, worst setup and recovery slack +221.7 ps, no register path under 150 ps; hold of the register paths +13.3 ps, removal from `rst_ni` -27.2 ps before the layout adds its reset trees (Known issues) | no negative slack at 1.74 ns at either corner (the 150 ps is the project's margin for the layout) | `make synth BUILD=small` | revision bd4a82a |
 | Synthesis, large, same | 4,652,049 cells, 614,964 um2, worst setup and recovery slack +206.3 ps, no register path under 150 ps; hold of the register paths +23.5 ps, removal from `rst_ni` -27.2 ps before layout | no negative slack at 1.74 ns at either corner (the 150 ps is the project's margin for the layout) | `make synth BUILD=large` | revision bd4a82a |
 | Layout, small, unit by unit, release 1.0 | 23 of 32 entries routed with no DRC violation and no negative slack at either corner; 9 missed after their runs | every entry passes | `make pnr BUILD=small UNIT=<run>` | release 1.0 |
-| Layout, small, unit by unit, with the port clock latency and the registered feedthroughs, earlier constraints | 21 of 33 entries pass; umt_engine and umt_scl_pe_xbar missed twice and are listed with their best figures (8,352 overflowed edges in global route at 28%, and four router violations at one pair of pins at 12%); umt_psum missed once and its second run was killed for memory; 9 entries have not run yet (Known issues) | every entry passes | `make pnr BUILD=small UNIT=<run>` | revision a205319 RTL |
-| Layout, small, unit by unit, present constraints | 23 of 33 entries pass (umt_top, umt_regs, umt_regs_tables, umt_regs_cand, umt_regs_desc, umt_screen, umt_out, umt_engine_verdict, the two sorter merges, umt_scl_core_beta, umt_crc_paths, umt_crc, umt_ratercv, umt_ratercv_ybuf, umt_llr_in, umt_codecfg, umt_scl_pe_lanes, umt_scl_pe_mem, umt_scl_pe_chan, umt_nodes_pattern, umt_pm_sort_order and umt_psum_group); umt_sched missed twice and is listed with its best figure (21 overflowed edges in global route at 30%); umt_scl_pe_xbar (setup -151.8 ps), umt_nodes and umt_pm_sort (global-route congestion) failed their first runs; 6 entries have not run under these constraints (Known issues) | every entry passes | `make pnr BUILD=small UNIT=<run>` | RTL of revision ff179e8, constraints of 7cd41d5 and 0ea194f (same in 2fffd60) |
+| Layout, small, unit by unit, with the port clock latency and the registered feedthroughs, earlier constraints | 21 of 33 entries pass; umt_engine and umt_scl_pe_xbar missed twice and are listed with their best figures (a total overflow of 8,352 in global route at 28%, and four router violations at one pair of pins at 12%); umt_psum missed once and its second run was killed for memory; 9 entries have not run yet (Known issues) | every entry passes | `make pnr BUILD=small UNIT=<run>` | revision a205319 RTL |
+| Layout, small, unit by unit, present constraints | 23 of 33 entries pass (umt_top, umt_regs, umt_regs_tables, umt_regs_cand, umt_regs_desc, umt_screen, umt_out, umt_engine_verdict, the two sorter merges, umt_scl_core_beta, umt_crc_paths, umt_crc, umt_ratercv, umt_ratercv_ybuf, umt_llr_in, umt_codecfg, umt_scl_pe_lanes, umt_scl_pe_mem, umt_scl_pe_chan, umt_nodes_pattern, umt_pm_sort_order and umt_psum_group); umt_sched and umt_scl_pe_xbar missed twice and are listed with their best figures (a total overflow of 21 in global route at 30%, and -12.4 ps of setup with four router violations at one pair of pins at 12%); umt_nodes and umt_pm_sort failed their first runs in global route; the detailed route of umt_psum was killed for memory above 20.9 GB; 5 entries have not run under these constraints (Known issues) | every entry passes | `make pnr BUILD=small UNIT=<run>` | RTL of revision ff179e8, constraints of 7cd41d5 and 0ea194f (same in 2fffd60, 5d9f55e and 5d5033b) |
 | Gate-level checks, whole small netlist | control outputs known in reset and for 200 cycles after it; merge_sizes passed, 5 of 5 DCIs found | known; pass | `make gate-reset BUILD=small`, `make gate-test BUILD=small` | revision 3e310c0 |
 | Tests of both builds | small 71 of 71 runs passed, large 62 of 62 | all pass | `make test-full BUILD=small`, `make test-full BUILD=large` | revision e20f7df |
 | Coverage, large | lines 98.4% (3,857 of 3,921), branches 97.1% (1,462 of 1,506) of `rtl/`, 150 of 150 test plan points; 61 of 61 runs passed | 90%, 90%, all | `make coverage BUILD=large JOBS=2 TEST_SLOTS=2` | revision 3312f7a |
