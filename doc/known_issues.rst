@@ -32,7 +32,7 @@ Features not yet built
        umt_scl_pe_xbar missed twice (below). umt_nodes and umt_pm_sort stopped in global
        route with a total overflow of 124,504 and 320,118 in their first runs, mostly on
        M2 and M3, and their entries now centre the macro at 50% for their second runs.
-       The detailed route of umt_psum was killed for memory above 20.9 GB before it
+       The detailed route of umt_psum was killed for memory at up to 21.7 GB before it
        finished (below). The other 5 have not run under these constraints:
        umt_sched_merge, umt_scl_ctrl, umt_scl_pe, umt_scl_core and umt_engine.
        umt_scl_pe and umt_scl_core place the layouts of their macro units and run after
@@ -85,15 +85,18 @@ Features not yet built
        corruption nor a hang. umt_scl_pe, which places it, has not run.
    * - Layout of umt_psum
      - The detailed route of umt_psum, with its eight umt_psum_group macros in two
-       columns, was killed for memory in its first pass in both tries under the present
+       columns, was killed for memory in its first pass in all three tries under the present
        constraints, after a global route with no overflow (``make pnr BUILD=small
        UNIT=umt_psum`` on revision 5d9f55e). With four threads beside another layout run
-       the kernel stopped it at 20.9 GB, and the same run continued from global route
-       with two threads beside a CI run stopped at 14.9 GB. Its second run under the
-       earlier constraints had been stopped at 14.7 GB in the same step. The router
-       needs more memory than a 24 GB machine leaves beside other work, so the entry has
-       no layout result, and umt_scl_core, which places it, cannot run. This is a limit
-       of the layout machine and neither a data corruption nor a hang.
+       the kernel stopped it at 20.9 GB. The same run, continued from global route beside
+       a CI run, was stopped at 14.9 GB with two threads and at 21.7 GB with four, half
+       way through the pass with 6,217 violations. Its second run under the earlier
+       constraints had been stopped at 14.7 GB in the same step. The router needs more
+       than 21.7 GB with these settings, so the entry has no layout result on a 24 GB
+       machine, and umt_scl_core, which places it, cannot run. umt_psum passed as a glue
+       run with its groups cut out at 10.1 GB on an earlier tree (layout chapter, section
+       Earlier runs). This is a miss of the layout run and neither a data corruption nor
+       a hang.
 
 Targets not met or not measured in full
 ---------------------------------------
@@ -111,9 +114,10 @@ Targets not met or not measured in full
        layout run, and on eight cores in 2,171 s (36 minutes, revision ebea6f9) while
        three layout runs shared the machine. All three are within the 120 minutes that CI
        allows a two-core machine and above the half hour at which the requirements aim
-       CI. The last run, on four cores beside a layout run (revision a3e9a7e), took
-       1,601 s (27 minutes), within the half hour. The two test suites take most of it (verification chapter, section Continuous
-       integration). The time of the checks changes nothing in the design, so it is
+       CI. A run on four cores beside a layout run (revision a3e9a7e) took 1,601 s (27
+       minutes), within the half hour, and the last, under the same pinning on a slower
+       machine (revision 808b5b7), took 3,114 s (52 minutes). The two test suites take
+       most of it (verification chapter, section Continuous integration). The time of the checks changes nothing in the design, so it is
        neither a data corruption nor a hang.
    * - PBCH decode mode, closure
      - The mode is built in every unit, and every closure run but the layout has passed.

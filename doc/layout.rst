@@ -933,11 +933,13 @@ run), finished global route with no overflow and 515,722 um of wire on its die o
 um, and was killed for memory in the first pass of its detailed router. With four
 threads the router's memory rose from 7.9 GB at 10% of the pass to 18.9 GB at 20%, and
 the kernel stopped it at 20.9 GB, after 40% with 3,325 violations, beside another layout run of
-3.4 GB. The run was continued from global route (``PNR_RESUME=1``) with two threads
-beside a CI run and was stopped again at 14.9 GB, after 10% of the same pass. Under the
+3.4 GB. The run was continued twice from global route (``PNR_RESUME=1``), beside a CI
+run on the other four cores. With two threads it was stopped at 14.9 GB after 10% of
+the same pass, and with four at 21.7 GB after 50%, with 6,217 violations. Under the
 earlier constraints its second run had been killed at 14.7 GB in the same step. The
-router needed more than 20.9 GB, which a 24 GB machine does not leave beside other
-work, so neither stop is counted as an attempt at the layout.
+router needs more than 21.7 GB with these settings, which leaves nothing for other work
+on a 24 GB machine. umt_psum passed on the RTL of release 1.0 as a glue run with its
+groups cut out, at 10.1 GB (section Earlier runs), so a glue run is the next attempt.
 
 umt_nodes and umt_pm_sort, the two blocks with unit macros that ran, stopped in global
 route (GRT-0116) at the default 40%. umt_nodes, with its umt_nodes_pattern macro,

@@ -3428,6 +3428,11 @@ summary, ``.ci/run`` ran on a clean clone pinned to four cores (``taskset -c 4-7
 layout run used the other four, and passed all 104 runs in 1,878 s (31 minutes).
 On revision a3e9a7e, whose code differs from that of 6d564d0 only in the layout summary,
 it passed all 104 runs in 1,601 s (27 minutes) under the same pinning beside a layout run.
+On revision 808b5b7, whose code differs from that of a3e9a7e only in the layout summary,
+the unit list and a macro placement script of the layout, it passed all 104 runs in
+3,114 s (52 minutes) under the same pinning beside a layout run, on a machine on which a
+layout run of umt_psum_group took 2.2 times as long as on the machine of the earlier
+runs.
 
 Simulation speed
 ----------------

@@ -161,14 +161,14 @@ umt_llr_in, which synthesis does not read.
 | Synthesis, large, same | 4,652,049 cells, 614,964 um2, worst setup and recovery slack +206.3 ps, no register path under 150 ps; hold of the register paths +23.5 ps, removal from `rst_ni` -27.2 ps before layout | no negative slack at 1.74 ns at either corner (the 150 ps is the project's margin for the layout) | `make synth BUILD=large` | revision bd4a82a |
 | Layout, small, unit by unit, release 1.0 | 23 of 32 entries routed with no DRC violation and no negative slack at either corner; 9 missed after their runs | every entry passes | `make pnr BUILD=small UNIT=<run>` | release 1.0 |
 | Layout, small, unit by unit, with the port clock latency and the registered feedthroughs, earlier constraints | 21 of 33 entries pass; umt_engine and umt_scl_pe_xbar missed twice and are listed with their best figures (a total overflow of 8,352 in global route at 28%, and four router violations at one pair of pins at 12%); umt_psum missed once and its second run was killed for memory; 9 entries have not run yet (Known issues) | every entry passes | `make pnr BUILD=small UNIT=<run>` | revision a205319 RTL |
-| Layout, small, unit by unit, present constraints | 23 of 33 entries pass (umt_top, umt_regs, umt_regs_tables, umt_regs_cand, umt_regs_desc, umt_screen, umt_out, umt_engine_verdict, the two sorter merges, umt_scl_core_beta, umt_crc_paths, umt_crc, umt_ratercv, umt_ratercv_ybuf, umt_llr_in, umt_codecfg, umt_scl_pe_lanes, umt_scl_pe_mem, umt_scl_pe_chan, umt_nodes_pattern, umt_pm_sort_order and umt_psum_group); umt_sched and umt_scl_pe_xbar missed twice and are listed with their best figures (a total overflow of 21 in global route at 30%, and -12.4 ps of setup with four router violations at one pair of pins at 12%); umt_nodes and umt_pm_sort failed their first runs in global route; the detailed route of umt_psum was killed for memory above 20.9 GB; 5 entries have not run under these constraints (Known issues) | every entry passes | `make pnr BUILD=small UNIT=<run>` | RTL of revision ff179e8, constraints of 7cd41d5 and 0ea194f (same in 2fffd60, 5d9f55e and 5d5033b) |
+| Layout, small, unit by unit, present constraints | 23 of 33 entries pass (umt_top, umt_regs, umt_regs_tables, umt_regs_cand, umt_regs_desc, umt_screen, umt_out, umt_engine_verdict, the two sorter merges, umt_scl_core_beta, umt_crc_paths, umt_crc, umt_ratercv, umt_ratercv_ybuf, umt_llr_in, umt_codecfg, umt_scl_pe_lanes, umt_scl_pe_mem, umt_scl_pe_chan, umt_nodes_pattern, umt_pm_sort_order and umt_psum_group); umt_sched and umt_scl_pe_xbar missed twice and are listed with their best figures (a total overflow of 21 in global route at 30%, and -12.4 ps of setup with four router violations at one pair of pins at 12%); umt_nodes and umt_pm_sort failed their first runs in global route; the detailed route of umt_psum was killed for memory at up to 21.7 GB; 5 entries have not run under these constraints (Known issues) | every entry passes | `make pnr BUILD=small UNIT=<run>` | RTL of revision ff179e8, constraints of 7cd41d5 and 0ea194f (same in 2fffd60, 5d9f55e and 5d5033b) |
 | Gate-level checks, whole small netlist | control outputs known in reset and for 200 cycles after it; merge_sizes passed, 5 of 5 DCIs found | known; pass | `make gate-reset BUILD=small`, `make gate-test BUILD=small` | revision 3e310c0 |
 | Tests of both builds | small 71 of 71 runs passed, large 62 of 62 | all pass | `make test-full BUILD=small`, `make test-full BUILD=large` | revision e20f7df |
 | Coverage, large | lines 98.4% (3,857 of 3,921), branches 97.1% (1,462 of 1,506) of `rtl/`, 150 of 150 test plan points; 61 of 61 runs passed | 90%, 90%, all | `make coverage BUILD=large JOBS=2 TEST_SLOTS=2` | revision 3312f7a |
 | Coverage, small | lines 98.4% (3,858 of 3,921), branches 97.5% (1,468 of 1,506) of `rtl/`, 150 of 150 test plan points | 90%, 90%, all | `make coverage BUILD=small` | CI |
 | Formal | every task passed or ended as expected, 1,003 s with two jobs | pass | `make formal FORMAL_JOBS=2 JOBS=2` | revision ff179e8 |
 | Mutants, 50 rows | 46 killed (m56 in its own later run, and the five rows of regs_access again after it changed), m42 and m48 proved equivalent, m01 and m32 waived as equivalent; 45 minutes with two jobs | all killed, at most two waived | `make mutants MUTANT_JOBS=2`, `make mutants MUTANTS=m56`, `make mutants MUTANTS=m48`, `make mutants MUTANTS="m21 m27 m28 m38 m56"`, and m25 again after the ENUM_BUDGET mend moved it (`make mutants MUTANTS=m25`, revision 23bf310) | revision a205319 RTL |
-| CI, clean clone, empty HOME | passed, 104 runs, 1,601 s on four cores beside a layout run on the other four (revision a3e9a7e); 3,728 s on two cores (revision 0ea194f) | half an hour, the requirements' aim; 120 minutes on two cores, the limit of CI | `.ci/run` | revisions a3e9a7e and 0ea194f |
+| CI, clean clone, empty HOME | passed, 104 runs, 3,114 s on four cores beside a layout run on the other four (revision 808b5b7, on a machine that ran the layout 2.2 times slower), 1,601 s on the same pinning (revision a3e9a7e); 3,728 s on two cores (revision 0ea194f) | half an hour, the requirements' aim; 120 minutes on two cores, the limit of CI | `.ci/run` | revisions 808b5b7, a3e9a7e and 0ea194f |
 
 The per-unit layout figures are in the layout chapter (section Results), the gate-level
 figures in its section Gate-level checks, the coverage of both builds and the CI times in
