@@ -73,14 +73,14 @@ Features not yet built
        UNIT=umt_scl_pe_xbar``). At 4% with its pins two tracks apart (revision 2fffd60)
        it routed with no violation and failed setup at WC by -151.8 ps from ``ptr_i`` to
        ``b_o``, the pointer's buffer tree crossing a die of 146.5 um within the 540 ps
-       that the port delays leave between two ports. At 12% with its pins one track apart
-       (revision 5d5033b) the die shrank to 85.4 um, setup failed by -12.4 ps from
+       that the port delays leave between two ports. At 12% with its pins one track
+       apart (revision 5d5033b) the die shrank to 85.4 um, setup failed by -12.4 ps from
        ``ptr_i`` to ``a_o``, and the detailed router left four violations (a short and
        three end-of-line keep-outs on M4) between two neighbouring pins at the left die
        edge. Best figure: -12.4 ps of setup with four router violations at one pair of
-       pins, at 12%. Its two runs under the earlier constraints (revision a205319) had
-       missed in the same ways, with four router violations and +5.8 ps at 12% and -91.8
-       ps at 4%. Its paths run from and to registers of the PE array, which ``make
+       pins, at 12%. Its two runs under the earlier constraints, on the RTL of a205319,
+       had missed in the same ways, with four router violations and +5.8 ps at 12% and
+       -91.8 ps at 4%. Its paths run from and to registers of the PE array, which ``make
        synth`` times and passes, so this is a miss of the unit run and neither a data
        corruption nor a hang. umt_scl_pe, which places it, has not run.
    * - Layout of umt_psum
@@ -108,16 +108,18 @@ Targets not met or not measured in full
    * - Target
      - Status
    * - CI time
-     - ``.ci/run`` on a clean clone with an empty HOME passed on two cores in 3,728 s (62
-       minutes, 104 runs, revision 0ea194f), pinned to two cores while two layout runs used
-       the other six, on four cores in 1,878 s (31 minutes, revision 6d564d0) beside a
-       layout run, and on eight cores in 2,171 s (36 minutes, revision ebea6f9) while
-       three layout runs shared the machine. All three are within the 120 minutes that CI
-       allows a two-core machine and above the half hour at which the requirements aim
-       CI. A run on four cores beside a layout run (revision a3e9a7e) took 1,601 s (27
-       minutes), within the half hour, and the last, under the same pinning on a slower
-       machine (revision 808b5b7), took 3,114 s (52 minutes). The two test suites take
-       most of it (verification chapter, section Continuous integration). The time of the checks changes nothing in the design, so it is
+     - ``.ci/run`` on a clean clone with an empty HOME passed on two cores in 3,728 s
+       (62 minutes, 104 runs, revision 0ea194f), pinned to two cores while two layout
+       runs used the other six, on four cores in 1,878 s (31 minutes, revision 6d564d0)
+       beside a layout run, and on eight cores in 2,171 s (36 minutes, revision ebea6f9)
+       while three layout runs shared the machine. All three are within the 120 minutes
+       that CI allows a two-core machine and above the half hour at which the
+       requirements aim CI. A run on four cores beside a layout run (revision a3e9a7e)
+       took 1,601 s (27 minutes), within the half hour, and the last, under the same
+       pinning on a slower machine (revision 808b5b7), took 3,114 s (52 minutes), within
+       the 120 minutes and above the half hour. The
+       two test suites take most of it (verification chapter, section Continuous
+       integration). The time of the checks changes nothing in the design, so it is
        neither a data corruption nor a hang.
    * - PBCH decode mode, closure
      - The mode is built in every unit, and every closure run but the layout has passed.

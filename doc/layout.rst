@@ -932,18 +932,18 @@ umt_psum, with its eight umt_psum_group macros in two columns (section Settings 
 run), finished global route with no overflow and 515,722 um of wire on its die of 268.1
 um, and was killed for memory in the first pass of its detailed router. With four
 threads the router's memory rose from 7.9 GB at 10% of the pass to 18.9 GB at 20%, and
-the kernel stopped it at 20.9 GB, after 40% with 3,325 violations, beside another layout run of
-3.4 GB. The run was continued twice from global route (``PNR_RESUME=1``), beside a CI
-run on the other four cores. With two threads it was stopped at 14.9 GB after 10% of
-the same pass, and with four at 21.7 GB after 50%, with 6,217 violations. Under the
+the kernel stopped it at 20.9 GB, after 40% with 3,325 violations, beside another layout
+run of 3.4 GB. The run was continued twice from global route (``PNR_RESUME=1``), beside
+a CI run on the other four cores. With two threads it was stopped at 14.9 GB after 10%
+of the same pass, and with four at 21.7 GB after 50%, with 6,217 violations. Under the
 earlier constraints its second run had been killed at 14.7 GB in the same step. The
 router needs more than 21.7 GB with these settings, which leaves nothing for other work
 on a 24 GB machine. umt_psum passed on the RTL of release 1.0 as a glue run with its
 groups cut out, at 10.1 GB (section Earlier runs), so a glue run is the next attempt.
 
 umt_nodes and umt_pm_sort, the two blocks with unit macros that ran, stopped in global
-route (GRT-0116) at the default 40%. umt_nodes, with its umt_nodes_pattern macro,
-ended with a total overflow of 124,504, 45,731 on M2 and 73,461 on M3, after 16 minutes of
+route (GRT-0116) at the default 40%. umt_nodes, with its umt_nodes_pattern macro, ended
+with a total overflow of 124,504, 45,731 on M2 and 73,461 on M3, after 16 minutes of
 global route. umt_pm_sort, with its umt_pm_sort_order macro, ended with 320,118, 131,005
 on M2 and 146,872 on M3, after 1 h 51 min. umt_nodes had passed at the same settings on
 an earlier tree as a glue run with umt_nodes_pattern cut out (first table of section
@@ -1033,7 +1033,7 @@ whose unit sources are those of revision a205319, with four cores each (two for
 umt_psum_group, umt_psum and umt_scl_pe_lanes), two or three at a time beside the other
 work of the machine. umt_psum, which places eight umt_psum_group macros (24,913 um2) and
 31,634 cells of its own at 40%, stopped in global route with a total overflow of 58,285,
-31,322 of them on M2 and 22,931 on M3, around macros that the flow's macro placer had
+31,322 on M2 and 22,931 on M3, around macros that the flow's macro placer had
 packed 2 um apart, and its entry now places them in two columns (section Settings per
 run). umt_scl_pe_xbar has no register, so its port latency is zero (section
 Constraints). At 12% with its pins one track apart it routed with four violations left
