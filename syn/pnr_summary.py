@@ -184,18 +184,18 @@ def max_port_delays(sdc, text):
             raise ReportError(f"{sdc}: unparsed line '{line}'")
         kind, value, options, ports = match.groups()
         options = options.split()
-        minimum = "-min" in options
 
         # write_sdc leaves out -min and -max when both delays are equal, and -rise and -fall
         # likewise, so such a line sets both
         edges = [edge for edge in ("rise", "fall") if f"-{edge}" in options] or ["rise", "fall"]
         limits = [limit for option, limit in (("-min", "minimum"), ("-max", "maximum"))
                   if option in options]
+        minimum = "minimum" in limits
+        covered = {(limit, edge) for limit in limits or ["minimum", "maximum"] for edge in edges}
         for port in ports.split():
             if not limits:
                 shared[kind].add(port)
-            bounds[kind].setdefault(port, set()).update(
-                (limit, edge) for limit in limits or ["minimum", "maximum"] for edge in edges)
+            bounds[kind].setdefault(port, set()).update(covered)
             if kind == "output" and port.endswith("__rst_ni"):
                 delays = cut.setdefault(port, [])
                 if not minimum:
